@@ -1,0 +1,72 @@
+// Flop FIFO with valid-ready ports and flush
+module gsc_fifo #(
+    parameter type T = logic,
+    parameter int unsigned Depth = 2,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
+) (
+    input  logic                 clk,
+    input  logic                 rst_ni,
+    input  logic                 flush_i,
+    input  logic                 push_valid_i,
+    output logic                 push_ready_o,
+    input  T                     push_data_i,
+    output logic                 pop_valid_o,
+    input  logic                 pop_ready_i,
+    output T                     pop_data_o,
+    output logic [CountBits-1:0] count_o
+);
+
+  localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
+
+  T entries[Depth];
+  logic [PtrBits-1:0] read_ptr;
+  logic [PtrBits-1:0] write_ptr;
+  logic [CountBits-1:0] count;
+  logic push;
+  logic pop;
+
+  assign push_ready_o = (count != CountBits'(Depth));
+  assign pop_valid_o = (count != '0);
+  assign pop_data_o = entries[read_ptr];
+  assign push = push_valid_i & push_ready_o;
+  assign pop = pop_valid_o & pop_ready_i;
+  assign count_o = count;
+
+  function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);
+    return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr <= '0;
+      write_ptr <= '0;
+      count <= '0;
+    end else if (flush_i) begin
+      read_ptr <= '0;
+      write_ptr <= '0;
+      count <= '0;
+    end else begin
+      if (push) write_ptr <= next_ptr(write_ptr);
+      if (pop) read_ptr <= next_ptr(read_ptr);
+      count <= count + CountBits'(push) - CountBits'(pop);
+    end
+  end
+
+  // Data storage needs no reset: an entry is read only after it is written
+  always_ff @(posedge clk) begin
+    if (push) entries[write_ptr] <= push_data_i;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) push_valid_i && !push_ready_o && !flush_i
+                   |=> $stable(
+      count
+  ) || flush_i)
+  else $error("gsc_fifo: count moved on a refused push");
+  assert property (@(posedge clk) disable iff (!rst_ni) count <= CountBits'(Depth))
+  else $error("gsc_fifo: count above depth");
+  assert property (@(posedge clk) disable iff (!rst_ni) pop_valid_o |-> !$isunknown(pop_data_o))
+  else $error("gsc_fifo: unknown data at the head");
+`endif
+
+endmodule

@@ -1,0 +1,50 @@
+// Single-port RAM wrapper, one-cycle read latency, behavioral model
+//
+// Synthesis maps arrays over 4,096 bits to the platform's macros through the
+// macro mapping in syn/. Contents are not reset. With GSC_FAULT_INJECT the
+// testbench can flip stored bits through DPI.
+module gsc_ram_sp #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                clk,
+    input  logic                req_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   Width-1:0] wdata_i,
+    output logic [   Width-1:0] rdata_o
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk) begin
+    if (req_i) begin
+      if (we_i) mem[addr_i] <= wdata_i;
+      else rdata_o <= mem[addr_i];
+    end
+  end
+
+`ifdef GSC_FAULT_INJECT
+  import "DPI-C" context function void gsc_ram_register(
+    input string path,
+    input int depth,
+    input int width
+  );
+  export "DPI-C" function gsc_ram_flip;
+
+  function automatic void gsc_ram_flip(input int row, input int bit_index);
+    mem[row][bit_index] = ~mem[row][bit_index];
+  endfunction
+
+  initial gsc_ram_register($sformatf("%m"), Depth, Width);
+`endif
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) req_i |-> !$isunknown({we_i, addr_i}))
+  else $error("gsc_ram_sp: unknown control on a request");
+  assert property (@(posedge clk) req_i |-> addr_i < AddrBits'(Depth) || Depth == (1 << AddrBits))
+  else $error("gsc_ram_sp: address out of range");
+`endif
+
+endmodule

@@ -1,0 +1,17 @@
+// Reset synchronizer: asynchronous assertion, two-flop synchronous release
+module gsc_rst_sync (
+    input  logic clk,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] stages;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) stages <= '0;
+    else stages <= {stages[0], 1'b1};
+  end
+
+  assign rst_no = stages[1];
+
+endmodule
