@@ -1,0 +1,79 @@
+// Greta-SC instruction-level SIMT reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace gsc {
+
+struct ModelConfig {
+  unsigned num_slices = 4, warps_per_slice = 32;
+  bool merge_en = true, loadsplit_en = true, precise = true;
+};
+
+struct CtaDesc {
+  uint32_t entry_pc = 0, cta_id = 0, threads = 0, regs = 0, smem_bytes = 0, gang_size = 1,
+           param_addr = 0;
+  bool invalidate = false;
+};
+
+enum class Status : uint8_t { Ok = 0, Fault = 1, Killed = 2, LaunchError = 3, Aborted = 4 };
+
+// cls holds an err_class_e value, thread the index in the CTA of the lane named
+struct ErrorRecord {
+  uint8_t cls;
+  uint32_t thread;
+  uint32_t pc;
+  uint32_t addr;
+  uint8_t resp;
+};
+
+struct CtaResult {
+  uint32_t cta_id;
+  Status status;
+  bool has_error;
+  ErrorRecord first_error;
+  std::vector<std::array<uint32_t, 64>> regs;
+  std::vector<uint64_t> retired;
+  std::vector<uint8_t> halted;
+};
+
+class Memory {
+ public:
+  uint32_t read32(uint32_t addr) const;
+  void write32(uint32_t addr, uint32_t value);
+  void load(uint32_t addr, const std::vector<uint32_t>& words);
+  void load64(uint32_t addr, const std::vector<uint64_t>& instrs);
+  const std::map<uint32_t, uint32_t>& words() const;
+
+ private:
+  std::map<uint32_t, uint32_t> words_;
+};
+
+struct ErrorRegion {
+  uint32_t base, size;
+  uint8_t resp;
+  bool on_read, on_write, on_fetch;
+};
+
+class Model {
+ public:
+  explicit Model(const ModelConfig& config);
+  Memory& memory();
+  void add_error_region(const ErrorRegion& region);
+  CtaResult run_cta(const CtaDesc& desc);
+
+  // Why the last run ended Aborted (a register past the count or the step limit)
+  const std::string& diagnostic() const { return diagnostic_; }
+
+ private:
+  ModelConfig config_;
+  Memory memory_;
+  std::vector<ErrorRegion> regions_;
+  std::string diagnostic_;
+};
+
+}  // namespace gsc
