@@ -1,0 +1,169 @@
+// Random and edge-operand testbench of the INT, FMA and SFU pipes against host arithmetic
+module tb_exec;
+
+  import gsc_pkg::*;
+
+  localparam int PipeIntIndex = 0;
+  localparam int PipeFmaIndex = 1;
+  localparam int PipeSfuIndex = 2;
+  localparam int ResetCycles = 4;
+
+  import "DPI-C" function void tb_seed(longint seed);
+  import "DPI-C" function int tb_generate(
+    int pipe,
+    longint cycle,
+    int idle
+  );
+  import "DPI-C" function int tb_operand(
+    int pipe,
+    int lane,
+    int which
+  );
+  import "DPI-C" function void tb_observe(
+    int pipe,
+    int lane,
+    int data
+  );
+  import "DPI-C" function void tb_check(
+    int pipe,
+    longint cycle,
+    int valid,
+    int slot,
+    int rd,
+    int mask,
+    int sb_clear
+  );
+  import "DPI-C" function int tb_outstanding();
+  import "DPI-C" function void tb_flush();
+  import "DPI-C" function longint tb_vectors(int pipe);
+  import "DPI-C" function void tb_summary(int extra_failures);
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  ex_req_t int_req;
+  ex_req_t fma_req;
+  ex_req_t sfu_req;
+  logic sfu_ready;
+  wb_t int_wb;
+  wb_t fma_wb;
+  wb_t sfu_wb;
+
+  gsc_exec dut (
+      .clk,
+      .rst_ni,
+      .int_i      (int_req),
+      .fma_i      (fma_req),
+      .sfu_i      (sfu_req),
+      .sfu_ready_o(sfu_ready),
+      .int_wb_o   (int_wb),
+      .fma_wb_o   (fma_wb),
+      .sfu_wb_o   (sfu_wb)
+  );
+
+  always #5 clk = ~clk;
+
+  function automatic ex_req_t build_request(int pipe, longint cycle, int idle);
+    ex_req_t request;
+    int fields;
+    fields = tb_generate(pipe, cycle, idle);
+    request.valid = fields[0];
+    request.wr_rd = fields[1];
+    request.op = op_e'(fields[8:2]);
+    request.slot = fields[13:9];
+    request.rd = fields[19:14];
+    request.mask = fields[27:20];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      request.a[lane] = tb_operand(pipe, lane, 0);
+      request.b[lane] = tb_operand(pipe, lane, 1);
+      request.c[lane] = tb_operand(pipe, lane, 2);
+    end
+    return request;
+  endfunction
+
+  task automatic check_writeback(int pipe, longint cycle, wb_t wb);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      tb_observe(pipe, lane, wb.data[lane]);
+    end
+    tb_check(pipe, cycle, int'(wb.valid), int'(wb.slot), int'(wb.rd), int'(wb.mask),
+             int'(wb.sb_clear));
+  endtask
+
+  longint target;
+  longint sfu_target;
+
+  function automatic logic more_traffic();
+    return tb_vectors(PipeFmaIndex) < target || tb_vectors(PipeSfuIndex) < sfu_target ||
+        tb_outstanding() != 0;
+  endfunction
+
+  longint seed;
+  longint cycle;
+  int errors;
+  longint sfu_busy_cycles;
+  longint reset_cycle;
+  int resets;
+
+  initial begin
+    if (!$value$plusargs("vectors=%d", target)) target = 100000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("sfu_vectors=%d", sfu_target)) sfu_target = 20000;
+    if (!$value$plusargs("reset_cycle=%d", reset_cycle)) reset_cycle = 501;
+    resets = 0;
+    tb_seed(seed);
+    int_req = '0;
+    fma_req = '0;
+    sfu_req = '0;
+    errors = 0;
+    sfu_busy_cycles = 0;
+    cycle = 0;
+
+    repeat (ResetCycles) @(negedge clk);
+    rst_ni = 1'b1;
+
+    // Traffic until every pipe has checked its quota, then drain
+    while (more_traffic()) begin
+      @(negedge clk);
+      cycle++;
+      check_writeback(PipeIntIndex, cycle, int_wb);
+      check_writeback(PipeFmaIndex, cycle, fma_wb);
+      check_writeback(PipeSfuIndex, cycle, sfu_wb);
+
+      // Reset in mid-traffic drops everything in flight, and the cycle after
+      // it carries new requests
+      if (cycle == reset_cycle) begin
+        rst_ni = 1'b0;
+        resets++;
+        tb_flush();
+      end else if (cycle == reset_cycle + longint'(ResetCycles)) begin
+        rst_ni = 1'b1;
+        if (!sfu_ready) errors++;
+      end
+      if (!rst_ni) begin
+        int_req.valid = 1'b0;
+        fma_req.valid = 1'b0;
+        sfu_req.valid = 1'b0;
+        continue;
+      end
+      int_req = build_request(PipeIntIndex, cycle, int'(tb_vectors(PipeFmaIndex) >= target));
+      fma_req = build_request(PipeFmaIndex, cycle, int'(tb_vectors(PipeFmaIndex) >= target));
+      if (sfu_ready) begin
+        sfu_req = build_request(PipeSfuIndex, cycle, int'(tb_vectors(PipeSfuIndex) >= sfu_target));
+      end else begin
+        sfu_req.valid = 1'b0;
+        sfu_busy_cycles++;
+      end
+    end
+
+    $finish;
+  end
+
+  // The result line comes last, and a failure ends the run with a non-zero status
+  final begin
+    // Every accepted SFU instruction holds ready low for three cycles
+    if (sfu_busy_cycles == 0) errors++;
+    if (resets == 0) errors++;
+    $display("SFU busy cycles %0d", sfu_busy_cycles);
+    tb_summary(errors);
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// Execution pipes of one slice. Each pipe returns a writeback exactly its
+// fixed latency after the request, so the register file can reserve the write
+// slot at dispatch and no pipe ever stalls. The SFU takes a new instruction
+// every fourth cycle and holds sfu_ready_o low in between.
+module gsc_exec #(
+    /* verilator lint_off UNUSEDPARAM */
+    // Sizes come from gsc_pkg, and the parameters keep the slice interface uniform
+    parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
+    parameter int unsigned       Slice = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic             clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions sample the reset as their disable condition
+    input  logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  gsc_pkg::ex_req_t int_i,
+    input  gsc_pkg::ex_req_t fma_i,
+    input  gsc_pkg::ex_req_t sfu_i,
+    output logic             sfu_ready_o,
+    output gsc_pkg::wb_t     int_wb_o,
+    output gsc_pkg::wb_t     fma_wb_o,
+    output gsc_pkg::wb_t     sfu_wb_o
+);
+
+  import gsc_pkg::*;
+
+  gsc_exec_int u_int (
+      .clk,
+      .rst_ni,
+      .req_i(int_i),
+      .wb_o (int_wb_o)
+  );
+
+  gsc_exec_fma u_fma (
+      .clk,
+      .rst_ni,
+      .req_i(fma_i),
+      .wb_o (fma_wb_o)
+  );
+
+  gsc_exec_sfu u_sfu (
+      .clk,
+      .rst_ni,
+      .req_i  (sfu_i),
+      .ready_o(sfu_ready_o),
+      .wb_o   (sfu_wb_o)
+  );
+
+`ifndef SYNTHESIS
+  function automatic logic is_int_op(op_e op);
+    return (op inside {[OpNop : OpS2r]});
+  endfunction
+
+  function automatic logic is_fma_op(op_e op);
+    return (op inside {[OpFfma : OpU2f], [OpHfma2 : OpHmul2]});
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_ni) int_i.valid |-> is_int_op(int_i.op))
+  else $error("gsc_exec: INT pipe got opcode %h", int_i.op);
+
+  assert property (@(posedge clk) disable iff (!rst_ni) fma_i.valid |-> is_fma_op(fma_i.op))
+  else $error("gsc_exec: FMA pipe got opcode %h", fma_i.op);
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   int_i.valid && int_i.wr_rd |-> ##IntLatency int_wb_o.valid)
+  else $error("gsc_exec: INT writeback missing");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   fma_i.valid && fma_i.wr_rd |-> ##FmaLatency fma_wb_o.valid)
+  else $error("gsc_exec: FMA writeback missing");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   sfu_i.valid |-> sfu_ready_o && (sfu_i.op inside {[OpRcp : OpLg2]}))
+  else $error("gsc_exec: SFU request while busy or with opcode %h", sfu_i.op);
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   sfu_i.valid && sfu_i.wr_rd |-> ##(SfuLatency + 3) sfu_wb_o.valid)
+  else $error("gsc_exec: SFU writeback missing");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) sfu_i.valid |=> !sfu_ready_o [* 3])
+  else $error("gsc_exec: SFU ready during its passes");
+`endif
+
+endmodule

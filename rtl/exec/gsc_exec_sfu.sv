@@ -1,0 +1,99 @@
+// SFU pipe: two lanes in SfuLatency stages serve an eight-lane instruction in
+// four passes. Lanes 0 and 1 enter in the cycle of the request and the other
+// pairs follow from a hold register, one pair per cycle, while ready is low.
+// Finished pairs shift into a collect register, so the writeback three cycles
+// after the last pass is driven straight from flops.
+module gsc_exec_sfu (
+    input  logic             clk,
+    input  logic             rst_ni,
+    input  gsc_pkg::ex_req_t req_i,
+    output logic             ready_o,
+    output gsc_pkg::wb_t     wb_o
+);
+
+  import gsc_pkg::*;
+
+  localparam int unsigned Passes = Lanes / SfuLanes;
+  localparam int unsigned CollectPairs = Passes - 1;
+
+  typedef logic [$clog2(Passes)-1:0] pass_t;
+  typedef logic [SfuLanes-1:0][WordBits-1:0] pair_t;
+
+  logic accept;
+  logic busy_q;
+  pass_t pass_q;
+  op_e op_q;
+  lanes_t operand_q;
+
+  assign ready_o = !busy_q;
+  assign accept  = req_i.valid && ready_o;
+
+  // Pass sequencing
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      pass_q <= '0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+      pass_q <= pass_t'(1);
+    end else if (busy_q) begin
+      busy_q <= (pass_q != pass_t'(Passes - 1));
+      pass_q <= pass_q + pass_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      op_q      <= req_i.op;
+      operand_q <= req_i.a;
+    end
+  end
+
+  op_e   pass_op;
+  pair_t pass_operand;
+  pair_t pass_result;
+
+  always_comb begin
+    pass_op = busy_q ? op_q : req_i.op;
+    for (int lane = 0; lane < SfuLanes; lane++) begin
+      pass_operand[lane] = busy_q ? operand_q[SfuLanes*pass_q+lane] : req_i.a[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < SfuLanes; lane++) begin : g_lane
+    gsc_sfu_lane u_lane (
+        .clk,
+        .op_i    (pass_op),
+        .a_i     (pass_operand[lane]),
+        .result_o(pass_result[lane])
+    );
+  end
+
+  // Collect the first three pairs of an instruction
+  pair_t [CollectPairs-1:0] collect_q;
+
+  always_ff @(posedge clk) begin
+    collect_q[CollectPairs-1] <= pass_result;
+    for (int pair = 0; pair < CollectPairs - 1; pair++) begin
+      collect_q[pair] <= collect_q[pair+1];
+    end
+  end
+
+  ex_req_t tag_req;
+
+  always_comb begin
+    tag_req = req_i;
+    tag_req.valid = accept;
+  end
+
+  gsc_exec_tag #(
+      .Depth(SfuLatency + Passes - 1)
+  ) u_tag (
+      .clk,
+      .rst_ni,
+      .req_i (tag_req),
+      .data_i({pass_result, collect_q}),
+      .wb_o
+  );
+
+endmodule

@@ -1,0 +1,302 @@
+// Fused multiply-add datapath for one IEEE binary format, x * y + z with one rounding.
+// We take the operands already unpacked, place the exact product and the aligned
+// addend in one wide window, add, count leading zeros and round to nearest even.
+// The window is wide enough that unnormalized mantissas (subnormals, converted
+// integers) stay exact. Three register stages sit inside, and result_o is the
+// combinational round-and-pack output that the caller registers as stage 4.
+module gsc_fma_core #(
+    parameter int unsigned ExpBits  = 8,
+    parameter int unsigned MantBits = 24
+) (
+    input  logic                                      clk,
+    input  logic [                 2:0]               sign_i,
+    input  logic [                 2:0]               inf_i,
+    input  logic [                 2:0]               nan_i,
+    input  logic [                 2:0][ ExpBits-1:0] exp_i,
+    input  logic [                 2:0][MantBits-1:0] mant_i,
+    output logic [ExpBits+MantBits-1:0]               result_o
+);
+
+  localparam int M = MantBits;
+  localparam int Bias = 2 ** (ExpBits - 1) - 1;
+  localparam int ExpMax = 2 ** ExpBits - 1;
+  localparam int Q = Bias + M - 1;
+  localparam int ProdShift = M + 2;
+  localparam int KMax = 2 * M + 1;
+  localparam int KMin = -(M + 2);
+  localparam int Window = 4 * M + 4;
+  localparam int Pad = M + 1;
+  localparam int NormBits = Window + 1 + Pad;
+  localparam int Top = NormBits - 1;
+  localparam int Half = M / 2;
+  localparam int ExpWide = ExpBits + 5;
+  localparam int ShiftBits = $clog2(NormBits + 1);
+  localparam int LimitOffset = Top - 2 + Bias;
+  localparam int ExpOffset = Top - 1 + Bias;
+  localparam int ResultBits = ExpBits + MantBits;
+
+  localparam logic [ResultBits-1:0] QuietNan = {
+    1'b0, {ExpBits{1'b1}}, 1'b1, {(MantBits - 2) {1'b0}}
+  };
+  localparam logic [ResultBits-1:0] PosInf = {1'b0, {ExpBits{1'b1}}, {(MantBits - 1) {1'b0}}};
+
+  typedef logic signed [ExpWide-1:0] sexp_t;
+  typedef logic [Window:0] window_t;
+  typedef logic [NormBits-1:0] norm_t;
+
+  function automatic logic [ShiftBits-1:0] count_leading_zeros(window_t value);
+    logic [ShiftBits-1:0] count;
+    logic found;
+    count = ShiftBits'(Window + 1);
+    found = 1'b0;
+    for (int bit_index = Window; bit_index >= 0; bit_index--) begin
+      if (value[bit_index] && !found) begin
+        count = ShiftBits'(Window - bit_index);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: classify, multiply halves, align the addend
+  // ---------------------------------------------------------------------------
+
+  logic prod_sign;
+  logic prod_inf;
+  logic prod_zero;
+  logic addend_zero;
+  logic invalid;
+  logic special_nan;
+  logic special_inf;
+  logic special_sign;
+
+  assign prod_sign = sign_i[0] ^ sign_i[1];
+  assign prod_inf = inf_i[0] | inf_i[1];
+  assign prod_zero = (mant_i[0] == '0) || (mant_i[1] == '0);
+  assign addend_zero = (mant_i[2] == '0);
+  assign invalid = (inf_i[0] && mant_i[1] == '0) || (inf_i[1] && mant_i[0] == '0);
+  assign special_nan = (|nan_i) || invalid || (prod_inf && inf_i[2] && (prod_sign != sign_i[2]));
+  assign special_inf = prod_inf || inf_i[2];
+  assign special_sign = prod_inf ? prod_sign : sign_i[2];
+
+  sexp_t exp_x;
+  sexp_t exp_y;
+  sexp_t exp_z;
+  sexp_t offset;
+  sexp_t base_exp;
+  logic [ShiftBits-1:0] align_shift;
+  logic addend_below;
+  logic product_below;
+  logic [Window-1:0] addend_window;
+
+  assign exp_x  = sexp_t'(exp_i[0]);
+  assign exp_y  = sexp_t'(exp_i[1]);
+  assign exp_z  = sexp_t'(exp_i[2]);
+  assign offset = exp_z - exp_x - exp_y + sexp_t'(Q);
+
+  // Offset of the addend LSB above the product LSB decides the layout
+  always_comb begin
+    addend_below = 1'b0;
+    product_below = 1'b0;
+    align_shift = ShiftBits'(KMax);
+    base_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
+    if (prod_zero) begin
+      base_exp = exp_z - sexp_t'(Q + ProdShift);
+    end else if (addend_zero) begin
+      align_shift = ShiftBits'(KMax);
+    end else if (offset > sexp_t'(KMax)) begin
+      product_below = 1'b1;
+      align_shift = '0;
+      base_exp = exp_z - sexp_t'(Q + ProdShift + KMax);
+    end else if (offset < sexp_t'(KMin)) begin
+      addend_below = 1'b1;
+    end else begin
+      align_shift = ShiftBits'(sexp_t'(KMax) - offset);
+    end
+  end
+
+  assign addend_window = addend_below ? '0 :
+      ({1'b0, mant_i[2], {(Window - M - 1) {1'b0}}} >> align_shift);
+
+  logic [  M+Half-1:0] partial_low;
+  logic [2*M-Half-1:0] partial_high;
+
+  assign partial_low  = mant_i[0] * mant_i[1][Half-1:0];
+  assign partial_high = mant_i[0] * mant_i[1][M-1:Half];
+
+  logic                 s1_prod_sign;
+  logic                 s1_addend_sign;
+  logic                 s1_special_nan;
+  logic                 s1_special_inf;
+  logic                 s1_special_sign;
+  logic                 s1_product_below;
+  logic                 s1_addend_sticky;
+  logic                 s1_product_sticky;
+  sexp_t                s1_base_exp;
+  logic  [  Window-1:0] s1_addend;
+  logic  [  M+Half-1:0] s1_partial_low;
+  logic  [2*M-Half-1:0] s1_partial_high;
+
+  always_ff @(posedge clk) begin
+    s1_prod_sign      <= prod_sign;
+    s1_addend_sign    <= sign_i[2];
+    s1_special_nan    <= special_nan;
+    s1_special_inf    <= special_inf;
+    s1_special_sign   <= special_sign;
+    s1_product_below  <= product_below;
+    s1_addend_sticky  <= addend_below && !addend_zero;
+    s1_product_sticky <= product_below && !prod_zero;
+    s1_base_exp       <= base_exp;
+    s1_addend         <= addend_window;
+    s1_partial_low    <= partial_low;
+    s1_partial_high   <= partial_high;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: add or subtract in the window
+  // ---------------------------------------------------------------------------
+
+  // The shifted-out part of the smaller operand is kept as one sticky bit
+  // below the window, which gives exact round and sticky bits for both
+  // signs of the sum as long as the round position is above it.
+  logic [2*M-1:0] product;
+  window_t product_ext;
+  window_t addend_ext;
+  window_t sum;
+  logic [Window+1:0] product_minus_addend;
+  window_t addend_minus_product;
+  logic effective_sub;
+  window_t magnitude;
+  logic result_sign;
+
+  assign product = (2 * M)'(s1_partial_low) + ((2 * M)'(s1_partial_high) << Half);
+  assign product_ext = s1_product_below ? window_t'(s1_product_sticky) :
+      {Window'(product) << ProdShift, 1'b0};
+  assign addend_ext = {s1_addend, s1_addend_sticky};
+  assign effective_sub = s1_prod_sign ^ s1_addend_sign;
+
+  assign sum = product_ext + addend_ext;
+  assign product_minus_addend = {1'b0, product_ext} - {1'b0, addend_ext};
+  assign addend_minus_product = addend_ext - product_ext;
+
+  always_comb begin
+    if (!effective_sub) begin
+      magnitude   = sum;
+      result_sign = s1_prod_sign;
+    end else if (!product_minus_addend[Window+1]) begin
+      magnitude   = product_minus_addend[Window:0];
+      result_sign = s1_prod_sign;
+    end else begin
+      magnitude   = addend_minus_product;
+      result_sign = s1_addend_sign;
+    end
+  end
+
+  logic    s2_sign;
+  logic    s2_zero_sign;
+  logic    s2_special_nan;
+  logic    s2_special_inf;
+  logic    s2_special_sign;
+  sexp_t   s2_base_exp;
+  window_t s2_magnitude;
+
+  always_ff @(posedge clk) begin
+    s2_sign         <= result_sign;
+    s2_zero_sign    <= s1_prod_sign && !effective_sub;
+    s2_special_nan  <= s1_special_nan;
+    s2_special_inf  <= s1_special_inf;
+    s2_special_sign <= s1_special_sign;
+    s2_base_exp     <= s1_base_exp;
+    s2_magnitude    <= magnitude;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: leading-zero count and exponent
+  // ---------------------------------------------------------------------------
+
+  logic [ShiftBits-1:0] leading_zeros;
+  sexp_t shift_limit;
+  sexp_t norm_shift_wide;
+  logic [ShiftBits-1:0] norm_shift;
+  logic underflow;
+  logic exact_zero;
+  sexp_t result_exp;
+
+  assign leading_zeros = count_leading_zeros(s2_magnitude);
+  assign exact_zero = (s2_magnitude == '0);
+  assign shift_limit = s2_base_exp + sexp_t'(LimitOffset);
+  assign underflow = shift_limit < 0;
+
+  // Never normalize below the smallest normal exponent
+  always_comb begin
+    norm_shift_wide = sexp_t'(leading_zeros) + sexp_t'(Pad);
+    if (shift_limit < norm_shift_wide) norm_shift_wide = shift_limit;
+    if (underflow || exact_zero) norm_shift_wide = '0;
+  end
+
+  assign norm_shift = ShiftBits'(norm_shift_wide);
+  assign result_exp = s2_base_exp + sexp_t'(ExpOffset) - norm_shift_wide;
+
+  logic                    s3_sign;
+  logic                    s3_zero;
+  logic                    s3_zero_sign;
+  logic                    s3_overflow;
+  logic                    s3_special_nan;
+  logic                    s3_special_inf;
+  logic                    s3_special_sign;
+  logic    [  ExpBits-1:0] s3_exp;
+  logic    [ShiftBits-1:0] s3_shift;
+  window_t                 s3_magnitude;
+
+  always_ff @(posedge clk) begin
+    s3_sign         <= s2_sign;
+    s3_zero         <= exact_zero || underflow;
+    s3_zero_sign    <= exact_zero ? s2_zero_sign : s2_sign;
+    s3_overflow     <= result_exp >= sexp_t'(ExpMax);
+    s3_special_nan  <= s2_special_nan;
+    s3_special_inf  <= s2_special_inf;
+    s3_special_sign <= s2_special_sign;
+    s3_exp          <= ExpBits'(result_exp);
+    s3_shift        <= norm_shift;
+    s3_magnitude    <= s2_magnitude;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: normalize, round and pack
+  // ---------------------------------------------------------------------------
+
+  norm_t normalized;
+  logic [M-1:0] mantissa;
+  logic round_bit;
+  logic sticky_bit;
+  logic round_up;
+  logic [ResultBits-2:0] packed_value;
+  logic [ResultBits-2:0] rounded;
+
+  assign normalized = norm_t'(s3_magnitude) << s3_shift;
+  assign mantissa = normalized[Top-:M];
+  assign round_bit = normalized[Top-M];
+  assign sticky_bit = |normalized[Top-M-1:0];
+  assign round_up = round_bit && (sticky_bit || mantissa[0]);
+
+  // A clear hidden bit means a subnormal, and the carry of the rounding
+  // increment moves into the exponent field by itself
+  assign packed_value = {(mantissa[M-1] ? s3_exp : ExpBits'(0)), mantissa[M-2:0]};
+  assign rounded = packed_value + (ResultBits - 1)'(round_up);
+
+  always_comb begin
+    if (s3_special_nan) begin
+      result_o = QuietNan;
+    end else if (s3_special_inf) begin
+      result_o = PosInf | {s3_special_sign, {(ResultBits - 1) {1'b0}}};
+    end else if (s3_zero) begin
+      result_o = {s3_zero_sign, {(ResultBits - 1) {1'b0}}};
+    end else if (s3_overflow) begin
+      result_o = PosInf | {s3_sign, {(ResultBits - 1) {1'b0}}};
+    end else begin
+      result_o = {s3_sign, rounded};
+    end
+  end
+
+endmodule

@@ -1,0 +1,416 @@
+// One SFU lane: RCP, RSQ, EX2 and LG2 by table lookup and quadratic interpolation.
+// Stage 1 reduces the argument to a table segment and an offset h, stage 2
+// reads the coefficients and squares h, stage 3 forms the two products, stage 4
+// sums them, and stages 5 and 6 normalize, round to nearest even and pack.
+// Results of arguments that reduce to exactly the start of the range (powers
+// of two, and integer EX2 arguments) are exact.
+module gsc_sfu_lane (
+    input  logic           clk,
+    input  gsc_pkg::op_e   op_i,
+    input  gsc_pkg::word_t a_i,
+    output gsc_pkg::word_t result_o
+);
+
+  import gsc_pkg::*;
+
+  localparam int YFrac = 28;
+  localparam int YBits = 31;
+  localparam int SigBits = 30;
+  localparam int LogBits = 38;
+  localparam int FixedFrac = 30;
+  localparam int FixedBits = 40;
+  localparam int ExpBits = 11;
+  localparam word_t PosInf = 32'h7f80_0000;
+  localparam word_t NegInf = 32'hff80_0000;
+  localparam word_t PosZero = 32'h0000_0000;
+
+  typedef enum logic [2:0] {
+    TableRcp = 3'd0,
+    TableRsqEven = 3'd1,
+    TableRsqOdd = 3'd2,
+    TableEx2 = 3'd3,
+    TableLg2 = 3'd4
+  } table_e;
+
+  typedef logic signed [ExpBits-1:0] sexp_t;
+
+  function automatic logic [4:0] count_leading_zeros(logic [23:0] value);
+    logic [4:0] count;
+    logic found;
+    count = 5'd24;
+    found = 1'b0;
+    for (int bit_index = 23; bit_index >= 0; bit_index--) begin
+      if (value[bit_index] && !found) begin
+        count = 5'(23 - bit_index);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [5:0] count_leading_zeros_log(logic [LogBits-2:0] value);
+    logic [5:0] count;
+    logic found;
+    count = 6'(LogBits - 1);
+    found = 1'b0;
+    for (int bit_index = LogBits - 2; bit_index >= 0; bit_index--) begin
+      if (value[bit_index] && !found) begin
+        count = 6'(LogBits - 2 - bit_index);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: argument reduction and special cases
+  // ---------------------------------------------------------------------------
+
+  logic         sign;
+  logic  [ 7:0] field;
+  logic         is_nan;
+  logic         is_inf;
+  logic         is_zero;
+  logic  [23:0] mant;
+  logic  [ 4:0] leading_zeros;
+  logic  [22:0] norm_fraction;
+  logic  [ 7:0] effective_field;
+  sexp_t        unbiased;
+
+  assign sign = a_i[31];
+  assign field = a_i[30:23];
+  assign is_nan = (field == '1) && (a_i[22:0] != '0);
+  assign is_inf = (field == '1) && (a_i[22:0] == '0);
+  assign is_zero = (a_i[30:0] == '0);
+  assign mant = {field != '0, a_i[22:0]};
+  assign leading_zeros = count_leading_zeros(mant);
+  assign norm_fraction = 23'(mant << leading_zeros);
+  assign effective_field = (field == '0) ? 8'd1 : field;
+  assign unbiased = sexp_t'(effective_field) - sexp_t'(127) - sexp_t'(leading_zeros);
+
+  // EX2 argument as a two's-complement fixed-point number with 30 fraction bits
+  logic ex2_large;
+  logic [FixedBits-1:0] fixed_magnitude;
+  logic [FixedBits-1:0] fixed_arg;
+  sexp_t ex2_integer;
+  logic [FixedFrac-1:0] ex2_fraction;
+
+  assign ex2_large = effective_field >= 8'd136;
+
+  always_comb begin
+    if (effective_field >= 8'd120) begin
+      fixed_magnitude = FixedBits'(mant) << (effective_field - 8'd120);
+    end else if (effective_field + 8'd24 > 8'd120) begin
+      fixed_magnitude = FixedBits'(mant) >> (8'd120 - effective_field);
+    end else begin
+      fixed_magnitude = '0;
+    end
+  end
+
+  assign fixed_arg = sign ? (FixedBits'(0) - fixed_magnitude) : fixed_magnitude;
+  assign ex2_integer = sexp_t'($signed(fixed_arg[FixedBits-1:FixedFrac]));
+  assign ex2_fraction = fixed_arg[FixedFrac-1:0];
+
+  table_e table_select;
+  logic [6:0] index;
+  logic [22:0] offset;
+  logic exact;
+  sexp_t exp_base;
+  logic out_sign;
+  logic special;
+  word_t special_value;
+
+  always_comb begin
+    table_select = TableRcp;
+    index = norm_fraction[22:16];
+    offset = {norm_fraction[15:0], 7'b0};
+    exact = (norm_fraction == '0);
+    exp_base = sexp_t'(127) - unbiased;
+    out_sign = 1'b0;
+    special = 1'b0;
+    special_value = CanonicalNan;
+    unique case (op_i)
+      OpRsq: begin
+        table_select = unbiased[0] ? TableRsqOdd : TableRsqEven;
+        exact = (norm_fraction == '0) && !unbiased[0];
+        exp_base = sexp_t'(127) - (unbiased >>> 1);
+        if (is_nan || (sign && !is_zero)) begin
+          special = 1'b1;
+        end else if (is_zero) begin
+          special = 1'b1;
+          special_value = {sign, PosInf[30:0]};
+        end else if (is_inf) begin
+          special = 1'b1;
+          special_value = PosZero;
+        end
+      end
+      OpEx2: begin
+        table_select = TableEx2;
+        index = ex2_fraction[29:23];
+        offset = ex2_fraction[22:0];
+        exact = (ex2_fraction == '0);
+        exp_base = sexp_t'(127) + ex2_integer;
+        if (is_nan) begin
+          special = 1'b1;
+        end else if (is_inf || ex2_large) begin
+          special = 1'b1;
+          special_value = sign ? PosZero : PosInf;
+        end
+      end
+      OpLg2: begin
+        table_select = TableLg2;
+        exp_base = unbiased;
+        if (is_nan || (sign && !is_zero)) begin
+          special = 1'b1;
+        end else if (is_zero) begin
+          special = 1'b1;
+          special_value = NegInf;
+        end else if (is_inf) begin
+          special = 1'b1;
+          special_value = PosInf;
+        end
+      end
+      default: begin
+        out_sign = sign;
+        if (is_nan) begin
+          special = 1'b1;
+        end else if (is_zero) begin
+          special = 1'b1;
+          special_value = {sign, PosInf[30:0]};
+        end else if (is_inf) begin
+          special = 1'b1;
+          special_value = {sign, 31'b0};
+        end
+      end
+    endcase
+  end
+
+  logic s1_log;
+  logic s1_exact;
+  logic s1_sign;
+  logic s1_special;
+  word_t s1_special_value;
+  sexp_t s1_exp_base;
+  table_e s1_table;
+  logic [6:0] s1_index;
+  logic [22:0] s1_offset;
+
+  always_ff @(posedge clk) begin
+    s1_log           <= (op_i == OpLg2);
+    s1_exact         <= exact;
+    s1_sign          <= out_sign;
+    s1_special       <= special;
+    s1_special_value <= special_value;
+    s1_exp_base      <= exp_base;
+    s1_table         <= table_select;
+    s1_index         <= index;
+    s1_offset        <= offset;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: coefficient lookup and h squared
+  // ---------------------------------------------------------------------------
+
+  logic [29:0] c0;
+  logic [23:0] c1;
+  logic [15:0] c2;
+  logic [15:0] offset_square;
+
+  gsc_sfu_table u_table (
+      .table_i(s1_table),
+      .index_i(s1_index),
+      .c0_o   (c0),
+      .c1_o   (c1),
+      .c2_o   (c2)
+  );
+
+  assign offset_square = 16'((32'(s1_offset[22:7]) * 32'(s1_offset[22:7])) >> 16);
+
+  logic s2_log;
+  logic s2_exact;
+  logic s2_sign;
+  logic s2_special;
+  word_t s2_special_value;
+  sexp_t s2_exp_base;
+  logic [29:0] s2_c0;
+  logic [23:0] s2_c1;
+  logic [15:0] s2_c2;
+  logic [22:0] s2_offset;
+  logic [15:0] s2_square;
+
+  always_ff @(posedge clk) begin
+    s2_log           <= s1_log;
+    s2_exact         <= s1_exact;
+    s2_sign          <= s1_sign;
+    s2_special       <= s1_special;
+    s2_special_value <= s1_special_value;
+    s2_exp_base      <= s1_exp_base;
+    s2_c0            <= c0;
+    s2_c1            <= c1;
+    s2_c2            <= c2;
+    s2_offset        <= s1_offset;
+    s2_square        <= offset_square;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: products
+  // ---------------------------------------------------------------------------
+
+  logic signed [36:0] linear_low;
+  logic signed [35:0] linear_high;
+  logic signed [32:0] quadratic;
+
+  assign linear_low  = $signed(s2_c1) * $signed({1'b0, s2_offset[11:0]});
+  assign linear_high = $signed(s2_c1) * $signed({1'b0, s2_offset[22:12]});
+  assign quadratic   = $signed(s2_c2) * $signed({1'b0, s2_square});
+
+  logic s3_log;
+  logic s3_exact;
+  logic s3_sign;
+  logic s3_special;
+  word_t s3_special_value;
+  sexp_t s3_exp_base;
+  logic signed [29:0] s3_c0;
+  logic signed [36:0] s3_linear_low;
+  logic signed [35:0] s3_linear_high;
+  logic signed [32:0] s3_quadratic;
+
+  always_ff @(posedge clk) begin
+    s3_log           <= s2_log;
+    s3_exact         <= s2_exact;
+    s3_sign          <= s2_sign;
+    s3_special       <= s2_special;
+    s3_special_value <= s2_special_value;
+    s3_exp_base      <= s2_exp_base;
+    s3_c0            <= $signed(s2_c0);
+    s3_linear_low    <= linear_low;
+    s3_linear_high   <= linear_high;
+    s3_quadratic     <= quadratic;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: polynomial sum
+  // ---------------------------------------------------------------------------
+
+  // Terms are summed at 2^-52 and cut back to 2^-28
+  localparam int SumBits = 56;
+
+  logic signed [SumBits-1:0] total;
+  logic signed [  YBits-1:0] value;
+
+  assign total = (SumBits'(s3_c0) <<< 24) + SumBits'(s3_linear_low) +
+      (SumBits'(s3_linear_high) <<< 12) + (SumBits'(s3_quadratic) <<< 8);
+
+  always_comb begin
+    value = YBits'(total >>> 24);
+    if (s3_exact) value = s3_log ? '0 : YBits'(1) <<< YFrac;
+  end
+
+  logic s4_log;
+  logic s4_sign;
+  logic s4_special;
+  word_t s4_special_value;
+  sexp_t s4_exp_base;
+  logic signed [YBits-1:0] s4_value;
+
+  always_ff @(posedge clk) begin
+    s4_log           <= s3_log;
+    s4_sign          <= s3_sign;
+    s4_special       <= s3_special;
+    s4_special_value <= s3_special_value;
+    s4_exp_base      <= s3_exp_base;
+    s4_value         <= value;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: normalize the mantissa, or form and count the LG2 sum
+  // ---------------------------------------------------------------------------
+
+  logic [SigBits-1:0] significand;
+  sexp_t exponent;
+  logic signed [LogBits-1:0] log_sum;
+  logic [LogBits-2:0] log_magnitude;
+  logic [5:0] log_zeros;
+
+  assign log_sum = (LogBits'(s4_exp_base) <<< YFrac) + LogBits'(s4_value);
+  assign log_magnitude = log_sum[LogBits-1] ? (LogBits - 1)'(-log_sum) : log_sum[LogBits-2:0];
+  assign log_zeros = count_leading_zeros_log(log_magnitude);
+
+  // The table generator checks that y stays below 2
+  always_comb begin
+    if (s4_value[YFrac]) begin
+      significand = {s4_value[YFrac:0], 1'b0};
+      exponent = s4_exp_base;
+    end else begin
+      significand = {s4_value[YFrac-1:0], 2'b0};
+      exponent = s4_exp_base - sexp_t'(1);
+    end
+  end
+
+  logic                s5_log;
+  logic                s5_sign;
+  logic                s5_special;
+  word_t               s5_special_value;
+  sexp_t               s5_exponent;
+  logic  [SigBits-1:0] s5_significand;
+  logic  [LogBits-2:0] s5_log_magnitude;
+  logic  [        5:0] s5_log_zeros;
+
+  always_ff @(posedge clk) begin
+    s5_log           <= s4_log;
+    s5_sign          <= s4_log ? log_sum[LogBits-1] : s4_sign;
+    s5_special       <= s4_special || (s4_log && log_sum == '0);
+    s5_special_value <= (s4_log && !s4_special) ? PosZero : s4_special_value;
+    s5_exponent      <= s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent;
+    s5_significand   <= significand;
+    s5_log_magnitude <= log_magnitude;
+    s5_log_zeros     <= log_zeros;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: subnormal shift, round and pack
+  // ---------------------------------------------------------------------------
+
+  logic [LogBits-2:0] log_normal;
+  logic [SigBits-1:0] normal;
+  logic [5:0] denormal_shift;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The top bit is the hidden bit and is not packed
+  logic [SigBits-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic shifted_sticky;
+  logic subnormal;
+  logic round_bit;
+  logic sticky_bit;
+  logic [30:0] packed_value;
+  logic [30:0] rounded;
+
+  assign log_normal = s5_log_magnitude << s5_log_zeros;
+  assign normal = s5_log ? log_normal[LogBits-2-:SigBits] : s5_significand;
+  assign subnormal = s5_exponent < sexp_t'(1);
+
+  always_comb begin
+    denormal_shift = 6'd0;
+    if (subnormal) begin
+      denormal_shift = (s5_exponent < sexp_t'(-30)) ? 6'd31 : 6'(sexp_t'(1) - s5_exponent);
+    end
+  end
+
+  assign shifted = normal >> denormal_shift;
+  assign shifted_sticky = (normal & ~(SigBits'('1) << denormal_shift)) != '0;
+  assign round_bit = shifted[5];
+  assign sticky_bit = (shifted[4:0] != '0) || shifted_sticky || (s5_log && log_normal[6:0] != '0);
+  assign packed_value = {subnormal ? 8'd0 : s5_exponent[7:0], shifted[28:6]};
+  assign rounded = packed_value + 31'(round_bit && (sticky_bit || shifted[6]));
+
+  always_ff @(posedge clk) begin
+    if (s5_special) begin
+      result_o <= s5_special_value;
+    end else if (s5_exponent >= sexp_t'(255)) begin
+      result_o <= {s5_sign, PosInf[30:0]};
+    end else begin
+      result_o <= {s5_sign, rounded};
+    end
+  end
+
+endmodule
