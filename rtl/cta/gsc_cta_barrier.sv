@@ -1,0 +1,136 @@
+// Barrier counters of the CTA unit, one per CTA slot. Arrivals add the
+// threads of the arriving group, and exits and halts lower the live count. A
+// halting warp also takes back the threads it had parked at the barrier. We
+// release one barrier per cycle, when arrivals reach the live count.
+module gsc_cta_barrier
+  import gsc_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  cta_t                        start_cta_i,
+    input  tcount_t                     start_threads_i,
+    input  logic        [  MaxCtas-1:0] active_i,
+    input  cta_t        [ MaxWarps-1:0] warp_cta_i,
+    input  logic                        init_valid_i,
+    input  warp_t                       init_warp_i,
+    input  bar_arrive_t                 bar_arrive_i,
+    input  exit_evt_t   [MaxSlices-1:0] exit_i,
+    output kill_t                       bar_release_o,
+    output logic        [  MaxCtas-1:0] complete_o
+);
+
+  tcount_t [MaxCtas-1:0] arrivals;
+  tcount_t [MaxCtas-1:0] live;
+  logic [MaxWarps-1:0][3:0] warp_arrived;
+
+  // Arrival per member warp
+  logic [MaxSlices-1:0][3:0] arrive_count;
+  logic [5:0] arrive_total;
+
+  always_comb begin
+    arrive_total = '0;
+    for (int s = 0; s < MaxSlices; s++) begin
+      arrive_count[s] = (bar_arrive_i.valid && bar_arrive_i.group[s]) ?
+          4'($countones(bar_arrive_i.mask[Lanes*s+:Lanes])) : 4'd0;
+      arrive_total = arrive_total + 6'(arrive_count[s]);
+    end
+  end
+
+  // Exits and halts, per slice
+  logic [MaxSlices-1:0][3:0] exit_count;
+  logic [MaxSlices-1:0][3:0] halt_take;
+
+  always_comb begin
+    for (int s = 0; s < MaxSlices; s++) begin
+      automatic warp_t warp = exit_i[s].warp;
+      automatic
+      logic
+      same_cycle = bar_arrive_i.valid && bar_arrive_i.group[warp[6:5]] &&
+          bar_arrive_i.slot == warp[4:0];
+      exit_count[s] = exit_i[s].valid ? 4'($countones(exit_i[s].mask)) : 4'd0;
+      halt_take[s]  = '0;
+      if (exit_i[s].valid && exit_i[s].halt) begin
+        halt_take[s] = warp_arrived[warp] + (same_cycle ? arrive_count[warp[6:5]] : 4'd0);
+      end
+    end
+  end
+
+  // Release choice
+  logic [MaxCtas-1:0] complete;
+  logic [MaxCtas-1:0] ready;
+  cta_t release_cta;
+
+  always_comb begin
+    for (int c = 0; c < MaxCtas; c++) begin
+      complete[c] = (arrivals[c] == live[c]) && (arrivals[c] != '0);
+    end
+    ready = complete & active_i;
+    release_cta = '0;
+    for (int c = MaxCtas - 1; c >= 0; c--) if (ready[c]) release_cta = cta_t'(c);
+  end
+
+  assign complete_o = complete;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrivals <= '0;
+      live <= '0;
+      warp_arrived <= '0;
+      bar_release_o <= '0;
+    end else begin
+      bar_release_o.valid <= ready != '0;
+      bar_release_o.cta   <= release_cta;
+
+      for (int c = 0; c < MaxCtas; c++) begin
+        automatic tcount_t add = '0;
+        automatic tcount_t take = '0;
+        automatic tcount_t gone = '0;
+        if (bar_arrive_i.valid && bar_arrive_i.cta == cta_t'(c)) add = tcount_t'(arrive_total);
+        for (int s = 0; s < MaxSlices; s++) begin
+          if (exit_i[s].valid && exit_i[s].cta == cta_t'(c)) begin
+            take = take + tcount_t'(halt_take[s]);
+            gone = gone + tcount_t'(exit_count[s]);
+          end
+        end
+        live[c] <= live[c] - gone;
+        arrivals[c] <= arrivals[c] + add - take;
+        if (ready != '0 && release_cta == cta_t'(c)) arrivals[c] <= '0;
+        if (start_i && start_cta_i == cta_t'(c)) begin
+          live[c] <= start_threads_i;
+          arrivals[c] <= '0;
+        end
+      end
+
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (arrive_count[s] != '0) begin
+          warp_arrived[warp_id(2'(s), bar_arrive_i.slot)] <=
+              warp_arrived[warp_id(2'(s), bar_arrive_i.slot)] + arrive_count[s];
+        end
+      end
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (exit_i[s].valid && exit_i[s].halt) warp_arrived[exit_i[s].warp] <= '0;
+      end
+      for (int w = 0; w < MaxWarps; w++) begin
+        if (ready != '0 && warp_cta_i[w] == release_cta) warp_arrived[w] <= '0;
+      end
+      if (init_valid_i) warp_arrived[init_warp_i] <= '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar c = 0; c < MaxCtas; c++) begin : g_assert_cta
+    assert property (@(posedge clk) disable iff (!rst_ni) active_i[c] |-> arrivals[c] <= live[c])
+    else $error("gsc_cta_barrier: CTA %0d has more arrivals than live threads", c);
+  end
+  assert property (@(posedge clk) disable iff (!rst_ni) bar_release_o.valid |=> !bar_release_o.valid
+                   || bar_release_o.cta != $past(
+      bar_release_o.cta
+  ))
+  else $error("gsc_cta_barrier: one barrier released twice in a row");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
