@@ -1,0 +1,309 @@
+// I-cache test: fetch contexts and a line-fill model with random latency and errors
+module tb_ifetch;
+
+  import gsc_pkg::*;
+
+  localparam gsc_cfg_t Cfg = GscFullCfg;
+  localparam int NumWarps = 24;
+  localparam int Cycles = 40000;
+  localparam pc_t CodeBase = 32'h0001_0000;
+  localparam int CodeBytes = 24 * 1024;
+  localparam pc_t ErrorBase = 32'h0004_0000;
+  localparam int ErrorBytes = 512;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  fetch_ctx_t [MaxWarps-1:0] ctx;
+  warp_vec_t ibuf_empty;
+  fetch_pkt_t fetch;
+  fetch_pkt_t fetch_odd;
+  logic quiesce;
+  kill_t kill;
+  logic inv_req;
+  logic inv_done;
+  ifill_req_t fill_req;
+  logic fill_ready;
+  ifill_rsp_t fill_rsp;
+  err_evt_t err;
+  logic busy;
+
+  gsc_ifetch #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .ctx_i       (ctx),
+      .ibuf_empty_i(ibuf_empty),
+      .fetch_o     (fetch),
+      .fetch_odd_o (fetch_odd),
+      .quiesce_i   (quiesce),
+      .kill_i      (kill),
+      .inv_req_i   (inv_req),
+      .inv_done_o  (inv_done),
+      .fill_req_o  (fill_req),
+      .fill_ready_i(fill_ready),
+      .fill_rsp_i  (fill_rsp),
+      .err_o       (err),
+      .busy_o      (busy)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Memory model: contents change with every invalidate
+  // ---------------------------------------------------------------------------
+
+  int generation = 0;
+
+  function automatic logic [63:0] word_at(pc_t pc, int gen);
+    return {pc ^ 32'h5a5a_0000, pc * 32'd2654435761 + 32'(gen)};
+  endfunction
+
+  function automatic logic error_line(pc_t pc);
+    return pc >= ErrorBase && pc < ErrorBase + ErrorBytes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fill model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit  busy;
+    pc_t line;
+    int  gen;
+    int  ready_at;
+    int  beat;
+  } fill_t;
+
+  fill_t fills[4];
+  int cycle = 0;
+  int outstanding = 0;
+  int max_outstanding = 0;
+  int fill_count = 0;
+  int fill_errors = 0;
+
+  // ---------------------------------------------------------------------------
+  // Warp model, standing in for decode and the divergence unit
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    WarpIdle,
+    WarpFetching,
+    WarpHold
+  } warp_state_e;
+
+  warp_state_e state[NumWarps];
+  pc_t pc[NumWarps];
+  int hold[NumWarps];
+
+  int passed = 0;
+  int failed = 0;
+  int packets = 0;
+  int hit_packets = 0;
+  int faults = 0;
+  int parity_records = 0;
+  int inv_count = 0;
+  int packets_during_fills = 0;
+
+  task automatic check(string what, bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic warp_t warp_of(int index);
+    return warp_id(slice_t'(index % 4), slot_t'(index / 4));
+  endfunction
+
+  function automatic int index_of(warp_t warp);
+    return int'(warp[4:0]) * 4 + int'(warp[6:5]);
+  endfunction
+
+  function automatic pc_t random_pc();
+    if ($urandom_range(0, 39) == 0) return ErrorBase + 8 * $urandom_range(0, ErrorBytes / 8 - 1);
+    return CodeBase + 8 * $urandom_range(0, CodeBytes / 8 - 1);
+  endfunction
+
+  task automatic take_packet(fetch_pkt_t packet);
+    int index;
+    if (!packet.valid) return;
+    index = index_of(packet.warp);
+    packets++;
+    if (outstanding > 0) packets_during_fills++;
+    check("packet for a warp that asked", index < NumWarps && state[index] == WarpFetching);
+    if (index >= NumWarps) return;
+    check("packet pc", packet.pc == pc[index]);
+    check("packet split and width", packet.split == split_t'(index) && packet.width == GangOne);
+    check("packet mask", packet.mask == gmask_t'(index + 1));
+    if (error_line(pc[index])) begin
+      faults++;
+      check("fault on an error line", packet.fault && packet.resp == AxiSlverr);
+      pc[index] = random_pc();
+    end else begin
+      check("no fault", !packet.fault);
+      check("count", packet.count == (pc[index][3] ? 2'd1 : 2'd2));
+      check("first instruction", packet.instr[0] == word_at(pc[index], generation));
+      if (!pc[index][3])
+        check("second instruction", packet.instr[1] == word_at(pc[index] + 8, generation));
+      pc[index] = pc[index] + 8 * packet.count;
+      if ($urandom_range(0, 7) == 0) pc[index] = random_pc();
+      if (pc[index] == CodeBase + CodeBytes) pc[index] = CodeBase;
+    end
+    state[index] = WarpHold;
+    hold[index]  = $urandom_range(1, 6);
+  endtask
+
+  // Parity faults planted in the data banks and the tags
+  task automatic flip_data(pc_t target);
+    int row;
+    for (int way = 0; way < 4; way++) begin
+      row = (int'(target[11:7]) * 4 + way) * 4 + int'(target[6:5]);
+      if (target[4]) dut.g_bank[1].u_ram.mem[row][3] = ~dut.g_bank[1].u_ram.mem[row][3];
+      else dut.g_bank[0].u_ram.mem[row][70] = ~dut.g_bank[0].u_ram.mem[row][70];
+    end
+  endtask
+
+  task automatic flip_tag(pc_t target);
+    dut.tag_q[target[11:7]][$urandom_range(0, 3)].parity ^= 1'b1;
+  endtask
+
+  int quiet_from = -1;
+  int inv_cycle = -1;
+
+  initial begin
+    void'($urandom(32'd4242));
+    ctx = '0;
+    ibuf_empty = '0;
+    quiesce = 1'b0;
+    kill = '0;
+    inv_req = 1'b0;
+    fill_ready = 1'b0;
+    fill_rsp = '0;
+    for (int i = 0; i < NumWarps; i++) begin
+      state[i] = WarpIdle;
+      pc[i] = CodeBase + 8 * $urandom_range(0, 63);
+    end
+    foreach (fills[f]) fills[f].busy = 0;
+
+    repeat (4) @(negedge clk);
+    rst_ni = 1'b1;
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+
+      // Outputs of this cycle
+      take_packet(fetch);
+      take_packet(fetch_odd);
+      check("lane 0 carries bank 0", !fetch.valid || !fetch.pc[4]);
+      check("lane 1 carries bank 1", !fetch_odd.valid || fetch_odd.pc[4]);
+      if (fetch.valid && !fetch.fault && outstanding > 0) hit_packets++;
+      if (err.valid) begin
+        parity_records++;
+        check("parity record class", err.rec.cls == ErrIcacheParity);
+      end
+      if (inv_cycle >= 0 && cycle == inv_cycle + 1) check("invalidate done", inv_done);
+
+      // Fill requests, taken at the coming edge
+      fill_ready = ($urandom_range(0, 9) < 7);
+      if (fill_req.valid && fill_ready) begin
+        check("fill id free", !fills[fill_req.id].busy);
+        check("fill address aligned", fill_req.addr[6:0] == 0);
+        fills[fill_req.id].busy = 1;
+        fills[fill_req.id].line = fill_req.addr;
+        fills[fill_req.id].gen = generation;
+        fills[fill_req.id].ready_at = cycle + $urandom_range(4, 80);
+        fills[fill_req.id].beat = 0;
+        outstanding++;
+        fill_count++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+      end
+      check("at most four fills", outstanding <= 4);
+      check("busy while fills are out", outstanding == 0 || busy);
+
+      // Fill data, one beat per cycle, fills interleaved
+      fill_rsp = '0;
+      begin
+        int order [4];
+        int start;
+        start = $urandom_range(0, 3);
+        for (int k = 0; k < 4; k++) begin
+          int f;
+          f = (start + k) % 4;
+          if (fill_rsp.valid || !fills[f].busy || fills[f].ready_at > cycle) continue;
+          if ($urandom_range(0, 3) == 0) continue;
+          fill_rsp.valid = 1'b1;
+          fill_rsp.id = 2'(f);
+          fill_rsp.beat = 2'(fills[f].beat);
+          fill_rsp.last = (fills[f].beat == 3);
+          for (int i = 0; i < 4; i++) begin
+            fill_rsp.data[i*64+:64] =
+                word_at(fills[f].line + 32 * fills[f].beat + 8 * i, fills[f].gen);
+          end
+          fill_rsp.resp = (error_line(fills[f].line) && fills[f].beat == 2) ? AxiSlverr : AxiOkay;
+          if (fill_rsp.resp != AxiOkay) fill_errors++;
+          fills[f].beat++;
+          if (fills[f].beat == 4) begin
+            fills[f].busy = 0;
+            outstanding--;
+          end
+        end
+      end
+
+      // Quiesce window: no new lookups, fills drain
+      quiesce = (cycle >= 20000 && cycle < 21000);
+      if (cycle == 20000) quiet_from = cycle;
+      if (quiesce && cycle > 20010) begin
+        check("no fetch under quiesce", !fetch.valid && !fetch_odd.valid);
+      end
+      if (cycle == 20999) check("idle after quiesce", !busy && outstanding == 0);
+
+      // Invalidate with new memory contents
+      inv_req = 1'b0;
+      if (cycle == 12000 || cycle == 30000) begin
+        inv_req   = 1'b1;
+        inv_cycle = cycle;
+        inv_count++;
+        generation++;
+      end
+
+      // Parity faults
+      if (cycle % 2500 == 1234) flip_data(pc[$urandom_range(0, NumWarps-1)]);
+      if (cycle % 3000 == 2345) flip_tag(pc[$urandom_range(0, NumWarps-1)]);
+
+      // Contexts
+      for (int i = 0; i < NumWarps; i++) begin
+        warp_t w;
+        w = warp_of(i);
+        if (state[i] == WarpHold) begin
+          hold[i]--;
+          if (hold[i] == 0) state[i] = WarpIdle;
+        end
+        if (state[i] == WarpIdle && $urandom_range(0, 3) != 0) state[i] = WarpFetching;
+        ctx[w].valid = (state[i] == WarpFetching);
+        ctx[w].pc = pc[i];
+        ctx[w].split = split_t'(i);
+        ctx[w].mask = gmask_t'(i + 1);
+        ctx[w].width = GangOne;
+        ctx[w].stop_valid = 1'b0;
+        ibuf_empty[w] = (state[i] == WarpFetching);
+      end
+    end
+
+    check("four fills outstanding at once", max_outstanding == 4);
+    check("hits served while fills are out", packets_during_fills > 100);
+    check("fill errors delivered as faults", fill_errors > 0 && faults > 0);
+    check("parity errors recorded", parity_records >= 4);
+    check("enough packets", packets > 20000);
+    check("hits outnumber fills", packets > 4 * fill_count);
+    $display("packets %0d fills %0d faults %0d parity %0d max fills %0d", packets, fill_count,
+             faults, parity_records, max_outstanding);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "I-cache test failed");
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,730 @@
+// Issue test: instruction buffer, scoreboard and gang issue against collector,
+// writeback and memory models
+module tb_issue;
+
+  import gsc_pkg::*;
+
+  localparam gsc_cfg_t Cfg = GscFullCfg;
+  localparam int Slices = 4;
+  localparam int Collectors = 8;
+  localparam int ProgramLength = 64;
+  localparam int WatchFrom = 200;
+  localparam int WatchTo = 600;
+  localparam int RunCycles = 6000;
+  localparam int KillCycle = 400;
+  localparam int InvalidAt = 17;
+  localparam int FillFaultAt = 23;
+  localparam int GangInvalidAt = 30;
+  localparam logic [6:0] InvalidOpcode = 7'h7f;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  fetch_pkt_t fetch;
+  fetch_pkt_t fetch_odd;
+  warp_vec_t ibuf_empty;
+  fetch_adv_t adv;
+  warp_init_t warp_init;
+  kill_t kill;
+  sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
+  coll_src_t [MaxSlices-1:0][7:0] coll_src;
+  warp_vec_t mem_pass;
+  fault_t fault;
+  warp_vec_t warp_busy;
+
+  logic [MaxSlices-1:0][MaxSlots-1:0] ready;
+  logic [MaxSlices-1:0][MaxSlots-1:0] gang_ready;
+  issue_t [MaxSlices-1:0][MaxSlots-1:0] head;
+  cta_t [MaxSlices-1:0][MaxSlots-1:0] head_cta;
+  issue_t [MaxSlices-1:0] gang;
+  logic [MaxSlices-1:0] go;
+  logic [MaxSlices-1:0] init_valid;
+  slot_t init_slot;
+  logic [MaxSlices-1:0][MaxSlots-1:0] kill_slots;
+  logic [MaxSlices-1:0] pick_valid;
+  slot_t [MaxSlices-1:0] pick_slot;
+  logic [MaxSlices-1:0] can_take;
+  logic [MaxSlices-1:0] coll_free_out;
+  issue_t [MaxSlices-1:0] stage;
+  logic [MaxSlices-1:0] starve;
+  logic [MaxSlices-1:0][MaxSlots-1:0] gang_starve;
+
+  issue_t [MaxSlices-1:0] issue;
+  logic [MaxSlices-1:0] coll_free;
+  logic quiesce;
+  perf_evt_t [MaxSlices-1:0] perf;
+  logic [15:0] watchdog_limit;
+  err_evt_t [MaxSlices-1:0] err;
+
+  gsc_decode #(
+      .Cfg(Cfg)
+  ) dut_decode (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .fetch_i            (fetch),
+      .fetch_odd_i        (fetch_odd),
+      .ibuf_empty_o       (ibuf_empty),
+      .adv_o              (adv),
+      .warp_init_i        (warp_init),
+      .kill_i             (kill),
+      .sb_clear_i         (sb_clear),
+      .coll_src_i         (coll_src),
+      .mem_pass_i         (mem_pass),
+      .fault_o            (fault),
+      .warp_busy_o        (warp_busy),
+      .sched_ready_o      (ready),
+      .sched_gang_ready_o (gang_ready),
+      .sched_head_o       (head),
+      .sched_head_cta_o   (head_cta),
+      .sched_gang_o       (gang),
+      .sched_go_o         (go),
+      .sched_init_valid_o (init_valid),
+      .sched_init_slot_o  (init_slot),
+      .sched_kill_slots_o (kill_slots),
+      .sched_pick_valid_i (pick_valid),
+      .sched_pick_slot_i  (pick_slot),
+      .sched_can_take_i   (can_take),
+      .sched_coll_free_i  (coll_free_out),
+      .sched_stage_i      (stage),
+      .sched_starve_i     (starve),
+      .sched_gang_starve_i(gang_starve)
+  );
+
+  for (genvar s = 0; s < Slices; s++) begin : g_sched
+    gsc_sched #(
+        .Cfg  (Cfg),
+        .Slice(s)
+    ) dut_sched (
+        .clk             (clk),
+        .rst_ni          (rst_ni),
+        .issue_o         (issue[s]),
+        .coll_free_i     (coll_free[s]),
+        .quiesce_i       (quiesce),
+        .perf_o          (perf[s]),
+        .watchdog_limit_i(watchdog_limit),
+        .err_o           (err[s]),
+        .ready_i         (ready[s]),
+        .gang_ready_i    (gang_ready[s]),
+        .head_i          (head[s]),
+        .head_cta_i      (head_cta[s]),
+        .gang_i          (gang[s]),
+        .go_i            (go[s]),
+        .init_valid_i    (init_valid[s]),
+        .init_slot_i     (init_slot),
+        .kill_slots_i    (kill_slots[s]),
+        .pick_valid_o    (pick_valid[s]),
+        .pick_slot_o     (pick_slot[s]),
+        .can_take_o      (can_take[s]),
+        .coll_free_o     (coll_free_out[s]),
+        .stage_o         (stage[s]),
+        .starve_o        (starve[s]),
+        .gang_starve_o   (gang_starve[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(string what, bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 25) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Warps and their programs
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    RoleNone,
+    RoleLone,
+    RoleLeader,
+    RoleMember
+  } role_e;
+
+  role_e role[MaxWarps];
+  gang_e width[MaxWarps];
+  warp_t leader_of[MaxWarps];
+  cta_t cta_of[MaxWarps];
+  logic [63:0] code[MaxWarps][ProgramLength];
+  pc_t base[MaxWarps];
+
+  // Fetch and divergence model
+  pc_t ctx_pc[MaxWarps];
+  bit fetch_sent[MaxWarps];
+  bit fetch_stopped[MaxWarps];
+  int resume_at[MaxWarps];
+
+  // Issue model
+  int next_index[MaxWarps];
+  bit finished[MaxWarps];
+  bit halted[MaxWarps];
+  bit killed[MaxWarps];
+  bit pending_write[MaxWarps][NumRegs];
+  int mem_blocked[MaxWarps];
+  int issued_count = 0;
+  int gang_issues = 0;
+  int faults_seen = 0;
+  int lanes_issued[Slices];
+  int perf_issues[Slices];
+  int perf_lanes[Slices];
+
+  function automatic warp_t wid(int slice, int slot);
+    return warp_id(slice_t'(slice), slot_t'(slot));
+  endfunction
+
+  function automatic logic [63:0] make(logic [6:0] code, bit imm_b, int rd, int ra, int rb, int rc,
+                                       logic [31:0] imm);
+    return {imm_b, code, 6'(rd), 6'(ra), 6'(rb), 6'(rc), imm};
+  endfunction
+
+  function automatic logic [63:0] random_instr();
+    int kind;
+    int rd, ra, rb, rc;
+    kind = $urandom_range(0, 99);
+    rd   = $urandom_range(0, 7);
+    ra   = $urandom_range(0, 7);
+    rb   = $urandom_range(0, 7);
+    rc   = $urandom_range(0, 7);
+    if (kind < 30) return make(OpAdd, $urandom_range(0, 1), rd, ra, rb, rc, $urandom);
+    if (kind < 50) return make(OpFfma, 0, rd, ra, rb, rc, 0);
+    if (kind < 58) return make(OpMovi, 0, rd, ra, rb, rc, $urandom);
+    if (kind < 66) return make(OpLdg, 0, rd, ra, rb, rc, 32'h40);
+    if (kind < 72) return make(OpStg, 0, rd, ra, rb, rc, 32'h80);
+    if (kind < 76) return make(OpShfXor, 1, rd, ra, rb, rc, 32'd1);
+    if (kind < 80) return make(OpBar, 0, rd, ra, rb, rc, 0);
+    if (kind < 86) return make(OpRcp, 0, rd, ra, rb, rc, 0);
+    return make(OpNop, 0, rd, ra, rb, rc, 0);
+  endfunction
+
+  function automatic int op_of(logic [63:0] word);
+    return int'(word[62:56]);
+  endfunction
+
+  function automatic bit writes(logic [63:0] word);
+    int op = op_of(word);
+    return op == OpAdd || op == OpFfma || op == OpMovi || op == OpLdg || op == OpShfXor ||
+        op == OpRcp;
+  endfunction
+
+  function automatic bit is_mem(logic [63:0] word);
+    int op = op_of(word);
+    return op == OpLdg || op == OpStg || op == OpShfXor;
+  endfunction
+
+  function automatic bit stops_fetch(logic [63:0] word);
+    int op = op_of(word);
+    return op == OpBar || op == OpExit || op == InvalidOpcode;
+  endfunction
+
+  // Registers the instruction reads or writes, as bits
+  function automatic logic [NumRegs-1:0] touched(logic [63:0] word);
+    logic [NumRegs-1:0] regs;
+    int op = op_of(word);
+    regs = '0;
+    if (writes(word)) regs[word[55:50]] = 1'b1;
+    if (op == OpAdd || op == OpFfma || op == OpLdg || op == OpStg || op == OpShfXor || op == OpRcp) begin
+      regs[word[49:44]] = 1'b1;
+    end
+    if ((op == OpAdd && !word[63]) || op == OpFfma || op == OpStg) regs[word[43:38]] = 1'b1;
+    if (op == OpFfma) regs[word[37:32]] = 1'b1;
+    return regs;
+  endfunction
+
+  task automatic add_warp(warp_t w, role_e r, gang_e gw, warp_t leader, cta_t cta);
+    role[w] = r;
+    width[w] = gw;
+    leader_of[w] = leader;
+    cta_of[w] = cta;
+    base[w] = 32'h0010_0000 + 32'h1000 * int'(w);
+    ctx_pc[w] = base[w] + ((int'(w) % 3 == 1) ? 8 : 0);
+    next_index[w] = (ctx_pc[w] - base[w]) / 8;
+    for (int i = 0; i < ProgramLength - 1; i++) code[w][i] = random_instr();
+    code[w][ProgramLength-1] = make(OpExit, 0, 0, 0, 0, 0, 0);
+  endtask
+
+  function automatic int member_count(gang_e gw);
+    return (gw == GangFour) ? 4 : (gw == GangTwo) ? 2 : 1;
+  endfunction
+
+  function automatic gmask_t gang_mask(warp_t w);
+    gmask_t mask;
+    for (int m = 0; m < 4; m++) mask[8*m+:8] = 8'(8'hf0 ^ (int'(w) * 7 + m * 3));
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Collector, writeback and memory models
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit busy;
+    slot_t slot;
+    reg_t src[3];
+    bit pending[3];
+    bit write;
+    reg_t rd;
+  } collector_t;
+
+  typedef struct {
+    int due;
+    int slice;
+    slot_t slot;
+    reg_t rd;
+  } clear_t;
+
+  typedef struct {
+    int due;
+    warp_t warp;
+  } pass_t;
+
+  collector_t coll[Slices][Collectors];
+  clear_t clears[$];
+  pass_t passes[$];
+  int stall_slice = -1;
+  int watchdog_records = 0;
+
+  task automatic model_step();
+    clear_t keep[$];
+    pass_t keep_pass[$];
+    bit bank_used[Slices][NumBanks];
+
+    // Operand reads and dispatch
+    for (int s = 0; s < Slices; s++) begin
+      for (int c = 0; c < Collectors; c++) begin
+        if (!coll[s][c].busy) continue;
+        for (int k = 0; k < 3; k++) begin
+          if (coll[s][c].pending[k] && $urandom_range(0, 2) == 0) coll[s][c].pending[k] = 0;
+        end
+        if (!coll[s][c].pending[0] && !coll[s][c].pending[1] && !coll[s][c].pending[2]) begin
+          coll[s][c].busy = 0;
+          if (coll[s][c].write) begin
+            clears.push_back('{cycle + $urandom_range(2, 9), s, coll[s][c].slot, coll[s][c].rd});
+          end
+        end
+      end
+    end
+
+    // Scoreboard clears, one per bank and slice
+    sb_clear = '0;
+    foreach (bank_used[s, b]) bank_used[s][b] = 0;
+    foreach (clears[i]) begin
+      int b;
+      b = (int'(clears[i].rd) + int'(clears[i].slot)) % NumBanks;
+      if (clears[i].due <= cycle && !bank_used[clears[i].slice][b]) begin
+        bank_used[clears[i].slice][b] = 1;
+        sb_clear[clears[i].slice][b] = '{valid: 1'b1, slot: clears[i].slot, rd: clears[i].rd};
+        pending_write[wid(clears[i].slice, clears[i].slot)][clears[i].rd] = 0;
+      end else begin
+        keep.push_back(clears[i]);
+      end
+    end
+    clears   = keep;
+
+    // Memory instructions pass their address check
+    mem_pass = '0;
+    foreach (passes[i]) begin
+      if (passes[i].due <= cycle) begin
+        mem_pass[passes[i].warp] = 1'b1;
+        mem_blocked[passes[i].warp] = 0;
+      end else begin
+        keep_pass.push_back(passes[i]);
+      end
+    end
+    passes = keep_pass;
+
+    for (int s = 0; s < Slices; s++) begin
+      for (int c = 0; c < Collectors; c++) begin
+        coll_src[s][c].busy = coll[s][c].busy;
+        coll_src[s][c].slot = coll[s][c].slot;
+        for (int k = 0; k < 3; k++) begin
+          coll_src[s][c].src[k] = coll[s][c].src[k];
+          coll_src[s][c].pending[k] = coll[s][c].pending[k];
+        end
+      end
+    end
+  endtask
+
+  task automatic allocate(int s, issue_t is);
+    for (int c = 0; c < Collectors; c++) begin
+      if (!coll[s][c].busy) begin
+        coll[s][c].busy = 1;
+        coll[s][c].slot = is.slot;
+        coll[s][c].src[0] = is.dec.ra;
+        coll[s][c].src[1] = is.dec.rb;
+        coll[s][c].src[2] = is.dec.rc;
+        coll[s][c].pending[0] = is.dec.use_ra;
+        coll[s][c].pending[1] = is.dec.use_rb;
+        coll[s][c].pending[2] = is.dec.use_rc;
+        coll[s][c].write = is.dec.wr_rd;
+        coll[s][c].rd = is.dec.rd;
+        return;
+      end
+    end
+    check("collector available for an accepted issue", 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Issue checks
+  // ---------------------------------------------------------------------------
+
+  task automatic take_issues();
+    for (int s = 0; s < Slices; s++) begin
+      warp_t w;
+      warp_t lead;
+      logic [63:0] word;
+      int index;
+      if (!issue[s].valid) continue;
+      check("issue only with a free collector", coll_free[s]);
+      w = wid(s, issue[s].slot);
+      lead = leader_of[w];
+      check("issue for a placed warp", role[w] != RoleNone && !killed[w]);
+      index = (issue[s].pc - base[lead]) / 8;
+      word  = code[lead][index];
+
+      if (role[w] == RoleLone) begin
+        check("lone group", issue[s].group == smask_t'(1 << s));
+      end else begin
+        smask_t expect_group;
+        expect_group = (width[lead] == GangFour) ? 4'hf : smask_t'(2'b11 << lead[6:5]);
+        check("gang group", issue[s].group == expect_group);
+        for (int m = 0; m < Slices; m++) begin
+          if (expect_group[m]) begin
+            check("gang members issue together",
+                  issue[m].valid && issue[m].slot == issue[s].slot &&
+                  issue[m].pc == issue[s].pc && issue[m].group == issue[s].group);
+          end
+        end
+      end
+      check("member lanes", issue[s].mask == gang_mask(lead) [8*(s-int'(lead[6:5]))+:8]);
+      check("no issue while a memory instruction is unchecked", mem_blocked[w] == 0);
+      check("never an invalid instruction", op_of(word) != InvalidOpcode);
+
+      // Hazards against the writes still outstanding and the sources not yet read
+      check("no RAW or WAW hazard", (touched(word) & reg_vec(w)) == '0);
+      if (writes(word)) begin
+        for (int c = 0; c < Collectors; c++) begin
+          for (int k = 0; k < 3; k++) begin
+            check("no WAR hazard",
+                  !(coll_src[s][c].busy && coll_src[s][c].slot == issue[s].slot &&
+                  coll_src[s][c].pending[k] && coll_src[s][c].src[k] == word[55:50]));
+          end
+        end
+      end
+      check("decoded fields",
+            issue[s].dec.rd == word[55:50] && issue[s].dec.ra == word[49:44] &&
+            issue[s].dec.op == op_e'(word[62:56]));
+
+      allocate(s, issue[s]);
+      lanes_issued[s] += $countones(issue[s].mask);
+      if (writes(word)) pending_write[w][word[55:50]] = 1;
+      if (is_mem(word)) begin
+        mem_blocked[w] = 1;
+        passes.push_back('{cycle + $urandom_range(2, 25), w});
+      end
+
+      // Program order, checked once per group at its lowest slice
+      if (s == int'(lead[6:5])) begin
+        check("program order", index == next_index[lead]);
+        next_index[lead] = index + 1;
+        issued_count++;
+        if (role[w] != RoleLone) gang_issues++;
+        if (op_of(word) == OpExit) finished[lead] = 1;
+      end
+    end
+  endtask
+
+  function automatic logic [NumRegs-1:0] reg_vec(warp_t w);
+    logic [NumRegs-1:0] regs;
+    for (int r = 0; r < NumRegs; r++) regs[r] = pending_write[w][r];
+    return regs;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fetch model
+  // ---------------------------------------------------------------------------
+
+  warp_t fill_fault_warp;
+  warp_t gang_fault_warp;
+  longint fault_pc = -1;
+  pc_t sent_pc[MaxWarps];
+  bit stop_active[MaxWarps];
+  pc_t stop_pc_of[MaxWarps];
+  int stops_hit = 0;
+  int empty_stops = 0;
+
+  task automatic take_advance();
+    warp_t w;
+    int index;
+    if (!adv.valid) return;
+    w = adv.warp;
+    check("advance for a fetched warp", fetch_sent[w]);
+    fetch_sent[w] = 0;
+    index = (adv.next_pc - base[w]) / 8;
+    if (w == fill_fault_warp && fault_pc >= 0) begin
+      check("advance after a failed fill holds fetch", adv.ctrl);
+      fetch_stopped[w] = 1;
+      return;
+    end
+    check("advance stops exactly at a control instruction",
+          adv.ctrl == (index > 0 && adv.next_pc != sent_pc[w] && stops_fetch(code[w][index-1])));
+
+    // Reconvergence point: the pair stops in front of it
+    if (stop_active[w] && sent_pc[w] <= stop_pc_of[w]) begin
+      check("advance never passes the stop PC", adv.next_pc <= stop_pc_of[w]);
+      if (adv.next_pc == stop_pc_of[w]) begin
+        check("stop is no control stop", !adv.ctrl);
+        stops_hit++;
+        if (sent_pc[w] == stop_pc_of[w]) begin
+          stop_active[w] = 0;
+          empty_stops++;
+        end
+        resume_at[w] = cycle + $urandom_range(1, 8);
+      end
+    end
+
+    ctx_pc[w] = adv.next_pc;
+    if (adv.ctrl) begin
+      if (op_of(code[w][index-1]) == OpBar) resume_at[w] = cycle + $urandom_range(1, 10);
+      else fetch_stopped[w] = 1;
+    end
+  endtask
+
+  task automatic drive_fetch();
+    fetch_pkt_t packet[2];
+    int sent;
+    packet[0] = '0;
+    packet[1] = '0;
+    sent = 0;
+    for (int k = 0; k < MaxWarps && sent < 2; k++) begin
+      warp_t w;
+      int index;
+      w = warp_t'((k + cycle * 5) % MaxWarps);
+      if (role[w] != RoleLone && role[w] != RoleLeader) continue;
+      if (!ibuf_empty[w] || fetch_sent[w] || fetch_stopped[w] || killed[w] || halted[w]) continue;
+      if (resume_at[w] > cycle) continue;
+      if ($urandom_range(0, 2) == 0) continue;
+      index = (ctx_pc[w] - base[w]) / 8;
+      packet[sent].valid = 1'b1;
+      packet[sent].warp = w;
+      packet[sent].split = 3'd0;
+      packet[sent].pc = ctx_pc[w];
+      packet[sent].count = ctx_pc[w][3] ? 2'd1 : 2'd2;
+      packet[sent].instr[0] = code[w][index];
+      if (!ctx_pc[w][3] && index + 1 < ProgramLength) packet[sent].instr[1] = code[w][index+1];
+      packet[sent].mask = gang_mask(w);
+      packet[sent].width = width[w];
+      packet[sent].stop_valid = stop_active[w];
+      packet[sent].stop_pc = stop_pc_of[w];
+      if (w == fill_fault_warp && index + int'(packet[sent].count) > FillFaultAt) begin
+        packet[sent].fault = 1'b1;
+        packet[sent].resp = AxiSlverr;
+        packet[sent].count = 2'd1;
+        fault_pc = ctx_pc[w];
+      end
+      sent_pc[w] = ctx_pc[w];
+      fetch_sent[w] = 1;
+      sent++;
+    end
+    fetch = packet[0];
+    fetch_odd = packet[1];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  warp_t invalid_warp;
+  warp_t kill_warp;
+  int kill_seen_at = -1;
+
+  initial begin
+    warp_t init_list[$];
+    void'($urandom(32'd777));
+    fetch = '0;
+    fetch_odd = '0;
+    warp_init = '0;
+    kill = '0;
+    sb_clear = '0;
+    coll_src = '0;
+    mem_pass = '0;
+    coll_free = '0;
+    quiesce = 1'b0;
+    watchdog_limit = 16'd0;
+    for (int w = 0; w < MaxWarps; w++) begin
+      role[w] = RoleNone;
+      width[w] = GangOne;
+      leader_of[w] = warp_t'(w);
+      fetch_sent[w] = 0;
+      fetch_stopped[w] = 0;
+      stop_active[w] = 0;
+      stop_pc_of[w] = '0;
+      sent_pc[w] = '0;
+      resume_at[w] = 0;
+      finished[w] = 0;
+      halted[w] = 0;
+      killed[w] = 0;
+      mem_blocked[w] = 0;
+      for (int r = 0; r < NumRegs; r++) pending_write[w][r] = 0;
+    end
+    foreach (coll[s, c]) coll[s][c].busy = 0;
+    foreach (lanes_issued[s]) begin
+      lanes_issued[s] = 0;
+      perf_issues[s]  = 0;
+      perf_lanes[s]   = 0;
+    end
+
+    // Lone warps, one gang of four and two gangs of two
+    for (int s = 0; s < Slices; s++) begin
+      for (int t = 0; t < 3; t++) add_warp(wid(s, t), RoleLone, GangOne, wid(s, t), 4'd1);
+    end
+    for (int s = 0; s < Slices; s++) begin
+      add_warp(wid(s, 4), (s == 0) ? RoleLeader : RoleMember, GangFour, wid(0, 4), 4'd1);
+    end
+    for (int s = 0; s < Slices; s++) begin
+      add_warp(wid(s, 5), (s % 2 == 0) ? RoleLeader : RoleMember, GangTwo, wid(s & 2, 5), 4'd1);
+    end
+    invalid_warp = wid(1, 3);
+    add_warp(invalid_warp, RoleLone, GangOne, invalid_warp, 4'd1);
+    code[invalid_warp][InvalidAt] = make(InvalidOpcode, 0, 1, 2, 3, 4, 0);
+    gang_fault_warp = wid(2, 5);
+    code[gang_fault_warp][GangInvalidAt] = make(InvalidOpcode, 0, 1, 2, 3, 4, 0);
+    fill_fault_warp = wid(3, 3);
+    add_warp(fill_fault_warp, RoleLone, GangOne, fill_fault_warp, 4'd1);
+    for (int s = 0; s < Slices; s++) begin
+      stop_active[wid(s, 1)] = 1;
+      stop_pc_of[wid(s, 1)]  = base[wid(s, 1)] + 8 * (9 + 4 * s);
+    end
+    kill_warp = wid(2, 6);
+    add_warp(kill_warp, RoleLone, GangOne, kill_warp, 4'd2);
+    for (int i = 0; i < ProgramLength - 1; i++) begin
+      code[kill_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
+    end
+    for (int w = 0; w < MaxWarps; w++) if (role[w] != RoleNone) init_list.push_back(warp_t'(w));
+
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    for (cycle = 0; cycle < RunCycles; cycle++) begin
+      @(negedge clk);
+
+      // Registered outputs of this cycle
+      take_advance();
+      if (fault.valid && fault.rec.warp == fill_fault_warp) begin
+        faults_seen++;
+        check("fill fault record",
+              fault.rec.cls == ErrAxiFill && fault.rec.pc == pc_t'(fault_pc) &&
+              fault.rec.resp == AxiSlverr && fault.group == 4'b1000 && fault.cta == 4'd1);
+        check("fill fault after every earlier instruction",
+              base[fill_fault_warp] + 8 * next_index[fill_fault_warp] == pc_t'(fault_pc));
+        halted[fill_fault_warp] = 1;
+      end else if (fault.valid && fault.rec.warp == gang_fault_warp) begin
+        faults_seen++;
+        check("gang fault record",
+              fault.rec.cls == ErrInvalidOp && fault.group == 4'b1100 &&
+              fault.slot == 5'd5 && fault.rec.pc == base[gang_fault_warp] + 8 * GangInvalidAt);
+        check("gang fault after every earlier instruction",
+              next_index[gang_fault_warp] == GangInvalidAt);
+        halted[gang_fault_warp] = 1;
+      end else if (fault.valid) begin
+        faults_seen++;
+        check("fault names the invalid instruction",
+              fault.rec.warp == invalid_warp &&
+              fault.rec.cls == ErrInvalidOp && fault.rec.pc == base[invalid_warp] + 8 * InvalidAt &&
+              fault.group == 4'b0010 && fault.cta == 4'd1 && fault.slot == invalid_warp[4:0]);
+        check("fault after every earlier instruction", next_index[invalid_warp] == InvalidAt);
+        halted[invalid_warp] = 1;
+      end
+      for (int s = 0; s < Slices; s++) begin
+        if (err[s].valid) begin
+          watchdog_records++;
+          check("watchdog record",
+                err[s].rec.cls == ErrWatchdog && err[s].irq &&
+                cycle >= WatchFrom + 100 && cycle <= WatchTo + 2);
+        end
+        perf_issues[s] += perf[s].issue;
+        perf_lanes[s] += perf[s].lanes;
+      end
+
+      // Inputs for this cycle
+      model_step();
+      warp_init = '0;
+      if (init_list.size() > 0) begin
+        warp_t w;
+        w = init_list.pop_front();
+        warp_init.valid = 1'b1;
+        warp_init.warp = w;
+        warp_init.cta = cta_of[w];
+        warp_init.pc = ctx_pc[w];
+      end
+      kill = '0;
+      if (cycle == KillCycle) begin
+        kill = '{valid: 1'b1, cta: 4'd2};
+        killed[kill_warp] = 1;
+        kill_seen_at = cycle;
+      end
+      if (init_list.size() == 0 && cycle > 30) drive_fetch();
+      else begin
+        fetch = '0;
+        fetch_odd = '0;
+      end
+
+      // Watchdog window: slice 3 gets no collector
+      watchdog_limit = 16'd150;
+      stall_slice = (cycle >= WatchFrom && cycle < WatchTo) ? 3 : -1;
+      for (int s = 0; s < Slices; s++) begin
+        int free;
+        free = 0;
+        for (int c = 0; c < Collectors; c++) free += !coll[s][c].busy;
+        coll_free[s] = free > 0 && $urandom_range(0, 9) < 8 && s != stall_slice;
+      end
+
+      #1;
+      take_issues();
+      if (kill_seen_at >= 0 && cycle > kill_seen_at + 2) begin
+        check("no issue for a killed CTA", !(issue[2].valid && issue[2].slot == kill_warp[4:0]));
+      end
+    end
+
+    // Every program ran to its exit, and nothing is left busy
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (role[w] == RoleLone || role[w] == RoleLeader) begin
+        if (w == invalid_warp)
+          check("halted warp stopped at the fault", next_index[w] == InvalidAt);
+        else if (w == gang_fault_warp)
+          check("halted gang stopped at the fault", next_index[w] == GangInvalidAt);
+        else if (w == fill_fault_warp)
+          check("fill fault warp stopped", base[w] + 8 * next_index[w] == pc_t'(fault_pc));
+        else if (w != kill_warp) check($sformatf("warp %0d finished", w), finished[w]);
+      end
+      if (role[w] != RoleNone && w != kill_warp) check("warp idle at the end", !warp_busy[w]);
+    end
+    check("three fault records", faults_seen == 3);
+    check("stop PCs reached", stops_hit >= 4 && empty_stops >= 1);
+    check("watchdog records", watchdog_records >= 1 && watchdog_records <= 6);
+    check("gangs issued", gang_issues > 100);
+    for (int s = 0; s < Slices; s++) begin
+      check("perf lanes match issues", perf_lanes[s] == lanes_issued[s]);
+    end
+    $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
+             watchdog_records);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "issue test failed");
+    $finish(0);
+  end
+
+endmodule

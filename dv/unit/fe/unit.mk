@@ -1,0 +1,35 @@
+# Front end: decoder, I-cache and issue tests
+
+UNIT_TESTS += unit-fe
+
+FE_BUILD := $(BUILD)/unit/fe
+FE_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+FE_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv \
+              $(RTL)/decode/gsc_decode_instr.sv $(RTL)/decode/gsc_decode_gang.sv \
+              $(RTL)/decode/gsc_decode.sv \
+              $(RTL)/sched/gsc_sched.sv $(RTL)/ifetch/gsc_ifetch.sv
+
+# Testbench builds
+FE_TESTS := tb_decode_instr tb_ifetch tb_issue
+
+define fe_build_rule
+$(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES)
+	@mkdir -p $(FE_BUILD)/$(1)
+	$(VERILATOR) $(FE_FLAGS) --top-module $(1) -Mdir $(FE_BUILD)/$(1) -o $(1) \
+	  $(FE_SOURCES) dv/unit/fe/$(1).sv
+endef
+
+$(foreach t,$(FE_TESTS),$(eval $(call fe_build_rule,$(t))))
+
+# Each testbench ends with its own summary line; the simulator's closing note is dropped
+unit-fe: SHELL := /bin/bash
+unit-fe: $(foreach t,$(FE_TESTS),$(FE_BUILD)/$(t)/$(t))
+	@status=0; \
+	for t in $(FE_TESTS); do \
+	  set -o pipefail; \
+	  $(FE_BUILD)/$$t/$$t +verilator+quiet | grep -v 'Verilog \$$finish' || status=1; \
+	done; \
+	exit $$status
+
+.PHONY: unit-fe

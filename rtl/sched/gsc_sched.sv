@@ -1,0 +1,272 @@
+// Slice scheduler: greedy-then-oldest pick over the slice's warp slots.
+// A pick, or a joined gang's instruction handed in by the decoder, is loaded
+// into the issue stage and leaves it in the first cycle in which every member
+// slice has a free collector. Per slot we count cycles spent ready but
+// unissued, which drives both the starvation claim at 64 cycles and the
+// watchdog record.
+module gsc_sched #(
+    parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
+    parameter int unsigned       Slice = 0
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // Assertions sample the reset as their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    output gsc_pkg::issue_t           issue_o,
+    input  logic                      coll_free_i,
+    input  logic                      quiesce_i,
+    output gsc_pkg::perf_evt_t        perf_o,
+    input  logic               [15:0] watchdog_limit_i,
+    output gsc_pkg::err_evt_t         err_o,
+
+    // Decoder side
+    input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
+    input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
+    input  gsc_pkg::issue_t [gsc_pkg::MaxSlots-1:0] head_i,
+    input  gsc_pkg::cta_t   [gsc_pkg::MaxSlots-1:0] head_cta_i,
+    input  gsc_pkg::issue_t                         gang_i,
+    input  logic                                    go_i,
+    input  logic                                    init_valid_i,
+    input  gsc_pkg::slot_t                          init_slot_i,
+    input  logic            [gsc_pkg::MaxSlots-1:0] kill_slots_i,
+    output logic                                    pick_valid_o,
+    output gsc_pkg::slot_t                          pick_slot_o,
+    output logic                                    can_take_o,
+    output logic                                    coll_free_o,
+    output gsc_pkg::issue_t                         stage_o,
+    output logic                                    starve_o,
+    output logic            [gsc_pkg::MaxSlots-1:0] gang_starve_o
+);
+
+  import gsc_pkg::*;
+
+  localparam int unsigned Slots = Cfg.warps_per_slice;
+  localparam int unsigned WaitBits = 16;
+  localparam logic [WaitBits-1:0] StarveLimit = WaitBits'(64);
+
+  typedef logic [MaxSlots-1:0] slot_vec_t;
+
+  issue_t stage_q;
+  issue_t stage_d;
+  logic stage_leaving;
+  logic stage_killed;
+
+  slot_vec_t older_q[MaxSlots];  // older_q[i][j]: slot j was placed before slot i
+  slot_vec_t slot_used;
+  logic [WaitBits-1:0] wait_q[MaxSlots];
+  slot_vec_t starving;
+  slot_vec_t reported_q;
+  slot_vec_t waiting;
+  slot_vec_t loaded;
+
+  slot_t last_slot_q;
+  slot_t prior_slot_q;
+  logic last_valid_q;
+  logic prior_valid_q;
+
+  slot_vec_t lone_ready;
+  slot_vec_t starving_ready;
+  slot_vec_t candidates;
+  slot_vec_t oldest;
+  logic pick_valid;
+  slot_t pick_slot;
+
+  // Slots present in this build
+  always_comb begin
+    for (int i = 0; i < MaxSlots; i++) slot_used[i] = (i < Slots);
+  end
+
+  assign coll_free_o = coll_free_i;
+
+  // Issue stage
+  assign stage_killed = stage_q.valid && kill_slots_i[stage_q.slot];
+  assign stage_leaving = stage_q.valid && go_i && !stage_killed;
+  assign can_take_o = !quiesce_i && (!stage_q.valid || stage_leaving || stage_killed);
+
+  always_comb begin
+    issue_o = stage_q;
+    issue_o.valid = stage_leaving;
+  end
+
+  assign stage_o = stage_q;
+
+  // Lone pick: starving first, then greedy, then oldest. The decoder holds a
+  // picked warp back for one cycle, so greedy goes back to the warp picked
+  // two cycles ago and two warps take turns.
+  assign lone_ready = ready_i & slot_used;
+  assign starving_ready = lone_ready & starving;
+  assign candidates = (starving_ready != '0) ? starving_ready : lone_ready;
+
+  always_comb begin
+    for (int i = 0; i < MaxSlots; i++) begin
+      oldest[i] = candidates[i] && ((candidates & older_q[i]) == '0);
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_slot  = '0;
+    if (can_take_o && !gang_i.valid && candidates != '0) begin
+      pick_valid = 1'b1;
+      if (starving_ready == '0 && prior_valid_q && lone_ready[prior_slot_q]) begin
+        pick_slot = prior_slot_q;
+      end else begin
+        for (int i = MaxSlots - 1; i >= 0; i--) begin
+          if (oldest[i]) pick_slot = slot_t'(i);
+        end
+      end
+    end
+  end
+
+  assign pick_valid_o = pick_valid;
+  assign pick_slot_o  = pick_slot;
+
+  always_comb begin
+    stage_d = stage_q;
+    if (stage_leaving || stage_killed) stage_d.valid = 1'b0;
+    if (can_take_o && gang_i.valid) begin
+      stage_d = gang_i;
+    end else if (pick_valid) begin
+      stage_d       = head_i[pick_slot];
+      stage_d.valid = 1'b1;
+      stage_d.slot  = pick_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      last_slot_q <= '0;
+      last_valid_q <= 1'b0;
+      prior_slot_q <= '0;
+      prior_valid_q <= 1'b0;
+    end else begin
+      stage_q <= stage_d;
+      if (pick_valid) begin
+        last_slot_q   <= pick_slot;
+        last_valid_q  <= 1'b1;
+        prior_slot_q  <= last_slot_q;
+        prior_valid_q <= last_valid_q;
+      end
+    end
+  end
+
+  // Age order: a placed warp is younger than every other
+  slot_vec_t older_d[MaxSlots];
+
+  always_comb begin
+    for (int i = 0; i < MaxSlots; i++) begin
+      older_d[i] = older_q[i];
+      if (init_valid_i) older_d[i] = older_q[i] & ~(slot_vec_t'(1) << init_slot_i);
+    end
+    if (init_valid_i) older_d[init_slot_i] = ~(slot_vec_t'(1) << init_slot_i);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < MaxSlots; i++) older_q[i] <= (slot_vec_t'(1) << i) - 1'b1;
+    end else begin
+      older_q <= older_d;
+    end
+  end
+
+  // Ready-but-unissued counters
+  always_comb begin
+    loaded = '0;
+    if (stage_d.valid && (pick_valid || (can_take_o && gang_i.valid))) loaded[stage_d.slot] = 1'b1;
+    waiting = (ready_i | gang_ready_i) & slot_used & ~loaded & ~kill_slots_i;
+    for (int i = 0; i < MaxSlots; i++) starving[i] = wait_q[i] >= StarveLimit;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < MaxSlots; i++) wait_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < MaxSlots; i++) begin
+        if (!waiting[i]) wait_q[i] <= '0;
+        else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+      end
+    end
+  end
+
+  assign starve_o = (starving_ready != '0);
+  assign gang_starve_o = starving & gang_ready_i;
+
+  // Watchdog, once per episode
+  slot_vec_t overdue;
+  slot_t overdue_slot;
+
+  always_comb begin
+    overdue = '0;
+    overdue_slot = '0;
+    if (watchdog_limit_i != '0) begin
+      for (int i = 0; i < MaxSlots; i++) begin
+        overdue[i] = waiting[i] && !reported_q[i] && (wait_q[i] >= watchdog_limit_i);
+      end
+    end
+    for (int i = MaxSlots - 1; i >= 0; i--) begin
+      if (overdue[i]) overdue_slot = slot_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+      err_o <= '0;
+    end else begin
+      reported_q <= reported_q & waiting;
+      err_o <= '0;
+      if (overdue != '0) begin
+        reported_q[overdue_slot] <= 1'b1;
+        err_o.valid <= 1'b1;
+        err_o.irq <= 1'b1;
+        err_o.rec.cls <= ErrWatchdog;
+        err_o.rec.warp <= warp_id(slice_t'(Slice), overdue_slot);
+        err_o.rec.cta <= head_cta_i[overdue_slot];
+        err_o.rec.pc <= head_i[overdue_slot].pc;
+      end
+    end
+  end
+
+  // Performance events
+  logic [3:0] lane_count;
+
+  always_comb begin
+    lane_count = '0;
+    for (int l = 0; l < Lanes; l++) lane_count = lane_count + 4'(stage_q.mask[l]);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_o <= '0;
+    end else begin
+      perf_o.issue <= stage_leaving;
+      perf_o.lanes <= stage_leaving ? lane_count : '0;
+      perf_o.gang <= stage_leaving && ($countones(
+          stage_q.group
+      ) > 1) && (stage_q.group & smask_t'((1 << Slice) - 1)) == '0;
+      perf_o.stall <= (stage_q.valid || lone_ready != '0 || gang_i.valid) && !coll_free_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_o.valid |-> coll_free_i)
+  else $error("gsc_sched: issue without a free collector");
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_o.valid |-> issue_o.group[Slice])
+  else $error("gsc_sched: issue group misses its own slice");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   stage_q.valid && !stage_leaving && !stage_killed |=> stage_q.valid && $stable(
+      stage_q.slot
+  ))
+  else $error("gsc_sched: held issue changed");
+  assert property (@(posedge clk) disable iff (!rst_ni) gang_i.valid |-> can_take_o)
+  else $error("gsc_sched: gang handed to a busy slice");
+  assert property (@(posedge clk) disable iff (!rst_ni) pick_valid |-> ready_i[pick_slot])
+  else $error("gsc_sched: pick of a slot that is not ready");
+  assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !pick_valid && !gang_i.valid)
+  else $error("gsc_sched: new issue under quiesce");
+`endif
+
+endmodule
