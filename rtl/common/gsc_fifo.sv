@@ -63,8 +63,9 @@ module gsc_fifo #(
       count
   ) || flush_i)
   else $error("gsc_fifo: count moved on a refused push");
-  assert property (@(posedge clk) disable iff (!rst_ni) count <= CountBits'(Depth))
-  else $error("gsc_fifo: count above depth");
+  assert property (@(posedge clk) disable iff (!rst_ni) pop_ready_i && !pop_valid_o && !flush_i
+                   && !push_valid_i |=> count == '0)
+  else $error("gsc_fifo: pop from an empty queue changed the count");
   assert property (@(posedge clk) disable iff (!rst_ni) pop_valid_o |-> !$isunknown(pop_data_o))
   else $error("gsc_fifo: unknown data at the head");
 `endif

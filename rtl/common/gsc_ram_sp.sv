@@ -43,8 +43,10 @@ module gsc_ram_sp #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk) req_i |-> !$isunknown({we_i, addr_i}))
   else $error("gsc_ram_sp: unknown control on a request");
-  assert property (@(posedge clk) req_i |-> addr_i < AddrBits'(Depth) || Depth == (1 << AddrBits))
-  else $error("gsc_ram_sp: address out of range");
+  if (Depth != (1 << AddrBits)) begin : g_range_check
+    assert property (@(posedge clk) req_i |-> int'(addr_i) < int'(Depth))
+    else $error("gsc_ram_sp: address out of range");
+  end
 `endif
 
 endmodule

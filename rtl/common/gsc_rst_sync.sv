@@ -5,7 +5,10 @@ module gsc_rst_sync (
     output logic rst_no
 );
 
+  // The last stage is the reset of the logic behind it, which is the point
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stages;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) stages <= '0;

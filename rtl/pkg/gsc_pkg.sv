@@ -1,6 +1,9 @@
 // Greta-SC shared configuration, ISA encoding and inter-unit types
 package gsc_pkg;
 
+  // Some constants serve only the testbench and the register header
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
@@ -675,5 +678,7 @@ package gsc_pkg;
     pc_t pc;
     lmask_t mask;
   } retire_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
