@@ -1,0 +1,1218 @@
+// Unit testbench of gsc_diverge against a model of the split and merge rules
+`timescale 1ns / 1ps
+
+module tb_diverge;
+  import gsc_pkg::*;
+
+  localparam gsc_cfg_t TbCfg = '{
+      num_slices: 2,
+      warps_per_slice: 4,
+      num_cta_slots: 16,
+      rf_rows: 256,
+      num_collectors: 8,
+      smem_bytes: 65536,
+      l1_sets: 64,
+      l1_ways: 4,
+      num_mshrs: 64,
+      icache_sets: 32,
+      icache_ways: 4,
+      max_writes: 32,
+      watchdog_reset: 4096
+  };
+
+  localparam int NumSlices = 2;
+  localparam int NumSlots = 4;
+  localparam int NumWarps = NumSlices * NumSlots;
+  localparam int NumThreads = NumWarps * 8;
+  localparam pc_t BasePc = 32'h0000_1000;
+
+  // Instruction kinds and how a branch picks its lanes
+  localparam int KindAlu = 0;
+  localparam int KindBra = 1;
+  localparam int KindBar = 2;
+  localparam int KindExit = 3;
+
+  localparam int DecideRandom = 0;
+  localparam int DecideLoop = 1;
+  localparam int DecideAlways = 2;
+  localparam int DecideLaneBit = 3;  // plus the bit number
+
+  localparam int StateReady = 0;
+  localparam int StateCtrl = 1;
+  localparam int StateBar = 2;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk = ~clk;
+
+  warp_init_t                 warp_init;
+  kill_t                      kill;
+  fetch_adv_t                 adv;
+  ord_group_t                 ord;
+  kill_t                      bar_release;
+  fault_t     [          1:0] fault;
+  fetch_ctx_t [ MaxWarps-1:0] ctx;
+  exit_evt_t  [MaxSlices-1:0] exit_evt;
+  warp_vec_t                  warp_live;
+  warp_vec_t                  warp_blocked;
+  err_evt_t                   err;
+  logic       [  MaxCtas-1:0] kill_req;
+  br_res_t    [MaxSlices-1:0] br_res;
+
+  warp_vec_t                  gang_joined = '0;
+  warp_vec_t                  gang_hold = '0;
+  gang_e      [ MaxWarps-1:0] gang_width = '0;
+
+  // Unpacked views keep the testbench's variable indices off the wide buses
+  fetch_ctx_t                 ctx_u            [ MaxWarps];
+  logic                       ord_valid;
+  slot_t                      ord_slot;
+  smask_t                     ord_grp;
+  ord_lane_t                  lane_u           [MaxSlices];
+
+  for (genvar g = 0; g < MaxWarps; g++) begin : g_ctx
+    assign ctx_u[g] = ctx[g];
+  end
+
+  assign ord = '{
+          valid: ord_valid,
+          slot: ord_slot,
+          group: ord_grp,
+          lane: {lane_u[3], lane_u[2], lane_u[1], lane_u[0]}
+      };
+
+  gsc_diverge #(
+      .Cfg(TbCfg)
+  ) dut (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .warp_init_i   (warp_init),
+      .kill_i        (kill),
+      .adv_i         (adv),
+      .ord_i         (ord),
+      .bar_release_i (bar_release),
+      .fault_i       (fault),
+      .ctx_o         (ctx),
+      .exit_o        (exit_evt),
+      .warp_live_o   (warp_live),
+      .warp_blocked_o(warp_blocked),
+      .err_o         (err),
+      .kill_req_o    (kill_req),
+      .gang_joined_i (gang_joined),
+      .gang_hold_i   (gang_hold),
+      .gang_width_i  (gang_width),
+      .br_res_o      (br_res)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  bit parity_expected = 1'b0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Fixed-seed generator
+  logic [31:0] rng_state = 32'h2545_f491;
+
+  function automatic int rand_below(int n);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return int'(rng_state % n);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Program
+  // ---------------------------------------------------------------------------
+
+  int prog_kind  [$];
+  int prog_cond  [$];
+  int prog_target[$];
+  int prog_reconv[$];
+  int prog_decide[$];
+  int final_exit;
+
+  function automatic int emit(int kind, int cond, int target, int reconv, int decide);
+    prog_kind.push_back(kind);
+    prog_cond.push_back(cond);
+    prog_target.push_back(target);
+    prog_reconv.push_back(reconv);
+    prog_decide.push_back(decide);
+    return prog_kind.size() - 1;
+  endfunction
+
+  function automatic void clear_program();
+    prog_kind.delete();
+    prog_cond.delete();
+    prog_target.delete();
+    prog_reconv.delete();
+    prog_decide.delete();
+  endfunction
+
+  // Structured random code: blocks of ALU, if/else, loops, conditional exits
+  // and, at the top level only, barriers. Built with an explicit stack.
+  function automatic void gen_random(bit with_bar, bit with_exit);
+    int open_kind[$];
+    int open_at[$];
+    int open_patch[$];
+    int open_left[$];
+    int depth;
+    int choice;
+    int at;
+    int jump;
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    open_kind.push_back(0);
+    open_at.push_back(0);
+    open_patch.push_back(0);
+    open_left.push_back(3 + rand_below(4));
+    while (open_kind.size() > 0) begin
+      depth = open_kind.size() - 1;
+      if (open_left[depth] == 0) begin
+        // close the innermost block
+        case (open_kind[depth])
+          1: begin  // then part done: jump over the else part
+            jump = emit(KindBra, int'(CondAlways), 0, 0, DecideAlways);
+            prog_target[open_at[depth]] = prog_kind.size();
+            open_kind[depth] = 2;
+            open_patch[depth] = jump;
+            open_left[depth] = rand_below(3);
+            continue;
+          end
+          2: begin  // else part done
+            prog_target[open_patch[depth]] = prog_kind.size();
+            prog_reconv[open_patch[depth]] = prog_kind.size();
+            prog_reconv[open_at[depth]]    = prog_kind.size();
+          end
+          3: begin  // loop body done
+            void'(
+                emit(KindBra, int'(CondNonzero), open_at[depth], prog_kind.size() + 1, DecideLoop));
+          end
+          default: ;
+        endcase
+        void'(open_kind.pop_back());
+        void'(open_at.pop_back());
+        void'(open_patch.pop_back());
+        void'(open_left.pop_back());
+        continue;
+      end
+      open_left[depth]--;
+      choice = rand_below(10);
+      if (choice < 3 || depth >= 3) begin
+        void'(emit(KindAlu, 0, 0, 0, 0));
+      end else if (choice < 6) begin
+        at = emit(KindBra, (rand_below(2) == 0) ? int'(CondNonzero) : int'(CondZero), 0, 0,
+                  DecideRandom);
+        open_kind.push_back(1);
+        open_at.push_back(at);
+        open_patch.push_back(0);
+        open_left.push_back(1 + rand_below(3));
+      end else if (choice < 8) begin
+        open_kind.push_back(3);
+        open_at.push_back(prog_kind.size());
+        open_patch.push_back(0);
+        open_left.push_back(1 + rand_below(3));
+      end else if (choice < 9 && with_exit) begin
+        at = prog_kind.size();
+        void'(emit(KindBra, int'(CondNonzero), at + 2, at + 2, DecideRandom));
+        void'(emit(KindExit, 0, 0, 0, 0));
+      end else if (with_bar && depth == 0) begin
+        void'(emit(KindBar, 0, 0, 0, 0));
+      end else begin
+        void'(emit(KindAlu, 0, 0, 0, 0));
+      end
+    end
+    final_exit = emit(KindExit, 0, 0, 0, 0);
+  endfunction
+
+  // Three nested if/else levels on lane bits 0, 1 and 2 give eight splits.
+  // The leaves either exit on their own or fall through to a common exit.
+  function automatic void gen_leaf(bit leaf_exit);
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    if (leaf_exit) void'(emit(KindExit, 0, 0, 0, 0));
+  endfunction
+
+  function automatic int open_if(int bit_number);
+    return emit(KindBra, int'(CondNonzero), 0, 0, DecideLaneBit + bit_number);
+  endfunction
+
+  function automatic int open_else(int branch);
+    int jump = emit(KindBra, int'(CondAlways), 0, 0, DecideAlways);
+    prog_target[branch] = prog_kind.size();
+    return jump;
+  endfunction
+
+  function automatic void close_if(int branch, int jump);
+    prog_target[jump]   = prog_kind.size();
+    prog_reconv[jump]   = prog_kind.size();
+    prog_reconv[branch] = prog_kind.size();
+  endfunction
+
+  function automatic void gen_level2(bit leaf_exit);
+    int branch = open_if(2);
+    int jump;
+    gen_leaf(leaf_exit);
+    jump = open_else(branch);
+    gen_leaf(leaf_exit);
+    close_if(branch, jump);
+  endfunction
+
+  function automatic void gen_level1(bit leaf_exit);
+    int branch = open_if(1);
+    int jump;
+    gen_level2(leaf_exit);
+    jump = open_else(branch);
+    gen_level2(leaf_exit);
+    close_if(branch, jump);
+  endfunction
+
+  function automatic void gen_eight(bit leaf_exit);
+    int branch = open_if(0);
+    int jump;
+    gen_level1(leaf_exit);
+    jump = open_else(branch);
+    gen_level1(leaf_exit);
+    close_if(branch, jump);
+    final_exit = emit(KindExit, 0, 0, 0, 0);
+  endfunction
+
+  // Straight code around two barriers with a divergent if/else between them
+  function automatic void gen_barrier();
+    int br;
+    int jump;
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    br = emit(KindBra, int'(CondNonzero), 0, 0, DecideRandom);
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    jump = emit(KindBra, int'(CondAlways), 0, 0, DecideAlways);
+    prog_target[br] = prog_kind.size();
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    prog_target[jump] = prog_kind.size();
+    prog_reconv[jump] = prog_kind.size();
+    prog_reconv[br]   = prog_kind.size();
+    void'(emit(KindBar, 0, 0, 0, 0));
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    void'(emit(KindBar, 0, 0, 0, 0));
+    final_exit = emit(KindExit, 0, 0, 0, 0);
+  endfunction
+
+  // Exits on one side of an if/else and a barrier at the end of the other,
+  // so the barrier's next PC is the merge point
+  function automatic void gen_barrier_exit();
+    int br;
+    int jump;
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    br = emit(KindBra, int'(CondZero), 0, 0, DecideRandom);
+    void'(emit(KindExit, 0, 0, 0, 0));
+    jump = emit(KindBra, int'(CondAlways), 0, 0, DecideAlways);
+    prog_target[br] = prog_kind.size();
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    void'(emit(KindBar, 0, 0, 0, 0));
+    prog_target[jump] = prog_kind.size();
+    prog_reconv[jump] = prog_kind.size();
+    prog_reconv[br]   = prog_kind.size();
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    void'(emit(KindBar, 0, 0, 0, 0));
+    final_exit = emit(KindExit, 0, 0, 0, 0);
+  endfunction
+
+  function automatic pc_t pc_of(int index);
+    return BasePc + pc_t'(index) * 8;
+  endfunction
+
+  function automatic int index_of(pc_t pc);
+    return int'((pc - BasePc) >> 3);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of one warp's splits and merge points (PCs as instruction indices)
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit         valid;
+    int         pc;
+    logic [7:0] mask;
+    int         state;
+    int         link;
+    int         since;
+  } model_split_t;
+
+  typedef struct {
+    bit         valid;
+    int         reconv;
+    logic [7:0] expected;
+    logic [7:0] arrived;
+    int         outer;
+  } model_merge_t;
+
+  model_split_t       msplit     [NumWarps] [16];
+  model_merge_t       mmerge     [NumWarps] [16];
+  logic         [7:0] mlive      [NumWarps];
+  logic         [7:0] minit      [NumWarps];
+  bit                 mmerge_en  [NumWarps];
+  int                 mcta       [NumWarps];
+  bit                 mused      [NumWarps];
+  int                 final_count[NumWarps];
+
+  function automatic int m_find(int w, logic [7:0] mask);
+    for (int i = 0; i < 16; i++) begin
+      if (msplit[w][i].valid && msplit[w][i].mask == mask) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void m_add(int w, int pc, logic [7:0] mask, int link);
+    for (int i = 0; i < 16; i++) begin
+      if (!msplit[w][i].valid) begin
+        msplit[w][i] = '{
+            valid: 1'b1,
+            pc: pc,
+            mask: mask,
+            state: StateReady,
+            link: link,
+            since: cycle
+        };
+        return;
+      end
+    end
+    check(0, "model ran out of splits");
+  endfunction
+
+  // A split lands at pc: it parks when pc is its merge point, and a complete
+  // merge point turns into a split that may park at the next one out
+  function automatic void m_place(int w, int pc, logic [7:0] mask, int link);
+    int         cpc = pc;
+    logic [7:0] cmask = mask;
+    int         clink = link;
+    while (cmask != '0) begin
+      if (clink >= 0 && cpc == mmerge[w][clink].reconv) begin
+        mmerge[w][clink].arrived |= cmask;
+        if (mmerge[w][clink].arrived != mmerge[w][clink].expected) return;
+        mmerge[w][clink].valid = 1'b0;
+        cpc = mmerge[w][clink].reconv;
+        cmask = mmerge[w][clink].expected;
+        clink = mmerge[w][clink].outer;
+      end else begin
+        m_add(w, cpc, cmask, clink);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int m_new_merge(int w, int reconv, logic [7:0] expected, int outer);
+    for (int j = 0; j < 16; j++) begin
+      if (!mmerge[w][j].valid) begin
+        mmerge[w][j] = '{
+            valid: 1'b1,
+            reconv: reconv,
+            expected: expected,
+            arrived: '0,
+            outer: outer
+        };
+        return j;
+      end
+    end
+    check(0, "model ran out of merge entries");
+    return -1;
+  endfunction
+
+  function automatic void m_init(int w, int cta, logic [7:0] live, bit merge_en);
+    for (int i = 0; i < 16; i++) begin
+      msplit[w][i].valid = 1'b0;
+      mmerge[w][i].valid = 1'b0;
+    end
+    mlive[w]       = live;
+    minit[w]       = live;
+    mmerge_en[w]   = merge_en;
+    mcta[w]        = cta;
+    mused[w]       = 1'b1;
+    final_count[w] = 0;
+    m_add(w, 0, live, -1);
+  endfunction
+
+  function automatic void m_clear(int w);
+    for (int i = 0; i < 16; i++) begin
+      msplit[w][i].valid = 1'b0;
+      mmerge[w][i].valid = 1'b0;
+    end
+    mlive[w] = '0;
+  endfunction
+
+  function automatic void m_adv(int w, int i, int next_pc, bit ctrl);
+    int link = msplit[w][i].link;
+    if (!ctrl && link >= 0 && next_pc == mmerge[w][link].reconv) begin
+      logic [7:0] mask = msplit[w][i].mask;
+      msplit[w][i].valid = 1'b0;
+      m_place(w, next_pc, mask, link);
+    end else begin
+      msplit[w][i].pc    = next_pc;
+      msplit[w][i].state = ctrl ? StateCtrl : StateReady;
+    end
+  endfunction
+
+  function automatic void m_branch(int w, int i, logic [7:0] taken, int target, int reconv);
+    logic [7:0] mask = msplit[w][i].mask;
+    int         link = msplit[w][i].link;
+    int         fall = msplit[w][i].pc;
+    logic [7:0] t = mask & taken;
+    logic [7:0] f = mask & ~taken;
+    int         merge;
+    msplit[w][i].valid = 1'b0;
+    if (f == '0) begin
+      m_place(w, target, t, link);
+    end else if (t == '0) begin
+      m_place(w, fall, f, link);
+    end else if (mmerge_en[w]) begin
+      merge = m_new_merge(w, reconv, mask, link);
+      m_place(w, target, t, merge);
+      m_place(w, fall, f, merge);
+    end else begin
+      m_place(w, target, t, link);
+      m_place(w, fall, f, link);
+    end
+  endfunction
+
+  function automatic void m_exit(int w, int i);
+    logic [7:0] lanes = msplit[w][i].mask;
+    bit         again;
+    msplit[w][i].valid = 1'b0;
+    mlive[w] &= ~lanes;
+    for (int j = 0; j < 16; j++) begin
+      if (mmerge[w][j].valid) mmerge[w][j].expected &= ~lanes;
+    end
+    again = 1'b1;
+    while (again) begin
+      again = 1'b0;
+      for (int j = 0; j < 16; j++) begin
+        if (mmerge[w][j].valid && mmerge[w][j].arrived == mmerge[w][j].expected) begin
+          mmerge[w][j].valid = 1'b0;
+          m_place(w, mmerge[w][j].reconv, mmerge[w][j].expected, mmerge[w][j].outer);
+          again = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Other splits that have been ready long enough for the unit to see them
+  function automatic int m_ready_others(int w, int except);
+    int n = 0;
+    for (int i = 0; i < 16; i++) begin
+      if (i != except && msplit[w][i].valid && msplit[w][i].state == StateReady &&
+          msplit[w][i].since + 4 <= cycle) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic [7:0] m_bar_lanes(int w);
+    logic [7:0] lanes = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (msplit[w][i].valid && msplit[w][i].state == StateBar) lanes |= msplit[w][i].mask;
+    end
+    return lanes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stand-ins for fetch, decode, the collectors and the CTA barrier
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int         due;
+    int         w;
+    int         split;
+    int         pc;
+    logic [7:0] mask;
+    logic [7:0] taken;
+  } ord_event_t;
+
+  ord_event_t ord_queue[$];
+
+  typedef struct {
+    int         w;
+    logic [7:0] mask;
+    bit         halt;
+  } exit_expect_t;
+
+  exit_expect_t exits_expected[$];
+  exit_expect_t exits_optional[$];  // halts of a CTA killed before their report
+
+  bit decisions[NumThreads][$];
+  int trace[NumThreads][$];
+  int loop_count[NumThreads];
+  bit halted[NumThreads];
+  bit dead[NumWarps];
+  int bar_count[MaxCtas];
+  int release_due[MaxCtas];
+  int rotate_warp = -1;
+  logic [7:0] rotate_mask;
+
+  function automatic warp_t warp_of(int w);
+    return warp_id(slice_t'(w / NumSlots), slot_t'(w % NumSlots));
+  endfunction
+
+  function automatic int live_threads(int cta);
+    int n = 0;
+    for (int w = 0; w < NumWarps; w++) begin
+      if (mused[w] && !dead[w] && mcta[w] == cta) n += $countones(mlive[w]);
+    end
+    return n;
+  endfunction
+
+  function automatic void barrier_check(int cta);
+    if (bar_count[cta] > 0 && bar_count[cta] == live_threads(cta) && release_due[cta] < 0) begin
+      release_due[cta] = cycle + 3 + rand_below(4);
+    end
+  endfunction
+
+  // Lanes that take a branch, decided here and remembered per thread
+  function automatic logic [7:0] decide(int w, int index, logic [7:0] mask);
+    logic [7:0] taken = '0;
+    for (int l = 0; l < 8; l++) begin
+      int thread = w * 8 + l;
+      bit take;
+      if (!mask[l]) continue;
+      case (prog_decide[index])
+        DecideAlways: take = 1'b1;
+        DecideLoop: begin
+          take = (loop_count[thread] < 3) && (rand_below(2) == 0);
+          loop_count[thread] = take ? loop_count[thread] + 1 : 0;
+        end
+        DecideRandom: take = (rand_below(2) == 0);
+        default: take = l[prog_decide[index]-DecideLaneBit];
+      endcase
+      taken[l] = take;
+      decisions[thread].push_back(take);
+    end
+    return taken;
+  endfunction
+
+  task automatic drive_idle();
+    warp_init = '0;
+    kill      = '0;
+    adv       = '0;
+    ord_valid = 1'b0;
+    ord_slot  = '0;
+    ord_grp   = '0;
+    for (int s = 0; s < MaxSlices; s++) lane_u[s] = '0;
+    bar_release = '0;
+    fault       = '0;
+  endtask
+
+  // Fetch one presented split: compare with the model, retire, advance
+  task automatic fetch_one();
+    int candidates[$];
+    int w;
+    int i;
+    int index;
+    int kind;
+    fetch_ctx_t c;
+    for (int k = 0; k < NumWarps; k++) begin
+      if (mused[k] && !dead[k] && ctx_u[warp_of(k)].valid) candidates.push_back(k);
+    end
+    if (candidates.size() == 0 || rand_below(8) == 0) return;
+    w = candidates[rand_below(candidates.size())];
+    c = ctx_u[warp_of(w)];
+    i = m_find(w, c.mask[7:0]);
+    check(i >= 0, $sformatf("warp %0d presents mask %b that the model lacks", w, c.mask[7:0]));
+    if (i < 0) return;
+    check(msplit[w][i].state == StateReady && pc_of(msplit[w][i].pc) == c.pc, $sformatf(
+          "warp %0d split %b presented at %h, model at %h state %0d",
+          w,
+          c.mask[7:0],
+          c.pc,
+          pc_of(
+              msplit[w][i].pc
+          ),
+          msplit[w][i].state
+          ));
+    check(c.stop_valid == (msplit[w][i].link >= 0) && (!c.stop_valid || c.stop_pc == pc_of(
+          mmerge[w][msplit[w][i].link].reconv)), $sformatf(
+          "warp %0d split %b stop PC %h", w, c.mask[7:0], c.stop_pc));
+    check(c.mask[31:8] == '0 && c.width == GangOne, "lone warp shows a gang mask");
+    index = index_of(c.pc);
+    kind  = prog_kind[index];
+    for (int l = 0; l < 8; l++) begin
+      if (c.mask[l]) trace[w*8+l].push_back(index);
+    end
+    if (index == final_exit) final_count[w]++;
+
+    if (kind == KindAlu && m_ready_others(
+            w, i
+        ) > 0 &&
+            !(msplit[w][i].link >= 0 && index + 1 == mmerge[w][msplit[w][i].link].reconv)) begin
+      rotate_warp = w;
+      rotate_mask = c.mask[7:0];
+    end
+    adv.valid   = 1'b1;
+    adv.warp    = warp_of(w);
+    adv.split   = c.split;
+    adv.next_pc = c.pc + 8;
+    adv.ctrl    = (kind != KindAlu);
+    m_adv(w, i, index + 1, kind != KindAlu);
+    if (kind != KindAlu) begin
+      ord_event_t e;
+      e.due   = cycle + 1 + rand_below(6);
+      e.w     = w;
+      e.split = int'(c.split);
+      e.pc    = index;
+      e.mask  = c.mask[7:0];
+      e.taken = (kind == KindBra) ? decide(w, index, c.mask[7:0]) : '0;
+      ord_queue.push_back(e);
+    end
+  endtask
+
+  // One ordered-path group per cycle
+  task automatic send_ord();
+    ord_event_t e;
+    int         found = -1;
+    int         i;
+    int         kind;
+    int         slice;
+    for (int k = 0; k < ord_queue.size(); k++) begin
+      if (ord_queue[k].due <= cycle) begin
+        found = k;
+        break;
+      end
+    end
+    if (found < 0) return;
+    e = ord_queue[found];
+    ord_queue.delete(found);
+    if (dead[e.w]) return;
+    kind  = prog_kind[e.pc];
+    slice = e.w / NumSlots;
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(e.w % NumSlots);
+    ord_grp   = smask_t'(1 << slice);
+    lane_u[slice].valid = 1'b1;
+    lane_u[slice].slot  = ord_slot;
+    lane_u[slice].split = split_t'(e.split);
+    lane_u[slice].cta   = cta_t'(mcta[e.w]);
+    lane_u[slice].pc    = pc_of(e.pc);
+    lane_u[slice].mask  = e.mask;
+    lane_u[slice].dec.pipe = PipeCtrl;
+    case (kind)
+      KindBra: begin
+        logic [15:0] target_offset = 16'(prog_target[e.pc] - e.pc);
+        logic [15:0] reconv_offset = 16'(prog_reconv[e.pc] - e.pc);
+        lane_u[slice].dec.op  = OpBra;
+        lane_u[slice].dec.rb  = reg_t'(prog_cond[e.pc] << 4);
+        lane_u[slice].dec.imm = {target_offset, reconv_offset};
+        for (int l = 0; l < 8; l++) begin
+          bit holds = e.taken[l];
+          if (prog_cond[e.pc] == int'(CondZero)) begin
+            lane_u[slice].a[l] = holds ? 32'd0 : 32'(1 + rand_below(1000));
+          end else begin
+            lane_u[slice].a[l] = holds ? 32'(1 + rand_below(1000)) : 32'd0;
+          end
+        end
+      end
+      KindBar: lane_u[slice].dec.op = OpBar;
+      default: lane_u[slice].dec.op = OpExit;
+    endcase
+
+    i = m_find(e.w, e.mask);
+    check(i >= 0 && msplit[e.w][i].state == StateCtrl, "resolution for a split that does not wait");
+    if (i < 0) return;
+    case (kind)
+      KindBra: m_branch(e.w, i, e.taken, prog_target[e.pc], prog_reconv[e.pc]);
+      KindBar: begin
+        msplit[e.w][i].state = StateBar;
+        bar_count[mcta[e.w]] += $countones(e.mask);
+        barrier_check(mcta[e.w]);
+      end
+      default: begin
+        m_exit(e.w, i);
+        exits_expected.push_back('{w: e.w, mask: e.mask, halt: 1'b0});
+        barrier_check(mcta[e.w]);
+      end
+    endcase
+  endtask
+
+  task automatic send_release();
+    for (int cta = 0; cta < MaxCtas; cta++) begin
+      if (release_due[cta] >= 0 && release_due[cta] <= cycle) begin
+        // every live split of the CTA's warps waits at the barrier now
+        for (int w = 0; w < NumWarps; w++) begin
+          if (mused[w] && !dead[w] && mcta[w] == cta && mlive[w] != '0) begin
+            check(m_bar_lanes(w) == mlive[w] && warp_blocked[warp_of(w)], $sformatf(
+                  "warp %0d not blocked at a complete barrier", w));
+          end
+        end
+        bar_release.valid = 1'b1;
+        bar_release.cta   = cta_t'(cta);
+        release_due[cta]  = -1;
+        bar_count[cta]    = 0;
+        for (int w = 0; w < NumWarps; w++) begin
+          if (mused[w] && !dead[w] && mcta[w] == cta) begin
+            for (int i = 0; i < 16; i++) begin
+              if (msplit[w][i].valid && msplit[w][i].state == StateBar) begin
+                msplit[w][i].valid = 1'b0;
+                m_place(w, msplit[w][i].pc, msplit[w][i].mask, msplit[w][i].link);
+              end
+            end
+          end
+        end
+        return;
+      end
+    end
+  endtask
+
+  task automatic send_fault(int w);
+    logic [7:0] waiting = m_bar_lanes(w);
+    fault[0].valid = 1'b1;
+    fault[0].slot  = slot_t'(w % NumSlots);
+    fault[0].group = smask_t'(1 << (w / NumSlots));
+    fault[0].cta   = cta_t'(mcta[w]);
+    exits_expected.push_back('{w: w, mask: mlive[w], halt: 1'b1});
+    for (int l = 0; l < 8; l++) begin
+      if (mlive[w][l]) halted[w*8+l] = 1'b1;
+    end
+    bar_count[mcta[w]] -= $countones(waiting);
+    m_clear(w);
+    dead[w] = 1'b1;
+    barrier_check(mcta[w]);
+  endtask
+
+  task automatic send_kill(int cta);
+    kill.valid = 1'b1;
+    kill.cta   = cta_t'(cta);
+    for (int k = exits_expected.size() - 1; k >= 0; k--) begin
+      if (exits_expected[k].halt && mcta[exits_expected[k].w] == cta) begin
+        exits_optional.push_back(exits_expected[k]);
+        exits_expected.delete(k);
+      end
+    end
+    for (int w = 0; w < NumWarps; w++) begin
+      if (mused[w] && mcta[w] == cta) begin
+        for (int l = 0; l < 8; l++) begin
+          if (mlive[w][l]) halted[w*8+l] = 1'b1;
+        end
+        m_clear(w);
+        dead[w] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic monitor_exits();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (exit_evt[s].valid) begin
+        int found = -1;
+        for (int k = 0; k < exits_expected.size(); k++) begin
+          if (warp_of(
+                  exits_expected[k].w
+              ) == exit_evt[s].warp && exits_expected[k].mask == exit_evt[s].mask &&
+                  exits_expected[k].halt == exit_evt[s].halt &&
+                  cta_t'(mcta[exits_expected[k].w]) == exit_evt[s].cta) begin
+            found = k;
+            break;
+          end
+        end
+        if (found < 0) begin
+          for (int k = 0; k < exits_optional.size(); k++) begin
+            if (warp_of(
+                    exits_optional[k].w
+                ) == exit_evt[s].warp && exits_optional[k].mask == exit_evt[s].mask &&
+                    exit_evt[s].halt) begin
+              exits_optional.delete(k);
+              found = -2;
+              break;
+            end
+          end
+          if (found == -2) continue;
+        end
+        check(found >= 0, $sformatf(
+              "unexpected exit report warp %h mask %b halt %0d",
+              exit_evt[s].warp,
+              exit_evt[s].mask,
+              exit_evt[s].halt
+              ));
+        if (found >= 0) exits_expected.delete(found);
+      end
+    end
+  endtask
+
+  // Each thread alone through the program with its own branch decisions
+  function automatic void check_traces(int w);
+    for (int l = 0; l < 8; l++) begin
+      int thread = w * 8 + l;
+      int pc = 0;
+      int step = 0;
+      int ref_trace[$];
+      int kind;
+      bit ok = 1'b1;
+      if (!minit[w][l]) begin
+        check(trace[thread].size() == 0, $sformatf("thread %0d retired without being live", thread
+              ));
+        continue;
+      end
+      while (step < 100000) begin
+        ref_trace.push_back(pc);
+        kind = prog_kind[pc];
+        if (kind == KindExit) break;
+        if (kind == KindBra) begin
+          if (decisions[thread].size() == 0) break;
+          pc = decisions[thread].pop_front() ? prog_target[pc] : pc + 1;
+        end else begin
+          pc = pc + 1;
+        end
+        step++;
+      end
+      if (halted[thread]) begin
+        ok = trace[thread].size() <= ref_trace.size();
+        for (int k = 0; k < trace[thread].size() && ok; k++) begin
+          ok = (trace[thread][k] == ref_trace[k]);
+        end
+      end else begin
+        ok = (trace[thread].size() == ref_trace.size());
+        for (int k = 0; k < trace[thread].size() && ok; k++) begin
+          ok = (trace[thread][k] == ref_trace[k]);
+        end
+      end
+      check(ok, $sformatf(
+            "thread %0d retired %0d instructions off its own path (expected %0d)",
+            thread,
+            trace[thread].size(),
+            ref_trace.size()
+            ));
+    end
+  endfunction
+
+  // A presented context changes only on an advance, a kill or a halt of its warp
+  fetch_ctx_t ctx_before[NumWarps];
+
+  task automatic tick();
+    for (int w = 0; w < NumWarps; w++) ctx_before[w] = ctx_u[warp_of(w)];
+    @(posedge clk);
+    #1;
+    cycle++;
+    for (int w = 0; w < NumWarps; w++) begin
+      if (ctx_before[w].valid && !(adv.valid && adv.warp == warp_of(
+              w
+          )) && !kill.valid && !fault[0].valid && !(warp_init.valid && warp_init.warp == warp_of(
+              w
+          ))) begin
+        check(ctx_u[warp_of(w)] == ctx_before[w], $sformatf(
+              "warp %0d context changed without an advance", w));
+      end
+    end
+    drive_idle();
+    monitor_exits();
+    if (rotate_warp >= 0) begin
+      check(!ctx_u[warp_of(rotate_warp)].valid || ctx_u[warp_of(rotate_warp
+            )].mask[7:0] != rotate_mask, $sformatf(
+            "warp %0d did not rotate to its other ready split", rotate_warp));
+      rotate_warp = -1;
+    end
+    if (!parity_expected) check(!err.valid && kill_req == '0, "table parity error reported");
+  endtask
+
+  // Run the current program on a set of warps until every thread has ended
+  task automatic run_phase(string name, int warps[$], int ctas[$], bit merge_en, int fault_warp,
+                           int fault_at, int kill_cta, int kill_at);
+    int start_cycle = cycle;
+    bit busy;
+    for (int t = 0; t < NumThreads; t++) begin
+      decisions[t].delete();
+      trace[t].delete();
+      loop_count[t] = 0;
+      halted[t] = 1'b0;
+    end
+    for (int w = 0; w < NumWarps; w++) begin
+      mused[w] = 1'b0;
+      dead[w]  = 1'b0;
+      mlive[w] = '0;
+    end
+    for (int cta = 0; cta < MaxCtas; cta++) begin
+      bar_count[cta]   = 0;
+      release_due[cta] = -1;
+    end
+    ord_queue.delete();
+    exits_expected.delete();
+    exits_optional.delete();
+
+    // one warp_init per cycle
+    for (int k = 0; k < warps.size(); k++) begin
+      logic [7:0] live = (rand_below(4) == 0) ? 8'(8'hff >> rand_below(7)) : 8'hff;
+      if (name == "eight splits, exit at leaves" || name == "eight splits, merge" ||
+          name == "eight splits, merge disabled") begin
+        live = 8'hff;
+      end
+      warp_init.valid = 1'b1;
+      warp_init.warp  = warp_of(warps[k]);
+      warp_init.cta   = cta_t'(ctas[k]);
+      warp_init.pc    = BasePc;
+      warp_init.live  = live;
+      warp_init.gang  = GangOne;
+      warp_init.policy.merge_en = merge_en;
+      m_init(warps[k], ctas[k], live, merge_en);
+      tick();
+    end
+
+    busy = 1'b1;
+    while (busy && cycle - start_cycle < 20000) begin
+      if (cycle - start_cycle == fault_at && fault_warp >= 0 && !dead[fault_warp] &&
+          mlive[fault_warp] != '0) begin
+        // drop its queued resolutions, and send nothing else for it this cycle
+        for (int k = ord_queue.size() - 1; k >= 0; k--) begin
+          if (ord_queue[k].w == fault_warp) ord_queue.delete(k);
+        end
+        send_fault(fault_warp);
+      end
+      if (cycle - start_cycle == kill_at && kill_cta >= 0) begin
+        send_kill(kill_cta);
+      end
+      send_release();
+      send_ord();
+      fetch_one();
+      tick();
+      busy = 1'b0;
+      for (int w = 0; w < NumWarps; w++) begin
+        if (mused[w] && !dead[w] && mlive[w] != '0) busy = 1'b1;
+      end
+    end
+    check(!busy, {name, ": threads still live after 20000 cycles"});
+    repeat (8) tick();
+
+    check(exits_expected.size() == 0, $sformatf(
+          "%s: %0d exit reports missing", name, exits_expected.size()));
+    foreach (exits_expected[k]) begin
+      $display("  missing: warp %0d mask %b halt %0d (fault warp %0d at %0d, kill %0d at %0d)",
+               exits_expected[k].w, exits_expected[k].mask, exits_expected[k].halt, fault_warp,
+               fault_at, kill_cta, kill_at);
+    end
+    for (int k = 0; k < warps.size(); k++) begin
+      check(!warp_live[warp_of(warps[k])] && !ctx_u[warp_of(warps[k])].valid, $sformatf(
+            "%s: warp %0d still live", name, warps[k]));
+      check_traces(warps[k]);
+      if (name == "eight splits, merge") begin
+        check(final_count[warps[k]] == 1, "eight splits did not reconverge before the exit");
+      end
+      if (name == "eight splits, merge disabled") begin
+        check(final_count[warps[k]] == 8, "eight splits merged with merging disabled");
+      end
+    end
+  endtask
+
+  // A joined pair (slot 1 of slices 0 and 1) runs straight code with a
+  // uniform branch: only the leader shows, with both members' lanes
+  task automatic gang_phase();
+    warp_t            leader = warp_of(1);
+    warp_t            member = warp_of(5);
+    logic       [7:0] live_member = 8'h3f;
+    pc_t              expect_pc           [$];
+    int               kinds               [$];
+    fetch_ctx_t       c;
+
+    clear_program();
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    void'(emit(KindBra, int'(CondAlways), 3, 3, DecideAlways));
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    void'(emit(KindAlu, 0, 0, 0, 0));
+    final_exit = emit(KindExit, 0, 0, 0, 0);
+    expect_pc = '{pc_of(0), pc_of(1), pc_of(3), pc_of(4)};
+
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    warp_init.valid = 1'b1;
+    warp_init.warp = leader;
+    warp_init.cta = 4'd6;
+    warp_init.pc = BasePc;
+    warp_init.live = 8'hff;
+    warp_init.gang = GangTwo;
+    warp_init.policy.merge_en = 1'b1;
+    tick();
+    warp_init.valid = 1'b1;
+    warp_init.warp = member;
+    warp_init.cta = 4'd6;
+    warp_init.pc = BasePc;
+    warp_init.live = live_member;
+    warp_init.gang = GangTwo;
+    warp_init.policy.merge_en = 1'b1;
+    tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, "forming gang is presented");
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+
+    foreach (expect_pc[k]) begin
+      int kind = prog_kind[index_of(expect_pc[k])];
+      tick();
+      c = ctx_u[leader];
+      check(
+          c.valid && c.pc == expect_pc[k] && c.width == GangTwo &&
+            c.mask == gmask_t'({live_member, 8'hff}) && !ctx_u[member].valid,
+          $sformatf(
+          "joined pair context at step %0d: valid %0d pc %h mask %h width %0d",
+          k,
+          c.valid,
+          c.pc,
+          c.mask,
+          c.width
+          ));
+      adv.valid   = 1'b1;
+      adv.warp    = leader;
+      adv.split   = c.split;
+      adv.next_pc = c.pc + 8;
+      adv.ctrl    = (kind != KindAlu);
+      if (kind != KindAlu) begin
+        tick();
+        check(!ctx_u[leader].valid, "joined pair presented while its branch or exit waits");
+        ord_valid = 1'b1;
+        ord_slot  = slot_t'(1);
+        ord_grp   = 4'b0011;
+        for (int m = 0; m < 2; m++) begin
+          lane_u[m].valid   = 1'b1;
+          lane_u[m].slot    = slot_t'(1);
+          lane_u[m].split   = c.split;
+          lane_u[m].cta     = 4'd6;
+          lane_u[m].pc      = c.pc;
+          lane_u[m].mask    = (m == 0) ? 8'hff : live_member;
+          lane_u[m].dec.op  = (kind == KindBra) ? OpBra : OpExit;
+          lane_u[m].dec.rb  = '0;
+          lane_u[m].dec.imm = {16'd2, 16'd2};
+        end
+        if (kind == KindExit) begin
+          exits_expected.push_back('{w: 1, mask: 8'hff, halt: 1'b0});
+          exits_expected.push_back('{w: 5, mask: live_member, halt: 1'b0});
+        end
+        tick();
+        tick();
+      end
+    end
+    repeat (4) tick();
+    check(exits_expected.size() == 0, "joined pair exit reports missing");
+    check(!warp_live[leader] && !warp_live[member], "joined pair still live after its exit");
+    gang_joined = '0;
+    gang_width  = '0;
+  endtask
+
+  // A flipped bit in a stored split must be reported on its next read
+  task automatic parity_phase();
+    bit seen_err = 1'b0;
+    bit seen_kill = 1'b0;
+    warp_init.valid = 1'b1;
+    warp_init.warp = warp_of(2);
+    warp_init.cta = 4'd9;
+    warp_init.pc = BasePc;
+    warp_init.live = 8'hff;
+    warp_init.policy.merge_en = 1'b1;
+    tick();
+    tick();
+    check(ctx_u[warp_of(2)].valid, "warp for the parity test not presented");
+    dut.g_slice[0].g_slot[2].g_warp.u_warp.split_q[ctx_u[warp_of(2)].split].pc[7] ^= 1'b1;
+    parity_expected = 1'b1;
+    adv.valid = 1'b1;
+    adv.warp = warp_of(2);
+    adv.split = ctx_u[warp_of(2)].split;
+    adv.next_pc = ctx_u[warp_of(2)].pc + 8;
+    for (int k = 0; k < 4; k++) begin
+      tick();
+      if (err.valid) begin
+        seen_err = 1'b1;
+        check(err.rec.cls == ErrTableParity && err.rec.warp == warp_of(2) && err.rec.cta == 4'd9,
+              "parity record names the wrong class, warp or CTA");
+      end
+      if (kill_req != '0) begin
+        seen_kill = 1'b1;
+        check(kill_req == 16'h0200, "parity kill request for the wrong CTA");
+      end
+    end
+    check(seen_err && seen_kill, "flipped split bit not reported");
+    kill.valid = 1'b1;
+    kill.cta   = 4'd9;
+    tick();
+    tick();
+    parity_expected = 1'b0;
+    tick();
+    check(!warp_live[warp_of(2)], "killed warp still live");
+  endtask
+
+  initial begin
+    int warps[$];
+    int ctas [$];
+
+    drive_idle();
+    repeat (3) @(posedge clk);
+    rst_ni = 1'b1;
+    tick();
+
+    // eight splits of one warp, every leaf exits on its own
+    clear_program();
+    gen_eight(1'b1);
+    run_phase("eight splits, exit at leaves", '{0}, '{1}, 1'b1, -1, 0, -1, 0);
+
+    // eight splits that reconverge in nested merges before one exit
+    clear_program();
+    gen_eight(1'b0);
+    run_phase("eight splits, merge", '{0, 5}, '{1, 2}, 1'b1, -1, 0, -1, 0);
+    run_phase("eight splits, merge disabled", '{3}, '{1}, 1'b0, -1, 0, -1, 0);
+
+    // barrier with a divergent if/else ahead of it, one CTA of eight warps
+    clear_program();
+    gen_barrier();
+    run_phase("barrier", '{0, 1, 2, 3, 4, 5, 6, 7}, '{4, 4, 4, 4, 4, 4, 4, 4}, 1'b1, -1, 0, -1, 0);
+    run_phase("barrier, merge disabled", '{0, 1, 2, 3, 4, 5, 6, 7}, '{4, 4, 4, 4, 4, 4, 4, 4}, 1'b0,
+              -1, 0, -1, 0);
+
+    clear_program();
+    gen_barrier_exit();
+    run_phase("barrier ahead of a merge point", '{0, 1, 4, 6}, '{5, 5, 5, 5}, 1'b1, -1, 0, -1, 0);
+    clear_program();
+    gen_barrier();
+
+    // fault halts one warp while its CTA runs on, also across a barrier
+    run_phase("fault at barrier", '{0, 4, 6}, '{7, 7, 7}, 1'b1, 4, 15, -1, 0);
+    clear_program();
+    gen_random(1'b1, 1'b1);
+    run_phase("fault", '{1, 2, 5}, '{3, 3, 3}, 1'b1, 2, 12, -1, 0);
+
+    // kill one CTA, the other finishes
+    clear_program();
+    gen_random(1'b1, 1'b1);
+    run_phase("kill", '{0, 1, 4, 5}, '{8, 9, 8, 9}, 1'b1, -1, 0, 8, 20);
+
+    for (int w = 0; w < NumWarps; w++) mused[w] = 1'b0;
+    mcta[1] = 6;
+    mcta[5] = 6;
+    exits_expected.delete();
+    gang_phase();
+    parity_phase();
+
+    // random programs, random warps and policy
+    for (int iter = 0; iter < 300; iter++) begin
+      int n;
+      int fault_warp;
+      int kill_cta;
+      n = 1 + rand_below(NumWarps);
+      fault_warp = -1;
+      kill_cta = -1;
+      warps.delete();
+      ctas.delete();
+      for (int w = 0; w < NumWarps && warps.size() < n; w++) begin
+        if (rand_below(2) == 0 || NumWarps - w <= n - warps.size()) begin
+          warps.push_back(w);
+          ctas.push_back(10 + rand_below(3));
+        end
+      end
+      if (rand_below(4) == 0) fault_warp = warps[rand_below(warps.size())];
+      if (fault_warp < 0 && rand_below(6) == 0) kill_cta = 10 + rand_below(3);
+      clear_program();
+      gen_random(1'b1, 1'b1);
+      run_phase($sformatf("random %0d", iter), warps, ctas, rand_below(4) != 0, fault_warp,
+                5 + rand_below(60), kill_cta, 5 + rand_below(80));
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
