@@ -1,0 +1,1218 @@
+// Collector, bank arbiter and register-file testbench against a shadow register model
+module tb_collector;
+
+  import gsc_pkg::*;
+  import gsc_rf_pkg::*;
+
+  localparam gsc_cfg_t Cfg = GscFullCfg;
+  localparam int Slice = 0;
+  localparam int NumWarps = 8;
+  localparam int RowsPerWarp = 16;
+  localparam int RandomCycles = 12000;
+  localparam int StreamCycles = 6000;
+  localparam int IntLat = 3;
+  localparam int FmaLat = 4;
+  localparam int SfuLat = 9;
+  localparam int SfuOccupancy = 4;
+  localparam int Wheel = 16;
+  localparam int StallLimitPercent = 5;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  issue_t issue;
+  logic coll_free;
+  coll_src_t [7:0] coll_src;
+  warp_init_t warp_init;
+  cta_info_t [MaxCtas-1:0] cta_info;
+  kill_t kill;
+  ord_req_t ord_req;
+  ord_gnt_t ord_gnt;
+  ord_lane_t ord_lane;
+  ex_req_t int_req;
+  ex_req_t fma_req;
+  ex_req_t sfu_req;
+  logic sfu_ready;
+  err_evt_t err;
+  logic [MaxCtas-1:0] kill_req;
+  logic coll_busy;
+
+  rf_cmd_t [NumBanks-1:0] rf_cmd;
+  row_t [MaxSlots-1:0] row_base;
+  code_row_t [NumBanks-1:0] rd_data;
+  logic [NumBanks-1:0][WqCountBits-1:0] wq_count;
+  logic [NumBanks-1:0] wq_head_partial;
+  logic [NumBanks-1:0] wq_credit;
+
+  wb_t int_wb;
+  wb_t fma_wb;
+  wb_t sfu_wb;
+  wb_t lsu_wb;
+  logic lsu_ready;
+  rf_clear_t rf_clear;
+  logic rf_clear_done;
+  sb_clear_t [NumBanks-1:0] sb_clear;
+  wb_t [NumBanks-1:0] wr_obs;
+
+  always #5 clk = ~clk;
+
+  gsc_collector #(
+      .Cfg  (Cfg),
+      .Slice(Slice)
+  ) u_coll (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .issue_i          (issue),
+      .coll_free_o      (coll_free),
+      .coll_src_o       (coll_src),
+      .warp_init_i      (warp_init),
+      .cta_info_i       (cta_info),
+      .kill_i           (kill),
+      .ord_req_o        (ord_req),
+      .ord_gnt_i        (ord_gnt),
+      .ord_lane_o       (ord_lane),
+      .int_o            (int_req),
+      .fma_o            (fma_req),
+      .sfu_o            (sfu_req),
+      .sfu_ready_i      (sfu_ready),
+      .err_o            (err),
+      .kill_req_o       (kill_req),
+      .busy_o           (coll_busy),
+      .rf_cmd_o         (rf_cmd),
+      .row_base_o       (row_base),
+      .rd_data_i        (rd_data),
+      .wq_count_i       (wq_count),
+      .wq_head_partial_i(wq_head_partial),
+      .wq_credit_i      (wq_credit)
+  );
+
+  gsc_regfile #(
+      .Cfg  (Cfg),
+      .Slice(Slice)
+  ) u_rf (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .int_wb_i         (int_wb),
+      .fma_wb_i         (fma_wb),
+      .sfu_wb_i         (sfu_wb),
+      .lsu_wb_i         (lsu_wb),
+      .lsu_wb_ready_o   (lsu_ready),
+      .rf_clear_i       (rf_clear),
+      .rf_clear_done_o  (rf_clear_done),
+      .sb_clear_o       (sb_clear),
+      .wr_obs_o         (wr_obs),
+      .rf_cmd_i         (rf_cmd),
+      .row_base_i       (row_base),
+      .rd_data_o        (rd_data),
+      .wq_count_o       (wq_count),
+      .wq_head_partial_o(wq_head_partial),
+      .wq_credit_o      (wq_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Result bookkeeping
+  // ---------------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed < 40) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SECDED reference and array access
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [6:0] syndrome_of(code_t code);
+    logic [6:0] syndrome = code[38:32];
+    for (int i = 0; i < 32; i++) if (code[i]) syndrome ^= gsc_secded_pkg::DataColumn[i];
+    return syndrome;
+  endfunction
+
+  function automatic code_t encode(word_t data);
+    logic [6:0] check_bits = '0;
+    for (int i = 0; i < 32; i++) if (data[i]) check_bits ^= gsc_secded_pkg::DataColumn[i];
+    return {check_bits, data};
+  endfunction
+
+  function automatic code_row_t ram_row(int bank, int row);
+    case (bank)
+      0: return u_rf.g_bank[0].u_bank.u_ram.mem[row];
+      1: return u_rf.g_bank[1].u_bank.u_ram.mem[row];
+      2: return u_rf.g_bank[2].u_bank.u_ram.mem[row];
+      default: return u_rf.g_bank[3].u_bank.u_ram.mem[row];
+    endcase
+  endfunction
+
+  function automatic bit row_is_valid(int bank, int row);
+    case (bank)
+      0: return u_rf.g_bank[0].u_bank.row_valid[row];
+      1: return u_rf.g_bank[1].u_bank.row_valid[row];
+      2: return u_rf.g_bank[2].u_bank.row_valid[row];
+      default: return u_rf.g_bank[3].u_bank.row_valid[row];
+    endcase
+  endfunction
+
+  task automatic flip_bit(int bank, int row, int bit_index);
+    case (bank)
+      0:
+      u_rf.g_bank[0].u_bank.u_ram.mem[row][bit_index] = ~u_rf.g_bank[0].u_bank.u_ram.mem[row][bit_index];
+      1:
+      u_rf.g_bank[1].u_bank.u_ram.mem[row][bit_index] = ~u_rf.g_bank[1].u_bank.u_ram.mem[row][bit_index];
+      2:
+      u_rf.g_bank[2].u_bank.u_ram.mem[row][bit_index] = ~u_rf.g_bank[2].u_bank.u_ram.mem[row][bit_index];
+      default:
+      u_rf.g_bank[3].u_bank.u_ram.mem[row][bit_index] = ~u_rf.g_bank[3].u_bank.u_ram.mem[row][bit_index];
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Architectural model
+  // ---------------------------------------------------------------------------
+
+  lanes_t shadow[NumWarps][NumRegs];
+  bit reg_pending[NumWarps][NumRegs];
+  bit ord_inflight[NumWarps];
+  bit warp_dead[NumWarps];
+  int kill_cycle[NumWarps];
+  int warp_cta[NumWarps];
+
+  function automatic int bank_index(int slot, int register_index);
+    return (slot + register_index) % NumBanks;
+  endfunction
+
+  function automatic int row_index(int slot, int register_index);
+    return slot * RowsPerWarp + register_index / NumBanks;
+  endfunction
+
+  function automatic word_t special(int slot, int sreg, int lane);
+    case (sreg)
+      0: return word_t'((slot * Lanes + lane) % 1024);
+      1: return cta_info[warp_cta[slot]].cta_id;
+      2: return word_t'(cta_info[warp_cta[slot]].threads);
+      default: return cta_info[warp_cta[slot]].param_addr;
+    endcase
+  endfunction
+
+  function automatic word_t mix(op_e op, word_t a, word_t b, word_t c, int lane);
+    case (op)
+      OpMovi:  return b;
+      OpS2r:   return a;
+      default: return (a * 32'd3) + (b ^ {c[15:0], c[31:16]}) + word_t'(op) + word_t'(lane);
+    endcase
+  endfunction
+
+  // Expected operands, keyed by slot and destination for the pipes and by
+  // slot for the ordered path
+  typedef struct {
+    issue_t issue;
+    lanes_t a;
+    lanes_t b;
+    lanes_t c;
+    bit use_a;
+    bit use_b;
+    bit use_c;
+    bit must_die;
+  } expect_t;
+
+  expect_t pipe_expect[int];
+  expect_t ord_expect [int];
+
+  function automatic int pipe_key(int slot, int rd);
+    return slot * 64 + rd;
+  endfunction
+
+  // Writes expected at each bank, in queue order
+  wb_t bank_expect[NumBanks][$];
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+
+  wb_t int_wheel[Wheel];
+  wb_t fma_wheel[Wheel];
+  wb_t sfu_wheel[Wheel];
+  int sfu_free_cycle = 0;
+
+  typedef struct {
+    wb_t wb;
+    int  ready_cycle;
+  } piece_t;
+  piece_t lsu_pieces[$];
+
+  typedef enum int {
+    PhaseIdle,
+    PhaseRandom,
+    PhaseStream,
+    PhaseDirected
+  } phase_e;
+  phase_e phase = PhaseIdle;
+
+  issue_t directed_queue[$];
+  bit directed_die[$];
+  int last_gnt_slot = -1;
+  int last_gnt_cycle = -10;
+  int pending_gnt_slot = -1;
+  int random_inject = 1;
+
+  int count_issue = 0;
+  int count_stall = 0;
+  int count_offer = 0;
+  int stream_issue = 0;
+  int stream_stall = 0;
+  int stream_cycles = 0;
+  int count_dispatch = 0;
+  int count_ordered = 0;
+  int count_lsu = 0;
+  int count_commit = 0;
+  int count_partial = 0;
+  int count_corrected = 0;
+  int count_uncorrected = 0;
+  int count_unconsumed = 0;
+  int count_injected = 0;
+  int count_kill_req = 0;
+  int last_progress = 0;
+  int scrub_writes = 0;
+  int bank_idle[NumBanks];
+  logic [MaxCtas-1:0] kill_seen = '0;
+
+  // The testbench keeps its own generator so that every call advances one
+  // fixed-seed sequence
+  class rng_c;
+    longint unsigned state = 64'h2026_1220_c011_ec70;
+    function word_t next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[47:16];
+    endfunction
+  endclass
+
+  rng_c rng = new;
+
+  function automatic word_t rand_word();
+    return rng.next();
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand_word() % 32'(high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Instruction generation
+  // ---------------------------------------------------------------------------
+
+  function automatic dec_t base_dec(op_e op, pipe_e pipe);
+    dec_t dec = '0;
+    dec.op   = op;
+    dec.pipe = pipe;
+    return dec;
+  endfunction
+
+  function automatic issue_t make_issue(int slot, dec_t dec, lmask_t mask);
+    issue_t instr = '0;
+    instr.valid = 1'b1;
+    instr.slot = slot_t'(slot);
+    instr.pc = pc_t'(rand_word());
+    instr.mask = mask;
+    instr.dec = dec;
+    instr.group = smask_t'(1 << Slice);
+    return instr;
+  endfunction
+
+  function automatic reg_t random_reg();
+    return reg_t'(rand_range(0, 23));
+  endfunction
+
+  function automatic lmask_t random_mask();
+    lmask_t mask;
+    if (rand_range(0, 9) < 7) return '1;
+    do mask = lmask_t'(rand_word()); while (mask == '0);
+    return mask;
+  endfunction
+
+  function automatic issue_t random_issue(int slot);
+    dec_t dec;
+    int   kind = rand_range(0, 99);
+    if (kind < 30) begin
+      dec = base_dec(OpFfma, PipeFma);
+      {dec.use_ra, dec.use_rb, dec.use_rc} = 3'b111;
+    end else if (kind < 50) begin
+      dec = base_dec(OpAdd, PipeInt);
+      dec.use_ra = 1'b1;
+      dec.imm_b = rand_range(0, 2) == 0;
+      dec.use_rb = !dec.imm_b;
+    end else if (kind < 55) begin
+      dec = base_dec(OpMovi, PipeInt);
+      dec.imm_b = 1'b1;
+    end else if (kind < 60) begin
+      dec = base_dec(OpS2r, PipeInt);
+    end else if (kind < 70) begin
+      dec = base_dec(OpRcp, PipeSfu);
+      dec.use_ra = 1'b1;
+    end else if (kind < 82) begin
+      dec = base_dec(OpLdg, PipeMem);
+      dec.use_ra = 1'b1;
+    end else if (kind < 94) begin
+      dec = base_dec(OpStg, PipeMem);
+      {dec.use_ra, dec.use_rb} = 2'b11;
+    end else begin
+      dec = base_dec(OpBra, PipeCtrl);
+      dec.use_ra = 1'b1;
+    end
+    dec.wr_rd = !(dec.op inside {OpStg, OpBra});
+    dec.rd = random_reg();
+    dec.ra = random_reg();
+    dec.rb = (rand_range(0, 3) == 0) ? dec.ra : random_reg();
+    dec.rc = (rand_range(0, 3) == 0) ? dec.rb : random_reg();
+    dec.imm = (dec.op == OpS2r) ? 32'(rand_range(0, 3)) : rand_word();
+    return make_issue(slot, dec, random_mask());
+  endfunction
+
+  // Three sources in three banks and the destination in the fourth
+  function automatic issue_t stream_issue_for(int slot);
+    dec_t dec = base_dec(OpFfma, PipeFma);
+    int   group = rand_range(0, 7);
+    {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+    dec.ra = reg_t'(4 * group);
+    dec.rb = reg_t'(4 * group + 1);
+    dec.rc = reg_t'(4 * group + 2);
+    dec.rd = reg_t'(4 * rand_range(8, 15) + 3);
+    dec.imm = rand_word();
+    return make_issue(slot, dec, '1);
+  endfunction
+
+  function automatic bit uses(issue_t instr, int index);
+    case (index)
+      0: return instr.dec.use_ra && instr.dec.op != OpS2r && instr.dec.op != OpMovi;
+      1: return instr.dec.use_rb && !instr.dec.imm_b && instr.dec.op != OpMovi;
+      default: return instr.dec.use_rc && instr.dec.op != OpMovi;
+    endcase
+  endfunction
+
+  function automatic reg_t source_reg(issue_t instr, int index);
+    case (index)
+      0: return instr.dec.ra;
+      1: return instr.dec.rb;
+      default: return instr.dec.rc;
+    endcase
+  endfunction
+
+  // The decode stage's scoreboard, with RAW and WAW on pending writes and WAR
+  // on sources that a collector has not read yet
+  function automatic bit hazard(issue_t instr, issue_t just_taken, bit taken_valid);
+    int slot = instr.slot;
+    for (int k = 0; k < 3; k++) begin
+      if (uses(instr, k) && reg_pending[slot][source_reg(instr, k)]) return 1;
+    end
+    if (instr.dec.wr_rd) begin
+      if (reg_pending[slot][instr.dec.rd]) return 1;
+      for (int coll = 0; coll < 8; coll++) begin
+        if (coll_src[coll].busy && coll_src[coll].slot == instr.slot) begin
+          for (int k = 0; k < 3; k++) begin
+            if (coll_src[coll].pending[k] && coll_src[coll].src[k] == instr.dec.rd) return 1;
+          end
+        end
+      end
+      if (taken_valid && just_taken.slot == instr.slot) begin
+        for (int k = 0; k < 3; k++) begin
+          if (uses(just_taken, k) && source_reg(just_taken, k) == instr.dec.rd) return 1;
+        end
+      end
+    end
+    if (instr.dec.pipe inside {PipeMem, PipeCtrl} && ord_inflight[slot]) return 1;
+    if (taken_valid && just_taken.slot == instr.slot && just_taken.dec.pipe inside {PipeMem, PipeCtrl}
+        && instr.dec.pipe inside {PipeMem, PipeCtrl})
+      return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Observation
+  // ---------------------------------------------------------------------------
+
+  task automatic record_issue(issue_t instr, bit must_die);
+    expect_t entry;
+    int slot = instr.slot;
+    entry.issue = instr;
+    entry.must_die = must_die;
+    entry.use_a = uses(instr, 0) || instr.dec.op == OpS2r;
+    entry.use_b = uses(instr, 1) || instr.dec.imm_b || instr.dec.op == OpMovi;
+    entry.use_c = uses(instr, 2);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      entry.a[lane] = (instr.dec.op == OpS2r) ? special(slot, int'(instr.dec.imm[1:0]), lane) :
+          shadow[slot][instr.dec.ra][lane];
+      entry.b[lane] = (instr.dec.imm_b || instr.dec.op == OpMovi) ? instr.dec.imm
+                    : shadow[slot][instr.dec.rb][lane];
+      entry.c[lane] = shadow[slot][instr.dec.rc][lane];
+    end
+    if (instr.dec.pipe inside {PipeMem, PipeCtrl}) begin
+      check(!ord_expect.exists(slot), "two ordered instructions of one warp");
+      ord_expect[slot]   = entry;
+      ord_inflight[slot] = 1;
+    end else begin
+      check(!pipe_expect.exists(pipe_key(slot, instr.dec.rd)), "two writers of one register");
+      pipe_expect[pipe_key(slot, instr.dec.rd)] = entry;
+    end
+    if (instr.dec.wr_rd) reg_pending[slot][instr.dec.rd] = 1;
+    count_issue++;
+  endtask
+
+  function automatic bit operands_match(expect_t entry, lmask_t mask, lanes_t a, lanes_t b,
+                                        lanes_t c, bit check_c);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (!mask[lane]) continue;
+      if (entry.use_a && a[lane] !== entry.a[lane]) return 0;
+      if (entry.use_b && b[lane] !== entry.b[lane]) return 0;
+      if (check_c && entry.use_c && c[lane] !== entry.c[lane]) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic observe_pipe(ex_req_t request, int latency, ref wb_t wheel[Wheel],
+                              input string name);
+    expect_t entry;
+    wb_t wb;
+    int key = pipe_key(request.slot, request.rd);
+    if (!request.valid) return;
+    count_dispatch++;
+    last_progress = cycle;
+    if (!pipe_expect.exists(key)) begin
+      check(0, $sformatf(
+            "%s dispatch of slot %0d r%0d with no issue", name, request.slot, request.rd));
+      return;
+    end
+    entry = pipe_expect[key];
+    pipe_expect.delete(key);
+    check(!entry.must_die, $sformatf(
+          "%s dispatched an instruction with an uncorrectable operand", name));
+    check(!warp_dead[request.slot] || cycle <= kill_cycle[request.slot] + 3, $sformatf(
+          "%s dispatched for a killed CTA", name));
+    check(
+        request.op == entry.issue.dec.op && request.mask == entry.issue.mask
+          && request.wr_rd == entry.issue.dec.wr_rd,
+        $sformatf("%s request fields of slot %0d r%0d", name, request.slot, request.rd));
+    check(operands_match(entry, request.mask, request.a, request.b, request.c, 1), $sformatf(
+          "%s operands of slot %0d r%0d", name, request.slot, request.rd));
+    wb = '0;
+    wb.valid = 1'b1;
+    wb.slot = request.slot;
+    wb.rd = request.rd;
+    wb.mask = request.mask;
+    wb.sb_clear = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      wb.data[lane] = mix(request.op, request.a[lane], request.b[lane], request.c[lane], lane);
+    end
+    check(!wheel[(cycle+latency)%Wheel].valid, $sformatf("%s writeback slot collision", name));
+    wheel[(cycle+latency)%Wheel] = wb;
+  endtask
+
+  task automatic observe_ordered();
+    expect_t entry;
+    int slot = ord_lane.slot;
+    if (!ord_lane.valid) return;
+    count_ordered++;
+    last_progress = cycle;
+    check(int'(ord_lane.slot) == pending_gnt_slot, "ordered lane for a slot that was not granted");
+    if (!ord_expect.exists(slot)) begin
+      check(0, $sformatf("ordered lane of slot %0d with no instruction", slot));
+      return;
+    end
+    entry = ord_expect[slot];
+    ord_expect.delete(slot);
+    ord_inflight[slot] = 0;
+    check(!entry.must_die, "ordered path sent an instruction with an uncorrectable operand");
+    check(
+        ord_lane.pc == entry.issue.pc && ord_lane.mask == entry.issue.mask
+          && ord_lane.dec == entry.issue.dec && int'(ord_lane.cta) == warp_cta[slot],
+        $sformatf("ordered lane fields of slot %0d", slot));
+    check(operands_match(entry, ord_lane.mask, ord_lane.a, ord_lane.b, '0, 0), $sformatf(
+          "ordered operands of slot %0d", slot));
+    if (ord_lane.dec.wr_rd) begin
+      // Load data returns in one or two pieces, the last one clears the scoreboard
+      lmask_t first = ord_lane.mask & lmask_t'(rand_word());
+      lmask_t second = ord_lane.mask & ~first;
+      int ready_cycle = cycle + rand_range(2, 24);
+      piece_t piece;
+      piece.wb = '0;
+      piece.wb.valid = 1'b1;
+      piece.wb.slot = ord_lane.slot;
+      piece.wb.rd = ord_lane.dec.rd;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        piece.wb.data[lane] = ord_lane.a[lane] ^ 32'h5a5a_0000 ^ word_t'(lane);
+      end
+      if (first != '0) begin
+        piece.wb.mask = first;
+        piece.wb.sb_clear = (second == '0);
+        piece.ready_cycle = ready_cycle;
+        lsu_pieces.push_back(piece);
+      end
+      if (second != '0) begin
+        piece.wb.mask = second;
+        piece.wb.sb_clear = 1'b1;
+        piece.ready_cycle = ready_cycle + rand_range(0, 4);
+        lsu_pieces.push_back(piece);
+      end
+    end
+  endtask
+
+  task automatic expect_push(wb_t wb);
+    if (!wb.valid) return;
+    bank_expect[bank_index(wb.slot, wb.rd)].push_back(wb);
+  endtask
+
+  task automatic observe_commits();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      wb_t expected;
+      if (sb_clear[bank].valid) begin
+        check(
+            wr_obs[bank].valid && wr_obs[bank].sb_clear && sb_clear[bank].slot == wr_obs[bank].slot
+              && sb_clear[bank].rd == wr_obs[bank].rd,
+            "scoreboard clear without its write");
+      end
+      if (!wr_obs[bank].valid) continue;
+      count_commit++;
+      if (wr_obs[bank].mask != '1) count_partial++;
+      if (bank_expect[bank].size() == 0) begin
+        check(0, $sformatf("bank %0d committed a write that was never sent", bank));
+        continue;
+      end
+      expected = bank_expect[bank].pop_front();
+      check(wr_obs[bank] == expected, $sformatf("bank %0d write out of order or altered", bank));
+      check(bank_index(wr_obs[bank].slot, wr_obs[bank].rd) == bank,
+            "write committed in the wrong bank");
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (expected.mask[lane]) shadow[expected.slot][expected.rd][lane] = expected.data[lane];
+      end
+      if (expected.sb_clear) begin
+        check(sb_clear[bank].valid, "write with sb_clear gave no scoreboard clear");
+        reg_pending[expected.slot][expected.rd] = 0;
+      end
+    end
+  endtask
+
+  task automatic observe_errors();
+    if (kill_req != '0) begin
+      count_kill_req++;
+      kill_seen |= kill_req;
+    end
+    if (!err.valid) return;
+    check(err.rec.warp[6:5] == slice_t'(Slice), "error record names another slice");
+    case (err.rec.cls)
+      ErrRfCorrected: begin
+        count_corrected++;
+        check(!err.irq, "corrected error raised the interrupt");
+      end
+      ErrRfUncorrected: begin
+        count_uncorrected++;
+        check(err.irq, "uncorrectable error without the interrupt");
+      end
+      ErrRfUnconsumed: begin
+        count_unconsumed++;
+        check(!err.irq, "unconsumed error raised the interrupt");
+      end
+      default: check(0, "unexpected error class");
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main clocked process
+  // ---------------------------------------------------------------------------
+
+  function automatic bit random_bit(int percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  task automatic inject_single();
+    int slot = rand_range(0, NumWarps - 1);
+    int register_index = rand_range(0, 23);
+    int bank = bank_index(slot, register_index);
+    int row = row_index(slot, register_index);
+    int lane = rand_range(0, Lanes - 1);
+    code_row_t stored;
+    if (warp_dead[slot] || !row_is_valid(bank, row)) return;
+    stored = ram_row(bank, row);
+    for (int other = 0; other < Lanes; other++) begin
+      if (syndrome_of(stored[other]) != '0) return;
+    end
+    flip_bit(bank, row, lane * CodeBits + rand_range(0, CodeBits - 1));
+    count_injected++;
+  endtask
+
+  issue_t taken;
+  bit taken_valid;
+
+  // Stimulus is driven one time unit after the edge, so that the assertions
+  // inside the design sample the values of the cycle that just ended.
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      // Events of the cycle that ended
+      taken_valid = issue.valid && coll_free;
+      taken = issue;
+      if (issue.valid) count_offer++;
+      if (issue.valid && !coll_free) count_stall++;
+      if (phase == PhaseStream) begin
+        stream_cycles++;
+        if (issue.valid && !coll_free) stream_stall++;
+        if (taken_valid) stream_issue++;
+      end
+      if (taken_valid) begin
+        record_issue(issue,
+                     directed_die.size() != 0 && issue == directed_queue[0] && directed_die[0]);
+        if (phase == PhaseDirected && directed_queue.size() != 0 && issue == directed_queue[0]) begin
+          void'(directed_queue.pop_front());
+          void'(directed_die.pop_front());
+        end
+      end
+
+      if (sfu_req.valid) begin
+        check(cycle >= sfu_free_cycle, "SFU request while the SFU was busy");
+        sfu_free_cycle = cycle + SfuOccupancy;
+      end
+      observe_pipe(int_req, IntLat, int_wheel, "int");
+      observe_pipe(fma_req, FmaLat, fma_wheel, "fma");
+      observe_pipe(sfu_req, SfuLat, sfu_wheel, "sfu");
+      observe_ordered();
+
+      expect_push(int_wb);
+      expect_push(fma_wb);
+      expect_push(sfu_wb);
+      if (lsu_wb.valid && lsu_ready) begin
+        expect_push(lsu_wb);
+        void'(lsu_pieces.pop_front());
+        count_lsu++;
+      end
+      observe_commits();
+      observe_errors();
+
+      // Scrub rewrites
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (rf_cmd[bank].op == RfScrub) scrub_writes++;
+      end
+
+      // Next cycle's stimulus
+      if (!(issue.valid && !coll_free)) begin
+        issue_t next;
+        next = '0;
+        if (phase == PhaseRandom && random_bit(85)) begin
+          for (int attempt = 0; attempt < 4; attempt++) begin
+            issue_t candidate;
+            candidate = random_issue(rand_range(0, NumWarps - 1));
+            if (!warp_dead[candidate.slot] && !hazard(candidate, taken, taken_valid)) begin
+              next = candidate;
+              break;
+            end
+          end
+        end else if (phase == PhaseStream) begin
+          for (int attempt = 0; attempt < 8; attempt++) begin
+            issue_t candidate;
+            candidate = stream_issue_for(rand_range(0, NumWarps - 1));
+            if (!warp_dead[candidate.slot] && !hazard(candidate, taken, taken_valid)) begin
+              next = candidate;
+              break;
+            end
+          end
+        end else if (phase == PhaseDirected && directed_queue.size() != 0) begin
+          if (!hazard(directed_queue[0], taken, taken_valid)) next = directed_queue[0];
+        end
+        issue <= #1 next;
+      end
+
+      // The request of a granted slot stays visible for one more cycle, so
+      // the slot is not granted again right away
+      begin
+        int candidates[$];
+        ord_gnt_t gnt;
+        candidates = {};
+        gnt = '0;
+        for (int slot = 0; slot < MaxSlots; slot++) begin
+          if (ord_req.ready[slot]) begin
+            check(ord_req.group[slot] == smask_t'(1 << Slice),
+                  "ordered request with a foreign group");
+            if (!(slot == last_gnt_slot && cycle - last_gnt_cycle <= 2)) candidates.push_back(slot);
+          end
+        end
+        if (candidates.size() != 0 && random_bit(70)) begin
+          int pick;
+          pick = candidates[rand_range(0, candidates.size()-1)];
+          gnt.valid = 1'b1;
+          gnt.slot = slot_t'(pick);
+          gnt.group = smask_t'(1 << Slice);
+          last_gnt_slot = pick;
+          last_gnt_cycle = cycle;
+        end
+        if (ord_gnt.valid) pending_gnt_slot = ord_gnt.slot;
+        ord_gnt <= #1 gnt;
+      end
+
+      // Pipe writebacks and the SFU's ready
+      int_wb <= #1 int_wheel[(cycle+1)%Wheel];
+      fma_wb <= #1 fma_wheel[(cycle+1)%Wheel];
+      sfu_wb <= #1 sfu_wheel[(cycle+1)%Wheel];
+      int_wheel[(cycle+1)%Wheel] = '0;
+      fma_wheel[(cycle+1)%Wheel] = '0;
+      sfu_wheel[(cycle+1)%Wheel] = '0;
+      sfu_ready <= #1 (cycle + 2 >= sfu_free_cycle) && (phase == PhaseStream || random_bit(80));
+
+      // LSU writebacks, held until accepted
+      if (lsu_pieces.size() != 0 && lsu_pieces[0].ready_cycle <= cycle + 1)
+        lsu_wb <= #1 lsu_pieces[0].wb;
+      else lsu_wb <= #1'0;
+
+      // Random single-bit upsets
+      if (phase == PhaseRandom && random_inject != 0 && random_bit(1)) inject_single();
+
+      // Bank progress: a bank with work waiting never idles for long
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        bit has_work;
+        has_work = wq_count[bank] != '0 || u_coll.u_arb.scrub_valid[bank];
+        for (int coll = 0; coll < 8; coll++) begin
+          for (int k = 0; k < 3; k++) begin
+            if (u_coll.pending_q[coll][k] && u_coll.src_bank_q[coll][k] == bank_t'(bank))
+              has_work = 1;
+          end
+        end
+        if (has_work && rf_cmd[bank].op == RfIdle) bank_idle[bank]++;
+        else bank_idle[bank] = 0;
+        check(bank_idle[bank] < 4, $sformatf("bank %0d idle with work waiting", bank));
+      end
+
+      // Progress: nothing may sit in a collector for long
+      if (!coll_busy) last_progress = cycle;
+      check(cycle - last_progress < 400, "collectors made no progress for 400 cycles");
+      if (cycle - last_progress >= 400) last_progress = cycle;
+
+      cycle++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic setup_warps();
+    for (int cta = 0; cta < MaxCtas; cta++) begin
+      cta_info[cta] = '0;
+      cta_info[cta].valid = 1'b1;
+      cta_info[cta].cta_id = 32'h100 + 32'(cta) * 32'h11;
+      cta_info[cta].threads = tcount_t'(64 + cta);
+      cta_info[cta].param_addr = 32'h8000_0000 + 32'(cta) * 32'h40;
+    end
+    for (int slot = 0; slot < NumWarps; slot++) begin
+      @(posedge clk);
+      rf_clear <= #1 '{
+          valid: 1'b1,
+          row_base: row_t'(slot * RowsPerWarp),
+          row_count: 5'(RowsPerWarp)
+      };
+      @(posedge clk);
+      rf_clear <= #1'0;
+      while (!rf_clear_done) @(posedge clk);
+      warp_cta[slot] = slot / 2;
+      warp_dead[slot] = 0;
+      ord_inflight[slot] = 0;
+      kill_cycle[slot] = 0;
+      warp_init <= #1'0;
+      warp_init.valid <= #1 1'b1;
+      warp_init.warp <= #1 warp_id(slice_t'(Slice), slot_t'(slot));
+      warp_init.cta <= #1 cta_t'(slot / 2);
+      warp_init.live <= #1'1;
+      warp_init.row_base <= #1 row_t'(slot * RowsPerWarp);
+      warp_init.row_count <= #1 5'(RowsPerWarp);
+      warp_init.tid_base <= #1 tid_t'(slot * Lanes);
+      @(posedge clk);
+      warp_init <= #1'0;
+      for (int register_index = 0; register_index < NumRegs; register_index++) begin
+        shadow[slot][register_index] = '0;
+        reg_pending[slot][register_index] = 0;
+      end
+    end
+  endtask
+
+  task automatic drain(int limit);
+    int waited = 0;
+    while (waited < limit && (issue.valid || coll_busy || lsu_pieces.size() != 0 || directed_queue.size() != 0
+           || u_rf.g_bank[0].u_queue.count != 0 || u_rf.g_bank[1].u_queue.count != 0
+           || u_rf.g_bank[2].u_queue.count != 0 || u_rf.g_bank[3].u_queue.count != 0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(20);
+    check(waited < limit, "traffic did not drain");
+  endtask
+
+  // Every register of every live warp is read back, which also scrubs any
+  // remaining single-bit upset
+  task automatic read_sweep();
+    for (int slot = 0; slot < NumWarps; slot++) begin
+      if (warp_dead[slot]) continue;
+      for (int register_index = 0; register_index < 24; register_index += 3) begin
+        dec_t dec = base_dec(OpFfma, PipeFma);
+        {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+        dec.ra = reg_t'(register_index);
+        dec.rb = reg_t'(register_index + 1);
+        dec.rc = reg_t'(register_index + 2);
+        dec.rd = reg_t'(40 + register_index / 3);
+        directed_queue.push_back(make_issue(slot, dec, '1));
+        directed_die.push_back(0);
+      end
+    end
+  endtask
+
+  // Every row holds clean codewords equal to the shadow, or is still invalid
+  // and the shadow is zero
+  task automatic check_arrays(int skip_slot, int skip_reg);
+    int mismatches = 0;
+    int dirty = 0;
+    for (int slot = 0; slot < NumWarps; slot++) begin
+      if (warp_dead[slot]) continue;
+      for (int register_index = 0; register_index < NumRegs; register_index++) begin
+        int bank = bank_index(slot, register_index);
+        int row = row_index(slot, register_index);
+        code_row_t stored = ram_row(bank, row);
+        if (slot == skip_slot && register_index == skip_reg) continue;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          word_t value = row_is_valid(bank, row) ? stored[lane][31:0] : '0;
+          if (row_is_valid(bank, row) && syndrome_of(stored[lane]) != '0) dirty++;
+          if (value !== shadow[slot][register_index][lane]) mismatches++;
+        end
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d array lanes differ from the shadow model", mismatches));
+    check(dirty == 0, $sformatf("%0d codewords still hold an error after the sweep", dirty));
+  endtask
+
+  task automatic write_reg(int slot, int register_index, word_t value);
+    dec_t dec = base_dec(OpMovi, PipeInt);
+    {dec.imm_b, dec.wr_rd} = 2'b11;
+    dec.rd = reg_t'(register_index);
+    dec.imm = value;
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+    drain(1000);
+  endtask
+
+  // Three same-bank sources meeting a queued write and a scrub
+  task automatic directed_same_bank();
+    dec_t dec;
+    code_row_t stored;
+    int corrected_before;
+    write_reg(0, 12, 32'h1200_0000);
+    corrected_before = count_corrected;
+    // A single-bit upset in r12 of warp 0 queues a scrub of bank 0
+    flip_bit(bank_index(0, 12), row_index(0, 12), 3 * CodeBits + 17);
+    dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+    dec.ra = 12;
+    dec.rd = 13;
+    dec.imm = 32'd5;
+    directed_queue.push_back(make_issue(0, dec, '1));
+    directed_die.push_back(0);
+    // A write into bank 0 and the three-source read right behind it
+    dec = base_dec(OpMovi, PipeInt);
+    {dec.imm_b, dec.wr_rd} = 2'b11;
+    dec.rd = 16;
+    dec.imm = 32'hcafe_0016;
+    directed_queue.push_back(make_issue(0, dec, '1));
+    directed_die.push_back(0);
+    dec = base_dec(OpFfma, PipeFma);
+    {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+    dec.ra = 0;
+    dec.rb = 4;
+    dec.rc = 8;
+    dec.rd = 1;
+    directed_queue.push_back(make_issue(0, dec, '1));
+    directed_die.push_back(0);
+    dec.ra = 16;
+    dec.rb = 20;
+    dec.rc = 12;
+    dec.rd = 2;
+    directed_queue.push_back(make_issue(0, dec, '1));
+    directed_die.push_back(0);
+    drain(2000);
+    check(count_corrected == corrected_before + 1, "same-bank case: corrected record missing");
+    stored = ram_row(bank_index(0, 12), row_index(0, 12));
+    check(syndrome_of(stored[3]) == '0, "same-bank case: r12 was not scrubbed");
+  endtask
+
+  // A partial write racing a scrub of one row
+  task automatic directed_partial_vs_scrub(int lane_flip);
+    dec_t dec;
+    wb_t wb;
+    piece_t piece;
+    int slot = 1;
+    int register_index = 20;
+    int bank = bank_index(slot, register_index);
+    int row = row_index(slot, register_index);
+    int corrected_before;
+    code_row_t stored;
+    write_reg(slot, register_index, 32'h2000_0000);
+    corrected_before = count_corrected;
+    flip_bit(bank, row, lane_flip * CodeBits + 9);
+    dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+    dec.ra = reg_t'(register_index);
+    dec.rd = reg_t'(register_index + 1);
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+    while (count_corrected == corrected_before) @(posedge clk);
+    // Now that the scrub is queued, a load piece writes lanes 0 to 3
+    reg_pending[slot][register_index] = 1;
+    wb = '0;
+    wb.valid = 1'b1;
+    wb.slot = slot_t'(slot);
+    wb.rd = reg_t'(register_index);
+    wb.mask = 8'h0f;
+    wb.sb_clear = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) wb.data[lane] = 32'hbeef_0000 + 32'(lane);
+    piece.wb = wb;
+    piece.ready_cycle = 0;
+    lsu_pieces.push_back(piece);
+    drain(2000);
+    check(reg_pending[slot][register_index] == 0, "partial write versus scrub: write never landed");
+    stored = ram_row(bank, row);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      code_t code = stored[lane];
+      check(syndrome_of(code) == '0 && code[31:0] == shadow[slot][register_index][lane], $sformatf(
+            "partial write versus scrub: lane %0d wrong after the race", lane));
+    end
+  endtask
+
+  // One single-bit and one double-bit lane in a row
+  task automatic directed_single_double();
+    dec_t dec;
+    int slot = 2;
+    int register_index = 30;
+    int bank = bank_index(slot, register_index);
+    int row = row_index(slot, register_index);
+    int corrected_before;
+    int uncorrected_before;
+    code_t raw_double;
+    code_row_t stored;
+    write_reg(slot, register_index, 32'h3000_0000);
+    corrected_before   = count_corrected;
+    uncorrected_before = count_uncorrected;
+    flip_bit(bank, row, 1 * CodeBits + 4);
+    flip_bit(bank, row, 6 * CodeBits + 2);
+    flip_bit(bank, row, 6 * CodeBits + 35);
+    stored = ram_row(bank, row);
+    raw_double = stored[6];
+
+    // With lane 6 inactive the row is corrected and scrubbed, and the
+    // double-bit lane stays raw
+    dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+    dec.ra = reg_t'(register_index);
+    dec.rd = reg_t'(register_index + 1);
+    dec.imm = 32'd1;
+    directed_queue.push_back(make_issue(slot, dec, 8'hbf));
+    directed_die.push_back(0);
+    drain(2000);
+    check(count_corrected == corrected_before + 1, "single and double: corrected record missing");
+    check(count_uncorrected == uncorrected_before,
+          "single and double: inactive lane killed the warp");
+    check(kill_seen == '0, "single and double: kill request for an inactive lane");
+    stored = ram_row(bank, row);
+    check(syndrome_of(stored[1]) == '0, "single and double: lane 1 not scrubbed");
+    check(stored[6] == raw_double, "single and double: scrub touched the double-bit lane");
+
+    // With lane 6 active the instruction is dropped and its CTA killed
+    dec.rd = reg_t'(register_index + 2);
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(1);
+    wait_cycles(60);
+    check(count_uncorrected == uncorrected_before + 1,
+          "single and double: uncorrectable record missing");
+    check(kill_seen[warp_cta[slot]], "single and double: no kill request for the CTA");
+    check(pipe_expect.exists(pipe_key(slot, register_index + 2)),
+          "single and double: dropped instruction left");
+    pipe_expect.delete(pipe_key(slot, register_index + 2));
+    warp_dead[slot] = 1;
+    warp_dead[slot^1] = 1;
+    kill_cycle[slot] = cycle;
+    kill_cycle[slot^1] = cycle;
+    kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+    @(posedge clk);
+    kill <= #1'0;
+    drain(2000);
+  endtask
+
+  // A kill drops the collectors of its CTA
+  task automatic directed_kill();
+    dec_t dec;
+    int   slot = 4;
+    for (int index = 0; index < 6; index++) begin
+      dec = base_dec(OpFfma, PipeFma);
+      {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+      dec.ra = reg_t'(index);
+      dec.rb = reg_t'(index + 4);
+      dec.rc = reg_t'(index + 8);
+      dec.rd = reg_t'(48 + index);
+      directed_queue.push_back(make_issue(slot + (index % 2), dec, '1));
+      directed_die.push_back(0);
+    end
+    while (directed_queue.size() != 0) @(posedge clk);
+    kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+    warp_dead[slot] = 1;
+    warp_dead[slot+1] = 1;
+    kill_cycle[slot] = cycle;
+    kill_cycle[slot+1] = cycle;
+    @(posedge clk);
+    kill <= #1'0;
+    drain(2000);
+    // Whatever had not dispatched by the kill never does
+    foreach (pipe_expect[key]) begin
+      if (key / 64 == slot || key / 64 == slot + 1) begin
+        pipe_expect.delete(key);
+      end
+    end
+    check(!coll_busy, "kill: collectors still busy");
+  endtask
+
+  // Reset in mid-traffic. Everything in flight is gone, every row reads as
+  // zero again, and an instruction waits at the issue port in the first
+  // cycle after the reset.
+  task automatic reset_mid_traffic();
+    dec_t   dec;
+    issue_t first;
+    phase = PhaseRandom;
+    wait_cycles(400);
+    rst_ni <= #1 1'b0;
+    wait_cycles(3);
+    phase = PhaseDirected;
+    pipe_expect.delete();
+    ord_expect.delete();
+    for (int bank = 0; bank < NumBanks; bank++) bank_expect[bank].delete();
+    lsu_pieces.delete();
+    directed_queue.delete();
+    directed_die.delete();
+    for (int index = 0; index < Wheel; index++) begin
+      int_wheel[index] = '0;
+      fma_wheel[index] = '0;
+      sfu_wheel[index] = '0;
+    end
+    for (int slot = 0; slot < NumWarps; slot++) begin
+      ord_inflight[slot] = 0;
+      for (int register_index = 0; register_index < NumRegs; register_index++) begin
+        shadow[slot][register_index] = '0;
+        reg_pending[slot][register_index] = 0;
+      end
+    end
+    last_gnt_slot = -1;
+    pending_gnt_slot = -1;
+    sfu_free_cycle = 0;
+    issue <= #1'0;
+    ord_gnt <= #1'0;
+    int_wb <= #1'0;
+    fma_wb <= #1'0;
+    sfu_wb <= #1'0;
+    lsu_wb <= #1'0;
+    sfu_ready <= #1 1'b0;
+
+    // Slot 0 keeps row base 0 through the reset, so its rows read as zero
+    dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.use_rb, dec.wr_rd} = 3'b111;
+    dec.ra = 4;
+    dec.rb = 9;
+    dec.rd = 5;
+    first = make_issue(0, dec, '1);
+    directed_queue.push_back(first);
+    directed_die.push_back(0);
+    rst_ni <= #1 1'b1;
+    issue  <= #1 first;
+    drain(1000);
+    check(!reg_pending[0][5], "reset: first instruction after reset did not complete");
+    for (int lane = 0; lane < Lanes; lane++) begin
+      check(shadow[0][5][lane] == mix(OpAdd, '0, '0, '0, lane), "reset: rows did not read as zero");
+    end
+    setup_warps();
+  endtask
+
+  initial begin
+    issue = '0;
+    warp_init = '0;
+    kill = '0;
+    ord_gnt = '0;
+    int_wb = '0;
+    fma_wb = '0;
+    sfu_wb = '0;
+    lsu_wb = '0;
+    sfu_ready = 1'b0;
+    rf_clear = '0;
+    cta_info = '0;
+    for (int index = 0; index < Wheel; index++) begin
+      int_wheel[index] = '0;
+      fma_wheel[index] = '0;
+      sfu_wheel[index] = '0;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) bank_idle[bank] = 0;
+    wait_cycles(3);
+    rst_ni = 1'b1;
+    setup_warps();
+
+    // Random traffic with single-bit upsets
+    phase = PhaseRandom;
+    wait_cycles(RandomCycles);
+    phase = PhaseIdle;
+    drain(4000);
+    $display(
+        "random: %0d issued, %0d dispatched, %0d ordered, %0d LSU pieces, %0d commits (%0d partial)",
+        count_issue, count_dispatch, count_ordered, count_lsu, count_commit, count_partial);
+    reset_mid_traffic();
+    phase = PhaseRandom;
+    wait_cycles(2000);
+    phase = PhaseIdle;
+    drain(4000);
+    $display("random: %0d upsets injected, %0d corrected records, %0d scrubs granted",
+             count_injected, count_corrected, scrub_writes);
+    check(count_uncorrected == 0 && count_unconsumed == 0 && kill_seen == '0,
+          "random traffic raised an uncorrectable error");
+
+    // Three-source FMA stream over spread registers
+    phase = PhaseStream;
+    wait_cycles(StreamCycles);
+    phase = PhaseIdle;
+    drain(4000);
+    $display("stream: %0d FMA issued in %0d cycles, %0d stall cycles (%0.2f%% of cycles)",
+             stream_issue, stream_cycles, stream_stall, 100.0 * stream_stall / stream_cycles);
+    check(stream_stall * 100 <= StallLimitPercent * stream_cycles,
+          "stream: collector stalls above 5%");
+
+    // Directed corner cases
+    phase = PhaseDirected;
+    directed_same_bank();
+    directed_partial_vs_scrub(2);
+    directed_partial_vs_scrub(5);
+    directed_single_double();
+    directed_kill();
+
+    // Read everything back and compare the arrays
+    read_sweep();
+    drain(4000);
+    wait_cycles(200);
+    check(pipe_expect.size() == 0 && ord_expect.size() == 0,
+          "instructions issued but never dispatched");
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      check(bank_expect[bank].size() == 0, $sformatf("bank %0d lost writes", bank));
+    end
+    check_arrays(2, 30);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,158 @@
+// ECC events of the collector reads. Each returning read gives at most one
+// record, chosen in the order consumed double-bit lane, corrected lane,
+// unconsumed double-bit lane. Records wait in a small queue per bank and
+// leave one per cycle, and a consumed double-bit lane also requests the kill
+// of its CTA.
+module gsc_coll_err
+  import gsc_pkg::*;
+  import gsc_rf_pkg::*;
+#(
+    parameter int unsigned Slice = 0
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_ni,
+    input  logic     [NumBanks-1:0]                 read_valid_i,
+    input  row_t     [NumBanks-1:0]                 read_row_i,
+    input  lmask_t   [NumBanks-1:0]                 single_i,
+    input  lmask_t   [NumBanks-1:0]                 double_i,
+    input  logic     [NumBanks-1:0][Lanes-1:0][6:0] syndrome_i,
+    input  lmask_t   [NumBanks-1:0]                 consumed_i,
+    input  slot_t    [NumBanks-1:0]                 slot_i,
+    input  cta_t     [NumBanks-1:0]                 cta_i,
+    input  pc_t      [NumBanks-1:0]                 pc_i,
+    input  smask_t   [NumBanks-1:0]                 group_i,
+    output logic     [NumBanks-1:0]                 fatal_o,
+    output err_evt_t                                err_o,
+    output logic     [ MaxCtas-1:0]                 kill_req_o,
+    output logic                                    busy_o
+);
+
+  localparam int unsigned ErrDepth = 2;
+
+  logic [NumBanks-1:0] event_valid;
+  err_evt_t [NumBanks-1:0] event_data;
+  logic [MaxCtas-1:0] kill_req_d;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_event
+    lmask_t fatal_lanes;
+    lmask_t pick_lanes;
+    logic [2:0] pick;
+    logic [1:0] member;
+
+    assign fatal_lanes   = double_i[bank] & consumed_i[bank];
+    assign fatal_o[bank] = read_valid_i[bank] & (|fatal_lanes);
+
+    always_comb begin
+      event_data[bank]  = '0;
+      event_valid[bank] = read_valid_i[bank] & (|single_i[bank] | (|double_i[bank]));
+      if (|fatal_lanes) begin
+        event_data[bank].irq = 1'b1;
+        event_data[bank].rec.cls = ErrRfUncorrected;
+        pick_lanes = fatal_lanes;
+      end else if (|single_i[bank]) begin
+        event_data[bank].rec.cls = ErrRfCorrected;
+        pick_lanes = single_i[bank];
+      end else begin
+        event_data[bank].rec.cls = ErrRfUnconsumed;
+        pick_lanes = double_i[bank];
+      end
+
+      pick = '0;
+      for (int lane = Lanes - 1; lane >= 0; lane--) begin
+        if (pick_lanes[lane]) pick = 3'(lane);
+      end
+
+      // Lane numbers count within the issuing group
+      member = 2'($countones(group_i[bank] & smask_t'((1 << Slice) - 1)));
+
+      event_data[bank].valid = event_valid[bank];
+      event_data[bank].rec.warp = warp_id(slice_t'(Slice), slot_i[bank]);
+      event_data[bank].rec.cta = cta_i[bank];
+      event_data[bank].rec.lane = {member, pick};
+      event_data[bank].rec.syndrome = syndrome_i[bank][pick];
+      event_data[bank].rec.pc = pc_i[bank];
+      event_data[bank].rec.addr = addr_t'({bank_t'(bank), read_row_i[bank]});
+    end
+  end
+
+  always_comb begin
+    kill_req_d = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (fatal_o[bank]) kill_req_d[cta_i[bank]] = 1'b1;
+    end
+  end
+
+  // Record queues. When a queue is full the new record is dropped, which
+  // takes several errors in one burst.
+  logic [NumBanks-1:0] err_ready;
+  logic [NumBanks-1:0] err_head_valid;
+  err_evt_t [NumBanks-1:0] err_head;
+  logic [NumBanks-1:0] err_pick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fill levels and the any-request flag are not needed
+  logic [NumBanks-1:0][$clog2(ErrDepth+1)-1:0] err_count;
+  logic err_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  err_evt_t err_q;
+  logic [MaxCtas-1:0] kill_req_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
+    gsc_fifo #(
+        .T    (err_evt_t),
+        .Depth(ErrDepth)
+    ) u_queue (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(event_valid[bank]),
+        .push_ready_o(err_ready[bank]),
+        .push_data_i (event_data[bank]),
+        .pop_valid_o (err_head_valid[bank]),
+        .pop_ready_i (err_pick[bank]),
+        .pop_data_o  (err_head[bank]),
+        .count_o     (err_count[bank])
+    );
+  end
+
+  gsc_rr_arb #(
+      .N(NumBanks)
+  ) u_arb (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .req_i    (err_head_valid),
+      .advance_i(1'b1),
+      .gnt_o    (err_pick),
+      .valid_o  (err_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+      kill_req_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (err_pick[bank]) err_q <= err_head[bank];
+      end
+      kill_req_q <= kill_req_d;
+    end
+  end
+
+  assign err_o = err_q;
+  assign kill_req_o = kill_req_q;
+  assign busy_o = |err_head_valid;
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // Assertions sample the reset synchronously on purpose
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_ni) event_valid[bank] && event_data[bank].irq
+                     |-> err_ready[bank])
+    else $error("gsc_coll_err: slice %0d lost an uncorrectable-error record", Slice);
+  end
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(err_pick))
+  else $error("gsc_coll_err: two records in one cycle");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,728 @@
+// Operand collectors of one slice. An issued instruction takes a free
+// collector, which reads each distinct source register once through the bank
+// arbiter, checks ECC on every lane and latches the operands. A complete
+// collector dispatches to its pipe after reserving a write-queue entry, or
+// waits for the ordered path when it holds a memory or control instruction.
+module gsc_collector
+  import gsc_pkg::*;
+  import gsc_rf_pkg::*;
+#(
+    parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg,
+    parameter int unsigned Slice = 0
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_ni,
+    input  issue_t                                     issue_i,
+    output logic                                       coll_free_o,
+    output coll_src_t  [         7:0]                  coll_src_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the slot, CTA, thread base and row base of a warp are kept here
+    input  warp_init_t                                 warp_init_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cta_info_t  [ MaxCtas-1:0]                  cta_info_i,
+    input  kill_t                                      kill_i,
+    output ord_req_t                                   ord_req_o,
+    input  ord_gnt_t                                   ord_gnt_i,
+    output ord_lane_t                                  ord_lane_o,
+    output ex_req_t                                    int_o,
+    output ex_req_t                                    fma_o,
+    output ex_req_t                                    sfu_o,
+    input  logic                                       sfu_ready_i,
+    output err_evt_t                                   err_o,
+    output logic       [ MaxCtas-1:0]                  kill_req_o,
+    output logic                                       busy_o,
+    output rf_cmd_t    [NumBanks-1:0]                  rf_cmd_o,
+    output row_t       [MaxSlots-1:0]                  row_base_o,
+    input  code_row_t  [NumBanks-1:0]                  rd_data_i,
+    input  logic       [NumBanks-1:0][WqCountBits-1:0] wq_count_i,
+    input  logic       [NumBanks-1:0]                  wq_head_partial_i,
+    input  logic       [NumBanks-1:0]                  wq_credit_i
+);
+
+  localparam int unsigned Colls = Cfg.num_collectors;
+  localparam int unsigned CollBits = $clog2(Colls);
+  localparam int unsigned CreditBits = $clog2(WqPipeCredits + 1);
+  localparam int unsigned NumSrcs = 3;
+
+  typedef logic [CollBits-1:0] coll_idx_t;
+
+  typedef struct packed {
+    logic valid;
+    coll_idx_t coll;
+    logic [1:0] src;
+    row_t row;
+  } read_tag_t;
+
+  typedef struct packed {
+    lanes_t data;
+    lmask_t single_err;
+    lmask_t double_err;
+    logic [Lanes-1:0][6:0] syndrome;
+  } read_data_t;
+
+  typedef struct packed {
+    read_tag_t tag;
+    lanes_t data;
+  } read_result_t;
+
+  if (Colls != 8) begin : g_bad_cfg
+    $error("gsc_collector: the WAR port carries exactly eight collectors");
+  end
+
+  // Collector state
+  logic [Colls-1:0] busy_q;
+  logic [Colls-1:0] drop_q;
+  slot_t [Colls-1:0] slot_q;
+  split_t [Colls-1:0] split_q;
+  pc_t [Colls-1:0] pc_q;
+  lmask_t [Colls-1:0] mask_q;
+  dec_t [Colls-1:0] dec_q;
+  smask_t [Colls-1:0] group_q;
+  cta_t [Colls-1:0] cta_q;
+  reg_t [Colls-1:0][NumSrcs-1:0] src_q;
+  bank_t [Colls-1:0][NumSrcs-1:0] src_bank_q;
+  row_t [Colls-1:0][NumSrcs-1:0] src_row_q;
+  logic [Colls-1:0][NumSrcs-1:0][NumSrcs-1:0] src_dest_q;
+  logic [Colls-1:0][NumSrcs-1:0] pending_q;
+  logic [Colls-1:0][NumSrcs-1:0] inflight_q;
+  logic [Colls-1:0][NumSrcs-1:0] waiting_q;
+  bank_t [Colls-1:0] wbank_q;
+  logic [Colls-1:0][Colls-1:0] older_q;
+  lanes_t [Colls-1:0][NumSrcs-1:0] operand_q;
+  logic coll_free_q;
+
+  // Per-slot tables, loaded by warp init
+  cta_t [MaxSlots-1:0] slot_cta_q;
+  tid_t [MaxSlots-1:0] slot_tid_q;
+  row_t [MaxSlots-1:0] slot_row_q;
+
+  logic [NumBanks-1:0][CreditBits-1:0] credit_q;
+
+  // ---------------------------------------------------------------------------
+  // Slot tables
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_cta_q <= '0;
+      slot_tid_q <= '0;
+      slot_row_q <= '0;
+    end else if (warp_init_i.valid && warp_init_i.warp[6:5] == slice_t'(Slice)) begin
+      slot_cta_q[warp_init_i.warp[4:0]] <= warp_init_i.cta;
+      slot_tid_q[warp_init_i.warp[4:0]] <= warp_init_i.tid_base;
+      slot_row_q[warp_init_i.warp[4:0]] <= warp_init_i.row_base;
+    end
+  end
+
+  assign row_base_o = slot_row_q;
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+
+  logic issue_take;
+  coll_idx_t alloc;
+  reg_t [NumSrcs-1:0] issue_reg;
+  logic [NumSrcs-1:0] issue_use;
+  logic [NumSrcs-1:0] issue_need;
+  logic [NumSrcs-1:0][NumSrcs-1:0] issue_dest;
+  bank_t [NumSrcs-1:0] issue_bank;
+  row_t [NumSrcs-1:0] issue_row;
+  cta_t issue_cta;
+  lanes_t special_value;
+
+  assign issue_take = issue_i.valid & coll_free_q;
+  assign issue_cta  = slot_cta_q[issue_i.slot];
+
+  always_comb begin
+    alloc = '0;
+    for (int coll = Colls - 1; coll >= 0; coll--) begin
+      if (!busy_q[coll]) alloc = coll_idx_t'(coll);
+    end
+  end
+
+  // A repeated source register is read once and fills every operand naming it
+  always_comb begin
+    issue_reg[0] = issue_i.dec.ra;
+    issue_reg[1] = issue_i.dec.rb;
+    issue_reg[2] = issue_i.dec.rc;
+    issue_use[0] = issue_i.dec.use_ra & (issue_i.dec.op != OpS2r) & (issue_i.dec.op != OpMovi);
+    issue_use[1] = issue_i.dec.use_rb & ~issue_i.dec.imm_b & (issue_i.dec.op != OpMovi);
+    issue_use[2] = issue_i.dec.use_rc & (issue_i.dec.op != OpMovi);
+
+    for (int src = 0; src < NumSrcs; src++) begin
+      issue_need[src] = issue_use[src];
+      for (int earlier = 0; earlier < src; earlier++) begin
+        if (issue_use[earlier] && issue_reg[earlier] == issue_reg[src]) issue_need[src] = 1'b0;
+      end
+      for (int other = 0; other < NumSrcs; other++) begin
+        issue_dest[src][other] = issue_need[src] & issue_use[other]
+                               & (issue_reg[other] == issue_reg[src]);
+      end
+      issue_bank[src] = bank_of(issue_i.slot, issue_reg[src]);
+      issue_row[src]  = row_of(slot_row_q[issue_i.slot], issue_reg[src]);
+    end
+  end
+
+  // Special registers
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      case (sreg_e'(issue_i.dec.imm[1:0]))
+        SregTid:   special_value[lane] = word_t'(tid_t'(slot_tid_q[issue_i.slot] + tid_t'(lane)));
+        SregCtaid: special_value[lane] = cta_info_i[issue_cta].cta_id;
+        SregNtid:  special_value[lane] = word_t'(cta_info_i[issue_cta].threads);
+        default:   special_value[lane] = cta_info_i[issue_cta].param_addr;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank arbiter and read pipeline
+  // ---------------------------------------------------------------------------
+
+  logic [NumBanks-1:0] gnt_valid;
+  coll_idx_t [NumBanks-1:0] gnt_coll;
+  logic [NumBanks-1:0][1:0] gnt_src;
+  logic [NumBanks-1:0] scrub_push;
+  row_t [NumBanks-1:0] scrub_row;
+  logic arb_busy;
+
+  read_tag_t [NumBanks-1:0] tag_access_q;
+  read_tag_t [NumBanks-1:0] tag_data_q;
+  read_tag_t [NumBanks-1:0] result_tag_q;
+  read_data_t [NumBanks-1:0] result_q;
+  read_result_t [NumBanks-1:0] result;
+
+  gsc_coll_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .req_i            (pending_q),
+      .req_bank_i       (src_bank_q),
+      .req_row_i        (src_row_q),
+      .older_i          (older_q),
+      .wq_count_i       (wq_count_i),
+      .wq_head_partial_i(wq_head_partial_i),
+      .scrub_push_i     (scrub_push),
+      .scrub_row_i      (scrub_row),
+      .gnt_valid_o      (gnt_valid),
+      .gnt_coll_o       (gnt_coll),
+      .gnt_src_o        (gnt_src),
+      .rf_cmd_o         (rf_cmd_o),
+      .busy_o           (arb_busy)
+  );
+
+  // Source codes run from 0 to 2, and 3 never occurs
+  function automatic row_t source_row(row_t [NumSrcs-1:0] rows, logic [1:0] src);
+    case (src)
+      2'd1: return rows[1];
+      2'd2: return rows[2];
+      default: return rows[0];
+    endcase
+  endfunction
+
+  // Read tags follow the access through the array and the decoders, so the
+  // decode sits a full stage after the array output.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
+    lanes_t decode_data;
+    lmask_t decode_single;
+    lmask_t decode_double;
+    logic [Lanes-1:0][6:0] decode_syndrome;
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      gsc_secded_dec u_dec (
+          .code_i    (rd_data_i[bank][lane]),
+          .data_o    (decode_data[lane]),
+          .single_o  (decode_single[lane]),
+          .double_o  (decode_double[lane]),
+          .syndrome_o(decode_syndrome[lane])
+      );
+    end
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_access_q[bank] <= '0;
+        tag_data_q[bank]   <= '0;
+        result_tag_q[bank] <= '0;
+      end else begin
+        tag_access_q[bank].valid <= gnt_valid[bank];
+        tag_access_q[bank].coll <= gnt_coll[bank];
+        tag_access_q[bank].src <= gnt_src[bank];
+        tag_access_q[bank].row <= source_row(src_row_q[gnt_coll[bank]], gnt_src[bank]);
+        tag_data_q[bank] <= tag_access_q[bank];
+        result_tag_q[bank] <= tag_data_q[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tag_data_q[bank].valid) begin
+        result_q[bank].data <= decode_data;
+        result_q[bank].single_err <= decode_single;
+        result_q[bank].double_err <= decode_double;
+        result_q[bank].syndrome <= decode_syndrome;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ECC events
+  // ---------------------------------------------------------------------------
+
+  logic [NumBanks-1:0] result_fatal;
+  lmask_t [NumBanks-1:0] result_consumed;
+  slot_t [NumBanks-1:0] result_slot;
+  cta_t [NumBanks-1:0] result_cta;
+  pc_t [NumBanks-1:0] result_pc;
+  smask_t [NumBanks-1:0] result_group;
+  logic [NumBanks-1:0] result_valid;
+  row_t [NumBanks-1:0] result_row;
+  lmask_t [NumBanks-1:0] result_single;
+  lmask_t [NumBanks-1:0] result_double;
+  logic [NumBanks-1:0][Lanes-1:0][6:0] result_syndrome;
+  logic err_busy;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      result[bank].tag = result_tag_q[bank];
+      result[bank].data = result_q[bank].data;
+
+      result_valid[bank] = result_tag_q[bank].valid;
+      result_row[bank] = result_tag_q[bank].row;
+      result_single[bank] = result_q[bank].single_err;
+      result_double[bank] = result_q[bank].double_err;
+      result_syndrome[bank] = result_q[bank].syndrome;
+      result_consumed[bank] = mask_q[result_tag_q[bank].coll];
+      result_slot[bank] = slot_q[result_tag_q[bank].coll];
+      result_cta[bank] = cta_q[result_tag_q[bank].coll];
+      result_pc[bank] = pc_q[result_tag_q[bank].coll];
+      result_group[bank] = group_q[result_tag_q[bank].coll];
+
+      scrub_push[bank] = result_tag_q[bank].valid & (|result_q[bank].single_err);
+      scrub_row[bank] = result_tag_q[bank].row;
+    end
+  end
+
+  gsc_coll_err #(
+      .Slice(Slice)
+  ) u_err (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .read_valid_i(result_valid),
+      .read_row_i  (result_row),
+      .single_i    (result_single),
+      .double_i    (result_double),
+      .syndrome_i  (result_syndrome),
+      .consumed_i  (result_consumed),
+      .slot_i      (result_slot),
+      .cta_i       (result_cta),
+      .pc_i        (result_pc),
+      .group_i     (result_group),
+      .fatal_o     (result_fatal),
+      .err_o       (err_o),
+      .kill_req_o  (kill_req_o),
+      .busy_o      (err_busy)
+  );
+
+  // Reads returning this cycle. A collector can dispatch in the cycle its
+  // last operand is latched, taking that operand from the returning read.
+  logic [Colls-1:0][NumSrcs-1:0] arrived;
+  logic [Colls-1:0] fatal_now;
+  lanes_t [Colls-1:0][NumSrcs-1:0] operand_now;
+  logic [NumBanks-1:0][NumSrcs-1:0] result_dest;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      case (result[bank].tag.src)
+        2'd1: result_dest[bank] = src_dest_q[result[bank].tag.coll][1];
+        2'd2: result_dest[bank] = src_dest_q[result[bank].tag.coll][2];
+        default: result_dest[bank] = src_dest_q[result[bank].tag.coll][0];
+      endcase
+    end
+  end
+
+  always_comb begin
+    arrived = '0;
+    fatal_now = '0;
+    operand_now = operand_q;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (result[bank].tag.valid) begin
+        arrived[result[bank].tag.coll] |= result_dest[bank];
+        if (result_fatal[bank]) fatal_now[result[bank].tag.coll] = 1'b1;
+        for (int src = 0; src < NumSrcs; src++) begin
+          if (result_dest[bank][src]) begin
+            operand_now[result[bank].tag.coll][src] = result[bank].data;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  logic [Colls-1:0] kill_hit;
+  logic [Colls-1:0] ready;
+  logic [Colls-1:0] int_cand;
+  logic [Colls-1:0] fma_cand;
+  logic [Colls-1:0] sfu_cand;
+  logic [Colls-1:0] ord_ready;
+  logic int_go;
+  logic fma_go;
+  logic sfu_go;
+  coll_idx_t int_coll;
+  coll_idx_t fma_coll;
+  coll_idx_t sfu_coll;
+  logic [NumBanks-1:0][CreditBits-1:0] reserve;
+  logic int_valid_q;
+  logic fma_valid_q;
+  logic sfu_valid_q;
+  ex_req_t int_q;
+  ex_req_t fma_q;
+  ex_req_t sfu_q;
+
+  function automatic logic [Colls-1:0] oldest(logic [Colls-1:0] cand,
+                                              logic [Colls-1:0][Colls-1:0] older);
+    logic [Colls-1:0] winners;
+    for (int coll = 0; coll < Colls; coll++) begin
+      winners[coll] = cand[coll];
+      for (int other = 0; other < Colls; other++) begin
+        if (other != coll && cand[other] && older[other][coll]) winners[coll] = 1'b0;
+      end
+    end
+    return winners;
+  endfunction
+
+  function automatic coll_idx_t index_of(logic [Colls-1:0] onehot);
+    coll_idx_t index;
+    index = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      if (onehot[coll]) index = coll_idx_t'(coll);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int coll = 0; coll < Colls; coll++) begin
+      kill_hit[coll] = kill_i.valid & (cta_q[coll] == kill_i.cta);
+      ready[coll] = busy_q[coll] & ~drop_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
+                  & ~(|(waiting_q[coll] & ~arrived[coll]));
+      int_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeInt)
+                     & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0));
+      fma_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeFma)
+                     & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0));
+      sfu_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeSfu)
+                     & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0))
+                     & sfu_ready_i & ~sfu_valid_q;
+      ord_ready[coll] = ready[coll] & (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
+    end
+  end
+
+  // Three pipes can reserve in one bank in the same cycle. The INT pipe goes
+  // first, and a later pipe waits when the bank has no credit left for it.
+  always_comb begin
+    int_coll = index_of(oldest(int_cand, older_q));
+    fma_coll = index_of(oldest(fma_cand, older_q));
+    sfu_coll = index_of(oldest(sfu_cand, older_q));
+    reserve  = '0;
+
+    int_go   = |int_cand;
+    if (int_go && dec_q[int_coll].wr_rd) reserve[wbank_q[int_coll]] += 1'b1;
+
+    fma_go = |fma_cand;
+    if (fma_go && dec_q[fma_coll].wr_rd) begin
+      if (credit_q[wbank_q[fma_coll]] > reserve[wbank_q[fma_coll]]) begin
+        reserve[wbank_q[fma_coll]] += 1'b1;
+      end else begin
+        fma_go = 1'b0;
+      end
+    end
+
+    sfu_go = |sfu_cand;
+    if (sfu_go && dec_q[sfu_coll].wr_rd) begin
+      if (credit_q[wbank_q[sfu_coll]] > reserve[wbank_q[sfu_coll]]) begin
+        reserve[wbank_q[sfu_coll]] += 1'b1;
+      end else begin
+        sfu_go = 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The pipes take only the opcode, destination and immediate of the decode
+  function automatic ex_req_t pipe_request(slot_t slot, dec_t dec, lmask_t mask,
+                                           lanes_t [NumSrcs-1:0] operand);
+    ex_req_t request;
+    request.valid = 1'b1;
+    request.slot = slot;
+    request.op = dec.op;
+    request.rd = dec.rd;
+    request.wr_rd = dec.wr_rd;
+    request.mask = mask;
+    request.a = operand[0];
+    request.b = (dec.imm_b || dec.op == OpMovi) ? {Lanes{dec.imm}} : operand[1];
+    request.c = operand[2];
+    return request;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_valid_q <= 1'b0;
+      fma_valid_q <= 1'b0;
+      sfu_valid_q <= 1'b0;
+      credit_q <= {NumBanks{CreditBits'(WqPipeCredits)}};
+    end else begin
+      int_valid_q <= int_go;
+      fma_valid_q <= fma_go;
+      sfu_valid_q <= sfu_go;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        credit_q[bank] <= credit_q[bank] + CreditBits'(wq_credit_i[bank]) - reserve[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (int_go) begin
+      int_q <=
+          pipe_request(slot_q[int_coll], dec_q[int_coll], mask_q[int_coll], operand_now[int_coll]);
+    end
+    if (fma_go) begin
+      fma_q <=
+          pipe_request(slot_q[fma_coll], dec_q[fma_coll], mask_q[fma_coll], operand_now[fma_coll]);
+    end
+    if (sfu_go) begin
+      sfu_q <=
+          pipe_request(slot_q[sfu_coll], dec_q[sfu_coll], mask_q[sfu_coll], operand_now[sfu_coll]);
+    end
+  end
+
+  always_comb begin
+    int_o = int_q;
+    fma_o = fma_q;
+    sfu_o = sfu_q;
+    int_o.valid = int_valid_q;
+    fma_o.valid = fma_valid_q;
+    sfu_o.valid = sfu_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordered path
+  // ---------------------------------------------------------------------------
+
+  logic [Colls-1:0] ord_take;
+  logic ord_go;
+  coll_idx_t ord_coll;
+  ord_req_t ord_req_q;
+  logic ord_valid_q;
+  ord_lane_t ord_lane_q;
+
+  always_comb begin
+    for (int coll = 0; coll < Colls; coll++) begin
+      ord_take[coll] = ord_gnt_i.valid & ord_gnt_i.group[Slice] & ord_ready[coll]
+                     & (slot_q[coll] == ord_gnt_i.slot);
+    end
+    ord_go   = |ord_take;
+    ord_coll = index_of(ord_take);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_req_q   <= '0;
+      ord_valid_q <= 1'b0;
+    end else begin
+      ord_req_q <= '0;
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (ord_ready[coll] && !ord_take[coll]) begin
+          ord_req_q.ready[slot_q[coll]] <= 1'b1;
+          ord_req_q.group[slot_q[coll]] <= group_q[coll];
+        end
+      end
+      ord_valid_q <= ord_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ord_go) begin
+      ord_lane_q.valid <= 1'b1;
+      ord_lane_q.slot <= slot_q[ord_coll];
+      ord_lane_q.split <= split_q[ord_coll];
+      ord_lane_q.cta <= cta_q[ord_coll];
+      ord_lane_q.pc <= pc_q[ord_coll];
+      ord_lane_q.mask <= mask_q[ord_coll];
+      ord_lane_q.dec <= dec_q[ord_coll];
+      ord_lane_q.a <= operand_q[ord_coll][0];
+      ord_lane_q.b <= dec_q[ord_coll].imm_b ? {Lanes{dec_q[ord_coll].imm}} : operand_q[ord_coll][1];
+    end
+  end
+
+  assign ord_req_o = ord_req_q;
+  always_comb begin
+    ord_lane_o = ord_lane_q;
+    ord_lane_o.valid = ord_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Collector state
+  // ---------------------------------------------------------------------------
+
+  logic [Colls-1:0] release_coll;
+  logic [Colls-1:0] busy_next;
+
+  always_comb begin
+    for (int coll = 0; coll < Colls; coll++) begin
+      release_coll[coll] = (int_go && int_coll == coll_idx_t'(coll))
+                         || (fma_go && fma_coll == coll_idx_t'(coll))
+                         || (sfu_go && sfu_coll == coll_idx_t'(coll))
+                         || ord_take[coll]
+                         || (busy_q[coll] && drop_q[coll] && inflight_q[coll] == '0);
+    end
+    busy_next = busy_q & ~release_coll;
+    if (issue_take) busy_next[alloc] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      drop_q <= '0;
+      pending_q <= '0;
+      inflight_q <= '0;
+      waiting_q <= '0;
+      older_q <= '0;
+      coll_free_q <= 1'b0;
+    end else begin
+      busy_q <= busy_next;
+      coll_free_q <= ~(&busy_next);
+
+      // Grants and returning reads
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (gnt_valid[bank]) begin
+          pending_q[gnt_coll[bank]][gnt_src[bank]]  <= 1'b0;
+          inflight_q[gnt_coll[bank]][gnt_src[bank]] <= 1'b1;
+        end
+        if (result[bank].tag.valid) begin
+          inflight_q[result[bank].tag.coll][result[bank].tag.src] <= 1'b0;
+        end
+      end
+      waiting_q <= waiting_q & ~arrived;
+
+      // Kill and uncorrectable errors drop the instruction
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (release_coll[coll]) drop_q[coll] <= 1'b0;
+        if (busy_q[coll] && kill_hit[coll]) begin
+          drop_q[coll] <= 1'b1;
+          pending_q[coll] <= '0;
+        end
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (result_fatal[bank]) begin
+          drop_q[result[bank].tag.coll] <= 1'b1;
+          pending_q[result[bank].tag.coll] <= '0;
+        end
+      end
+
+      // Allocation: every busy collector is older than the new one
+      if (issue_take) begin
+        drop_q[alloc] <= 1'b0;
+        pending_q[alloc] <= issue_need;
+        inflight_q[alloc] <= '0;
+        waiting_q[alloc] <= issue_use;
+        for (int coll = 0; coll < Colls; coll++) begin
+          older_q[coll][alloc] <= busy_q[coll] & ~release_coll[coll];
+          older_q[alloc][coll] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_take) begin
+      slot_q[alloc] <= issue_i.slot;
+      split_q[alloc] <= issue_i.split;
+      pc_q[alloc] <= issue_i.pc;
+      mask_q[alloc] <= issue_i.mask;
+      dec_q[alloc] <= issue_i.dec;
+      group_q[alloc] <= issue_i.group;
+      cta_q[alloc] <= issue_cta;
+      src_q[alloc] <= issue_reg;
+      src_bank_q[alloc] <= issue_bank;
+      src_row_q[alloc] <= issue_row;
+      src_dest_q[alloc] <= issue_dest;
+      wbank_q[alloc] <= bank_of(issue_i.slot, issue_i.dec.rd);
+    end
+
+    // Operand latch. Unused operands are zeroed at issue.
+    operand_q <= operand_now;
+    if (issue_take) begin
+      operand_q[alloc][0] <= (issue_i.dec.op == OpS2r) ? special_value : '0;
+      for (int src = 1; src < NumSrcs; src++) begin
+        operand_q[alloc][src] <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status outputs
+  // ---------------------------------------------------------------------------
+
+  assign coll_free_o = coll_free_q;
+
+  always_comb begin
+    for (int coll = 0; coll < 8; coll++) begin
+      coll_src_o[coll].busy = busy_q[coll];
+      coll_src_o[coll].slot = slot_q[coll];
+      coll_src_o[coll].src = src_q[coll];
+      coll_src_o[coll].pending = pending_q[coll];
+    end
+  end
+
+  always_comb begin
+    busy_o = (|busy_q) | arb_busy | err_busy | int_valid_q | fma_valid_q | sfu_valid_q
+           | ord_valid_q;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (credit_q[bank] != CreditBits'(WqPipeCredits)) busy_o = 1'b1;
+      if (tag_access_q[bank].valid || tag_data_q[bank].valid || result[bank].tag.valid)
+        busy_o = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // Assertions sample the reset synchronously on purpose
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_i.valid |-> !$isunknown(issue_i))
+  else $error("gsc_collector: slice %0d unknown issue", Slice);
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_take |-> !issue_i.dec.invalid)
+  else $error("gsc_collector: slice %0d issued an invalid instruction", Slice);
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_take |-> !busy_q[alloc])
+  else $error("gsc_collector: slice %0d allocated a busy collector", Slice);
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(ord_take))
+  else $error("gsc_collector: slice %0d two ordered instructions of one warp", Slice);
+  // A kill can drop a collector while its request is still visible
+  assert property (@(posedge clk) disable iff (!rst_ni) ord_gnt_i.valid && ord_gnt_i.group[Slice]
+                   && !$past(
+      kill_i.valid
+  ) && !$past(
+      kill_i.valid, 2
+  ) |-> ord_go)
+  else $error("gsc_collector: slice %0d granted slot has no ordered instruction", Slice);
+  assert property (@(posedge clk) disable iff (!rst_ni) sfu_valid_q |-> !$past(sfu_valid_q))
+  else $error("gsc_collector: slice %0d back-to-back SFU dispatch", Slice);
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_ni) credit_q[bank] <= CreditBits'(WqPipeCredits))
+    else $error("gsc_collector: slice %0d bank %0d credit overflow", Slice, bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) credit_q[bank] + CreditBits'(wq_credit_i[bank])
+                     >= reserve[bank])
+    else $error("gsc_collector: slice %0d bank %0d reserved without credit", Slice, bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) result[bank].tag.valid
+                     |-> busy_q[result[bank].tag.coll])
+    else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,65 @@
+// Register-file bank commands and write-queue entries
+package gsc_rf_pkg;
+
+  import gsc_pkg::*;
+
+  // The collector and the register file each use only some of these
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Write queue per bank. The pipes own WqPipeCredits entries through
+  // reservations made at dispatch, and the LSU owns the rest.
+  localparam int unsigned WqDepth = 8;
+  localparam int unsigned WqLsuEntries = 2;
+  localparam int unsigned WqPipeCredits = WqDepth - WqLsuEntries;
+  localparam int unsigned WqCountBits = $clog2(WqDepth + 1);
+  localparam int unsigned WqUrgent = WqDepth / 2;
+  localparam int unsigned WqPorts = 4;
+
+  // Waiting limits in cycles: a queued write then counts as urgent, and a
+  // scrub goes ahead of reads
+  localparam int unsigned WriteAgeLimit = 16;
+  localparam int unsigned ScrubAgeLimit = 64;
+  localparam int unsigned ScrubDepth = 4;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned BankBits = $clog2(NumBanks);
+
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [Lanes-1:0][CodeBits-1:0] code_row_t;
+
+  typedef enum logic [1:0] {
+    RfIdle,
+    RfRead,
+    RfWrite,
+    RfScrub
+  } rf_op_e;
+
+  // One bank access, executed by the bank in the cycle after it is granted
+  typedef struct packed {
+    rf_op_e op;
+    row_t   row;
+  } rf_cmd_t;
+
+  typedef struct packed {
+    slot_t  slot;
+    reg_t   rd;
+    row_t   row;
+    lmask_t mask;
+    lanes_t data;
+    logic   sb_clear;
+    logic   from_lsu;
+  } wq_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each helper takes whole identifiers and uses only the bits it needs
+  function automatic bank_t bank_of(slot_t slot, reg_t register_index);
+    return bank_t'(register_index[BankBits-1:0] + slot[BankBits-1:0]);
+  endfunction
+
+  function automatic row_t row_of(row_t base, reg_t register_index);
+    return base + row_t'(register_index[5:BankBits]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
