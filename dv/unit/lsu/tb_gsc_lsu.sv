@@ -1,0 +1,1231 @@
+// Load-store unit testbench with an AXI L2 model and a program-order memory model
+module tb_gsc_lsu;
+
+  import gsc_pkg::*;
+
+  localparam int unsigned Warps = 44;
+  localparam int unsigned RandomInstrs = 4000;
+  localparam logic [31:0] GlobalBase = 32'h1000_0000;
+  localparam logic [31:0] RegionBytes = 32'h1000;
+  localparam logic [31:0] FillBase = 32'h8000_0000;
+  localparam int unsigned SmemWarpBytes = 512;
+
+  logic   clk = 1'b0;
+  logic   rst_ni = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  ord_group_t                  ord;
+  logic                        ready;
+  cta_info_t   [  MaxCtas-1:0] cta_info;
+  kill_t                       kill;
+  logic                        quiesce;
+  wb_t         [MaxSlices-1:0] wb;
+  logic        [MaxSlices-1:0] wb_ready;
+  warp_vec_t                   mem_pass;
+  bar_arrive_t                 bar_arrive;
+  fault_t                      fault;
+  smem_clear_t                 smem_clear;
+  logic                        smem_clear_done;
+  logic                        inv_req;
+  logic                        inv_done;
+  ifill_req_t                  fill_req;
+  logic                        fill_ready;
+  ifill_rsp_t                  fill_rsp;
+  axi_req_t                    axi_req;
+  axi_rsp_t                    axi_rsp;
+  logic        [  MaxCtas-1:0] cta_busy;
+  err_evt_t                    err;
+  logic                        idle;
+
+  gsc_lsu #(
+      .Cfg      (GscFullCfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .ord_i            (ord),
+      .ready_o          (ready),
+      .cta_info_i       (cta_info),
+      .kill_i           (kill),
+      .quiesce_i        (quiesce),
+      .wb_o             (wb),
+      .wb_ready_i       (wb_ready),
+      .mem_pass_o       (mem_pass),
+      .bar_arrive_o     (bar_arrive),
+      .fault_o          (fault),
+      .smem_clear_i     (smem_clear),
+      .smem_clear_done_o(smem_clear_done),
+      .inv_req_i        (inv_req),
+      .inv_done_o       (inv_done),
+      .fill_req_i       (fill_req),
+      .fill_ready_o     (fill_ready),
+      .fill_rsp_o       (fill_rsp),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .cta_busy_o       (cta_busy),
+      .err_o            (err),
+      .idle_o           (idle)
+  );
+
+  // Check bookkeeping
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic logic [31:0] initial_word(logic [31:0] addr);
+    return (addr * 32'h9e37_79b1) ^ 32'h5a5a_0f0f;
+  endfunction
+
+  // L2 model: memory, random latency, reordering across IDs, backpressure
+  logic [31:0] l2_mem            [logic [31:0]];
+  logic        read_poison       [logic [31:0]];
+  logic        write_poison      [logic [31:0]];
+  int          ar_ready_pct = 70;
+  int          r_pct = 80;
+  int          aw_ready_pct = 70;
+  int          w_ready_pct = 70;
+  int          b_pct = 70;
+  int          latency_min = 10;
+  int          latency_max = 120;
+
+  typedef struct {
+    int unsigned id;
+    logic [31:0] addr;
+    longint      ready_at;
+    int          beat;
+  } read_t;
+
+  typedef struct {
+    logic [31:0] addr;
+    longint      ready_at;
+    logic [1:0]  resp;
+  } bresp_t;
+
+  read_t                    reads                      [  $];
+  bit                       read_busy                  [128];
+  int                       reads_outstanding = 0;
+  int                       max_reads_outstanding = 0;
+  int                       data_reads_outstanding = 0;
+  int                       max_data_reads = 0;
+  logic   [           31:0] aw_queue                   [  $];
+  logic   [AxiDataBits-1:0] w_data                     [  $];
+  logic   [AxiStrbBits-1:0] w_strb                     [  $];
+  bresp_t                   b_queue                    [  $];
+  int                       writes_outstanding = 0;
+  int                       max_writes_outstanding = 0;
+  int                       ar_count = 0;
+  int                       r_last_count = 0;
+  int                       aw_count = 0;
+  int                       b_count = 0;
+  bit                       r_pending = 0;
+  int                       r_index;
+
+  function automatic logic [31:0] l2_read(logic [31:0] addr);
+    if (l2_mem.exists(addr)) return l2_mem[addr];
+    return initial_word(addr);
+  endfunction
+
+  task automatic l2_step();
+    // Read address
+    if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      read_t request;
+      check(!read_busy[axi_req.ar.id], $sformatf(
+            "read ID %0d reused while outstanding", axi_req.ar.id));
+      check(
+          axi_req.ar.len == 3 && axi_req.ar.size == 5 && axi_req.ar.burst == AxiBurstIncr &&
+                axi_req.ar.addr[6:0] == 0,
+          "read burst shape");
+      read_busy[axi_req.ar.id] = 1;
+      request.id = axi_req.ar.id;
+      request.addr = axi_req.ar.addr;
+      request.ready_at = cycle + $urandom_range(latency_max, latency_min);
+      request.beat = 0;
+      reads.push_back(request);
+      reads_outstanding++;
+      ar_count++;
+      if (axi_req.ar.id < 64) data_reads_outstanding++;
+      if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
+      if (data_reads_outstanding > max_data_reads) max_data_reads = data_reads_outstanding;
+    end
+
+    // Read data, one beat of any ready burst
+    if (r_pending) begin
+      check(axi_req.r_ready, "read data not accepted");
+      reads[r_index].beat++;
+      if (reads[r_index].beat == 4) begin
+        read_busy[reads[r_index].id] = 0;
+        reads_outstanding--;
+        if (reads[r_index].id < 64) data_reads_outstanding--;
+        r_last_count++;
+        reads.delete(r_index);
+      end
+      r_pending = 0;
+    end
+    axi_rsp.r_valid <= 1'b0;
+    if ($urandom_range(99) < r_pct) begin
+      int ready_list[$];
+      foreach (reads[index]) if (reads[index].ready_at <= cycle) ready_list.push_back(index);
+      if (ready_list.size() != 0) begin
+        axi_r_t beat;
+        r_index = ready_list[$urandom_range(ready_list.size()-1)];
+        beat.id = axi_id_t'(reads[r_index].id);
+        for (int word = 0; word < 8; word++) begin
+          beat.data[word*32+:32] =
+              l2_read(reads[r_index].addr + reads[r_index].beat * 32 + word * 4);
+        end
+        beat.resp = (read_poison.exists(reads[r_index].addr) && reads[r_index].beat == 1) ?
+            AxiSlverr : AxiOkay;
+        beat.last = reads[r_index].beat == 3;
+        axi_rsp.r <= beat;
+        axi_rsp.r_valid <= 1'b1;
+        r_pending = 1;
+      end
+    end
+
+    // Write address and data
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      check(
+          axi_req.aw.id == AxiWriteId && axi_req.aw.len == 3 && axi_req.aw.size == 5 &&
+                axi_req.aw.addr[6:0] == 0,
+          "write burst shape");
+      aw_queue.push_back(axi_req.aw.addr);
+      aw_count++;
+      writes_outstanding++;
+      if (writes_outstanding > max_writes_outstanding) max_writes_outstanding = writes_outstanding;
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      w_data.push_back(axi_req.w.data);
+      w_strb.push_back(axi_req.w.strb);
+      check(axi_req.w.last == (w_data.size() % 4 == 0), "write last beat");
+    end
+    if (aw_queue.size() != 0 && w_data.size() >= 4) begin
+      bresp_t response;
+      logic [31:0] addr;
+      addr = aw_queue.pop_front();
+      for (int beat = 0; beat < 4; beat++) begin
+        logic [AxiDataBits-1:0] data;
+        logic [AxiStrbBits-1:0] strb;
+        data = w_data.pop_front();
+        strb = w_strb.pop_front();
+        for (int word = 0; word < 8; word++) begin
+          logic [31:0] word_addr;
+          logic [31:0] value;
+          word_addr = addr + beat * 32 + word * 4;
+          value = l2_read(word_addr);
+          for (int byte_index = 0; byte_index < 4; byte_index++) begin
+            if (strb[word*4+byte_index]) value[byte_index*8+:8] = data[word*32+byte_index*8+:8];
+          end
+          if (!write_poison.exists(addr)) l2_mem[word_addr] = value;
+        end
+      end
+      response.addr = addr;
+      response.ready_at = cycle + $urandom_range(latency_max, latency_min);
+      response.resp = write_poison.exists(addr) ? AxiSlverr : AxiOkay;
+      b_queue.push_back(response);
+    end
+
+    // Write responses in order
+    if (axi_rsp.b_valid) check(axi_req.b_ready, "write response refused");
+    if (axi_rsp.b_valid && axi_req.b_ready) begin
+      void'(b_queue.pop_front());
+      writes_outstanding--;
+      b_count++;
+    end
+    if (!(axi_rsp.b_valid && !axi_req.b_ready)) begin
+      axi_rsp.b_valid <= 1'b0;
+      if (b_queue.size() != 0 && !(axi_rsp.b_valid && axi_req.b_ready && b_queue.size() == 0) &&
+          b_queue[0].ready_at <= cycle && $urandom_range(
+              99
+          ) < b_pct) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.id <= AxiWriteId;
+        axi_rsp.b.resp <= b_queue[0].resp;
+      end
+    end
+
+    axi_rsp.ar_ready <= $urandom_range(99) < ar_ready_pct;
+    axi_rsp.aw_ready <= $urandom_range(99) < aw_ready_pct;
+    axi_rsp.w_ready  <= $urandom_range(99) < w_ready_pct;
+  endtask
+
+  // Warps: four gangs of four, eight gangs of two, 32 single warps
+  typedef struct {
+    slot_t  slot;
+    smask_t group;
+    cta_t   cta;
+    logic   precise;
+    smask_t waiting;        // members still owed a memory pass
+    logic   faulted;
+    int     index_in_cta;
+    int     pending_loads;
+  } warp_t_tb;
+
+  warp_t_tb warps[Warps];
+
+  function automatic int base_slice(smask_t group);
+    for (int slice = 0; slice < 4; slice++) if (group[slice]) return slice;
+    return 0;
+  endfunction
+
+  function automatic int group_lanes(smask_t group);
+    return 8 * $countones(group);
+  endfunction
+
+  initial begin
+    int count;
+    count = 0;
+    for (int slot = 0; slot < 4; slot++) begin
+      warps[count] = '{
+          slot: slot_t'(slot),
+          group: 4'b1111,
+          cta: 0,
+          precise: 1,
+          waiting: 0,
+          faulted: 0,
+          index_in_cta: slot,
+          pending_loads: 0
+      };
+      count++;
+    end
+    for (int slot = 4; slot < 8; slot++) begin
+      for (int half = 0; half < 2; half++) begin
+        warps[count] = '{
+            slot: slot_t'(slot),
+            group: half ? 4'b1100 : 4'b0011,
+            cta: 1,
+            precise: 0,
+            waiting: 0,
+            faulted: 0,
+            index_in_cta: (slot - 4) * 2 + half,
+            pending_loads: 0
+        };
+        count++;
+      end
+    end
+    for (int slot = 8; slot < 16; slot++) begin
+      for (int slice = 0; slice < 4; slice++) begin
+        warps[count] = '{
+            slot: slot_t'(slot),
+            group: smask_t'(1 << slice),
+            cta: slot < 12 ? 2 : 3,
+            precise: slot >= 12,
+            waiting: 0,
+            faulted: 0,
+            index_in_cta: ((slot - 8) % 4) * 4 + slice,
+            pending_loads: 0
+        };
+        count++;
+      end
+    end
+  end
+
+  function automatic logic [31:0] global_region(int warp);
+    return GlobalBase + warp * RegionBytes;
+  endfunction
+
+  function automatic logic [31:0] smem_region(int warp);
+    return warps[warp].index_in_cta * SmemWarpBytes;
+  endfunction
+
+  // Expected memories and results
+  logic [31:0] model_global[logic [31:0]];
+  logic [31:0] model_shared[int][logic [31:0]];
+
+  function automatic logic [31:0] model_global_read(logic [31:0] addr);
+    if (model_global.exists(addr)) return model_global[addr];
+    return initial_word(addr);
+  endfunction
+
+  function automatic logic [31:0] model_shared_read(int cta, logic [31:0] addr);
+    if (model_shared.exists(cta) && model_shared[cta].exists(addr)) return model_shared[cta][addr];
+    return 32'd0;
+  endfunction
+
+  typedef struct {
+    lmask_t      mask;
+    logic [31:0] data[8];
+  } expect_wb_t;
+
+  expect_wb_t expected_wb           [int];
+  int         expected_wb_count = 0;
+
+  typedef struct {
+    err_class_e  cls;
+    logic [31:0] addr;
+    logic [4:0]  lane;
+    int          warp;
+  } expect_fault_t;
+
+  expect_fault_t expected_faults       [$];
+  err_class_e    expected_errors       [$];
+  int            inv_done_count = 0;
+  int            writes_after_kill = 0;
+  int            new_ar_in_quiesce = 0;
+  int            new_aw_in_quiesce = 0;
+  bit            ar_valid_before = 0;
+  bit            aw_valid_before = 0;
+  int            killed_cta = -1;
+  int            clear_done_count = 0;
+  int            clears_before;
+  bit            quiesce_before = 0;
+
+  function automatic bit killed_region(logic [31:0] addr);
+    if (killed_cta < 0 || addr < GlobalBase) return 0;
+    return warps[(addr-GlobalBase)/RegionBytes].cta == cta_t'(killed_cta);
+  endfunction
+  int     expected_bars[$];
+  longint bar_earliest [$];
+
+  function automatic int wb_key(int slice, slot_t slot, reg_t rd);
+    return (slice << 16) | (int'(slot) << 8) | int'(rd);
+  endfunction
+
+  // One instruction of a warp, lanes indexed by group lane
+  typedef struct {
+    op_e         op;
+    reg_t        rd;
+    logic [31:0] imm;
+    logic        imm_b;
+    logic [31:0] mask;
+    logic [31:0] a[32];
+    logic [31:0] b[32];
+  } instr_tb_t;
+
+  ord_group_t next_ord;
+  bit         next_ord_valid = 0;
+
+  // Builds the group and the expectations, in program order
+  function automatic void issue(int warp, instr_tb_t instr);
+    ord_group_t group;
+    int base;
+    int lanes;
+    logic [31:0] addr[32];
+    bit fault_lane[32];
+    int first_fault;
+    logic [31:0] result[32];
+    bit write_result;
+    base = base_slice(warps[warp].group);
+    lanes = group_lanes(warps[warp].group);
+    group = '0;
+    group.valid = 1'b1;
+    group.slot = warps[warp].slot;
+    group.group = warps[warp].group;
+    for (int member = 0; member < lanes / 8; member++) begin
+      int slice;
+      slice = base + member;
+      group.lane[slice].valid = 1'b1;
+      group.lane[slice].slot = warps[warp].slot;
+      group.lane[slice].cta = warps[warp].cta;
+      group.lane[slice].pc = 32'h100 + warp * 8;
+      group.lane[slice].mask = instr.mask[member*8+:8];
+      group.lane[slice].dec.op = instr.op;
+      group.lane[slice].dec.pipe = PipeMem;
+      group.lane[slice].dec.rd = instr.rd;
+      group.lane[slice].dec.wr_rd = instr.op inside {OpLdg, OpLds, OpShfIdx, OpShfUp, OpShfDn,
+                                                     OpShfXor};
+      group.lane[slice].dec.imm = instr.imm;
+      group.lane[slice].dec.imm_b = instr.imm_b;
+      for (int lane = 0; lane < 8; lane++) begin
+        group.lane[slice].a[lane] = instr.a[member*8+lane];
+        group.lane[slice].b[lane] = instr.b[member*8+lane];
+      end
+    end
+    next_ord = group;
+    next_ord_valid = 1;
+
+    // Address check
+    first_fault = -1;
+    for (int lane = 0; lane < lanes; lane++) begin
+      addr[lane] = instr.a[lane] + instr.imm;
+      fault_lane[lane] = 0;
+      if (instr.mask[lane] && instr.op inside {OpLdg, OpStg, OpLds, OpSts}) begin
+        if (addr[lane][1:0] != 0) fault_lane[lane] = 1;
+        if (instr.op inside {OpLds, OpSts} && addr[lane] >= 8192) fault_lane[lane] = 1;
+      end
+      if (fault_lane[lane] && first_fault < 0) first_fault = lane;
+    end
+    if (first_fault >= 0) begin
+      expect_fault_t expected;
+      expected.cls  = addr[first_fault][1:0] != 0 ? ErrMisaligned : ErrSmemRange;
+      expected.addr = addr[first_fault];
+      expected.lane = 5'(first_fault);
+      expected.warp = warp;
+      expected_faults.push_back(expected);
+      warps[warp].faulted = 1;
+      return;
+    end
+
+    if (instr.op != OpBar) warps[warp].waiting = warps[warp].group;
+    write_result = 0;
+    unique case (instr.op)
+      OpLdg: begin
+        write_result = 1;
+        for (int lane = 0; lane < lanes; lane++) result[lane] = model_global_read(addr[lane]);
+      end
+      OpStg: begin
+        for (int lane = 0; lane < lanes; lane++) begin
+          if (instr.mask[lane]) model_global[addr[lane]] = instr.b[lane];
+        end
+      end
+      OpLds: begin
+        write_result = 1;
+        for (int lane = 0; lane < lanes; lane++) begin
+          result[lane] = model_shared_read(warps[warp].cta, addr[lane]);
+        end
+      end
+      OpSts: begin
+        for (int lane = 0; lane < lanes; lane++) begin
+          if (instr.mask[lane]) model_shared[warps[warp].cta][addr[lane]] = instr.b[lane];
+        end
+      end
+      OpBar: begin
+        expected_bars.push_back(warp);
+      end
+      default: begin
+        write_result = 1;
+        for (int lane = 0; lane < lanes; lane++) begin
+          longint operand;
+          longint source;
+          bit inside_group;
+          operand = instr.imm_b ? instr.imm : instr.b[lane];
+          unique case (instr.op)
+            OpShfIdx: source = operand;
+            OpShfUp:  source = lane - operand;
+            OpShfDn:  source = lane + operand;
+            default:  source = lane ^ operand;
+          endcase
+          inside_group = source >= 0 && source < lanes;
+          if (inside_group && instr.mask[source]) result[lane] = instr.a[source];
+          else result[lane] = instr.a[lane];
+        end
+      end
+    endcase
+
+    if (write_result) begin
+      warps[warp].pending_loads++;
+      for (int member = 0; member < lanes / 8; member++) begin
+        expect_wb_t expected;
+        int key;
+        key = wb_key(base + member, warps[warp].slot, instr.rd);
+        check(!expected_wb.exists(key), "testbench reused a pending destination");
+        expected.mask = instr.mask[member*8+:8];
+        for (int lane = 0; lane < 8; lane++) expected.data[lane] = result[member*8+lane];
+        expected_wb[key] = expected;
+        expected_wb_count++;
+      end
+    end
+  endfunction
+
+  // Random instruction of one warp
+  int rd_counter[Warps];
+
+  function automatic reg_t free_rd(int warp);
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      reg_t rd;
+      rd = reg_t'(rd_counter[warp]++);
+      if (!expected_wb.exists(wb_key(base_slice(warps[warp].group), warps[warp].slot, rd))) begin
+        return rd;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic instr_tb_t random_instr(int warp, bit allow_fault);
+    instr_tb_t instr;
+    int lanes;
+    int kind;
+    int pattern;
+    logic [31:0] region;
+    int start;
+    int stride;
+    lanes = group_lanes(warps[warp].group);
+    instr.rd = free_rd(warp);
+    instr.imm = 4 * $urandom_range(3);
+    instr.imm_b = 0;
+    instr.mask = 0;
+    for (int lane = 0; lane < lanes; lane++) instr.mask[lane] = $urandom_range(99) < 85;
+    if ($urandom_range(9) == 0) instr.mask = lanes == 32 ? '1 : (32'd1 << lanes) - 1;
+    kind = $urandom_range(99);
+    instr.op = kind < 30 ? OpLdg : kind < 50 ? OpStg : kind < 65 ? OpLds : kind < 80 ? OpSts :
+        kind < 98 ? op_e'(OpShfIdx + $urandom_range(3)) : OpBar;
+    pattern = $urandom_range(3);
+    for (int lane = 0; lane < 32; lane++) begin
+      instr.a[lane] = $urandom();
+      instr.b[lane] = $urandom();
+    end
+    if (instr.op inside {OpLdg, OpStg}) begin
+      region = global_region(warp);
+      start  = $urandom_range(1023);
+      stride = pattern == 0 ? 1 : pattern == 1 ? 2 * $urandom_range(40) + 1 : 33;
+      for (int lane = 0; lane < lanes; lane++) begin
+        int word;
+        word = (start + lane * stride) % 1024;
+        if (pattern == 3 && instr.op == OpLdg) word = start;
+        instr.a[lane] = region + word * 4 - instr.imm;
+      end
+    end else if (instr.op inside {OpLds, OpSts}) begin
+      region = smem_region(warp);
+      start  = $urandom_range(127);
+      stride = pattern == 0 ? 1 : pattern == 1 ? 32 : 2 * $urandom_range(20) + 1;
+      for (int lane = 0; lane < lanes; lane++) begin
+        int word;
+        word = (start + lane * stride) % 128;
+        if (pattern == 3 && instr.op == OpLds) word = start;
+        instr.a[lane] = region + word * 4 - instr.imm;
+      end
+    end else if (instr.op != OpBar) begin
+      for (int lane = 0; lane < 32; lane++) begin
+        instr.b[lane] = $urandom_range(99) < 80 ? $urandom_range(lanes + 2) :
+            ($urandom_range(1) ? 32'hffff_fff0 + $urandom_range(15) : $urandom());
+      end
+      if ($urandom_range(4) == 0) begin
+        instr.imm_b = 1;
+        instr.imm   = $urandom_range(lanes);
+      end
+    end
+    if (allow_fault && instr.op inside {OpLdg, OpStg, OpLds, OpSts} && $urandom_range(
+            49
+        ) == 0) begin
+      int lane;
+      lane = $urandom_range(lanes - 1);
+      instr.mask[lane] = 1;
+      if (instr.op inside {OpLds, OpSts} && $urandom_range(1)) instr.a[lane] = 8192 + 4 * lane;
+      else instr.a[lane] = instr.a[lane] + 2;
+    end
+    return instr;
+  endfunction
+
+  function automatic bit warp_ready(int warp);
+    return warps[warp].waiting == 0 && !warps[warp].faulted && !pending_bar(warp);
+  endfunction
+
+  function automatic bit pending_bar(int warp);
+    foreach (expected_bars[index]) if (expected_bars[index] == warp) return 1;
+    return 0;
+  endfunction
+
+  // Response monitors
+  task automatic monitor_step();
+    for (int slice = 0; slice < 4; slice++) begin
+      if (wb[slice].valid && wb_ready[slice]) begin
+        int key;
+        key = wb_key(slice, wb[slice].slot, wb[slice].rd);
+        if (!expected_wb.exists(key)) begin
+          check(
+              0, $sformatf(
+              "unexpected writeback slice %0d slot %0d rd %0d", slice, wb[slice].slot, wb[slice].rd
+              ));
+        end else begin
+          bit good;
+          good = wb[slice].mask == expected_wb[key].mask && wb[slice].sb_clear;
+          for (int lane = 0; lane < 8; lane++) begin
+            if (expected_wb[key].mask[lane] && wb[slice].data[lane] != expected_wb[key].data[lane])
+            begin
+              good = 0;
+              $display("  lane %0d got %h expected %h", lane, wb[slice].data[lane],
+                       expected_wb[key].data[lane]);
+            end
+          end
+          check(good, $sformatf(
+                "writeback data slice %0d slot %0d rd %0d", slice, wb[slice].slot, wb[slice].rd));
+          expected_wb.delete(key);
+        end
+      end
+    end
+
+    for (int warp = 0; warp < Warps; warp++) begin
+      for (int slice = 0; slice < 4; slice++) begin
+        if (mem_pass[warp_id(slice_t'(slice), warps[warp].slot)] && warps[warp].group[slice]) begin
+          // A killed CTA may still see the pass of an instruction dispatched with the kill
+          check(warps[warp].waiting[slice] || warps[warp].cta == cta_t'(killed_cta), $sformatf(
+                "memory pass with nothing owed, warp %0d", warp));
+          warps[warp].waiting[slice] = 0;
+        end
+      end
+    end
+
+    if (fault.valid) begin
+      int found;
+      found = -1;
+      foreach (expected_faults[index]) begin
+        int warp;
+        warp = expected_faults[index].warp;
+        if (found < 0 && fault.slot == warps[warp].slot && fault.group == warps[warp].group) begin
+          found = index;
+        end
+      end
+      if (found < 0) begin
+        check(0, $sformatf("unexpected fault class %0d slot %0d", fault.rec.cls, fault.slot));
+      end else begin
+        expect_fault_t expected;
+        expected = expected_faults[found];
+        check(
+            fault.rec.cls == expected.cls && fault.rec.addr == expected.addr &&
+                  fault.rec.lane == expected.lane && fault.cta == warps[expected.warp].cta,
+            $sformatf(
+            "fault record: class %0d addr %h lane %0d, expected %0d %h %0d",
+            fault.rec.cls,
+            fault.rec.addr,
+            fault.rec.lane,
+            expected.cls,
+            expected.addr,
+            expected.lane
+            ));
+        warps[expected.warp].faulted = 0;
+        warps[expected.warp].waiting = 0;
+        expected_faults.delete(found);
+      end
+    end
+
+    if (bar_arrive.valid) begin
+      int found;
+      found = -1;
+      foreach (expected_bars[index]) begin
+        int warp;
+        warp = expected_bars[index];
+        if (found < 0 && bar_arrive.slot == warps[warp].slot &&
+            bar_arrive.group == warps[warp].group) begin
+          found = index;
+        end
+      end
+      if (found < 0) begin
+        check(0, "unexpected barrier arrival");
+      end else begin
+        check(bar_arrive.cta == warps[expected_bars[found]].cta, "barrier arrival CTA");
+        if (bar_earliest.size() != 0) begin
+          check(cycle >= bar_earliest[0], "barrier arrived before the shared store finished");
+          void'(bar_earliest.pop_front());
+        end
+        expected_bars.delete(found);
+      end
+    end
+
+    if (err.valid) begin
+      if (expected_errors.size() == 0) begin
+        check(0, $sformatf("unexpected error event class %0d", err.rec.cls));
+      end else begin
+        check(err.rec.cls == expected_errors[0] && err.irq == (err.rec.cls == ErrSmemUncorrected),
+              $sformatf(
+              "error event class %0d irq %0d, expected class %0d",
+              err.rec.cls,
+              err.irq,
+              expected_errors[0]
+              ));
+        void'(expected_errors.pop_front());
+      end
+    end
+    if (inv_done) inv_done_count++;
+    if (smem_clear_done) clear_done_count++;
+    if (rst_ni) begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready && killed_region(axi_req.aw.addr)) begin
+        writes_after_kill++;
+      end
+      if (quiesce && quiesce_before && axi_req.ar_valid && !ar_valid_before) new_ar_in_quiesce++;
+      if (quiesce && quiesce_before && axi_req.aw_valid && !aw_valid_before) new_aw_in_quiesce++;
+      ar_valid_before = axi_req.ar_valid && !axi_rsp.ar_ready;
+      aw_valid_before = axi_req.aw_valid && !axi_rsp.aw_ready;
+      quiesce_before  = quiesce;
+    end
+  endtask
+
+  // Instruction fills
+  int          fills_sent = 0;
+  int          fill_beats     [4];
+  logic [31:0] fill_addr      [4];
+  bit          fill_busy      [4];
+
+  task automatic fill_step(bit allow);
+    if (fill_req.valid && fill_ready) begin
+      fill_busy[fill_req.id]  = 1;
+      fill_addr[fill_req.id]  = fill_req.addr;
+      fill_beats[fill_req.id] = 0;
+      fills_sent++;
+    end
+    if (fill_rsp.valid) begin
+      bit good;
+      good = fill_busy[fill_rsp.id] && fill_rsp.beat == 2'(fill_beats[fill_rsp.id]) &&
+          fill_rsp.resp == AxiOkay && fill_rsp.last == (fill_beats[fill_rsp.id] == 3);
+      for (int word = 0; word < 8; word++) begin
+        if (fill_rsp.data[word*32+:32] != initial_word(
+                fill_addr[fill_rsp.id] + fill_beats[fill_rsp.id] * 32 + word * 4
+            ))
+          good = 0;
+      end
+      check(good, "instruction fill beat");
+      fill_beats[fill_rsp.id]++;
+      if (fill_rsp.last) fill_busy[fill_rsp.id] = 0;
+    end
+    fill_req <= '0;
+    if (allow && !(fill_req.valid && !fill_ready) && $urandom_range(99) < 3) begin
+      int id;
+      id = $urandom_range(3);
+      if (!fill_busy[id] && !(fill_req.valid && fill_req.id == 2'(id))) begin
+        fill_req.valid <= 1'b1;
+        fill_req.id <= 2'(id);
+        fill_req.addr <= FillBase + 128 * $urandom_range(255);
+      end
+    end else if (fill_req.valid && !fill_ready) begin
+      fill_req <= fill_req;
+    end
+  endtask
+
+  // Clock-edge driver
+  task automatic drive_step();
+    ord <= '0;
+    if (next_ord_valid) begin
+      ord <= next_ord;
+      next_ord_valid = 0;
+    end
+  endtask
+
+  bit fills_allowed = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      cycle++;
+      monitor_step();
+      l2_step();
+      fill_step(fills_allowed);
+      for (int slice = 0; slice < 4; slice++) wb_ready[slice] <= $urandom_range(99) < 80;
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Sends one instruction once the input can take it
+  task automatic send(int warp, instr_tb_t instr);
+    @(posedge clk);
+    while (!(ready && warp_ready(warp))) @(posedge clk);
+    issue(warp, instr);
+    drive_step();
+    @(posedge clk);
+    ord <= '0;
+  endtask
+
+  function automatic bit any_waiting();
+    foreach (warps[warp]) if (warps[warp].waiting != 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    wait_cycles(4);
+    while ((expected_wb.size() != 0 || expected_faults.size() != 0 || expected_bars.size() != 0 ||
+            !idle || reads.size() != 0 || b_queue.size() != 0 || fill_busy[0] || fill_busy[1] ||
+            fill_busy[2] || fill_busy[3] || any_waiting()) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf(
+          "drained within %0d cycles (wb %0d faults %0d bars %0d)",
+          limit,
+          expected_wb.size(),
+          expected_faults.size(),
+          expected_bars.size()
+          ));
+    for (int warp = 0; warp < Warps; warp++) warps[warp].waiting = 0;
+  endtask
+
+  function automatic instr_tb_t global_instr(int warp, op_e op, logic [31:0] addr,
+                                             logic [31:0] value, logic [31:0] mask);
+    instr_tb_t instr;
+    instr.op = op;
+    instr.rd = free_rd(warp);
+    instr.imm = 0;
+    instr.imm_b = 0;
+    instr.mask = mask;
+    for (int lane = 0; lane < 32; lane++) begin
+      instr.a[lane] = addr + 4 * lane;
+      instr.b[lane] = value + lane;
+    end
+    return instr;
+  endfunction
+
+  // Stored-bit flips and the SECDED check bits
+  int shared_word;
+
+  function automatic logic [6:0] secded_check(logic [31:0] data);
+    logic [6:0] check_bits;
+    check_bits = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      if (data[bit_index]) check_bits ^= gsc_secded_pkg::DataColumn[bit_index];
+    end
+    return check_bits;
+  endfunction
+
+  task automatic flip_smem(int word, int bit_index);
+    int bank;
+    int row;
+    bank = word % 32;
+    row  = word / 32;
+    case (bank)
+      7: begin
+        dut.u_smem.g_bank[7].u_ram.mem[row][bit_index] = ~dut.u_smem.g_bank[7].u_ram.mem[row][bit_index];
+      end
+      default: check(0, "testbench flips only bank 7");
+    endcase
+  endtask
+
+  function automatic logic [38:0] smem_code(int word);
+    return dut.u_smem.g_bank[7].u_ram.mem[word/32];
+  endfunction
+
+  task automatic flip_l1(int set, int bit_index);
+    dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index];
+    dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index];
+    dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index];
+    dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index];
+  endtask
+
+  // Test sequence
+  initial begin
+    instr_tb_t instr;
+    int warp;
+    ord = '0;
+    kill = '0;
+    quiesce = 1'b0;
+    smem_clear = '0;
+    inv_req = 1'b0;
+    fill_req = '0;
+    wb_ready = '1;
+    axi_rsp = '0;
+    for (int cta = 0; cta < MaxCtas; cta++) begin
+      cta_info[cta] = '0;
+      if (cta < 4) begin
+        cta_info[cta].valid = 1'b1;
+        cta_info[cta].cta_id = cta;
+        cta_info[cta].smem_base = 7'(cta * 8);
+        cta_info[cta].smem_bytes = 17'd8192;
+        cta_info[cta].policy.precise = cta == 0 || cta == 3;
+      end
+    end
+    #1 rst_ni = 1'b0;
+    wait_cycles(5);
+    rst_ni = 1'b1;
+    wait_cycles(2);
+
+    // Shared memory starts from zero after a clear of every CTA's granules
+    smem_clear.valid <= 1'b1;
+    smem_clear.granule_base <= 0;
+    smem_clear.granule_count <= 32;
+    @(posedge clk);
+    smem_clear <= '0;
+    while (!smem_clear_done) @(posedge clk);
+    check(1, "shared memory clear done");
+
+    // Store, load, store, load of one word by one thread under write backpressure
+    w_ready_pct = 10;
+    aw_ready_pct = 20;
+    warp = 20;
+    send(warp, global_instr(warp, OpStg, global_region(warp), 32'h1111_0000, 32'h1));
+    send(warp, global_instr(warp, OpLdg, global_region(warp), 0, 32'h1));
+    send(warp, global_instr(warp, OpStg, global_region(warp), 32'h2222_0000, 32'h1));
+    send(warp, global_instr(warp, OpLdg, global_region(warp), 0, 32'h1));
+    drain(5000);
+
+    // A load held behind an older store while a younger store of the line enters
+    warp = 21;
+    send(warp, global_instr(warp, OpLdg, global_region(warp), 0, 32'hff));
+    drain(5000);
+    send(warp, global_instr(warp, OpStg, global_region(warp), 32'h3333_0000, 32'h0f));
+    send(warp, global_instr(warp, OpLdg, global_region(warp), 0, 32'hff));
+    send(warp, global_instr(warp, OpStg, global_region(warp) + 8, 32'h4444_0000, 32'h3c));
+    send(warp, global_instr(warp, OpLdg, global_region(warp), 0, 32'hff));
+    drain(5000);
+    w_ready_pct = 70;
+    aw_ready_pct = 70;
+
+    // Shared store with bank conflicts, then the barrier
+    warp = 0;
+    instr = global_instr(warp, OpSts, 0, 32'h5555_0000, '1);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = 128 * lane;
+    send(warp, instr);
+    bar_earliest.push_back(cycle + 32);
+    instr.op = OpBar;
+    send(warp, instr);
+    warp  = 1;
+    instr = global_instr(warp, OpLds, 0, 0, '1);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = 128 * (31 - lane);
+    send(warp, instr);
+    drain(2000);
+
+    // Broadcast and conflicts on shared loads
+    warp  = 2;
+    instr = global_instr(warp, OpLds, smem_region(0), 0, '1);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = smem_region(0);
+    send(warp, instr);
+    instr = global_instr(warp, OpLds, smem_region(0), 0, '1);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = smem_region(0) + 128 * (lane % 8);
+    send(warp, instr);
+    drain(2000);
+
+    // AXI error on one piece of a coalesced load
+    warp = 3;
+    read_poison[global_region(warp)+256] = 1;
+    instr = global_instr(warp, OpLdg, 0, 0, '1);
+    for (int lane = 0; lane < 32; lane++)
+    instr.a[lane] = global_region(warp) + 128 * (lane / 8) + 4 * (lane % 8);
+    send(warp, instr);
+    expected_wb.delete(wb_key(0, warps[warp].slot, instr.rd));
+    expected_wb.delete(wb_key(1, warps[warp].slot, instr.rd));
+    expected_wb.delete(wb_key(2, warps[warp].slot, instr.rd));
+    expected_wb.delete(wb_key(3, warps[warp].slot, instr.rd));
+    expected_faults.push_back('{cls: ErrAxiRead, addr: global_region(warp) + 256, lane: 16,
+                              warp: warp});
+    warps[warp].faulted = 1;
+    drain(5000);
+    read_poison.delete(global_region(warp) + 256);
+
+    // AXI error on a store
+    warp = 4;
+    write_poison[global_region(warp)+384] = 1;
+    instr = global_instr(warp, OpStg, global_region(warp) + 384 + 8, 32'h6666_0000, 32'h1);
+    send(warp, instr);
+    model_global.delete(global_region(warp) + 384 + 8);
+    expected_faults.push_back('{cls: ErrAxiWrite, addr: global_region(warp) + 384 + 8, lane: 0,
+                              warp: warp});
+    warps[warp].faulted = 1;
+    drain(5000);
+    write_poison.delete(global_region(warp) + 384);
+
+    // Sixty-four reads in flight: every non-precise warp loads fresh lines
+    latency_min = 400;
+    latency_max = 600;
+    for (int round = 0; round < 3; round++) begin
+      for (int warp_index = 4; warp_index < 28; warp_index++) begin
+        instr = global_instr(warp_index, OpLdg, 0, 0, 32'hff);
+        for (int lane = 0; lane < 32; lane++) begin
+          instr.a[lane] = global_region(warp_index) + 2048 + round * 512 + (lane % 4) * 128;
+        end
+        send(warp_index, instr);
+      end
+    end
+    drain(20000);
+    check(max_data_reads == 64, $sformatf("data reads in flight reached %0d", max_data_reads));
+    latency_min   = 10;
+    latency_max   = 120;
+
+    // Random traffic
+    fills_allowed = 1;
+    for (int count = 0; count < RandomInstrs; count++) begin
+      int choice;
+      int tries;
+      tries = 0;
+      do begin
+        choice = $urandom_range(Warps - 1);
+        tries++;
+        if (tries > 200) begin
+          @(posedge clk);
+          tries = 0;
+        end
+      end while (!warp_ready(
+          choice
+      ));
+      send(choice, random_instr(choice, 1));
+    end
+    fills_allowed = 0;
+    drain(50000);
+
+    // Invalidate: a line changed behind the cache is seen only after inv_req
+    warp = 30;
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
+    drain(5000);
+    l2_mem[global_region(warp)+1024] = 32'h7777_0001;
+    model_global[global_region(warp)+1024] = 32'h7777_0001;
+    inv_req <= 1'b1;
+    @(posedge clk);
+    inv_req <= 1'b0;
+    wait_cycles(3);
+    check(inv_done_count == 1, "one invalidate done");
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
+    drain(5000);
+
+    // L1 data parity: the line is dropped and the load refetches it
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
+    drain(5000);
+    flip_l1((global_region(warp) + 1024) >> 7 & 63, 3);
+    expected_errors.push_back(ErrL1Parity);
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
+    drain(5000);
+    check(expected_errors.size() == 0, "parity error reported");
+
+    // Shared memory: a single-bit error is corrected and scrubbed
+    warp = 29;
+    instr = global_instr(warp, OpSts, 0, 32'h0bad_0000, 32'h1);
+    instr.a[0] = smem_region(warp) + 4 * 7;
+    send(warp, instr);
+    drain(2000);
+    shared_word = (cta_info[warps[warp].cta].smem_base * 1024 + smem_region(warp) + 4 * 7) / 4;
+    flip_smem(shared_word, 4);
+    expected_errors.push_back(ErrSmemCorrected);
+    instr.op = OpLds;
+    instr.rd = free_rd(warp);
+    send(warp, instr);
+    drain(2000);
+    wait_cycles(10);
+    check(smem_code(shared_word) == {secded_check(32'h0bad_0000), 32'h0bad_0000},
+          "scrub rewrote the corrected word");
+
+    // A double-bit error writes nothing and raises the interrupt
+    flip_smem(shared_word, 2);
+    flip_smem(shared_word, 9);
+    expected_errors.push_back(ErrSmemUncorrected);
+    instr.rd = free_rd(warp);
+    send(warp, instr);
+    expected_wb.delete(wb_key(base_slice(warps[warp].group), warps[warp].slot, instr.rd));
+    drain(2000);
+    check(expected_errors.size() == 0, "shared-memory errors reported");
+    check(smem_code(shared_word) != {secded_check(32'h0bad_0000), 32'h0bad_0000},
+          "no scrub of an uncorrectable word");
+
+    // Quiesce holds back new bursts, and traffic resumes after it
+    latency_min = 100;
+    latency_max = 200;
+    for (int warp_index = 4; warp_index < 12; warp_index++) begin
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 3072, 0, 32'hff
+           ));
+      send(warp_index, global_instr(
+           warp_index, OpStg, global_region(warp_index) + 3584, 32'h8888_0000, 32'hff));
+    end
+    quiesce <= 1'b1;
+    wait_cycles(800);
+    check(reads.size() == 0 && b_queue.size() == 0, "started bursts finish under quiesce");
+    check(new_ar_in_quiesce == 0 && new_aw_in_quiesce == 0, $sformatf(
+          "no new burst under quiesce (%0d reads, %0d writes)", new_ar_in_quiesce, new_aw_in_quiesce
+          ));
+    quiesce <= 1'b0;
+    drain(5000);
+    check(idle, "idle after quiesce");
+
+    // Kill drops stores not yet on AXI and every later writeback of the CTA
+    aw_ready_pct = 0;
+    for (int warp_index = 12; warp_index < 28; warp_index++) begin
+      send(warp_index, global_instr(
+           warp_index, OpStg, global_region(warp_index) + 1536, 32'h9999_0000, 32'hff));
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 2560, 0, 32'hff
+           ));
+    end
+    @(posedge clk);
+    kill.valid <= 1'b1;
+    kill.cta   <= 2;
+    @(posedge clk);
+    kill <= '0;
+    killed_cta = 2;
+    @(posedge clk);
+    for (int warp_index = 0; warp_index < Warps; warp_index++) begin
+      if (warps[warp_index].cta == 2) begin
+        warps[warp_index].waiting = 0;
+        for (int rd = 0; rd < 64; rd++) begin
+          expected_wb.delete(
+              wb_key(base_slice(warps[warp_index].group), warps[warp_index].slot, reg_t'(rd)));
+        end
+        foreach (model_global[addr]) begin
+          if (addr >= global_region(warp_index) && addr < global_region(warp_index) + RegionBytes)
+            model_global.delete(addr);
+        end
+      end
+    end
+    wait_cycles(50);
+    aw_ready_pct = 70;
+    drain(20000);
+    check(writes_after_kill <= 1, $sformatf("%0d killed stores reached AXI", writes_after_kill));
+    check(cta_busy[2] == 1'b0, "killed CTA drained");
+    cta_info[2].valid = 1'b0;
+    @(posedge clk);
+    cta_info[2].valid = 1'b1;
+    killed_cta = -1;
+
+    // Reset in mid-traffic, then an access in the first cycle the input allows
+    latency_min = 10;
+    latency_max = 120;
+    for (int warp_index = 4; warp_index < 12; warp_index++) begin
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 3072, 0, 32'hff
+           ));
+    end
+    rst_ni <= 1'b0;
+    @(posedge clk);
+    reads.delete();
+    b_queue.delete();
+    aw_queue.delete();
+    w_data.delete();
+    w_strb.delete();
+    r_pending = 0;
+    reads_outstanding = 0;
+    data_reads_outstanding = 0;
+    writes_outstanding = 0;
+    foreach (read_busy[id]) read_busy[id] = 0;
+    axi_rsp <= '0;
+    expected_wb.delete();
+    expected_faults.delete();
+    expected_bars.delete();
+    model_global.delete();
+    model_shared.delete();
+    foreach (l2_mem[addr]) model_global[addr] = l2_mem[addr];
+    for (int warp_index = 0; warp_index < Warps; warp_index++) warps[warp_index].faulted = 0;
+    ord <= '0;
+    fill_req <= '0;
+    for (int warp_index = 0; warp_index < Warps; warp_index++) warps[warp_index].waiting = 0;
+    ar_count = 0;
+    r_last_count = 0;
+    aw_count = 0;
+    b_count = 0;
+    wait_cycles(3);
+    rst_ni <= 1'b1;
+    smem_clear.valid <= 1'b1;
+    smem_clear.granule_base <= 0;
+    smem_clear.granule_count <= 32;
+    clears_before = clear_done_count;
+    @(posedge clk);
+    smem_clear <= '0;
+    warp = 5;
+    send(warp, global_instr(warp, OpStg, global_region(warp) + 128, 32'haaaa_0000, 32'hff));
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 128, 0, 32'hff));
+    drain(5000);
+    while (clear_done_count == clears_before) @(posedge clk);
+    for (int count = 0; count < 200; count++) begin
+      int choice;
+      do choice = $urandom_range(Warps - 1); while (!warp_ready(choice));
+      send(choice, random_instr(choice, 0));
+    end
+    drain(20000);
+
+    // Everything answered once
+    wait_cycles(20);
+    check(ar_count == r_last_count, $sformatf("reads answered %0d of %0d", r_last_count, ar_count));
+    check(aw_count == b_count, $sformatf("writes answered %0d of %0d", b_count, aw_count));
+    check(max_writes_outstanding <= 32, "write limit");
+    check(fills_sent > 0, "instruction fills sent");
+    check(cta_busy == '0, "no CTA busy at the end");
+    foreach (model_global[addr]) begin
+      check(l2_read(addr) == model_global[addr], $sformatf("final memory at %h", addr));
+    end
+    $display("max reads in flight %0d (data %0d), max writes %0d", max_reads_outstanding,
+             max_data_reads, max_writes_outstanding);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "failures");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,236 @@
+// AXI4 master: line reads for the MSHRs and instruction fills, line writes
+//
+// AR carries one request at a time from a register, instruction fills first.
+// Read data is always accepted and routed by ID, so the read path takes a
+// beat every cycle. A write sends its address and four data beats, and
+// responses pass straight back to the write table.
+module gsc_lsu_axi
+  import gsc_pkg::*;
+  import gsc_lsu_pkg::*;
+#(
+    parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg,
+    parameter type axi_req_t = gsc_pkg::axi_req_t,
+    parameter type axi_rsp_t = gsc_pkg::axi_rsp_t
+) (
+    input  logic             clk,
+    input  logic             rst_ni,
+    input  logic             read_req_valid_i,
+    output logic             read_req_ready_o,
+    input  read_req_t        read_req_i,
+    input  ifill_req_t       fill_req_i,
+    output logic             fill_ready_o,
+    output ifill_rsp_t       fill_rsp_o,
+    output read_beat_t       read_beat_o,
+    input  logic             write_req_valid_i,
+    output logic             write_req_ready_o,
+    input  write_req_t       write_req_i,
+    output logic             b_valid_o,
+    output logic       [1:0] b_resp_o,
+    input  logic             b_ready_i,
+    input  logic             quiesce_i,
+    output axi_req_t         axi_req_o,
+    input  axi_rsp_t         axi_rsp_i,
+    output logic             idle_o
+);
+
+  localparam int unsigned FillIds = 4;
+  localparam int unsigned ReadLimit = MshrCount + FillIds;
+  localparam int unsigned CountBits = $clog2(ReadLimit + 1);
+  localparam int unsigned WriteCountBits = $clog2(Cfg.max_writes + 1);
+  localparam logic [2:0] BeatSize = 3'($clog2(AxiDataBits / 8));
+  localparam logic [7:0] BurstLen = 8'(BeatsPerLine - 1);
+
+  function automatic axi_ax_t line_burst(axi_id_t id, line_t line);
+    axi_ax_t request;
+    request = '0;
+    request.id = id;
+    request.addr = {line, 7'd0};
+    request.len = BurstLen;
+    request.size = BeatSize;
+    request.burst = AxiBurstIncr;
+    return request;
+  endfunction
+
+  // Read address
+  logic                    ar_valid;
+  axi_ax_t                 ar;
+  logic                    ar_free;
+  logic                    ar_done;
+  logic                    r_done;
+  logic    [CountBits-1:0] reads_outstanding;
+
+  // Nothing is taken from the fill port or the bus while in reset
+  logic                    running;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign ar_free = !ar_valid;
+  assign fill_ready_o = running && ar_free && !quiesce_i;
+  assign read_req_ready_o = running && ar_free && !quiesce_i && !fill_req_i.valid;
+  assign ar_done = ar_valid && axi_rsp_i.ar_ready;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid <= 1'b0;
+      ar <= '0;
+    end else if (fill_req_i.valid && fill_ready_o) begin
+      ar_valid <= 1'b1;
+      ar <= line_burst(AxiFillIdBase | axi_id_t'(fill_req_i.id), fill_req_i.addr[31:7]);
+    end else if (read_req_valid_i && read_req_ready_o) begin
+      ar_valid <= 1'b1;
+      ar <= line_burst(read_req_i.id, read_req_i.line);
+    end else if (ar_done) begin
+      ar_valid <= 1'b0;
+    end
+  end
+
+  // Read data routing
+  logic       [FillIds-1:0][1:0] fill_beat;
+  logic                          fill_data;
+  ifill_rsp_t                    fill_beat_in;
+
+  assign fill_data = axi_rsp_i.r.id[AxiIdBits-1];
+  assign r_done = running && axi_rsp_i.r_valid && axi_rsp_i.r.last;
+
+  always_comb begin
+    fill_beat_in = '0;
+    fill_beat_in.valid = running && axi_rsp_i.r_valid && fill_data;
+    fill_beat_in.id = axi_rsp_i.r.id[1:0];
+    fill_beat_in.data = axi_rsp_i.r.data;
+    fill_beat_in.beat = fill_beat[axi_rsp_i.r.id[1:0]];
+    fill_beat_in.last = axi_rsp_i.r.last;
+    fill_beat_in.resp = axi_rsp_i.r.resp;
+    read_beat_o = '0;
+    read_beat_o.valid = running && axi_rsp_i.r_valid && !fill_data;
+    read_beat_o.id = mshr_t'(axi_rsp_i.r.id);
+    read_beat_o.data = axi_rsp_i.r.data;
+    read_beat_o.resp = axi_rsp_i.r.resp;
+    read_beat_o.last = axi_rsp_i.r.last;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_beat <= '0;
+      reads_outstanding <= '0;
+    end else begin
+      if (fill_beat_in.valid) begin
+        fill_beat[fill_beat_in.id] <= fill_beat_in.last ? 2'd0 : fill_beat[fill_beat_in.id] + 1'b1;
+      end
+      reads_outstanding <= reads_outstanding + CountBits'(ar_done) - CountBits'(r_done);
+    end
+  end
+
+  // Fill data goes to the I-cache from a register
+  logic       fill_valid_q;
+  ifill_rsp_t fill_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) fill_valid_q <= 1'b0;
+    else fill_valid_q <= fill_beat_in.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_beat_in.valid) fill_q <= fill_beat_in;
+  end
+
+  always_comb begin
+    fill_rsp_o = fill_q;
+    fill_rsp_o.valid = fill_valid_q;
+  end
+
+  // Write address and data
+  logic                            write_active;
+  logic                            aw_pending;
+  logic                            w_pending;
+  logic       [               1:0] w_beat;
+  write_req_t                      write;
+  logic                            aw_done;
+  logic                            w_done;
+  logic       [WriteCountBits-1:0] writes_outstanding;
+
+  assign write_req_ready_o = !write_active && !quiesce_i;
+  assign aw_done = aw_pending && axi_rsp_i.aw_ready;
+  assign w_done = w_pending && axi_rsp_i.w_ready;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_active <= 1'b0;
+      aw_pending <= 1'b0;
+      w_pending <= 1'b0;
+      w_beat <= '0;
+      writes_outstanding <= '0;
+    end else begin
+      if (write_req_valid_i && write_req_ready_o) begin
+        write_active <= 1'b1;
+        aw_pending <= 1'b1;
+        w_pending <= 1'b1;
+        w_beat <= '0;
+      end else begin
+        if (aw_done) aw_pending <= 1'b0;
+        if (w_done) begin
+          w_beat <= w_beat + 1'b1;
+          if (w_beat == 2'(BeatsPerLine - 1)) w_pending <= 1'b0;
+        end
+        if ((!aw_pending || aw_done) && (!w_pending || (w_done && w_beat == 2'(BeatsPerLine - 1))))
+        begin
+          write_active <= 1'b0;
+        end
+      end
+      writes_outstanding <= writes_outstanding + WriteCountBits'(aw_done) -
+          WriteCountBits'(axi_rsp_i.b_valid && b_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_req_valid_i && write_req_ready_o) write <= write_req_i;
+  end
+
+  assign b_valid_o = axi_rsp_i.b_valid;
+  assign b_resp_o  = axi_rsp_i.b.resp;
+
+  // Bus
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.ar = ar;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready = running;
+    axi_req_o.aw = line_burst(AxiWriteId, write.line);
+    axi_req_o.aw_valid = aw_pending;
+    axi_req_o.w.data = write.data[w_beat*AxiDataBits+:AxiDataBits];
+    axi_req_o.w.strb = write.strb[w_beat*AxiStrbBits+:AxiStrbBits];
+    axi_req_o.w.last = w_beat == 2'(BeatsPerLine - 1);
+    axi_req_o.w_valid = w_pending;
+    axi_req_o.b_ready = b_ready_i;
+  end
+
+  assign idle_o = !ar_valid && reads_outstanding == '0 && !write_active && writes_outstanding == '0;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
+      axi_req_o.ar
+  ))
+  else $error("gsc_lsu_axi: AR withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ))
+  else $error("gsc_lsu_axi: AW withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ))
+  else $error("gsc_lsu_axi: W withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni) r_done |-> reads_outstanding != '0)
+  else $error("gsc_lsu_axi: read data with no read outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni) reads_outstanding <= CountBits'(ReadLimit))
+  else $error("gsc_lsu_axi: too many reads outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      axi_rsp_i.b_valid && b_ready_i |-> writes_outstanding != '0)
+  else $error("gsc_lsu_axi: write response with no write outstanding");
+`endif
+
+endmodule

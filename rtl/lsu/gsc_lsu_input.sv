@@ -1,0 +1,358 @@
+// LSU input: group buffer, address generation and check, dispatch
+//
+// Groups from the ordered path wait in a three-entry buffer, then one per
+// cycle gets its lane addresses and the alignment and shared-range checks.
+// The checked instruction is dispatched in order to the global path, shared
+// memory or the shuffle network, or raised as a precise fault with no effect.
+// A barrier leaves only once the shared and global paths report clear.
+module gsc_lsu_input
+  import gsc_pkg::*;
+  import gsc_lsu_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_ni,
+    input  ord_group_t                ord_i,
+    output logic                      ready_o,
+    input  cta_info_t   [MaxCtas-1:0] cta_info_i,
+    input  logic        [MaxCtas-1:0] killed_i,
+    output logic                      global_valid_o,
+    input  logic                      global_ready_i,
+    output logic                      shared_valid_o,
+    input  logic                      shared_ready_i,
+    output lsu_instr_t                instr_o,
+    output logic                      shuffle_valid_o,
+    input  logic                      shuffle_ready_i,
+    output group_wb_t                 shuffle_o,
+    input  logic                      bar_clear_i,
+    output bar_arrive_t               bar_arrive_o,
+    output warp_vec_t                 mem_pass_o,
+    output logic                      fault_valid_o,
+    input  logic                      fault_ready_i,
+    output fault_t                    fault_o,
+    output logic        [MaxCtas-1:0] cta_busy_o,
+    output logic                      empty_o
+);
+
+  localparam int unsigned BufferDepth = 3;
+  localparam int unsigned CountBits = $clog2(BufferDepth + 1);
+
+  // Group buffer
+  logic                       push;
+  logic                       buffer_ready;
+  logic                       head_valid;
+  logic                       head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The group's own valid bit is implied by the buffer
+  ord_group_t                 head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [CountBits-1:0] count;
+  logic       [CountBits-1:0] count_next;
+  logic                       ready_q;
+
+  assign push = ord_i.valid && !ord_pipe_ctrl(ord_i);
+
+  gsc_fifo #(
+      .T    (ord_group_t),
+      .Depth(BufferDepth)
+  ) u_buffer (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(push),
+      .push_ready_o(buffer_ready),
+      .push_data_i (ord_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head),
+      .count_o     (count)
+  );
+
+  // A group can follow a high ready_o by one cycle, so ready_o promises room
+  // for one more group than is in the buffer after this cycle.
+  assign count_next = count + CountBits'(push && buffer_ready) - CountBits'(head_valid && head_pop);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ready_q <= 1'b0;
+    else ready_q <= (count_next <= CountBits'(BufferDepth - 2));
+  end
+
+  assign ready_o = ready_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ord_pipe_ctrl(ord_group_t group);
+    logic ctrl;
+    ctrl = 1'b0;
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      if (group.group[slice] && group.lane[slice].dec.pipe == PipeCtrl) ctrl = 1'b1;
+    end
+    return ctrl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Address generation and check
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Common fields come from the leader, lane operands from every member
+  ord_lane_t  leader;
+  cta_info_t  info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lsu_instr_t checked;
+  gmask_t     misaligned;
+  gmask_t     out_of_range;
+  gmask_t     fault_lanes;
+
+  always_comb begin
+    leader = head.lane[0];
+    for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
+      if (head.group[slice]) leader = head.lane[slice];
+    end
+  end
+
+  assign info = cta_info_i[leader.cta];
+
+  always_comb begin
+    checked.op = leader.dec.op;
+    checked.slot = head.slot;
+    checked.group = head.group;
+    checked.cta = leader.cta;
+    checked.pc = leader.pc;
+    checked.rd = leader.dec.rd;
+    checked.precise = info.policy.precise;
+    unique case (leader.dec.op)
+      OpLdg:   checked.kind = KindGlobalLoad;
+      OpStg:   checked.kind = KindGlobalStore;
+      OpLds:   checked.kind = KindSharedLoad;
+      OpSts:   checked.kind = KindSharedStore;
+      OpBar:   checked.kind = KindBarrier;
+      default: checked.kind = KindShuffle;
+    endcase
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        checked.mask[slice*Lanes+lane] = head.group[slice] && head.lane[slice].valid &&
+            head.lane[slice].mask[lane];
+        if (checked.kind == KindShuffle) begin
+          checked.addr[slice*Lanes+lane] = head.lane[slice].a[lane];
+          checked.data[slice*Lanes+lane] = leader.dec.imm_b ? leader.dec.imm :
+              head.lane[slice].b[lane];
+        end else begin
+          checked.addr[slice*Lanes+lane] = head.lane[slice].a[lane] + leader.dec.imm;
+          checked.data[slice*Lanes+lane] = head.lane[slice].b[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GroupLanes; lane++) begin
+      misaligned[lane] = checked.mask[lane] && checked.addr[lane][1:0] != 2'b00 &&
+          checked.kind inside {KindGlobalLoad, KindGlobalStore, KindSharedLoad, KindSharedStore};
+      out_of_range[lane] = checked.mask[lane] &&
+          checked.kind inside {KindSharedLoad, KindSharedStore} &&
+          checked.addr[lane] >= {15'd0, info.smem_bytes};
+    end
+    fault_lanes = misaligned | out_of_range;
+  end
+
+  // Dispatch register
+  logic             dispatch_valid;
+  lsu_instr_t       dispatch;
+  gmask_t           dispatch_fault_lanes;
+  gmask_t           dispatch_misaligned;
+  logic             dispatch_fault;
+  err_class_e       dispatch_class;
+  lane_t            dispatch_lane;
+  logic             dispatch_done;
+  logic             dispatch_killed;
+  logic             shuffle_busy;
+  logic             shuffle_done;
+  logic       [1:0] base_slice;
+
+  assign base_slice = dispatch.group[0] ? 2'd0 : dispatch.group[1] ? 2'd1 :
+      dispatch.group[2] ? 2'd2 : 2'd3;
+
+  assign head_pop = !dispatch_valid || dispatch_done;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatch_valid <= 1'b0;
+    end else if (head_pop) begin
+      dispatch_valid <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && head_valid) begin
+      dispatch <= checked;
+      dispatch_fault_lanes <= fault_lanes;
+      dispatch_misaligned <= misaligned;
+    end
+  end
+
+  // The first faulting lane is found after the register, off the adder path
+  assign dispatch_fault = dispatch_fault_lanes != '0;
+  assign dispatch_lane = first_lane(dispatch_fault_lanes);
+  assign dispatch_class = dispatch_misaligned[dispatch_lane] ? ErrMisaligned : ErrSmemRange;
+  assign dispatch_killed = killed_i[dispatch.cta];
+  assign instr_o = dispatch;
+  assign global_valid_o = dispatch_valid && !dispatch_killed && !dispatch_fault &&
+      dispatch.kind inside {KindGlobalLoad, KindGlobalStore};
+  assign shared_valid_o = dispatch_valid && !dispatch_killed && !dispatch_fault &&
+      dispatch.kind inside {KindSharedLoad, KindSharedStore};
+  assign fault_valid_o = dispatch_valid && !dispatch_killed && dispatch_fault;
+
+  always_comb begin
+    dispatch_done = 1'b0;
+    if (dispatch_valid) begin
+      if (dispatch_killed) dispatch_done = 1'b1;
+      else if (dispatch_fault) dispatch_done = fault_ready_i;
+      else begin
+        unique case (dispatch.kind)
+          KindGlobalLoad, KindGlobalStore: dispatch_done = global_ready_i;
+          KindSharedLoad, KindSharedStore: dispatch_done = shared_ready_i;
+          KindShuffle:                     dispatch_done = !shuffle_busy || shuffle_done;
+          default:                         dispatch_done = bar_clear_i;
+        endcase
+      end
+    end
+  end
+
+  // Fault record
+  always_comb begin
+    fault_o = '0;
+    fault_o.valid = fault_valid_o;
+    fault_o.slot = dispatch.slot;
+    fault_o.group = dispatch.group;
+    fault_o.cta = dispatch.cta;
+    fault_o.rec.cls = dispatch_class;
+    fault_o.rec.warp = warp_id(dispatch_lane[4:3], dispatch.slot);
+    fault_o.rec.cta = dispatch.cta;
+    fault_o.rec.lane = group_lane(dispatch.group, dispatch_lane);
+    fault_o.rec.pc = dispatch.pc;
+    fault_o.rec.addr = dispatch.addr[dispatch_lane];
+  end
+
+  // Memory pass and barrier arrival
+  logic pass_now;
+  logic members_pass;
+
+  assign pass_now = dispatch_valid && dispatch_done && !dispatch_killed && !dispatch_fault;
+  assign members_pass = pass_now && dispatch.kind != KindBarrier &&
+      !(dispatch.kind inside {KindGlobalLoad, KindGlobalStore} && dispatch.precise);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_pass_o   <= '0;
+      bar_arrive_o <= '0;
+    end else begin
+      mem_pass_o <= '0;
+      if (members_pass) begin
+        for (int slice = 0; slice < MaxSlices; slice++) begin
+          if (dispatch.group[slice]) mem_pass_o[warp_id(slice_t'(slice), dispatch.slot)] <= 1'b1;
+        end
+      end
+      bar_arrive_o.valid <= pass_now && dispatch.kind == KindBarrier;
+      bar_arrive_o.cta   <= dispatch.cta;
+      bar_arrive_o.slot  <= dispatch.slot;
+      bar_arrive_o.group <= dispatch.group;
+      bar_arrive_o.mask  <= dispatch.mask >> {base_slice, 3'b000};
+    end
+  end
+
+  // Shuffle network
+  group_wb_t       shuffle_q;
+  glanes_t         shuffle_result;
+  logic            shuffle_take;
+  logic      [5:0] group_size;
+
+  always_comb begin
+    group_size = 6'($countones(dispatch.group)) << 3;
+    for (int position = 0; position < GroupLanes; position++) begin
+      logic [32:0] index;
+      logic [32:0] source;
+      logic [31:0] operand;
+      logic        inside_group;
+      logic [ 4:0] source_position;
+      index   = 33'(lane_t'(position) - lane_t'({base_slice, 3'b000}));
+      operand = dispatch.data[position];
+      unique case (dispatch.op)
+        OpShfUp: begin
+          source = index - 33'(operand);
+          inside_group = 33'(operand) <= index;
+        end
+        OpShfDn: begin
+          source = index + 33'(operand);
+          inside_group = source < 33'(group_size);
+        end
+        OpShfXor: begin
+          source = index ^ 33'(operand);
+          inside_group = source < 33'(group_size);
+        end
+        default: begin
+          source = 33'(operand);
+          inside_group = source < 33'(group_size);
+        end
+      endcase
+      source_position = source[4:0] + {base_slice, 3'b000};
+      if (inside_group && dispatch.mask[source_position]) begin
+        shuffle_result[position] = dispatch.addr[source_position];
+      end else begin
+        shuffle_result[position] = dispatch.addr[position];
+      end
+    end
+  end
+
+  assign shuffle_take = pass_now && dispatch.kind == KindShuffle;
+  assign shuffle_done = shuffle_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shuffle_busy <= 1'b0;
+    end else if (shuffle_take) begin
+      shuffle_busy <= 1'b1;
+    end else if (shuffle_done) begin
+      shuffle_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shuffle_take) begin
+      shuffle_q.slot <= dispatch.slot;
+      shuffle_q.group <= dispatch.group;
+      shuffle_q.cta <= dispatch.cta;
+      shuffle_q.rd <= dispatch.rd;
+      shuffle_q.mask <= dispatch.mask;
+      shuffle_q.data <= shuffle_result;
+    end
+  end
+
+  assign shuffle_valid_o = shuffle_busy;
+  assign shuffle_o = shuffle_q;
+
+  // Per-CTA occupancy
+  always_comb begin
+    cta_busy_o = '0;
+    for (int entry = 0; entry < MaxSlices; entry++) begin
+      if (ord_i.valid && ord_i.group[entry]) cta_busy_o[ord_i.lane[entry].cta] = 1'b1;
+    end
+    if (head_valid) cta_busy_o[leader.cta] = 1'b1;
+    if (dispatch_valid) cta_busy_o[dispatch.cta] = 1'b1;
+    if (shuffle_busy) cta_busy_o[shuffle_q.cta] = 1'b1;
+  end
+
+  assign empty_o = !head_valid && !dispatch_valid && !shuffle_busy;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) push |-> buffer_ready)
+  else $error("gsc_lsu_input: group arrived while the buffer was full");
+  assert property (@(posedge clk) disable iff (!rst_ni) ord_i.valid |-> ord_i.group != '0)
+  else $error("gsc_lsu_input: group with no member");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      shuffle_valid_o && !shuffle_ready_i |=> shuffle_valid_o && $stable(
+      shuffle_o
+  ))
+  else $error("gsc_lsu_input: shuffle result dropped");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fault_valid_o && !fault_ready_i |=> fault_valid_o)
+  else $error("gsc_lsu_input: fault withdrawn");
+`endif
+
+endmodule

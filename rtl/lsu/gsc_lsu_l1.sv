@@ -1,0 +1,672 @@
+// L1 data cache: lookup pipeline, MSHRs, fill drain and write ordering
+//
+// Pieces enter in LSU order and are decided one per cycle, one cycle after
+// the tag and data read, so every ordering decision is taken in age order.
+// Loads hit, merge into an open MSHR or allocate one. Stores invalidate their
+// line, mark its fills, and join the write table. A read waits for older
+// writes of its line to be answered, and a write for older reads to return.
+module gsc_lsu_l1
+  import gsc_pkg::*;
+  import gsc_lsu_pkg::*;
+#(
+    parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
+) (
+    input  logic                      clk,
+    input  logic                      rst_ni,
+    input  logic                      piece_valid_i,
+    output logic                      piece_ready_o,
+    input  piece_t                    piece_i,
+    output delivery_t                 delivery_o,
+    output store_done_t               store_done_o,
+    output logic                      read_req_valid_o,
+    input  logic                      read_req_ready_i,
+    output read_req_t                 read_req_o,
+    input  read_beat_t                read_beat_i,
+    output logic                      write_req_valid_o,
+    input  logic                      write_req_ready_i,
+    output write_req_t                write_req_o,
+    input  logic                      b_valid_i,
+    input  logic        [        1:0] b_resp_i,
+    output logic                      b_ready_o,
+    input  logic                      inv_req_i,
+    output logic                      inv_done_o,
+    input  logic        [MaxCtas-1:0] killed_i,
+    input  logic                      quiesce_i,
+    output err_evt_t                  err_o,
+    output logic                      empty_o,
+    output logic                      idle_o,
+    output logic        [MaxCtas-1:0] cta_busy_o
+);
+
+  localparam int unsigned Sets = Cfg.l1_sets;
+  localparam int unsigned Ways = Cfg.l1_ways;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned WayBits = $clog2(Ways);
+  localparam int unsigned TagBits = LineAddrBits - SetBits;
+  localparam int unsigned BeatWords = AxiDataBits / WordBits;
+  localparam int unsigned DataRowBits = AxiDataBits + BeatWords;
+  localparam int unsigned WriteEntries = 1 << $clog2(Cfg.max_writes + 16);
+  localparam int unsigned TargetBits = $clog2(TargetsPerMshr);
+  localparam int unsigned TargetRows = MshrCount * TargetsPerMshr;
+
+  typedef logic [SetBits-1:0] set_t;
+  typedef logic [WayBits-1:0] way_t;
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [WriteEntries-1:0] wmask_t;
+  typedef logic [MshrCount-1:0] mmask_t;
+
+  typedef struct packed {
+    islot_t   islot;
+    gmask_t   lanes;
+    offsets_t offsets;
+  } target_t;
+
+  typedef enum logic {
+    DrainIdle,
+    DrainSend
+  } drain_state_e;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each helper takes one field of the line address
+  function automatic set_t line_set(line_t line);
+    return line[SetBits-1:0];
+  endfunction
+
+  function automatic tag_t line_tag(line_t line);
+    return line[LineAddrBits-1:SetBits];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [DataRowBits-1:0] beat_row(logic [AxiDataBits-1:0] beat);
+    logic [BeatWords-1:0] parity;
+    for (int word = 0; word < BeatWords; word++) parity[word] = ^beat[word*WordBits+:WordBits];
+    return {parity, beat};
+  endfunction
+
+  function automatic logic beat_parity_error(logic [DataRowBits-1:0] row);
+    logic error;
+    error = 1'b0;
+    for (int word = 0; word < BeatWords; word++) begin
+      if ((^row[word*WordBits+:WordBits]) != row[AxiDataBits+word]) error = 1'b1;
+    end
+    return error;
+  endfunction
+
+  // Cache state
+  logic   [     Sets-1:0][    Ways-1:0] line_valid;
+  logic   [     Sets-1:0][    Ways-1:0] line_reserved;
+  way_t                                 victim_turn;
+
+  // MSHR state
+  mmask_t                               mshr_valid;
+  line_t  [MshrCount-1:0]               mshr_line;
+  way_t   [MshrCount-1:0]               mshr_way;
+  mmask_t                               mshr_has_way;
+  mmask_t                               mshr_no_install;
+  mmask_t                               mshr_no_merge;
+  mmask_t                               mshr_sent;
+  mmask_t                               mshr_data_done;
+  mmask_t                               mshr_error;
+  logic   [MshrCount-1:0][         1:0] mshr_resp;
+  logic   [MshrCount-1:0][         1:0] mshr_beats;
+  logic   [MshrCount-1:0][TargetBits:0] mshr_targets;
+  wmask_t [MshrCount-1:0]               mshr_write_wait;
+
+  // Lookup pipeline registers
+  logic                                 lookup_valid;
+  piece_t                               lookup;
+  logic                                 decide_valid;
+  piece_t                               decide;
+  logic                                 stall;
+  set_t                                 read_set;
+
+  logic                                 decide_wait;
+  logic                                 decide_live;
+  logic                                 hold;
+
+  // A stalled piece re-reads its set in the next cycle and is decided again
+  // one cycle later, which keeps the decision out of the array address path.
+  assign hold = stall || decide_wait;
+  assign decide_live = decide_valid && !decide_wait;
+  assign piece_ready_o = !lookup_valid || !hold;
+  assign read_set = decide_wait ? line_set(decide.line) : line_set(lookup.line);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid <= 1'b0;
+      decide_valid <= 1'b0;
+    end else if (!hold) begin
+      lookup_valid <= piece_valid_i;
+      decide_valid <= lookup_valid;
+    end else if (!lookup_valid) begin
+      lookup_valid <= piece_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) decide_wait <= 1'b0;
+    else decide_wait <= stall;
+  end
+
+  always_ff @(posedge clk) begin
+    if (piece_valid_i && piece_ready_o) lookup <= piece_i;
+    if (!hold) decide <= lookup;
+  end
+
+  // Tag and data arrays
+  logic       [ Ways-1:0][       TagBits:0]                  tag_rdata;
+  logic                                                      tag_we;
+  set_t                                                      tag_wset;
+  way_t                                                      tag_wway;
+  logic       [TagBits:0]                                    tag_wdata;
+  logic       [ Ways-1:0][BeatsPerLine-1:0][DataRowBits-1:0] data_rdata;
+  logic                                                      install_we;
+  set_t                                                      install_set;
+  way_t                                                      install_way;
+  line_data_t                                                install_data;
+
+  for (genvar way = 0; way < Ways; way++) begin : g_way
+    gsc_ram_1r1w #(
+        .Depth(Sets),
+        .Width(TagBits + 1)
+    ) u_tag (
+        .clk    (clk),
+        .re_i   (1'b1),
+        .raddr_i(read_set),
+        .rdata_o(tag_rdata[way]),
+        .we_i   (tag_we && tag_wway == way_t'(way)),
+        .waddr_i(tag_wset),
+        .wdata_i(tag_wdata)
+    );
+
+    for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_beat
+      gsc_ram_1r1w #(
+          .Depth(Sets),
+          .Width(DataRowBits)
+      ) u_data (
+          .clk    (clk),
+          .re_i   (1'b1),
+          .raddr_i(read_set),
+          .rdata_o(data_rdata[way][beat]),
+          .we_i   (install_we && install_way == way_t'(way)),
+          .waddr_i(install_set),
+          .wdata_i(beat_row(install_data[beat*AxiDataBits+:AxiDataBits]))
+      );
+    end
+  end
+
+  // Lookup decision
+  set_t                  decide_set;
+  tag_t                  decide_tag;
+  logic       [Ways-1:0] tag_match;
+  logic       [Ways-1:0] tag_equal;
+  mmask_t                fill_done_now;
+  wmask_t                write_done_now;
+  logic       [Ways-1:0] tag_parity_error;
+  logic       [Ways-1:0] data_parity_error;
+  logic       [Ways-1:0] hit_ways;
+  logic                  hit;
+  way_t                  hit_way;
+  logic                  parity_event;
+  line_data_t            hit_data;
+  logic                  is_load;
+  logic                  is_store;
+  mmask_t                line_mshrs;
+  mmask_t                merge_candidates;
+  logic                  merge_any;
+  mshr_t                 merge_index;
+  logic                  merge_full;
+  logic                  free_any;
+  mshr_t                 free_index;
+  wmask_t                line_writes;
+  logic                  allocate;
+  logic                  merge;
+  logic                  enqueue_write;
+  logic       [Ways-1:0] victim_free;
+  logic                  victim_any;
+  way_t                  victim_way;
+  logic                  write_full;
+  mmask_t                store_marks;
+
+  assign decide_set = line_set(decide.line);
+  assign decide_tag = line_tag(decide.line);
+  assign is_load = decide_live && !decide.store;
+  assign is_store = decide_live && decide.store;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      tag_match[way] = line_valid[decide_set][way] && tag_rdata[way][TagBits-1:0] == decide_tag;
+      // A store also drops a way whose fill is still being installed
+      tag_equal[way] = (line_valid[decide_set][way] || line_reserved[decide_set][way]) &&
+          tag_rdata[way][TagBits-1:0] == decide_tag;
+      tag_parity_error[way] = line_valid[decide_set][way] && (^tag_rdata[way]);
+      data_parity_error[way] = 1'b0;
+      for (int beat = 0; beat < BeatsPerLine; beat++) begin
+        if (beat_parity_error(data_rdata[way][beat])) data_parity_error[way] = 1'b1;
+      end
+    end
+    hit_ways = tag_match & ~tag_parity_error & ~data_parity_error;
+    hit = hit_ways != '0;
+    hit_way = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (hit_ways[way]) hit_way = way_t'(way);
+    end
+    for (int beat = 0; beat < BeatsPerLine; beat++) begin
+      hit_data[beat*AxiDataBits+:AxiDataBits] = data_rdata[hit_way][beat][AxiDataBits-1:0];
+    end
+    parity_event = decide_live &&
+        (tag_parity_error != '0 || (tag_match & ~tag_parity_error & data_parity_error) != '0);
+  end
+
+  always_comb begin
+    for (int mshr = 0; mshr < MshrCount; mshr++) begin
+      line_mshrs[mshr] = mshr_valid[mshr] && mshr_line[mshr] == decide.line;
+    end
+    merge_candidates = line_mshrs & ~mshr_no_merge & ~mshr_data_done;
+    merge_any = merge_candidates != '0;
+    merge_index = '0;
+    for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
+      if (merge_candidates[mshr]) merge_index = mshr_t'(mshr);
+    end
+    merge_full = mshr_targets[merge_index] == (TargetBits + 1)'(TargetsPerMshr);
+    free_any   = mshr_valid != '1;
+    free_index = '0;
+    for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
+      if (!mshr_valid[mshr]) free_index = mshr_t'(mshr);
+    end
+    fill_done_now = '0;
+    if (read_beat_i.valid && read_beat_i.last) fill_done_now[read_beat_i.id] = 1'b1;
+  end
+
+  always_comb begin
+    stall = 1'b0;
+    if (is_load && !hit) stall = merge_any ? merge_full : !free_any;
+    if (is_store) stall = write_full;
+  end
+
+  assign allocate = is_load && !hit && !stall && !merge_any;
+  assign merge = is_load && !hit && !stall && merge_any;
+  assign enqueue_write = is_store && !stall;
+  assign store_marks = enqueue_write ? line_mshrs : '0;
+
+  // Victim: an empty way, else any way without a fill in flight
+  always_comb begin
+    victim_free = ~line_valid[decide_set] & ~line_reserved[decide_set];
+    victim_any  = line_reserved[decide_set] != '1;
+    victim_way  = victim_turn;
+    for (int step = Ways - 1; step >= 0; step--) begin
+      if (!line_reserved[decide_set][way_t'(victim_turn+way_t'(step))]) begin
+        victim_way = way_t'(victim_turn + way_t'(step));
+      end
+    end
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (victim_free[way]) victim_way = way_t'(way);
+    end
+  end
+
+  assign tag_we = allocate && victim_any;
+  assign tag_wset = decide_set;
+  assign tag_wway = victim_way;
+  assign tag_wdata = {^decide_tag, decide_tag};
+
+  // Targets
+  target_t target_wdata;
+  logic    target_we;
+  logic [$clog2(TargetRows)-1:0] target_waddr;
+  logic [$clog2(TargetRows)-1:0] target_raddr;
+  logic    target_re;
+  target_t target_rdata;
+
+  assign target_we = allocate || merge;
+  assign target_waddr = allocate ? {free_index, TargetBits'(0)} :
+      {merge_index, mshr_targets[merge_index][TargetBits-1:0]};
+  assign target_wdata = '{islot: decide.islot, lanes: decide.lanes, offsets: decide.offsets};
+
+  gsc_ram_1r1w #(
+      .Depth(TargetRows),
+      .Width($bits(target_t))
+  ) u_targets (
+      .clk    (clk),
+      .re_i   (target_re),
+      .raddr_i(target_raddr),
+      .rdata_o(target_rdata),
+      .we_i   (target_we),
+      .waddr_i(target_waddr),
+      .wdata_i(target_wdata)
+  );
+
+  // Fill line buffers, one bank per beat
+  logic  [BeatsPerLine-1:0]                  linebuf_we;
+  logic  [BeatsPerLine-1:0][AxiDataBits-1:0] linebuf_rdata;
+  logic                                      linebuf_re;
+  mshr_t                                     linebuf_raddr;
+  logic  [             1:0]                  beat_index;
+
+  assign beat_index = mshr_beats[read_beat_i.id];
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_linebuf
+    assign linebuf_we[beat] = read_beat_i.valid && beat_index == 2'(beat);
+
+    gsc_ram_1r1w #(
+        .Depth(MshrCount),
+        .Width(AxiDataBits)
+    ) u_linebuf (
+        .clk    (clk),
+        .re_i   (linebuf_re),
+        .raddr_i(linebuf_raddr),
+        .rdata_o(linebuf_rdata[beat]),
+        .we_i   (linebuf_we[beat]),
+        .waddr_i(read_beat_i.id),
+        .wdata_i(read_beat_i.data)
+    );
+  end
+
+  // Drain of completed fills
+  drain_state_e                drain_state;
+  logic                        drain_pending;
+  mshr_t                       drain_head;
+  logic                        drain_pop;
+  mshr_t                       drain_mshr;
+  logic         [TargetBits:0] drain_target;
+  logic                        drain_send;
+  logic                        drain_accept;
+  logic                        drain_last;
+  logic                        drain_install;
+  logic                        install_pending;
+  set_t                        install_pending_set;
+  way_t                        install_pending_way;
+
+  // Each MSHR completes once, so the queue never overflows
+  /* verilator lint_off PINCONNECTEMPTY */
+  gsc_fifo #(
+      .T    (mshr_t),
+      .Depth(MshrCount)
+  ) u_drain_queue (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(read_beat_i.valid && read_beat_i.last),
+      .push_ready_o(),
+      .push_data_i (read_beat_i.id),
+      .pop_valid_o (drain_pending),
+      .pop_ready_i (drain_pop),
+      .pop_data_o  (drain_head),
+      .count_o     ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign drain_pop = drain_state == DrainIdle && drain_pending;
+  assign drain_send = drain_state == DrainSend;
+  assign drain_accept = drain_send && !(is_load && hit);
+  assign drain_last = drain_target + 1'b1 == mshr_targets[drain_mshr];
+  assign linebuf_re = drain_pop;
+  assign linebuf_raddr = drain_head;
+  assign target_re = drain_pop || (drain_accept && !drain_last);
+  assign target_raddr = drain_pop ? {drain_head, TargetBits'(0)} :
+      {drain_mshr, drain_target[TargetBits-1:0] + 1'b1};
+
+  // A store or invalidate in the same cycle cancels the install
+  assign drain_install = drain_accept && drain_target == '0 && mshr_has_way[drain_mshr] &&
+      !mshr_no_install[drain_mshr] && !mshr_error[drain_mshr] && !store_marks[drain_mshr] &&
+      !inv_req_i;
+  assign install_we = drain_install;
+  assign install_set = line_set(mshr_line[drain_mshr]);
+  assign install_way = mshr_way[drain_mshr];
+  assign install_data = linebuf_rdata;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_state  <= DrainIdle;
+      drain_mshr   <= '0;
+      drain_target <= '0;
+    end else begin
+      if (drain_pop) begin
+        drain_state  <= DrainSend;
+        drain_mshr   <= drain_head;
+        drain_target <= '0;
+      end else if (drain_accept) begin
+        drain_target <= drain_target + 1'b1;
+        if (drain_last) drain_state <= DrainIdle;
+      end
+    end
+  end
+
+  // Delivery to the load return
+  always_comb begin
+    delivery_o = '0;
+    if (is_load && hit) begin
+      delivery_o.valid = 1'b1;
+      delivery_o.islot = decide.islot;
+      delivery_o.lanes = decide.lanes;
+      delivery_o.offsets = decide.offsets;
+      delivery_o.line = decide.line;
+      delivery_o.data = hit_data;
+    end else if (drain_send) begin
+      delivery_o.valid = 1'b1;
+      delivery_o.islot = target_rdata.islot;
+      delivery_o.lanes = target_rdata.lanes;
+      delivery_o.offsets = target_rdata.offsets;
+      delivery_o.line = mshr_line[drain_mshr];
+      delivery_o.data = linebuf_rdata;
+      delivery_o.error = mshr_error[drain_mshr];
+      delivery_o.resp = mshr_resp[drain_mshr];
+    end
+  end
+
+  // Read requests
+  mmask_t read_ready;
+  mmask_t read_grant;
+  logic   read_any;
+  mshr_t  read_index;
+  logic   read_load;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MshrCount; mshr++) begin
+      read_ready[mshr] = mshr_valid[mshr] && !mshr_sent[mshr] && mshr_write_wait[mshr] == '0;
+    end
+    read_index = '0;
+    for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
+      if (read_grant[mshr]) read_index = mshr_t'(mshr);
+    end
+  end
+
+  assign read_load = read_any && (!read_req_valid_o || read_req_ready_i);
+
+  gsc_rr_arb #(
+      .N(MshrCount)
+  ) u_read_arb (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .req_i    (read_ready),
+      .advance_i(read_load),
+      .gnt_o    (read_grant),
+      .valid_o  (read_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_req_valid_o <= 1'b0;
+    end else if (read_load) begin
+      read_req_valid_o <= 1'b1;
+    end else if (read_req_ready_i) begin
+      read_req_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_load) read_req_o <= '{id: axi_id_t'(read_index), line: mshr_line[read_index]};
+  end
+
+  // Write table
+  logic write_empty;
+
+  gsc_lsu_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .enqueue_i        (enqueue_write),
+      .piece_i          (decide),
+      .read_wait_i      (line_mshrs & ~mshr_data_done & ~fill_done_now),
+      .full_o           (write_full),
+      .lookup_line_i    (decide.line),
+      .line_writes_o    (line_writes),
+      .done_now_o       (write_done_now),
+      .fill_done_i      (fill_done_now),
+      .write_req_valid_o(write_req_valid_o),
+      .write_req_ready_i(write_req_ready_i),
+      .write_req_o      (write_req_o),
+      .b_valid_i        (b_valid_i),
+      .b_resp_i         (b_resp_i),
+      .b_ready_o        (b_ready_o),
+      .store_done_o     (store_done_o),
+      .killed_i         (killed_i),
+      .quiesce_i        (quiesce_i),
+      .empty_o          (write_empty)
+  );
+
+  // MSHR and line state
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_valid <= '0;
+      mshr_has_way <= '0;
+      mshr_no_install <= '0;
+      mshr_no_merge <= '0;
+      mshr_sent <= '0;
+      mshr_data_done <= '0;
+      mshr_error <= '0;
+      mshr_resp <= '0;
+      mshr_beats <= '0;
+      mshr_targets <= '0;
+      for (int mshr = 0; mshr < MshrCount; mshr++) mshr_write_wait[mshr] <= '0;
+      line_valid <= '0;
+      line_reserved <= '0;
+      victim_turn <= '0;
+      install_pending <= 1'b0;
+      install_pending_set <= '0;
+      install_pending_way <= '0;
+    end else begin
+      // Fill beats
+      if (read_beat_i.valid) begin
+        mshr_beats[read_beat_i.id] <= mshr_beats[read_beat_i.id] + 1'b1;
+        if (axi_error(read_beat_i.resp) && !mshr_error[read_beat_i.id]) begin
+          mshr_error[read_beat_i.id] <= 1'b1;
+          mshr_resp[read_beat_i.id]  <= read_beat_i.resp;
+        end
+        if (read_beat_i.last) mshr_data_done[read_beat_i.id] <= 1'b1;
+      end
+
+      if (read_load) mshr_sent[read_index] <= 1'b1;
+
+      for (int mshr = 0; mshr < MshrCount; mshr++) begin
+        mshr_write_wait[mshr] <= mshr_write_wait[mshr] & ~write_done_now;
+      end
+
+      // The line turns valid one cycle after its data write, so a lookup that
+      // sees it valid has read the new data.
+      install_pending <= drain_install;
+      install_pending_set <= install_set;
+      install_pending_way <= install_way;
+      if (install_pending) begin
+        line_valid[install_pending_set][install_pending_way] <= 1'b1;
+        line_reserved[install_pending_set][install_pending_way] <= 1'b0;
+      end
+      if (drain_accept && drain_target == '0 && mshr_has_way[drain_mshr] && !drain_install) begin
+        line_reserved[install_set][install_way] <= 1'b0;
+      end
+      if (drain_accept && drain_last) begin
+        mshr_valid[drain_mshr]   <= 1'b0;
+        mshr_targets[drain_mshr] <= '0;
+      end
+
+      // Lookup decision
+      if (decide_live && !stall) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (tag_parity_error[way] || (tag_match[way] && data_parity_error[way]) ||
+              (is_store && tag_equal[way])) begin
+            line_valid[decide_set][way] <= 1'b0;
+          end
+        end
+      end
+      if (allocate) begin
+        mshr_valid[free_index] <= 1'b1;
+        mshr_line[free_index] <= decide.line;
+        mshr_way[free_index] <= victim_way;
+        mshr_has_way[free_index] <= victim_any;
+        mshr_no_install[free_index] <= 1'b0;
+        mshr_no_merge[free_index] <= 1'b0;
+        mshr_sent[free_index] <= 1'b0;
+        mshr_data_done[free_index] <= 1'b0;
+        mshr_error[free_index] <= 1'b0;
+        mshr_resp[free_index] <= AxiOkay;
+        mshr_beats[free_index] <= '0;
+        mshr_targets[free_index] <= 1;
+        mshr_write_wait[free_index] <= line_writes & ~write_done_now;
+        if (victim_any) begin
+          line_valid[decide_set][victim_way] <= 1'b0;
+          line_reserved[decide_set][victim_way] <= 1'b1;
+          victim_turn <= victim_turn + 1'b1;
+        end
+      end
+      if (merge) mshr_targets[merge_index] <= mshr_targets[merge_index] + 1'b1;
+      for (int mshr = 0; mshr < MshrCount; mshr++) begin
+        if (store_marks[mshr]) begin
+          mshr_no_install[mshr] <= 1'b1;
+          mshr_no_merge[mshr]   <= 1'b1;
+        end
+      end
+
+      // Invalidate all
+      if (inv_req_i) begin
+        line_valid <= '0;
+        mshr_no_install <= '1;
+        mshr_no_merge <= '1;
+      end
+    end
+  end
+
+  // Invalidate handshake and parity record
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_done_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      inv_done_o <= inv_req_i;
+      err_o <= '0;
+      if (parity_event && !stall) begin
+        err_o.valid <= 1'b1;
+        err_o.rec.cls <= ErrL1Parity;
+        err_o.rec.addr <= {decide.line, 7'd0};
+      end
+    end
+  end
+
+  // Occupancy
+  always_comb begin
+    cta_busy_o = '0;
+    if (lookup_valid) cta_busy_o[lookup.cta] = 1'b1;
+    if (decide_valid) cta_busy_o[decide.cta] = 1'b1;
+  end
+
+  assign empty_o = !lookup_valid && !decide_valid;
+  assign idle_o  = empty_o && mshr_valid == '0 && write_empty && drain_state == DrainIdle;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      read_beat_i.valid |-> mshr_valid[read_beat_i.id] && mshr_sent[read_beat_i.id] &&
+      !mshr_data_done[read_beat_i.id])
+  else $error("gsc_lsu_l1: read data for an idle MSHR");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      read_beat_i.valid && read_beat_i.last |-> mshr_beats[read_beat_i.id] == 2'd3)
+  else $error("gsc_lsu_l1: fill burst of the wrong length");
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(merge_candidates))
+  else $error("gsc_lsu_l1: two open MSHRs for one line");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      read_req_valid_o && !read_req_ready_i |=> read_req_valid_o && $stable(
+      read_req_o
+  ))
+  else $error("gsc_lsu_l1: read request withdrawn");
+`endif
+
+endmodule

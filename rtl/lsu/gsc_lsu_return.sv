@@ -1,0 +1,301 @@
+// Global instruction slots and load return
+//
+// Every global load or store holds a slot from dispatch until its last piece
+// has returned. Load pieces are written into per-lane buffers as they come
+// back, and the destination register is written once, when every piece has
+// returned without error. An AXI error instead raises the fault, and a store
+// slot ends on its last write response.
+module gsc_lsu_return
+  import gsc_pkg::*;
+  import gsc_lsu_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_ni,
+    input  logic                      alloc_i,
+    output logic                      alloc_ready_o,
+    output islot_t                    alloc_islot_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Lane addresses and data stay with the coalescer
+    input  lsu_instr_t                instr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      issue_i,
+    input  islot_t                    issue_islot_i,
+    input  logic                      issue_last_i,
+    input  delivery_t                 delivery_i,
+    input  store_done_t               store_done_i,
+    input  logic        [MaxCtas-1:0] killed_i,
+    output logic                      wb_valid_o,
+    input  logic                      wb_ready_i,
+    output group_wb_t                 wb_o,
+    output warp_vec_t                 mem_pass_o,
+    output logic                      fault_valid_o,
+    input  logic                      fault_ready_i,
+    output fault_t                    fault_o,
+    output logic                      idle_o,
+    output logic        [MaxCtas-1:0] cta_busy_o
+);
+
+  localparam int unsigned PendingBits = $clog2(GroupLanes + 1);
+
+  typedef logic [InstrSlots-1:0] smask_slots_t;
+
+  typedef enum logic [1:0] {
+    FinishIdle,
+    FinishWriteback,
+    FinishFault
+  } finish_e;
+
+  // Slot state
+  smask_slots_t                                   slot_valid;
+  smask_slots_t                                   slot_store;
+  smask_slots_t                                   slot_precise;
+  smask_slots_t                                   slot_issued;
+  smask_slots_t                                   slot_error;
+  logic         [InstrSlots-1:0][PendingBits-1:0] slot_pending;
+  cta_t         [InstrSlots-1:0]                  slot_cta;
+  slot_t        [InstrSlots-1:0]                  slot_warp;
+  smask_t       [InstrSlots-1:0]                  slot_group;
+  reg_t         [InstrSlots-1:0]                  slot_rd;
+  pc_t          [InstrSlots-1:0]                  slot_pc;
+  gmask_t       [InstrSlots-1:0]                  slot_mask;
+  addr_t        [InstrSlots-1:0]                  slot_error_addr;
+  lane_t        [InstrSlots-1:0]                  slot_error_lane;
+  logic         [InstrSlots-1:0][            1:0] slot_error_resp;
+
+  finish_e                                        finish_state;
+  islot_t                                         finish_slot;
+  logic                                           finish_free;
+
+  // Allocation
+  always_comb begin
+    alloc_islot_o = '0;
+    for (int index = InstrSlots - 1; index >= 0; index--) begin
+      if (!slot_valid[index]) alloc_islot_o = islot_t'(index);
+    end
+  end
+
+  assign alloc_ready_o = slot_valid != '1;
+
+  // Piece counting
+  logic  [InstrSlots-1:0][PendingBits-1:0] pending_next;
+  lane_t                                   delivery_lane;
+  logic                                    delivery_error;
+
+  assign delivery_lane  = first_lane(delivery_i.lanes);
+  assign delivery_error = delivery_i.valid && delivery_i.error;
+
+  always_comb begin
+    for (int index = 0; index < InstrSlots; index++) begin
+      pending_next[index] = slot_pending[index];
+      if (issue_i && issue_islot_i == islot_t'(index)) pending_next[index] += 1'b1;
+      if (delivery_i.valid && delivery_i.islot == islot_t'(index)) pending_next[index] -= 1'b1;
+      if (store_done_i.valid && store_done_i.islot == islot_t'(index)) pending_next[index] -= 1'b1;
+    end
+  end
+
+  // Completion
+  smask_slots_t done_slots;
+  logic         done_any;
+  islot_t       done_slot;
+
+  always_comb begin
+    for (int index = 0; index < InstrSlots; index++) begin
+      done_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
+          !(finish_state != FinishIdle && finish_slot == islot_t'(index));
+    end
+    done_any  = done_slots != '0;
+    done_slot = '0;
+    for (int index = InstrSlots - 1; index >= 0; index--) begin
+      if (done_slots[index]) done_slot = islot_t'(index);
+    end
+  end
+
+  // Per-lane load buffers
+  glanes_t lane_rdata;
+  logic    lane_read;
+
+  assign lane_read = finish_state == FinishIdle && done_any && !killed_i[slot_cta[done_slot]] &&
+      !slot_error[done_slot] && !slot_store[done_slot];
+
+  for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
+    gsc_ram_1r1w #(
+        .Depth(InstrSlots),
+        .Width(WordBits)
+    ) u_buffer (
+        .clk    (clk),
+        .re_i   (lane_read),
+        .raddr_i(done_slot),
+        .rdata_o(lane_rdata[lane]),
+        .we_i   (delivery_i.valid && delivery_i.lanes[lane]),
+        .waddr_i(delivery_i.islot),
+        .wdata_i(delivery_i.data[delivery_i.offsets[lane]*WordBits+:WordBits])
+    );
+  end
+
+  // Finish sequencing
+  logic pass_now;
+
+  always_comb begin
+    finish_free = 1'b0;
+    pass_now = 1'b0;
+    unique case (finish_state)
+      FinishIdle: begin
+        if (done_any && (killed_i[slot_cta[done_slot]] ||
+                         (slot_store[done_slot] && !slot_error[done_slot]))) begin
+          finish_free = 1'b1;
+          pass_now = !killed_i[slot_cta[done_slot]] && slot_precise[done_slot];
+        end
+      end
+      FinishWriteback: begin
+        finish_free = wb_ready_i || killed_i[slot_cta[finish_slot]];
+        pass_now = wb_ready_i && slot_precise[finish_slot];
+      end
+      default: begin
+        finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_state <= FinishIdle;
+      finish_slot  <= '0;
+      mem_pass_o   <= '0;
+    end else begin
+      mem_pass_o <= '0;
+      unique case (finish_state)
+        FinishIdle: begin
+          if (done_any) begin
+            finish_slot <= done_slot;
+            if (killed_i[slot_cta[done_slot]]) finish_state <= FinishIdle;
+            else if (slot_error[done_slot]) finish_state <= FinishFault;
+            else if (!slot_store[done_slot]) finish_state <= FinishWriteback;
+          end
+        end
+        default: if (finish_free) finish_state <= FinishIdle;
+      endcase
+      if (pass_now) begin
+        for (int slice = 0; slice < MaxSlices; slice++) begin
+          if (slot_group[finish_state==FinishIdle?done_slot : finish_slot][slice]) begin
+            mem_pass_o[warp_id(slice_t'(slice), slot_warp[
+                               finish_state==FinishIdle?done_slot : finish_slot])] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot bookkeeping
+  islot_t free_slot;
+
+  assign free_slot = finish_state == FinishIdle ? done_slot : finish_slot;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid   <= '0;
+      slot_issued  <= '0;
+      slot_error   <= '0;
+      slot_pending <= '0;
+    end else begin
+      slot_pending <= pending_next;
+      for (int index = 0; index < InstrSlots; index++) begin
+        if (issue_i && issue_last_i && issue_islot_i == islot_t'(index)) slot_issued[index] <= 1'b1;
+      end
+      if (delivery_error && !slot_error[delivery_i.islot]) begin
+        slot_error[delivery_i.islot] <= 1'b1;
+      end
+      if (store_done_i.valid && axi_error(
+              store_done_i.resp
+          ) && !slot_error[store_done_i.islot]) begin
+        slot_error[store_done_i.islot] <= 1'b1;
+      end
+      if (finish_free) slot_valid[free_slot] <= 1'b0;
+      if (alloc_i) begin
+        slot_valid[alloc_islot_o]  <= 1'b1;
+        slot_issued[alloc_islot_o] <= instr_i.mask == '0;
+        slot_error[alloc_islot_o]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_i) begin
+      slot_store[alloc_islot_o] <= instr_i.kind == KindGlobalStore;
+      slot_precise[alloc_islot_o] <= instr_i.precise;
+      slot_cta[alloc_islot_o] <= instr_i.cta;
+      slot_warp[alloc_islot_o] <= instr_i.slot;
+      slot_group[alloc_islot_o] <= instr_i.group;
+      slot_rd[alloc_islot_o] <= instr_i.rd;
+      slot_pc[alloc_islot_o] <= instr_i.pc;
+      slot_mask[alloc_islot_o] <= instr_i.mask;
+    end
+    if (delivery_error && !slot_error[delivery_i.islot]) begin
+      slot_error_addr[delivery_i.islot] <= {
+        delivery_i.line, delivery_i.offsets[delivery_lane], 2'b00
+      };
+      slot_error_lane[delivery_i.islot] <= delivery_lane;
+      slot_error_resp[delivery_i.islot] <= delivery_i.resp;
+    end
+    if (store_done_i.valid && axi_error(store_done_i.resp) && !slot_error[store_done_i.islot]) begin
+      slot_error_addr[store_done_i.islot] <= store_done_i.addr;
+      slot_error_lane[store_done_i.islot] <= store_done_i.lane;
+      slot_error_resp[store_done_i.islot] <= store_done_i.resp;
+    end
+  end
+
+  // Outputs
+  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]];
+  assign wb_o = '{
+          slot: slot_warp[finish_slot],
+          group: slot_group[finish_slot],
+          cta: slot_cta[finish_slot],
+          rd: slot_rd[finish_slot],
+          mask: slot_mask[finish_slot],
+          data: lane_rdata
+      };
+
+  assign fault_valid_o = finish_state == FinishFault && !killed_i[slot_cta[finish_slot]];
+
+  always_comb begin
+    fault_o = '0;
+    fault_o.valid = fault_valid_o;
+    fault_o.slot = slot_warp[finish_slot];
+    fault_o.group = slot_group[finish_slot];
+    fault_o.cta = slot_cta[finish_slot];
+    fault_o.rec.cls = slot_store[finish_slot] ? ErrAxiWrite : ErrAxiRead;
+    fault_o.rec.warp = warp_id(slot_error_lane[finish_slot][4:3], slot_warp[finish_slot]);
+    fault_o.rec.cta = slot_cta[finish_slot];
+    fault_o.rec.lane = group_lane(slot_group[finish_slot], slot_error_lane[finish_slot]);
+    fault_o.rec.resp = slot_error_resp[finish_slot];
+    fault_o.rec.pc = slot_pc[finish_slot];
+    fault_o.rec.addr = slot_error_addr[finish_slot];
+  end
+
+  always_comb begin
+    cta_busy_o = '0;
+    for (int index = 0; index < InstrSlots; index++) begin
+      if (slot_valid[index]) cta_busy_o[slot_cta[index]] = 1'b1;
+    end
+  end
+
+  assign idle_o = slot_valid == '0;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
+  else $error("gsc_lsu_return: allocation with no free slot");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      delivery_i.valid |-> slot_valid[delivery_i.islot] && slot_pending[delivery_i.islot] != '0)
+  else $error("gsc_lsu_return: delivery for a slot with no piece outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      store_done_i.valid |-> slot_valid[store_done_i.islot] &&
+      slot_pending[store_done_i.islot] != '0)
+  else $error("gsc_lsu_return: write response for a slot with no piece outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issue_i |-> slot_valid[issue_islot_i] && !slot_issued[issue_islot_i])
+  else $error("gsc_lsu_return: piece for a closed slot");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      wb_valid_o && !wb_ready_i |=> finish_state == FinishWriteback)
+  else $error("gsc_lsu_return: writeback withdrawn");
+`endif
+
+endmodule
