@@ -1,0 +1,560 @@
+// Greta-SC shader core top level
+//
+// Wires the eleven units: CTA dispatch, fetch, decode and the slice schedulers
+// issue into per-slice collectors, register files and pipes; memory, shuffle,
+// barrier, branch and exit instructions leave the collectors one group per
+// cycle on the ordered path to the LSU and the divergence unit. Everything but
+// RAS is held by the local reset, which RAS sequences after draining AXI.
+module gsc_core
+  import gsc_pkg::*;
+#(
+    parameter gsc_cfg_t Cfg = GscFullCfg,
+    parameter type axi_req_t = gsc_pkg::axi_req_t,
+    parameter type axi_rsp_t = gsc_pkg::axi_rsp_t,
+    parameter type apb_req_t = gsc_pkg::apb_req_t,
+    parameter type apb_rsp_t = gsc_pkg::apb_rsp_t
+) (
+    input  logic      clk,
+    // Assertions disable on rst_ni, which the lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic      cta_valid_i,
+    output logic      cta_ready_o,
+    input  cta_desc_t cta_desc_i,
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output done_t     done_o,
+    output axi_req_t  axi_req_o,
+    input  axi_rsp_t  axi_rsp_i,
+    input  apb_req_t  apb_req_i,
+    output apb_rsp_t  apb_rsp_o,
+    output logic      irq_o
+);
+
+  localparam int unsigned NumSlices = Cfg.num_slices;
+  localparam int unsigned NumErrSources = 7 + 2 * MaxSlices;
+
+  // Local reset
+  logic core_rst_request_n;
+  logic core_rst_n;
+
+  // Control from RAS
+  policy_t policy;
+  logic quiesce;
+  logic abort;
+  logic abort_done;
+  logic [15:0] watchdog_limit;
+  logic [4:0] resident;
+  logic core_idle;
+
+  // Placement and CTA state
+  warp_init_t warp_init;
+  cta_info_t [MaxCtas-1:0] cta_info;
+  rf_clear_t [MaxSlices-1:0] rf_clear;
+  logic [MaxSlices-1:0] rf_clear_done;
+  smem_clear_t smem_clear;
+  logic smem_clear_done;
+  logic inv_req;
+  logic icache_inv_done;
+  logic l1_inv_done;
+  logic inv_done;
+  kill_t kill;
+  kill_t bar_release;
+  bar_arrive_t bar_arrive;
+  logic [MaxCtas-1:0] kill_req;
+
+  // Front end
+  fetch_ctx_t [MaxWarps-1:0] fetch_ctx;
+  warp_vec_t ibuf_empty;
+  fetch_pkt_t fetch_pkt;
+  fetch_pkt_t fetch_pkt_odd;
+  fetch_adv_t fetch_adv;
+  ifill_req_t fill_req;
+  logic fill_ready;
+  ifill_rsp_t fill_rsp;
+  logic ifetch_busy;
+  warp_vec_t warp_busy;
+  warp_vec_t warp_live;
+  warp_vec_t warp_blocked;
+  warp_vec_t mem_pass;
+  fault_t [1:0] fault;
+  exit_evt_t [MaxSlices-1:0] exit_evt;
+  warp_vec_t gang_joined;
+  warp_vec_t gang_hold;
+  gang_e [MaxWarps-1:0] gang_width;
+  br_res_t [MaxSlices-1:0] br_res;
+
+  // Decode to the slice schedulers
+  logic [MaxSlices-1:0][MaxSlots-1:0] sched_ready;
+  logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_ready;
+  issue_t [MaxSlices-1:0][MaxSlots-1:0] sched_head;
+  cta_t [MaxSlices-1:0][MaxSlots-1:0] sched_head_cta;
+  issue_t [MaxSlices-1:0] sched_gang;
+  logic [MaxSlices-1:0] sched_go;
+  logic [MaxSlices-1:0] sched_init_valid;
+  slot_t sched_init_slot;
+  logic [MaxSlices-1:0][MaxSlots-1:0] sched_kill_slots;
+  logic [MaxSlices-1:0] sched_pick_valid;
+  slot_t [MaxSlices-1:0] sched_pick_slot;
+  logic [MaxSlices-1:0] sched_can_take;
+  logic [MaxSlices-1:0] sched_coll_free;
+  issue_t [MaxSlices-1:0] sched_stage;
+  logic [MaxSlices-1:0] sched_starve;
+  logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
+
+  // Slices
+  issue_t [MaxSlices-1:0] issue;
+  logic [MaxSlices-1:0] coll_free;
+  coll_src_t [MaxSlices-1:0][7:0] coll_src;
+  sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
+  // Testbench observation point, read by hierarchical name only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wb_t [MaxSlices-1:0][NumBanks-1:0] rf_wr_obs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  perf_evt_t [MaxSlices-1:0] perf;
+  ord_req_t [MaxSlices-1:0] ord_req;
+  ord_gnt_t ord_gnt;
+  ord_lane_t [MaxSlices-1:0] ord_lane;
+  ord_group_t ord_group;
+  logic lsu_ready;
+  wb_t [MaxSlices-1:0] lsu_wb;
+  logic [MaxSlices-1:0] lsu_wb_ready;
+  logic [MaxSlices-1:0] coll_busy;
+  logic [MaxCtas-1:0] lsu_cta_busy;
+  logic lsu_idle;
+
+  // Error sources
+  err_evt_t [NumErrSources-1:0] err;
+  logic [MaxSlices-1:0][MaxCtas-1:0] coll_kill_req;
+  logic [MaxCtas-1:0] diverge_kill_req;
+  logic [MaxCtas-1:0] gang_kill_req;
+
+  // ---------------------------------------------------------------------------
+  // RAS and the local reset
+  // ---------------------------------------------------------------------------
+
+  gsc_ras #(
+      .Cfg(Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .NumErrSources(NumErrSources)
+  ) u_ras (
+      .clk,
+      .rst_ni,
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .irq_o           (irq_o),
+      .policy_o        (policy),
+      .quiesce_o       (quiesce),
+      .core_idle_i     (core_idle),
+      .abort_o         (abort),
+      .abort_done_i    (abort_done),
+      .core_rst_no     (core_rst_request_n),
+      .err_i           (err),
+      .perf_i          (perf),
+      .watchdog_limit_o(watchdog_limit),
+      .resident_i      (resident)
+  );
+
+  // The request is synchronous to clk, but the sync keeps release glitch-free
+  // and lets rst_ni assert the core reset asynchronously
+  gsc_rst_sync u_core_rst_sync (
+      .clk,
+      .rst_ni(rst_ni & core_rst_request_n),
+      .rst_no(core_rst_n)
+  );
+
+  assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0);
+
+  // ---------------------------------------------------------------------------
+  // CTA dispatch and barriers
+  // ---------------------------------------------------------------------------
+
+  assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
+      | coll_kill_req[2] | coll_kill_req[3];
+  // Each cache may answer at its own time; hold each answer until the
+  // request drops
+  logic icache_inv_seen;
+  logic l1_inv_seen;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      icache_inv_seen <= 1'b0;
+      l1_inv_seen <= 1'b0;
+    end else if (!inv_req) begin
+      icache_inv_seen <= 1'b0;
+      l1_inv_seen <= 1'b0;
+    end else begin
+      icache_inv_seen <= icache_inv_seen | icache_inv_done;
+      l1_inv_seen <= l1_inv_seen | l1_inv_done;
+    end
+  end
+
+  assign inv_done = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
+
+  gsc_cta #(
+      .Cfg(Cfg)
+  ) u_cta (
+      .clk,
+      .rst_ni           (core_rst_n),
+      .cta_valid_i      (cta_valid_i),
+      .cta_ready_o      (cta_ready_o),
+      .cta_desc_i       (cta_desc_i),
+      .done_valid_o     (done_valid_o),
+      .done_ready_i     (done_ready_i),
+      .done_o           (done_o),
+      .policy_i         (policy),
+      .quiesce_i        (quiesce),
+      .abort_i          (abort),
+      .abort_done_o     (abort_done),
+      .warp_init_o      (warp_init),
+      .cta_info_o       (cta_info),
+      .rf_clear_o       (rf_clear),
+      .rf_clear_done_i  (rf_clear_done),
+      .smem_clear_o     (smem_clear),
+      .smem_clear_done_i(smem_clear_done),
+      .inv_req_o        (inv_req),
+      .inv_done_i       (inv_done),
+      .bar_arrive_i     (bar_arrive),
+      .bar_release_o    (bar_release),
+      .exit_i           (exit_evt),
+      .fault_i          (fault),
+      .kill_req_i       (kill_req),
+      .kill_o           (kill),
+      .warp_live_i      (warp_live),
+      .warp_blocked_i   (warp_blocked),
+      .warp_busy_i      (warp_busy),
+      .lsu_busy_i       (lsu_cta_busy),
+      .err_o            (err[0]),
+      .resident_o       (resident)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fetch, decode and divergence
+  // ---------------------------------------------------------------------------
+
+  gsc_ifetch #(
+      .Cfg(Cfg)
+  ) u_ifetch (
+      .clk,
+      .rst_ni      (core_rst_n),
+      .ctx_i       (fetch_ctx),
+      .ibuf_empty_i(ibuf_empty),
+      .fetch_o     (fetch_pkt),
+      .fetch_odd_o (fetch_pkt_odd),
+      .quiesce_i   (quiesce),
+      .kill_i      (kill),
+      .inv_req_i   (inv_req),
+      .inv_done_o  (icache_inv_done),
+      .fill_req_o  (fill_req),
+      .fill_ready_i(fill_ready),
+      .fill_rsp_i  (fill_rsp),
+      .err_o       (err[1]),
+      .busy_o      (ifetch_busy)
+  );
+
+  gsc_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .clk,
+      .rst_ni             (core_rst_n),
+      .fetch_i            (fetch_pkt),
+      .fetch_odd_i        (fetch_pkt_odd),
+      .ibuf_empty_o       (ibuf_empty),
+      .adv_o              (fetch_adv),
+      .warp_init_i        (warp_init),
+      .kill_i             (kill),
+      .sb_clear_i         (sb_clear),
+      .coll_src_i         (coll_src),
+      .mem_pass_i         (mem_pass),
+      .fault_o            (fault[0]),
+      .warp_busy_o        (warp_busy),
+      .sched_ready_o      (sched_ready),
+      .sched_gang_ready_o (sched_gang_ready),
+      .sched_head_o       (sched_head),
+      .sched_head_cta_o   (sched_head_cta),
+      .sched_gang_o       (sched_gang),
+      .sched_go_o         (sched_go),
+      .sched_init_valid_o (sched_init_valid),
+      .sched_init_slot_o  (sched_init_slot),
+      .sched_kill_slots_o (sched_kill_slots),
+      .sched_pick_valid_i (sched_pick_valid),
+      .sched_pick_slot_i  (sched_pick_slot),
+      .sched_can_take_i   (sched_can_take),
+      .sched_coll_free_i  (sched_coll_free),
+      .sched_stage_i      (sched_stage),
+      .sched_starve_i     (sched_starve),
+      .sched_gang_starve_i(sched_gang_starve)
+  );
+
+  gsc_diverge #(
+      .Cfg(Cfg)
+  ) u_diverge (
+      .clk,
+      .rst_ni        (core_rst_n),
+      .warp_init_i   (warp_init),
+      .kill_i        (kill),
+      .adv_i         (fetch_adv),
+      .ord_i         (ord_group),
+      .bar_release_i (bar_release),
+      .fault_i       (fault),
+      .ctx_o         (fetch_ctx),
+      .exit_o        (exit_evt),
+      .warp_live_o   (warp_live),
+      .warp_blocked_o(warp_blocked),
+      .err_o         (err[2]),
+      .kill_req_o    (diverge_kill_req),
+      .gang_joined_i (gang_joined),
+      .gang_hold_i   (gang_hold),
+      .gang_width_i  (gang_width),
+      .br_res_o      (br_res)
+  );
+
+  gsc_gang #(
+      .Cfg(Cfg)
+  ) u_gang (
+      .clk,
+      .rst_ni       (core_rst_n),
+      .warp_init_i  (warp_init),
+      .kill_i       (kill),
+      .ord_req_i    (ord_req),
+      .lsu_ready_i  (lsu_ready),
+      .ord_gnt_o    (ord_gnt),
+      .ord_i        (ord_group),
+      .err_o        (err[3]),
+      .kill_req_o   (gang_kill_req),
+      .warp_live_i  (warp_live),
+      .br_res_i     (br_res),
+      .gang_joined_o(gang_joined),
+      .gang_hold_o  (gang_hold),
+      .gang_width_o (gang_width)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slices
+  // ---------------------------------------------------------------------------
+
+  for (genvar slice = 0; slice < MaxSlices; slice++) begin : g_slice
+    if (slice < NumSlices) begin : g_built
+      ex_req_t int_req;
+      ex_req_t fma_req;
+      ex_req_t sfu_req;
+      logic sfu_ready;
+      gsc_rf_pkg::rf_cmd_t [NumBanks-1:0] rf_cmd;
+      row_t [MaxSlots-1:0] row_base;
+      gsc_rf_pkg::code_row_t [NumBanks-1:0] rf_rd_data;
+      logic [NumBanks-1:0][gsc_rf_pkg::WqCountBits-1:0] wq_count;
+      logic [NumBanks-1:0] wq_head_partial;
+      logic [NumBanks-1:0] wq_credit;
+      wb_t int_wb;
+      wb_t fma_wb;
+      wb_t sfu_wb;
+
+      gsc_sched #(
+          .Cfg  (Cfg),
+          .Slice(slice)
+      ) u_sched (
+          .clk,
+          .rst_ni          (core_rst_n),
+          .issue_o         (issue[slice]),
+          .coll_free_i     (coll_free[slice]),
+          .quiesce_i       (quiesce),
+          .perf_o          (perf[slice]),
+          .watchdog_limit_i(watchdog_limit),
+          .err_o           (err[7+slice]),
+          .ready_i         (sched_ready[slice]),
+          .gang_ready_i    (sched_gang_ready[slice]),
+          .head_i          (sched_head[slice]),
+          .head_cta_i      (sched_head_cta[slice]),
+          .gang_i          (sched_gang[slice]),
+          .go_i            (sched_go[slice]),
+          .init_valid_i    (sched_init_valid[slice]),
+          .init_slot_i     (sched_init_slot),
+          .kill_slots_i    (sched_kill_slots[slice]),
+          .pick_valid_o    (sched_pick_valid[slice]),
+          .pick_slot_o     (sched_pick_slot[slice]),
+          .can_take_o      (sched_can_take[slice]),
+          .coll_free_o     (sched_coll_free[slice]),
+          .stage_o         (sched_stage[slice]),
+          .starve_o        (sched_starve[slice]),
+          .gang_starve_o   (sched_gang_starve[slice])
+      );
+
+      gsc_collector #(
+          .Cfg  (Cfg),
+          .Slice(slice)
+      ) u_collector (
+          .clk,
+          .rst_ni           (core_rst_n),
+          .issue_i          (issue[slice]),
+          .coll_free_o      (coll_free[slice]),
+          .coll_src_o       (coll_src[slice]),
+          .warp_init_i      (warp_init),
+          .cta_info_i       (cta_info),
+          .kill_i           (kill),
+          .ord_req_o        (ord_req[slice]),
+          .ord_gnt_i        (ord_gnt),
+          .ord_lane_o       (ord_lane[slice]),
+          .int_o            (int_req),
+          .fma_o            (fma_req),
+          .sfu_o            (sfu_req),
+          .sfu_ready_i      (sfu_ready),
+          .err_o            (err[7+MaxSlices+slice]),
+          .kill_req_o       (coll_kill_req[slice]),
+          .busy_o           (coll_busy[slice]),
+          .rf_cmd_o         (rf_cmd),
+          .row_base_o       (row_base),
+          .rd_data_i        (rf_rd_data),
+          .wq_count_i       (wq_count),
+          .wq_head_partial_i(wq_head_partial),
+          .wq_credit_i      (wq_credit)
+      );
+
+      gsc_regfile #(
+          .Cfg  (Cfg),
+          .Slice(slice)
+      ) u_regfile (
+          .clk,
+          .rst_ni           (core_rst_n),
+          .int_wb_i         (int_wb),
+          .fma_wb_i         (fma_wb),
+          .sfu_wb_i         (sfu_wb),
+          .lsu_wb_i         (lsu_wb[slice]),
+          .lsu_wb_ready_o   (lsu_wb_ready[slice]),
+          .rf_clear_i       (rf_clear[slice]),
+          .rf_clear_done_o  (rf_clear_done[slice]),
+          .sb_clear_o       (sb_clear[slice]),
+          .wr_obs_o         (rf_wr_obs[slice]),
+          .rf_cmd_i         (rf_cmd),
+          .row_base_i       (row_base),
+          .rd_data_o        (rf_rd_data),
+          .wq_count_o       (wq_count),
+          .wq_head_partial_o(wq_head_partial),
+          .wq_credit_o      (wq_credit)
+      );
+
+      gsc_exec #(
+          .Cfg  (Cfg),
+          .Slice(slice)
+      ) u_exec (
+          .clk,
+          .rst_ni     (core_rst_n),
+          .int_i      (int_req),
+          .fma_i      (fma_req),
+          .sfu_i      (sfu_req),
+          .sfu_ready_o(sfu_ready),
+          .int_wb_o   (int_wb),
+          .fma_wb_o   (fma_wb),
+          .sfu_wb_o   (sfu_wb)
+      );
+    end else begin : g_absent
+      assign issue[slice] = '0;
+      assign coll_free[slice] = 1'b0;
+      assign coll_src[slice] = '0;
+      assign ord_req[slice] = '0;
+      assign ord_lane[slice] = '0;
+      assign perf[slice] = '0;
+      assign sb_clear[slice] = '0;
+      assign rf_wr_obs[slice] = '0;
+      assign lsu_wb_ready[slice] = 1'b1;
+      assign rf_clear_done[slice] = 1'b0;
+      assign coll_busy[slice] = 1'b0;
+      assign coll_kill_req[slice] = '0;
+      assign err[7+slice] = '0;
+      assign err[7+MaxSlices+slice] = '0;
+      assign sched_pick_valid[slice] = 1'b0;
+      assign sched_pick_slot[slice] = '0;
+      assign sched_can_take[slice] = 1'b0;
+      assign sched_coll_free[slice] = 1'b0;
+      assign sched_stage[slice] = '0;
+      assign sched_starve[slice] = 1'b0;
+      assign sched_gang_starve[slice] = '0;
+
+      // Signals towards a slice that this build leaves out
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_slice;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_slice = ^{
+        issue[slice],
+        coll_free[slice],
+        lsu_wb[slice],
+        rf_clear[slice],
+        sched_gang[slice],
+        sched_gang_ready[slice],
+        sched_go[slice],
+        sched_head[slice],
+        sched_head_cta[slice],
+        sched_init_valid[slice],
+        sched_kill_slots[slice],
+        sched_ready[slice]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordered path and load-store unit
+  // ---------------------------------------------------------------------------
+
+  // Member collectors present their lanes in the cycle after the grant
+  ord_gnt_t ord_gnt_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) ord_gnt_q <= '0;
+    else ord_gnt_q <= ord_gnt;
+  end
+
+  always_comb begin
+    ord_group = '0;
+    ord_group.valid = ord_gnt_q.valid;
+    ord_group.slot = ord_gnt_q.slot;
+    ord_group.group = ord_gnt_q.group;
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      if (ord_gnt_q.group[slice]) ord_group.lane[slice] = ord_lane[slice];
+    end
+  end
+
+  gsc_lsu #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_lsu (
+      .clk,
+      .rst_ni           (core_rst_n),
+      .ord_i            (ord_group),
+      .ready_o          (lsu_ready),
+      .cta_info_i       (cta_info),
+      .kill_i           (kill),
+      .quiesce_i        (quiesce),
+      .wb_o             (lsu_wb),
+      .wb_ready_i       (lsu_wb_ready),
+      .mem_pass_o       (mem_pass),
+      .bar_arrive_o     (bar_arrive),
+      .fault_o          (fault[1]),
+      .smem_clear_i     (smem_clear),
+      .smem_clear_done_o(smem_clear_done),
+      .inv_req_i        (inv_req),
+      .inv_done_o       (l1_inv_done),
+      .fill_req_i       (fill_req),
+      .fill_ready_o     (fill_ready),
+      .fill_rsp_o       (fill_rsp),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .cta_busy_o       (lsu_cta_busy),
+      .err_o            (err[4]),
+      .idle_o           (lsu_idle)
+  );
+
+  // Faults go to RAS as records
+  assign err[5] = '{valid: fault[0].valid, irq: 1'b1, rec: fault[0].rec};
+  assign err[6] = '{valid: fault[1].valid, irq: 1'b1, rec: fault[1].rec};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) ord_group.valid |-> ord_group.group != '0)
+  else $error("gsc_core: ordered group without members");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   !(axi_req_o.ar_valid || axi_req_o.aw_valid) || core_rst_n)
+  else $error("gsc_core: AXI request while the core is in local reset");
+`endif
+
+endmodule
