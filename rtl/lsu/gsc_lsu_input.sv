@@ -33,7 +33,7 @@ module gsc_lsu_input
     output logic                      empty_o
 );
 
-  localparam int unsigned BufferDepth = 3;
+  localparam int unsigned BufferDepth = 4;
   localparam int unsigned CountBits = $clog2(BufferDepth + 1);
 
   // Group buffer
@@ -67,13 +67,14 @@ module gsc_lsu_input
       .count_o     (count)
   );
 
-  // A group can follow a high ready_o by one cycle, so ready_o promises room
-  // for one more group than is in the buffer after this cycle.
+  // The arbiter samples ready_o, registers its grant, and the collectors
+  // present the lanes a cycle later, so up to two granted groups are still on
+  // their way when ready_o is read. ready_o therefore promises room for three.
   assign count_next = count + CountBits'(push && buffer_ready) - CountBits'(head_valid && head_pop);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) ready_q <= 1'b0;
-    else ready_q <= (count_next <= CountBits'(BufferDepth - 2));
+    else ready_q <= (count_next <= CountBits'(BufferDepth - 3));
   end
 
   assign ready_o = ready_q;
