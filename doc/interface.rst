@@ -1,0 +1,219 @@
+Interface
+=========
+
+Greta-SC has one clock, one asynchronous active-low reset, a valid-ready
+launch port and completion port towards the chip's work distributor, an AXI4
+master towards the L2, an APB3 slave for its registers and one level
+interrupt. Everything that verification needs to know at these ports is given
+here. The instruction set is in the instruction-set document, and the
+internal units in the microarchitecture document.
+
+Ports
+-----
+
+========================= ===== =============== ==============================================
+Port                      Dir   Type            Function
+========================= ===== =============== ==============================================
+clk                       in    logic           core clock, 400 MHz
+rst_ni                    in    logic           asynchronous reset of the whole core, RAS included
+cta_valid_i               in    logic           a CTA descriptor is offered
+cta_ready_o               out   logic           the descriptor is taken when both are high
+cta_desc_i                in    cta_desc_t      CTA descriptor
+done_valid_o              out   logic           a completion report is offered
+done_ready_i              in    logic           the report is taken when both are high
+done_o                    out   done_t          completion report
+axi_req_o                 out   axi_req_t       AXI4 master request channels (AW, W, AR, B and R ready)
+axi_rsp_i                 in    axi_rsp_t       AXI4 master response channels
+apb_req_i                 in    apb_req_t       APB3 request (paddr, psel, penable, pwrite, pwdata)
+apb_rsp_o                 out   apb_rsp_t       APB3 response (prdata, pready, pslverr)
+irq_o                     out   logic           level interrupt
+========================= ===== =============== ==============================================
+
+gsc_core takes the configuration struct ``Cfg`` (``GscFullCfg`` by default,
+``GscReducedCfg`` for the two-slice build) and the four bus structs as type
+parameters (``axi_req_t``, ``axi_rsp_t``, ``apb_req_t``, ``apb_rsp_t``). The
+default struct types in gsc_pkg define the field order. A system that uses
+its own structs must keep the field names.
+
+Launch
+------
+
+The work distributor offers one descriptor at a time. cta_ready_o depends
+only on the core's staging register, on reset and on quiesce, never on
+cta_valid_i.
+
+=============== ====== ===========================================================
+Field           Bits   Meaning
+=============== ====== ===========================================================
+entry_pc        32     PC of the kernel's first instruction, 8-byte aligned
+cta_id          32     returned in the completion report and by S2R ctaid
+threads         11     1 to 1,024
+regs            7      registers per thread, 1 to 64
+smem_bytes      17     shared memory, 0 to 65,536 bytes, rounded up to 1 KB
+gang_size       3      1, 2 or 4 narrow warps per gang
+param_addr      32     returned by S2R param
+invalidate      1      clear the I-cache and the L1 before the CTA's first fetch
+=============== ====== ===========================================================
+
+Narrow warp k of a CTA holds threads 8k to 8k + 7, and gang g holds narrow
+warps gG to gG + G - 1 for a gang size G. A CTA's warps are placed whole or
+not at all, so a descriptor that fits only later waits in the staging
+register. A descriptor that could not fit even in an empty core is completed
+at once with status LAUNCH_ERROR, an error record and the interrupt. This
+applies to 0 or more than 1,024 threads, 0 or more than 64 registers, more
+shared memory than the core has, a gang size other than 1, 2 or 4 or larger
+than the number of slices, and more narrow warps than the placement rule can
+place (for example 1,024 threads at 40 registers need 128 warps, but only 100
+fit in four slices).
+
+Set invalidate for the first CTA of a kernel whose code or input data another
+agent (a codec, another core or the host) has written since the core last
+read them. The caches are cleared before the CTA's first fetch, and fills
+still in flight are neither installed nor merged into.
+
+Completion
+----------
+
+Every accepted CTA gets exactly one completion report, unless rst_ni is
+asserted first. The report is sent only when all of the CTA's threads have
+exited, halted or been killed and none of its loads, stores, register writes
+or AXI transactions remain.
+
+=============== ========================================================================
+Status          Meaning
+=============== ========================================================================
+OK (0)          every thread exited
+FAULT (1)       one or more warps halted on a precise fault, the rest ran to their exit
+KILLED (2)      the CTA was killed (uncorrectable error, table parity, stuck barrier)
+LAUNCH_ERROR (3) the descriptor could never fit, nothing ran
+ABORTED (4)     a local reset removed the CTA
+=============== ========================================================================
+
+``first_error`` holds the first error record of the CTA (all zero with OK).
+
+Error record
+------------
+
+The same record is kept in the RAS record FIFO and in ``first_error``.
+
+========== ===== ==================================================================
+Field      Bits  Meaning
+========== ===== ==================================================================
+cls        5     error class (table below)
+warp       7     {slice, slot} of the narrow warp, or the gang's leader
+cta        4     CTA slot
+lane       5     lane in the issuing group (8m + l for member m, lane l)
+syndrome   7     SECDED syndrome, or the parity position
+resp       2     AXI response
+pc         32    PC of the instruction
+addr       32    memory address, or the RAM row for array errors
+========== ===== ==================================================================
+
+===== ======================= ===========================================
+Class Name                    Raised by
+===== ======================= ===========================================
+1     RF_CORRECTED            single-bit error in the register file
+2     RF_UNCORRECTED          double-bit error in a consumed lane
+3     SMEM_CORRECTED          single-bit error in shared memory
+4     SMEM_UNCORRECTED        double-bit error in shared memory
+5     ICACHE_PARITY           I-cache tag or instruction parity
+6     L1_PARITY               L1 tag or data parity
+7     TABLE_PARITY            gang, split or merge table parity
+8     AXI_READ                SLVERR or DECERR on a data read
+9     AXI_WRITE               SLVERR or DECERR on a write
+10    AXI_FILL                SLVERR or DECERR on an instruction fill
+11    MISALIGNED              address not 4-byte aligned
+12    SMEM_RANGE              shared address outside the CTA's allocation
+13    INVALID_OP              invalid instruction encoding
+14    WATCHDOG                ready warp unissued for the watchdog limit
+15    BARRIER                 barrier that cannot complete
+16    LAUNCH                  descriptor that can never fit
+17    RF_UNCONSUMED           double-bit error in a lane not consumed
+===== ======================= ===========================================
+
+AXI4 master
+-----------
+
+The master uses 256-bit data, 32-bit addresses and 7-bit IDs. Every burst is
+one 128-byte line: INCR, AxSIZE 5 (32 bytes), AxLEN 3, aligned to 128 bytes.
+AxLOCK, AxCACHE, AxPROT and AxQOS are zero.
+
+============ ========== ================================================================
+Use          IDs        Rules
+============ ========== ================================================================
+data reads   0 to 63    one per MSHR, up to 64 outstanding, may return in any order
+fills        64 to 67   instruction-cache line fills, up to 4 outstanding
+writes       0 (AW)     one 128-byte piece with byte strobes, up to 32 outstanding,
+                        completed in order
+============ ========== ================================================================
+
+Read beats of different IDs may be interleaved by the L2. The master holds
+RREADY and BREADY high except while the core is in local reset, when no
+transaction is outstanding. A response other than OKAY on any beat of a read
+marks the whole line as failed. SLVERR and DECERR are handled alike:
+
+* a data read fails the load's pieces in that line, and the issuing warps
+  halt at the load with a FAULT record (class AXI_READ),
+* a write fails the store, and the issuing warps halt at the store (class
+  AXI_WRITE); the store's other pieces have already been sent,
+* a fill fails every warp that waits for the line, each halting at the first
+  instruction it could not fetch (class AXI_FILL).
+
+In precise mode (CTRL.precise, set at reset) a warp issues nothing after a
+global load or store until the access has completed without error, so the
+registers of a halted warp hold exactly the effects of the instructions
+before the faulting one. With the bit clear the record is the same, but later
+independent instructions of the warp may have completed.
+
+APB3 registers
+--------------
+
+Registers are 32 bits wide at word addresses. An access to an unmapped or
+unaligned address, or a write to a read-only register, completes with PSLVERR
+and has no effect. The header include/gsc_regs.h gives
+the same map to software.
+
+.. include:: registers.rst
+
+Clock and reset
+---------------
+
+rst_ni resets every flop of the core asynchronously, RAS included. The core
+leaves reset through a two-flop synchronizer, so cta_ready_o is low in the
+first two cycles after rst_ni rises, while the APB port answers from the
+first cycle. RAM contents are not reset. Every RAM word is either written
+before it is read (registers and shared memory are cleared on allocation) or
+guarded by a valid bit in flops (I-cache and L1).
+
+A local reset (CTRL.local_reset) resets everything except RAS. It first
+quiesces the core: CTA acceptance, fetch and issue stop, AR and AW take no
+new transaction, every instruction in flight finishes and every AXI
+transaction is answered. It then sends an ABORTED report for every resident
+or staged CTA, holds the core in reset for 16 cycles and releases it. The L2
+therefore never sees an orphan transaction. While the core is in local reset,
+cta_ready_o, done_valid_o and every AXI valid are low, and APB keeps
+working. Quiesce alone (CTRL.quiesce) closes the same gates and reports
+STATUS.quiesced once nothing is outstanding. Clearing it resumes with no
+state lost.
+
+Requests that meet
+------------------
+
+============================================ ========================================================
+Case                                         Outcome
+============================================ ========================================================
+one thread stores, then loads one address    the load returns the store's value
+one thread stores, loads, stores one address the load returns the first store's value
+several active lanes of one store to one     the lane with the highest group index wins
+word
+threads of different warps write one word    the order is free; a barrier between them orders them
+without a barrier
+a load and another warp's store to one word  the load returns the old or the new value
+without a barrier
+CTRL policy bits written while CTAs run      CTAs dispatched after the write use the new bits
+a kill and the normal completion of one CTA  the CTA reports KILLED if the kill came before its
+                                             report was offered, otherwise the kill is ignored
+a record arrives with the FIFO full          it is dropped and the overflow count moves
+a non-interrupting record with four or fewer only its counter moves, so a kill or fault record
+free FIFO entries                            always finds room
+============================================ ========================================================

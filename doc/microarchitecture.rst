@@ -1,0 +1,288 @@
+Microarchitecture
+=================
+
+Greta-SC is one SIMT shader core built from four slices of eight lanes. Each
+slice holds 32 narrow warps of eight threads, so the core keeps 128 warps
+(1,024 threads) resident. A gang binds two or four narrow warps of one CTA,
+one per slice at the same warp slot, and issues them as one 16- or 32-wide
+instruction. Everything runs on one 400 MHz clock. The reduced build used for
+place and route has two slices of 16 slots and keeps every other size, so it
+forms gangs of two at most.
+
+.. code-block:: text
+
+       work distributor                                APB    irq
+             |                                           |     |
+         gsc_cta ---- warp init ----+               gsc_ras (registers, records,
+             |                      |                counters, quiesce, local reset)
+   +---------+----------+           |
+   |                    v           v
+   |   gsc_diverge --> gsc_ifetch --> gsc_decode --> gsc_sched x4
+   |     ^   ^  gsc_gang   |              ^               |
+   |     |   |     |       | fills        | scoreboard    v
+   |     |   +-----+-------+--------------+------- gsc_collector x4 <--> gsc_regfile x4
+   |     |  branch, exit   |                           |       ^
+   |     |  (ordered path) |                           v       | writeback
+   |     |                 |                       gsc_exec x4 +
+   |     |                 v                                   |
+   +-----+------------- gsc_lsu (shared memory, L1, MSHRs, AXI master) ---> L2
+
+Units
+-----
+
+======================== ============= ========= ======================================================
+Unit                     Module        Instances Job
+======================== ============= ========= ======================================================
+CTA dispatch, barriers   gsc_cta       1         accepts descriptors, places warps, allocates registers
+                                                 and shared memory, 16 barriers, exit tracking, kill
+                                                 and completion reports
+Instruction fetch        gsc_ifetch    1         16 KB 4-way I-cache with parity, fetch arbitration,
+                                                 line fills over AXI
+Decode                   gsc_decode    1         decoder, two buffer entries per narrow warp,
+                                                 per-warp scoreboard, gang issue arbitration
+Gang manager             gsc_gang      1         gang table, ordered-path arbiter, split and re-join
+Slice scheduler          gsc_sched     per slice greedy-then-oldest issue, watchdog, counters
+Divergence unit          gsc_diverge   1         split and merge tables of every narrow warp
+Operand collectors       gsc_collector per slice eight collectors of three sources, bank arbiter,
+                                                 ECC check, scrub requests
+Register file            gsc_regfile   per slice four single-port banks, SECDED, write queues,
+                                                 read-merge-write and scrub
+Execution                gsc_exec      per slice INT and byte-SIMD pipe, FP32/FP16x2 FMA pipe, SFU
+Load-store unit          gsc_lsu       1         coalescer, shared memory, shuffle, L1, 64 MSHRs,
+                                                 AXI master
+RAS and control          gsc_ras       1         APB3 registers, error records, interrupt, counters,
+                                                 quiesce and local reset
+======================== ============= ========= ======================================================
+
+The shared types and the configuration struct live in gsc_pkg. Every RAM sits
+behind gsc_ram_sp or gsc_ram_1r1w, whose simulation model lets the testbench
+flip stored bits, and synthesis maps arrays over 4,096 bits to the ASAP7
+fakeram macros.
+
+Warps, threads and placement
+----------------------------
+
+A warp is named {slice, slot}. Narrow warp k of a CTA holds threads 8k to
+8k + 7, and a partial last warp gets a partial live mask. Gang members take
+the same slot index in slices 0 to 3 (gangs of four) or in the pair 0 and 1
+or 2 and 3 (gangs of two). The leader is the member in the lowest slice.
+Lone warps go to the least loaded slice.
+
+Registers are allocated per slice in rows. A row holds four registers of one
+warp, one in each bank, so a warp with R registers takes ceil(R/4) contiguous
+rows of the slice's 256. Occupancy per slice is therefore
+min(32, 256 / ceil(R/4)) warps (25 at 40 registers, 16 at 64). Shared memory
+is allocated in contiguous 1 KB granules. Both searches run over flop bitmaps
+with a shift-and run detector and a priority encoder, pipelined over several
+cycles. Newly allocated register rows read as zero, and a CTA's shared
+granules are written with zero before its first warp starts, so no stale ECC
+state can raise an error.
+
+Pipeline
+--------
+
+Fetch picks up to two warps per cycle whose instruction buffer is empty. A
+joined gang is one fetch context, fetched once for all members through its
+leader. The I-cache has 32 sets of four ways and 128-byte lines. Its data
+array is split into two banks on the 16-byte fetch block, so two lookups in
+different banks proceed together, each returning an aligned pair of
+instructions. Up to four line fills are outstanding while hits for other
+warps go on. Fetch stops for a split after a branch, barrier or exit until
+the divergence unit has resolved it.
+
+Decode writes up to two buffer entries per narrow warp, each tagged with its
+split. It stops a pair at the first control instruction and at the split's
+stop PC (the reconvergence PC of its innermost merge entry), and reports the
+new PC to the divergence unit. The scoreboard holds a pending-write bit per
+register per narrow warp. An instruction waits while a source or its
+destination is pending (RAW and WAW) and while its destination is a source
+that an earlier instruction of the same warp has not yet read from the banks
+(WAR), because operands are read after issue and collectors finish out of
+order. After a load, store or shuffle a warp issues nothing until the LSU
+reports that the instruction passed address check, and in precise mode until
+a global access completed without error.
+
+Joined gangs are arbitrated first over disjoint slice sets, and each slice
+scheduler fills a slice that no gang claimed, greedy-then-oldest over its
+slots. A ganged instruction issues only when every member slice has a free
+collector. A lone warp or a gang that has been ready but unissued for 64
+cycles claims its slice or slices for the next issue, so neither can starve
+the other and the watchdog stays quiet in fault-free runs.
+
+Register r of the warp in slot w lives in bank (r + w) mod 4 at row
+base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
+codewords and serves one access per cycle. The bank arbiter grants one
+pending read (any collector, oldest first), the head of the bank's write
+queue, or a scrub. Writes win when their queue is more than half full, and
+scrubs go last with aging. A collector reads each distinct source register
+once, so a three-source FMA costs three reads and one write of the four bank
+accesses per cycle.
+
+A collector with all operands dispatches to its pipe after reserving a slot
+in the destination bank's write queue, because the pipes never stall.
+
+============ ===== ======= =========================================================
+Pipe         Lanes Latency Operations
+============ ===== ======= =========================================================
+INT          8     3       integer, byte-SIMD, MOVI, S2R
+FMA          8     4       FP32 and FP16x2 (two halves per lane)
+SFU          2     6       RCP, RSQ, EX2, LG2; an 8-lane instruction takes 4 cycles
+============ ===== ======= =========================================================
+
+Memory, shuffle, barrier, branch and exit instructions leave the collectors on
+the ordered path, in program order per warp and one group per cycle. A joined
+gang's members leave in the same cycle, so the LSU and the divergence unit
+always see a whole gang. The gang manager grants a group (slot, slice set)
+only when every member collector has it ready and the LSU can take it, and
+the members present their lanes in the next cycle.
+
+A register write whose lane mask is not full is a read-merge-write: the bank
+reads the row, replaces the written lanes with new codewords, keeps the raw
+stored codewords of the other lanes, and writes the row back while holding
+its write queue, so nothing else writes the row in between. A scrub is a
+locked read-correct-write of the same kind. It re-reads the row, rewrites
+only codewords that still show a single-bit error, keeps every other codeword
+raw, and skips the write when none is left. A scrub queued on stale data can
+therefore never overwrite a newer value or give an uncorrectable lane valid
+check bits. The scoreboard bit clears when the row is written.
+
+Divergence and gangs
+--------------------
+
+Each narrow warp has an 8-entry split table (PC, mask, state, link to its
+innermost merge entry) and an 8-entry merge table (reconvergence PC, expected
+mask, arrived mask, link to the outer entry). A warp starts with one split.
+When a split's branch diverges, it becomes a taken and a not-taken split, and
+a merge entry records the branch's reconvergence PC with the old mask as
+expected. A split that reaches the reconvergence PC of its innermost entry
+parks there, and when the arrived mask equals the expected mask the entry
+becomes one split at that PC with the outer link. Exits clear the exited
+threads from every split and every expected mask in parallel, and an entry
+whose arrived mask then equals its expected mask fires. Masks stay disjoint
+and cover the live threads, so eight threads bound both tables. Ready splits
+of a warp take turns at fetch.
+
+For example, a warp with all eight threads live executes ``bra.nz r1, L1,
+J``, where lanes 0 to 2 have r1 nonzero. The split becomes split 0 at L1
+with mask 0x07 and split 1 at the fall-through with mask 0xf8, and merge
+entry 0 holds J, expected 0xff. Both splits run until they reach J and park.
+When the second arrives, the entry fires and the warp continues at J as one
+split with mask 0xff.
+
+While a gang is joined, each member has exactly one split and all members
+share its PC. A ganged branch whose outcome is not uniform over the gang's
+active lanes splits the gang, each member continues alone with its own split
+table, and the gang re-joins at the branch's reconvergence PC once every live
+member has parked there. A ganged load whose pieces hit for some members and
+miss for others may split the gang (load split), and the members re-join at
+the next branch or shuffle, which then executes ganged, so a load split never
+changes a result. A joined gang issues no branch while an earlier load of the
+gang still has pieces waiting for their L1 lookup. A member whose threads
+have all exited or halted leaves the gang. The policy bits (merge enable,
+load-split enable, precise memory faults) are sampled per CTA at dispatch.
+With merge disabled, splits never merge and branch-split gangs never re-join.
+
+Barriers
+--------
+
+Each of the 16 CTA slots owns one barrier. A warp arrives when its barrier
+instruction passes the LSU input, which is after the warp's earlier shared
+accesses (replays included) are done and its earlier global stores have
+invalidated their lines and are queued. The barrier counts arriving threads
+against the CTA's live threads. Exits and halts lower the live count, so a
+barrier can complete on an exit, and a warp that halts while some of its
+threads wait at the barrier also takes them out of the arrivals. Completion
+releases every waiting split of the CTA. If every live thread waits at the
+barrier or is parked at a merge point and the barrier is not complete, the
+CTA is killed with a BARRIER record.
+
+Load-store unit
+---------------
+
+The LSU takes one ordered group per cycle, up to 32 lanes. Address check
+comes first: a misaligned address or a shared address outside the CTA's
+allocation faults the group before any lane takes effect. Global accesses
+are coalesced into 128-byte line pieces, one piece per cycle into the L1.
+Shared accesses go to 32 banks of 512 SECDED words, one word per bank per
+cycle, with a broadcast for equal addresses, and conflicting lanes replay in
+later cycles. Shuffle uses the shared-memory crossbar without an array
+access. Load data of each member warp is collected and written to the
+destination register once, after all its pieces returned without error, so a
+faulting load leaves its registers untouched.
+
+The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
+write-through with no write allocate, and tags and data carry parity. Misses
+allocate one of 64 MSHRs, each owning one AXI read ID, and a later miss to the
+line merges into an open MSHR.
+
+Requests are ordered by their age at LSU entry.
+
+* A store invalidates its lines when it enters the LSU and marks an in-flight
+  fill of such a line, which is then not installed and takes no new merges.
+  It also marks every older read of its line that is still held, and a marked
+  read's fill is never installed.
+* A read of a line waits until every older write to that line has its
+  response, whether that write is still held or already sent.
+* A write waits until every older read of that line, held or sent, has
+  returned its data.
+* A younger request never holds an older one.
+* Writes use one AXI ID, so they complete in order.
+
+Together these rules make every load return exactly the newest older write of
+its line, and keep every valid line equal to the L2's copy. Two Murphi models
+check them (make model, outside CI). The message model (dv/murphi/l1_order.m)
+has one line, six requests, two MSHRs, an L2 that serves reads in any order
+and fails reads and writes at will. It explores 358,503 states in about a
+second and finds no error. Without the marking of held older reads it finds
+the stale line of a held load that installs its fill after a younger store
+had nothing to invalidate. The pipeline model (dv/murphi/l1_pipe.m) runs the
+lookup (S1 reads tags, data and the MSHR state, S2 acts) and the fill (F1
+reads the mark, F2 installs) cycle by cycle with seven requests and three
+MSHRs, 4.4 million states in about 25 seconds. It settled two choices that the
+plan leaves open:
+
+* the install in F2 checks the MSHR mark as it stands in that cycle, because
+  a store that enters while its fill is in F2 must still stop the install
+  (without it the model installs a stale line);
+* an MSHR allocated in S2 is forwarded to the requests behind it whose view
+  was read earlier, so a second miss to the line merges instead of opening a
+  second read (without it the model opens two reads of one line).
+
+The models leave out the data of other lines, partial-line stores, L1
+parity replay and quiesce, and they treat the ordering queue as ideal. Each
+counterexample is a directed test of the LSU testbench.
+
+Errors and recovery
+-------------------
+
+======================================== ============================================= ==================
+Event                                    Action                                        Report
+======================================== ============================================= ==================
+single-bit error in registers or shared  corrected for the consumer, scrub queued      counter, record
+memory
+I-cache or L1 parity error               line invalidated, refetched, replayed with    counter, record
+                                         no architectural effect
+double-bit error in a consumed lane      the instruction writes and sends nothing, the record, interrupt
+                                         CTA is killed
+double-bit error in a lane not consumed  data left as is                               record
+gang, split or merge table parity        CTA killed                                    record, interrupt
+AXI SLVERR or DECERR                     the issuing warps halt at the instruction,    record, interrupt
+                                         the CTA runs on and reports FAULT
+misaligned or out-of-range address,      as an AXI error                               record, interrupt
+invalid opcode
+ready warp unissued for the watchdog     none                                          record, interrupt
+limit
+barrier that cannot complete             CTA killed                                    record, interrupt
+======================================== ============================================= ==================
+
+A kill stops issue for the CTA within a few cycles, and the record and
+interrupt follow within 200 cycles of the read that found the error.
+In-flight writebacks to the CTA are dropped, and so are its stores that have
+not reached AXI. A CTA's slots, registers, shared memory and barrier are
+freed, and its report sent, only when nothing of it remains in flight, so
+late data can never land in a newly placed CTA.
+
+Records that raise no interrupt (corrected errors, unconsumed double-bit
+errors) enter the 16-entry record FIFO only while more than four entries are
+free, and otherwise only their counters move, so the record of a kill or a
+fault always finds room.

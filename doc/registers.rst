@@ -1,0 +1,49 @@
+=========== ============ ====== ========== ==================================================
+Offset      Name         Access Reset      Fields
+=========== ============ ====== ========== ==================================================
+0x000       ID           RO     0x47534301 identification
+0x004       CONFIG       RO     build      [31:16] warp slots per slice, [15:0] slices
+0x008       CTRL         RW     0x7        0 merge_en, 1 loadsplit_en, 2 precise, 4 quiesce,
+                                           5 local_reset (write 1 starts, reads 1 while busy)
+0x00c       STATUS       RO     0          0 quiesced, 1 local reset busy, 2 core idle,
+                                           [20:16] resident CTAs
+0x010       IRQ_STATUS   W1C    0          0 kill, 1 fault, 2 watchdog, 3 barrier, 4 launch,
+                                           5 overflow (a new event wins over a clear)
+0x014       IRQ_ENABLE   RW     0          bits as IRQ_STATUS, irq_o = OR(status AND enable)
+0x018       WATCHDOG     RW     4096       [15:0] limit in cycles
+0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
+                                           shared corrected, shared uncorrected, I-cache
+                                           parity, L1 parity, AXI, other (wrap around)
+0x040       REC_STATUS   RO     0          [4:0] records held, [31:16] records dropped
+0x044       REC_WORD0    RO     0          head record [29:25] class, [24:18] warp,
+                                           [17:14] CTA, [13:9] lane, [8:2] syndrome, [1:0] resp
+0x048       REC_WORD1    RO     0          PC
+0x04c       REC_WORD2    RO     0          address, or RAM row
+0x050       REC_WORD3    RO     0          [31] raised the interrupt, [15:0] cycle stamp
+0x054       REC_POP      WO     0          any write removes the head record
+0x080-0x0a4 PERF_*       RO     0          64-bit cycles, slice issues, active lane issues,
+                                           joined-gang issues, collector stalls; low word at
+                                           0x080 + 8n, high word at 0x084 + 8n
+0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the five counters
+=========== ============ ====== ========== ==================================================
+
+Every access completes without a wait state, and unlisted bits read as zero.
+A read of the low word of a performance counter latches its high word, which
+the next read of the high address returns, so software reads a consistent
+64-bit value low word first. The record FIFO holds 16 records, and an empty
+FIFO reads as zero. A record that raises the interrupt takes any free entry.
+Corrected and unconsumed errors raise no interrupt, and their records are
+kept only while more than four entries are free. A record that finds no room
+is dropped, moves the dropped count and sets the overflow bit.
+
+================ ===========================================================
+IRQ_STATUS bit   Classes that set it
+================ ===========================================================
+0 kill           RF_UNCORRECTED, SMEM_UNCORRECTED, TABLE_PARITY
+1 fault          AXI_READ, AXI_WRITE, AXI_FILL, MISALIGNED, SMEM_RANGE,
+                 INVALID_OP
+2 watchdog       WATCHDOG
+3 barrier        BARRIER
+4 launch         LAUNCH
+5 overflow       any record that was dropped
+================ ===========================================================
