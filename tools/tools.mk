@@ -15,3 +15,5 @@ elab:
 tools-check:
 	@for tool in $(GATESYN) $(POPPY); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+include tools/synth.mk
