@@ -1,0 +1,53 @@
+# System-level tests: gsc_core in the Verilated C++ harness
+
+TOP_BUILD ?= $(BUILD)/top
+TOP_BIN := $(TOP_BUILD)/gsc_sim
+TOP_SEEDS ?= 1
+TOP_LONG_SEEDS ?= 2 3 4 5 6
+TOP_JOBS ?= 2
+
+DV_DIR := $(abspath dv)
+DV_CXX := $(wildcard dv/harness/*.cpp) dv/tests/gsc_tests.cpp dv/tests/gsc_sim.cpp \
+  $(wildcard dv/asm/*.cpp) $(filter-out dv/model/gsc_run.cpp,$(wildcard dv/model/*.cpp))
+DV_DEPS := $(DV_CXX) $(wildcard dv/harness/*.h dv/tests/*.h dv/model/*.h dv/asm/*.h) dv/tb/gsc_tb_top.sv \
+  $(wildcard $(RTL)/*.f $(RTL)/*/*.sv)
+
+TOP_VFLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique +define+GSC_FAULT_INJECT --top-module gsc_tb_top \
+  -CFLAGS "-std=c++17 -I$(DV_DIR) -I$(DV_DIR)/harness -I$(DV_DIR)/tests" \
+  -CFLAGS '-DGSC_CASES_DIR=\"$(DV_DIR)/tests/cases\"'
+
+.PHONY: build-top build-top-reduced test-top test-top-long test-harness
+
+build-top: $(TOP_BIN)
+
+$(TOP_BIN): $(DV_DEPS)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/obj -o $(abspath $(TOP_BIN)) \
+	  -f $(RTL)/gsc_core.f dv/tb/gsc_tb_top.sv $(abspath $(DV_CXX)) > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
+
+# The two-slice build, for gsc_sim --reduced
+build-top-reduced: $(DV_DEPS)
+	@mkdir -p $(TOP_BUILD)-reduced
+	$(VERILATOR) $(TOP_VFLAGS) +define+GSC_REDUCED -Mdir $(TOP_BUILD)-reduced/obj \
+	  -o $(abspath $(TOP_BUILD)-reduced/gsc_sim) -f $(RTL)/gsc_core.f dv/tb/gsc_tb_top.sv $(abspath $(DV_CXX)) \
+	  > $(TOP_BUILD)-reduced/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)-reduced/build.log; exit 1; }
+
+test-top: $(TOP_BIN) test-harness
+	@sh dv/tests/run_tests.sh $(TOP_BIN) dv/tests/ci_tests.txt dv/tests/known_failing.txt \
+	  $(TOP_BUILD)/results $(TOP_JOBS) "$(TOP_SEEDS)"
+
+test-top-long: $(TOP_BIN) build-top-reduced
+	@sh dv/tests/run_tests.sh $(TOP_BIN) dv/tests/long_tests.txt dv/tests/known_failing.txt \
+	  $(TOP_BUILD)/results-long $(TOP_JOBS) "$(TOP_SEEDS) $(TOP_LONG_SEEDS)" $(TOP_BUILD)-reduced/gsc_sim
+
+# Harness pieces against their own small checks, without the core
+HARNESS_CHECK := $(TOP_BUILD)/gsc_harness_check
+$(HARNESS_CHECK): dv/tests/gsc_harness_check.cpp dv/harness/gsc_axi_l2.cpp dv/harness/gsc_apb.cpp \
+  dv/harness/gsc_distributor.cpp dv/harness/gsc_ports.cpp $(wildcard dv/harness/*.h)
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/harness -o $@ $(filter %.cpp,$^)
+
+test-harness: $(HARNESS_CHECK)
+	$(HARNESS_CHECK)

@@ -1,0 +1,119 @@
+// AXI4 L2 model: sparse memory, random latency, reordering and error responses
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "gsc_ports.h"
+
+namespace gsc {
+
+struct L2Config {
+  unsigned latency = 200;        // mean cycles from address to first response
+  unsigned jitter = 40;          // latency is uniform in latency +- jitter
+  unsigned ar_ready_pct = 85;    // chance of ready on each address and data channel
+  unsigned aw_ready_pct = 85;
+  unsigned w_ready_pct = 85;
+  unsigned r_valid_pct = 90;     // chance of offering a due response beat
+  unsigned b_valid_pct = 90;
+  unsigned random_error_ppm = 0; // chance per transaction of SLVERR
+  bool interleave = true;        // interleave read beats of different IDs
+  bool ready_held = true;        // RREADY and BREADY must be high while a response is offered
+  bool trace = false;            // print every address and the last beat of every burst
+};
+
+struct L2ErrorRegion {
+  uint32_t base, size;
+  unsigned resp;
+  bool on_read, on_write, on_fetch;
+};
+
+struct L2Stats {
+  uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0, error_responses = 0;
+  unsigned max_reads_outstanding = 0;
+  unsigned max_writes_outstanding = 0;
+};
+
+class AxiL2 {
+ public:
+  explicit AxiL2(uint64_t seed);
+
+  L2Config& config() { return config_; }
+  const L2Stats& stats() const { return stats_; }
+
+  uint32_t read32(uint32_t addr) const;
+  void write32(uint32_t addr, uint32_t value);
+  const std::map<uint32_t, uint32_t>& words() const { return memory_; }
+  void add_error_region(const L2ErrorRegion& region) { regions_.push_back(region); }
+  void clear_memory() {
+    memory_.clear();
+    regions_.clear();
+  }
+
+  // Takes the request sampled before a clock edge and returns the response
+  // driven after it
+  AxiRsp step(const AxiReq& req, uint64_t cycle);
+
+  // rst_ni asserted: every open transaction is dropped, memory is kept
+  void reset();
+
+  bool idle() const;
+  unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
+  unsigned writes_outstanding() const;
+  const std::vector<std::string>& errors() const { return errors_; }
+
+ private:
+  struct Read {
+    AxiAx ax;
+    uint64_t due;
+    unsigned resp;
+    unsigned beats_sent = 0;
+    bool fetch;
+  };
+  struct Write {
+    AxiAx ax;
+    unsigned beats = 0;
+    bool complete = false;
+    unsigned resp = 0;
+    uint64_t due = 0;
+  };
+  struct Beat {
+    Line data;
+    uint32_t strb;
+    bool last;
+  };
+
+  void error(uint64_t cycle, const std::string& text);
+  unsigned pick_resp(uint32_t addr, bool write, bool fetch);
+  bool latency_roll(uint64_t cycle, uint64_t& due);
+  void accept_read(const AxiAx& ax, uint64_t cycle);
+  void accept_write(const AxiAx& ax, uint64_t cycle);
+  void absorb_beats(uint64_t cycle);
+  void check_stable(const AxiReq& req, uint64_t cycle);
+  bool percent(unsigned pct) { return std::uniform_int_distribution<unsigned>(0, 99)(rng_) < pct; }
+
+  L2Config config_;
+  L2Stats stats_;
+  std::mt19937_64 rng_;
+  std::map<uint32_t, uint32_t> memory_;
+  std::vector<L2ErrorRegion> regions_;
+  std::vector<std::string> errors_;
+
+  std::vector<Read> reads_;       // accepted, data not yet fully accepted
+  std::deque<Write> writes_;      // accepted AW in order, until B is accepted
+  std::deque<Beat> early_beats_;  // W beats ahead of their AW
+  int active_read_ = -1;          // index in reads_ of the burst on R
+
+  AxiReq last_req_;
+  AxiRsp driven_;
+  bool have_last_ = false;
+  bool waiting_ar_ = false;
+  bool waiting_aw_ = false;
+  bool waiting_w_ = false;
+};
+
+}  // namespace gsc

@@ -1,0 +1,82 @@
+// Testbench state behind the DPI calls of gsc_tb_top
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "gsc_apb.h"
+#include "gsc_axi_l2.h"
+#include "gsc_distributor.h"
+#include "gsc_fault.h"
+#include "gsc_monitor.h"
+#include "gsc_ports.h"
+
+namespace gsc {
+
+class Bench {
+ public:
+  struct Driver {
+    std::function<void()> tick;             // one clock cycle, edge then low phase
+    std::function<void(bool)> set_reset_n;  // applied in the low phase
+  };
+
+  Bench(uint64_t seed, Driver driver);
+  ~Bench();
+
+  AxiL2 l2;
+  Distributor distributor;
+  ApbDriver apb;
+  Monitor monitor;
+  FaultInjector faults;
+
+  uint64_t cycle() const { return cycle_; }
+  unsigned num_slices() const { return num_slices_; }
+  unsigned warps_per_slice() const { return warps_per_slice_; }
+  bool initialized() const { return initialized_; }
+  bool irq() const { return irq_; }
+  bool irq_seen() const { return irq_seen_; }
+  void clear_irq_seen() { irq_seen_ = false; }
+
+  // rst_ni low for the given cycles. With prime set, the distributor and the
+  // APB driver already present their next transfer at the last reset edge,
+  // so both are offered in the first cycle after reset.
+  void reset(unsigned cycles, bool prime = false);
+  void run(unsigned cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit);
+
+  ApbResult apb_read(unsigned addr);
+  void apb_write(unsigned addr, uint32_t data);
+  uint64_t read_counter(unsigned addr);
+
+  std::function<void(uint64_t)> every_cycle;  // runs between cycles, outside eval
+  std::vector<std::string> errors() const;
+  void error(const std::string& text);
+
+  // DPI entry points
+  void on_init(unsigned num_slices, unsigned warps_per_slice, const std::vector<unsigned>& widths);
+  void on_warp_init(const uint32_t* init, const uint32_t* info);
+  void on_issue(unsigned slice, const uint32_t* issue);
+  void on_write(unsigned slice, unsigned bank, const uint32_t* write);
+  void on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t* done, const uint32_t* axi_req,
+               const uint32_t* apb_rsp, bool irq, bool* cta_valid, uint32_t* desc, bool* done_ready,
+               uint32_t* axi_rsp, uint32_t* apb_req);
+
+ private:
+  Driver driver_;
+  uint64_t cycle_ = 0;
+  unsigned num_slices_ = 0;
+  unsigned warps_per_slice_ = 0;
+  bool initialized_ = false;
+  bool in_reset_ = false;
+  bool prime_ = false;
+  bool irq_ = false;
+  bool irq_seen_ = false;
+  bool apb_timeout_ = false;
+  std::vector<std::string> errors_;
+};
+
+Bench* current_bench();
+
+}  // namespace gsc

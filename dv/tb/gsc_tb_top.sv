@@ -1,0 +1,143 @@
+// Top-level testbench: gsc_core driven from the C++ harness through DPI
+module gsc_tb_top (
+    input logic clk,
+    input logic rst_ni
+);
+
+  import gsc_pkg::*;
+
+`ifdef GSC_REDUCED
+  localparam gsc_cfg_t Cfg = GscReducedCfg;
+`else
+  localparam gsc_cfg_t Cfg = GscFullCfg;
+`endif
+  localparam int unsigned NumSlices = Cfg.num_slices;
+
+  localparam int unsigned DescBits = $bits(cta_desc_t);
+  localparam int unsigned DoneBits = $bits(done_t);
+  localparam int unsigned AxiReqBits = $bits(axi_req_t);
+  localparam int unsigned AxiRspBits = $bits(axi_rsp_t);
+  localparam int unsigned ApbReqBits = $bits(apb_req_t);
+  localparam int unsigned ApbRspBits = $bits(apb_rsp_t);
+  localparam int unsigned IssueBits = $bits(issue_t);
+  localparam int unsigned WbBits = $bits(wb_t);
+  localparam int unsigned WarpInitBits = $bits(warp_init_t);
+  localparam int unsigned CtaInfoBits = $bits(cta_info_t);
+
+  import "DPI-C" function void gsc_tb_init(
+    input int num_slices,
+    input int warps_per_slice,
+    input int desc_bits,
+    input int done_bits,
+    input int axi_req_bits,
+    input int axi_rsp_bits,
+    input int apb_req_bits,
+    input int apb_rsp_bits,
+    input int issue_bits,
+    input int wb_bits,
+    input int warp_init_bits,
+    input int cta_info_bits
+  );
+
+  import "DPI-C" function void gsc_tb_warp_init(
+    input bit [WarpInitBits-1:0] init,
+    input bit [ CtaInfoBits-1:0] info
+  );
+
+  import "DPI-C" function void gsc_tb_issue(
+    input int slice,
+    input bit [IssueBits-1:0] issue
+  );
+
+  import "DPI-C" function void gsc_tb_rf_write(
+    input int slice,
+    input int bank,
+    input bit [WbBits-1:0] write
+  );
+
+  import "DPI-C" function void gsc_tb_step(
+    input bit rst_n,
+    input bit cta_ready,
+    input bit done_valid,
+    input bit [DoneBits-1:0] done,
+    input bit [AxiReqBits-1:0] axi_req,
+    input bit [ApbRspBits-1:0] apb_rsp,
+    input bit irq,
+    output bit cta_valid,
+    output bit [DescBits-1:0] cta_desc,
+    output bit done_ready,
+    output bit [AxiRspBits-1:0] axi_rsp,
+    output bit [ApbReqBits-1:0] apb_req
+  );
+
+  // Core inputs, updated by the harness after every edge
+  bit cta_valid;
+  bit [DescBits-1:0] cta_desc;
+  bit done_ready;
+  bit [AxiRspBits-1:0] axi_rsp;
+  bit [ApbReqBits-1:0] apb_req;
+
+  logic cta_ready;
+  logic done_valid;
+  done_t done;
+  axi_req_t axi_req;
+  apb_rsp_t apb_rsp;
+  logic irq;
+
+  gsc_core #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) dut (
+      .clk(clk),
+      .rst_ni(rst_ni),
+      .cta_valid_i(cta_valid),
+      .cta_ready_o(cta_ready),
+      .cta_desc_i(cta_desc_t'(cta_desc)),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp_t'(axi_rsp)),
+      .apb_req_i(apb_req_t'(apb_req)),
+      .apb_rsp_o(apb_rsp),
+      .irq_o(irq)
+  );
+
+  initial begin
+    gsc_tb_init(NumSlices, Cfg.warps_per_slice, DescBits, DoneBits, AxiReqBits, AxiRspBits,
+                ApbReqBits, ApbRspBits, IssueBits, WbBits, WarpInitBits, CtaInfoBits);
+  end
+
+  // Observation points and port values are all sampled before the edge, so
+  // the harness sees one consistent cycle. The inputs it returns take effect
+  // after the edge, like any flop output.
+  always @(posedge clk) begin
+    bit next_cta_valid;
+    bit [DescBits-1:0] next_cta_desc;
+    bit next_done_ready;
+    bit [AxiRspBits-1:0] next_axi_rsp;
+    bit [ApbReqBits-1:0] next_apb_req;
+
+    if (rst_ni && dut.warp_init.valid)
+      gsc_tb_warp_init(dut.warp_init, dut.cta_info[dut.warp_init.cta]);
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (rst_ni && dut.issue[slice].valid) gsc_tb_issue(slice, dut.issue[slice]);
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (rst_ni && dut.rf_wr_obs[slice][bank].valid)
+          gsc_tb_rf_write(slice, bank, dut.rf_wr_obs[slice][bank]);
+      end
+    end
+
+    gsc_tb_step(rst_ni, cta_ready, done_valid, done, axi_req, apb_rsp, irq, next_cta_valid,
+                next_cta_desc, next_done_ready, next_axi_rsp, next_apb_req);
+    cta_valid <= next_cta_valid;
+    cta_desc <= next_cta_desc;
+    done_ready <= next_done_ready;
+    axi_rsp <= next_axi_rsp;
+    apb_req <= next_apb_req;
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+#!/bin/sh
+# Runs a test list with gsc_sim: run_tests.sh BIN LIST KNOWN RESULTS JOBS "SEEDS" [REDUCED_BIN]
+# A list line holds a test name and, optionally, "reduced" for the two-slice build.
+# A line of the known-failure list holds a test name, then "#" and the reason.
+bin=$1 list=$2 known=$3 results=$4 jobs=$5 seeds=$6 reduced_bin=${7:-}
+mkdir -p "$results"
+rm -f "$results"/*.log "$results"/jobs
+
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test build; do
+  for seed in $seeds; do
+    if [ "$build" = reduced ]; then
+      [ -n "$reduced_bin" ] || continue
+      echo "$reduced_bin --reduced $test $seed"
+    else
+      echo "$bin - $test $seed"
+    fi
+  done
+done > "$results/jobs"
+
+# shellcheck disable=SC2016
+xargs -P "$jobs" -L 1 sh -c '
+  bin=$0 flag=$1 test=$2 seed=$3 results='"'$results'"'
+  [ "$flag" = - ] && flag=
+  log="$results/$(echo "$test" | tr ":@=/" "____")${flag:+_reduced}.$seed.log"
+  timeout 600 "$bin" --test "$test" --seed "$seed" $flag > "$log" 2>&1
+  echo "rc=$?" >> "$log"
+' < "$results/jobs"
+
+pass=0 fail=0 known_fail=0
+while read -r bin flag test seed; do
+  [ "$flag" = - ] && flag=
+  log="$results/$(echo "$test" | tr ":@=/" "____")${flag:+_reduced}.$seed.log"
+  name="$test${flag:+ (reduced)} seed $seed"
+  if grep -q '^rc=0$' "$log" && grep -q '^PASS ' "$log"; then
+    pass=$((pass + 1))
+    echo "PASS $name"
+    grep -E '^(lane|collector|lane utilization)' "$log" | sed 's/^/     /'
+  elif sed 's/#.*//' "$known" 2>/dev/null | awk '{print $1}' | grep -qxF "$test"; then
+    known_fail=$((known_fail + 1))
+    echo "KNOWN FAIL $name"
+  else
+    fail=$((fail + 1))
+    echo "FAIL $name"
+    { grep -E '^  kernel|^FAIL' "$log" | head -n 5; grep '%Error' "$log" | head -n 1; } | cut -c1-240 | sed 's/^/     /'
+  fi
+done < "$results/jobs"
+
+[ "$known_fail" -gt 0 ] && echo "$known_fail known failures still fail"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]
