@@ -79,15 +79,15 @@ asserted first. The report is sent only when all of the CTA's threads have
 exited, halted or been killed and none of its loads, stores, register writes
 or AXI transactions remain.
 
-=============== ========================================================================
-Status          Meaning
-=============== ========================================================================
-OK (0)          every thread exited
-FAULT (1)       one or more warps halted on a precise fault, the rest ran to their exit
-KILLED (2)      the CTA was killed (uncorrectable error, table parity, stuck barrier)
+================ =======================================================================
+Status           Meaning
+================ =======================================================================
+OK (0)           every thread exited
+FAULT (1)        one or more warps halted on a precise fault, the rest ran to their exit
+KILLED (2)       the CTA was killed (uncorrectable error, table parity, stuck barrier)
 LAUNCH_ERROR (3) the descriptor could never fit, nothing ran
-ABORTED (4)     a local reset removed the CTA
-=============== ========================================================================
+ABORTED (4)      a local reset removed the CTA
+================ =======================================================================
 
 ``first_error`` holds the first error record of the CTA (all zero with OK).
 

@@ -1,0 +1,129 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it and read only the requirements and the plan. They worked
+concrete cases through it and reported only faults they could show. A second
+reading of the plan added cases 14 to 16. Each fix below is part of the
+specification. The last column names the test or run that covers the case,
+or says that none does yet. doc/known_issues.rst says which of these tests
+fail today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 32 7 32 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - st.shared, bar, ld.shared of another warp's word: the barrier
+       overtakes the store and a released warp reads the old word
+     - high
+     - barriers leave the collectors in program order with memory
+       instructions, and a warp arrives only when its barrier passes the LSU
+       input
+     - case:sys_prodcons; LSU unit test (barrier after conflicting stores)
+   * - 2
+     - st [x],1 then ld [x]: the held store lets the load's read go first
+       and return the old value
+     - high
+     - requests ordered by age at LSU entry, reads wait for older writes,
+       writes for older reads, held requests included
+     - make model (l1_order); LSU unit test directed cases;
+       case:mem_global@l2=wbp
+   * - 3
+     - ld then bra in a gang: the branch splits the gang before the load's
+       hit and miss decide a load split
+     - high
+     - a joined gang issues no branch while an earlier load still waits for
+       its L1 lookup
+     - cannot arise yet, because the load split is not built
+   * - 4
+     - st then exit: the report goes out before the write is answered; ld
+       then exit: late data lands in a new CTA
+     - high
+     - every completion waits until nothing of the CTA remains in flight
+     - gsc_cta unit test (drain); case:sys_exit_reuse,
+       case:sys_exit_store_err@l2=slow
+   * - 5
+     - the 1.3x divergence target compared active lane issues, equal in both
+       runs
+     - high
+     - the target compares lane utilization, active lanes over 8 times slice
+       issues
+     - the divergence target test, reading both counters
+   * - 6
+     - a warp halts on DECERR after its threads arrived at the barrier, which
+       then releases early
+     - high
+     - a halting warp also takes its waiting threads out of the arrivals
+     - gsc_cta unit test (halt while waiting)
+   * - 7
+     - memory faults imprecise by default, address faults imprecise in both
+       modes
+     - high
+     - precise bit set at reset; a warp issues nothing after a memory
+       instruction until address check
+     - case:fault_axi_read, case:fault_axi_write, case:fault_smem_range,
+       case:fault_misaligned
+   * - 8
+     - a queued scrub overwrites newer data or gives a double-bit lane valid
+       check bits
+     - high
+     - every scrub is a locked read-correct-write done when granted
+     - collector unit test (scrub races); LSU unit test (shared scrub)
+   * - 9
+     - quiesce did not stop fetch, so a local reset orphans a line fill
+     - high
+     - quiesce stops fetch and issue and closes AR and AW to new work;
+       quiesced only with nothing outstanding
+     - RAS unit test (sequence); LSU unit test (quiesce); top-level reset
+       tests
+   * - 10
+     - a CTA that can never fit blocks the launch port forever
+     - high
+     - such a descriptor completes at once with LAUNCH_ERROR
+     - gsc_cta unit test; launch_error
+   * - 11
+     - corrected-error records fill the FIFO and a later kill record is lost
+     - high
+     - non-interrupting records are kept only while more than four entries
+       are free
+     - RAS unit test (four-free rule)
+   * - 12
+     - a young ready gang waits past the watchdog limit behind older gangs
+     - medium
+     - a gang unissued for 64 cycles claims its slices
+     - case:sys_fma_simd (no watchdog record); front-end unit test
+   * - 13
+     - 16-register blocks waste a quarter of the register file at 33 to 40
+       registers
+     - medium
+     - registers allocated per row of four
+     - gsc_cta unit test; placement_33, placement_40, placement_64
+   * - 14
+     - another agent writes memory that a finished CTA left in the L1 or
+       I-cache; a new CTA reads the old data
+     - high
+     - descriptor flag invalidate clears the I-cache and the L1 before the
+       CTA's first fetch, and fills in flight are neither installed nor
+       merged
+     - I-cache and LSU unit tests (invalidate); not yet at the top level
+   * - 15
+     - a load held behind an older store installs its fill after a younger
+       store found nothing to invalidate, and a later load hits stale data
+     - high
+     - a store entering the LSU also marks every older read still held, and
+       a marked read never installs its fill
+     - make model (l1_order fails without the rule); LSU unit test directed
+       case
+   * - 16
+     - a load that faults on one piece has already written its other pieces
+       to the destination
+     - high
+     - each member's load pieces are collected and the register is written
+       once, after every piece returned without error
+     - LSU unit test (error on one piece)

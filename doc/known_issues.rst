@@ -1,0 +1,41 @@
+Known issues
+============
+
+Each line names a failing test, a missed target, a weakness or a feature not
+yet built, with its reason. A test listed here still runs in CI and is
+reported, but does not fail the run (dv/known_failing.txt for unit tests,
+dv/tests/known_failing.txt for top-level tests).
+
+Features not built
+------------------
+
+* The load split of joined gangs is not built. A ganged load that hits for
+  some members and misses for others keeps the gang joined, which is correct
+  but slower.
+* Formal proofs, line and branch coverage and the mutant runs are not set up
+  yet, so CI runs lint, test and elab only.
+* Place and route and the equivalence check of the routed netlist have not
+  been run.
+* Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
+  the line; an I-cache tag error and data error in the same cycle produce one
+  record only.
+
+Design weaknesses
+-----------------
+
+* The full build misses 400 MHz in synthesis (make synth): the worst setup
+  slack at the slow corner is -777 ps on the path report (-234 ps on the
+  tool's layout estimate). The worst paths are the LSU write tracker, which
+  scans 48 entries in one cycle, the operand latch into the first INT stage,
+  and the divergence unit's resolution into the stop PC.
+* The divergence unit keeps every split and merge table in flops, about
+  119,000 flops and a third of the core's cells (make synth).
+* The LSU input buffer (four ordered groups, about 10,000 bits) and the load
+  return buffers (36,864 bits) are flops, above the 4,096-bit limit for flop
+  arrays, so make synth refuses the design unless SYNTH_MEMORY_BITS is raised.
+* gsc_gang closes a forming gang on the first cycle without a new member,
+  because warp_init_t carries no member count. This relies on gsc_cta placing
+  the members of a gang in consecutive cycles, which it does.
+* Register writebacks of a killed CTA still in the pipes land in rows the CTA
+  owns until it drains; they are harmless but not dropped.
+* The RAS block takes rst_ni without a synchronizer of its own.
