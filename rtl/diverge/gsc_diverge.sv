@@ -2,9 +2,10 @@
 //
 // Each narrow warp owns one gsc_diverge_warp with its tables and its presented
 // fetch context. Branch, barrier and exit groups from the ordered path are
-// registered once per slice and then resolved in the member warps. Exits and
-// halts go to gsc_cta per slice, an exit of the ordered path ahead of a
-// pending halt report.
+// registered once per slice and then resolved in the member warps. A ganged
+// branch that is not uniform over the gang splits it until every live member
+// has parked at the branch's reconvergence PC. Exits and halts go to gsc_cta
+// per slice, an exit of the ordered path ahead of a pending halt report.
 module gsc_diverge
   import gsc_pkg::*;
 #(
@@ -43,6 +44,7 @@ module gsc_diverge
     logic   bra;
     logic   bar;
     logic   ret;
+    logic   ganged;
     slot_t  slot;
     split_t split;
     cta_t   cta;
@@ -80,6 +82,7 @@ module gsc_diverge
       res_d[s].bra    = member && (lane.dec.op == OpBra);
       res_d[s].bar    = member && (lane.dec.op == OpBar);
       res_d[s].ret    = member && (lane.dec.op == OpExit);
+      res_d[s].ganged = (ord_i.group & (ord_i.group - 1'b1)) != '0;
       res_d[s].slot   = ord_i.slot;
       res_d[s].split  = lane.split;
       res_d[s].cta    = lane.cta;
@@ -110,6 +113,25 @@ module gsc_diverge
         };
   end
 
+  // A ganged branch splits the gang when its outcome differs between lanes.
+  // Only one group resolves per cycle, so one flag serves every slice.
+  logic gang_any_taken;
+  logic gang_any_fall;
+  logic gang_diverges;
+
+  always_comb begin
+    gang_any_taken = 1'b0;
+    gang_any_fall  = 1'b0;
+    for (int s = 0; s < MaxSlices; s++) begin
+      if (res_q[s].bra && res_q[s].ganged) begin
+        gang_any_taken = gang_any_taken || (res_q[s].taken != '0);
+        gang_any_fall  = gang_any_fall || ((res_q[s].active & ~res_q[s].taken) != '0);
+      end
+    end
+  end
+
+  assign gang_diverges = gang_any_taken && gang_any_fall;
+
   // Per-warp state, left unread in the upper slices of a reduced build
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [MaxSlices-1:0][MaxSlots-1:0] ctx_valid_w;
@@ -123,6 +145,10 @@ module gsc_diverge
   logic   [MaxSlices-1:0][MaxSlots-1:0] halt_done_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] parity_err_w;
   cta_t   [MaxSlices-1:0][MaxSlots-1:0] cta_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] joined_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] parked_w;
+  split_t [MaxSlices-1:0][MaxSlots-1:0] base_split_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] lead_owed_w;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar s = 0; s < MaxSlices; s++) begin : g_slice
@@ -134,13 +160,19 @@ module gsc_diverge
         logic   kill;
         logic   halt;
         logic   adv;
+        logic   adv_own;
+        logic   adv_lead;
         split_t adv_split;
         logic   res_hit;
+        split_t res_split;
         logic   release_hit;
         slice_t leader;
         logic   live_any;
         logic   blocked;
         cta_t   cta_q;
+        logic   gang_split_q;
+        logic   gang_split;
+        logic   gang_rejoin;
 
         assign init = warp_init_i.valid && (warp_init_i.warp == Warp);
         assign kill = kill_i.valid && (kill_i.cta == cta_q);
@@ -155,7 +187,6 @@ module gsc_diverge
           end
         end
 
-        // A joined member follows its leader's advance
         always_comb begin
           unique case (gang_width_i[Warp])
             GangFour: leader = 2'd0;
@@ -164,20 +195,59 @@ module gsc_diverge
           endcase
         end
 
-        assign adv = adv_i.valid && ((adv_i.warp == Warp) ||
-            (gang_joined_i[Warp] && (adv_i.warp == warp_id(
-            leader, slot_t'(t)
-        ))));
-        assign adv_split = (adv_i.warp == Warp) ? adv_i.split : ctx_split_w[s][t];
+        // Joined while formed and not branch-split
+        assign joined_w[s][t] = gang_joined_i[Warp] && !gang_split_q;
 
+        // A joined member follows its leader's advance, and so does a member
+        // whose ganged resolution overtook that advance.
+        assign adv_own = adv_i.valid && (adv_i.warp == Warp);
+        assign adv_lead = adv_i.valid && (leader != slice_t'(s)) && (adv_i.warp == warp_id(
+            leader, slot_t'(t)
+        )) && (joined_w[s][t] || lead_owed_w[s][t]);
+        assign adv = adv_own || adv_lead;
+        assign adv_split = adv_own ? adv_i.split : ctx_split_w[s][t];
+
+        // A ganged group carries the leader's split, and each member resolves
+        // its own single split instead
         assign res_hit = (res_q[s].slot == slot_t'(t)) && (res_q[s].cta == cta_q);
+        assign res_split = res_q[s].ganged ? base_split_w[s][t] : res_q[s].split;
         assign release_hit = bar_release_i.valid && (bar_release_i.cta == cta_q);
+        assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges;
+
+        // Re-join once every live member waits at the gang's PC
+        always_comb begin
+          logic   any_live;
+          logic   all_parked;
+          slice_t member;
+          any_live   = 1'b0;
+          all_parked = 1'b1;
+          member     = leader;
+          for (int m = 0; m < MaxSlices; m++) begin
+            member = slice_t'(leader + slice_t'(m));
+            if (int'(leader) + m < NumSlices && (gang_width_i[Warp] == GangFour || m < 2) &&
+                gang_joined_i[warp_id(
+                    member, slot_t'(t)
+                )] && live_w[member][t] != '0) begin
+              any_live   = 1'b1;
+              all_parked = all_parked && parked_w[member][t];
+            end
+          end
+          gang_rejoin = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;
+        end
 
         always_ff @(posedge clk or negedge rst_ni) begin
           if (!rst_ni) begin
-            cta_q <= '0;
-          end else if (init) begin
-            cta_q <= warp_init_i.cta;
+            cta_q        <= '0;
+            gang_split_q <= 1'b0;
+          end else begin
+            if (init) begin
+              cta_q <= warp_init_i.cta;
+            end
+            if (init || kill || gang_rejoin || !gang_joined_i[Warp]) begin
+              gang_split_q <= 1'b0;
+            end else if (gang_split) begin
+              gang_split_q <= 1'b1;
+            end
           end
         end
 
@@ -195,16 +265,20 @@ module gsc_diverge
             .adv_split_i     (adv_split),
             .adv_pc_i        (adv_i.next_pc),
             .adv_ctrl_i      (adv_i.ctrl),
+            .adv_lead_i      (!adv_own),
             .bra_i           (res_q[s].bra && res_hit),
             .bar_i           (res_q[s].bar && res_hit),
             .exit_i          (res_q[s].ret && res_hit),
-            .res_split_i     (res_q[s].split),
+            .res_ganged_i    (res_q[s].ganged && (leader != slice_t'(s))),
+            .res_split_i     (res_split),
             .res_active_i    (res_q[s].active),
             .res_taken_i     (res_q[s].taken),
             .res_target_i    (res_q[s].target),
             .res_fall_i      (res_q[s].fall),
             .res_reconv_i    (res_q[s].reconv),
             .bar_release_i   (release_hit),
+            .gang_split_i    (gang_split),
+            .gang_rejoin_i   (gang_rejoin),
             .ctx_valid_o     (ctx_valid_w[s][t]),
             .ctx_split_o     (ctx_split_w[s][t]),
             .ctx_pc_o        (ctx_pc_w[s][t]),
@@ -215,6 +289,9 @@ module gsc_diverge
             .live_any_o      (live_any),
             .halting_o       (halting_w[s][t]),
             .blocked_o       (blocked),
+            .gang_parked_o   (parked_w[s][t]),
+            .base_split_o    (base_split_w[s][t]),
+            .lead_owed_o     (lead_owed_w[s][t]),
             .parity_err_o    (parity_err_w[s][t])
         );
 
@@ -222,21 +299,49 @@ module gsc_diverge
         assign warp_live_o[Warp]    = live_any;
         assign warp_blocked_o[Warp] = blocked;
 
-        // Fetch context: a joined gang shows at its leader only
+        // A joined gang is presented at its leader's warp, even after the
+        // leader's own threads have ended, because decode keeps the gang's
+        // instructions in the leader's entries.
+        logic   lead_here;
+        gang_e  lead_width;
+        logic   gang_valid;
+        logic   gang_found;
+        slice_t gang_first;
         gmask_t gang_mask;
-        slice_t member;
 
         always_comb begin
-          gang_mask = '0;
-          member = leader;
-          for (int m = 0; m < MaxSlices; m++) begin
-            member = slice_t'(leader + slice_t'(m));
-            if (int'(leader) + m < MaxSlices && gang_joined_i[warp_id(member, slot_t'(t))]) begin
-              gang_mask[Lanes*m+:Lanes] = ctx_mask_w[member][t];
+          lead_here  = 1'b0;
+          lead_width = GangOne;
+          for (int m = 0; m < NumSlices; m++) begin
+            if (s == 0 && joined_w[m][t] && gang_width_i[warp_id(
+                    slice_t'(m), slot_t'(t)
+                )] == GangFour) begin
+              lead_here  = 1'b1;
+              lead_width = GangFour;
+            end
+            if ((s % 2) == 0 && (m == s || m == s + 1) && joined_w[m][t] && gang_width_i[warp_id(
+                    slice_t'(m), slot_t'(t)
+                )] == GangTwo) begin
+              lead_here  = 1'b1;
+              lead_width = GangTwo;
             end
           end
-          if (gang_width_i[Warp] == GangTwo) begin
-            gang_mask[MaxGangLanes-1:2*Lanes] = '0;
+        end
+
+        always_comb begin
+          gang_valid = 1'b1;
+          gang_found = 1'b0;
+          gang_first = slice_t'(s);
+          gang_mask  = '0;
+          for (int m = 0; m < MaxSlices; m++) begin
+            if (s + m < NumSlices && (lead_width == GangFour || m < 2) && joined_w[s+m][t]) begin
+              gang_mask[Lanes*m+:Lanes] = ctx_mask_w[s+m][t];
+              gang_valid = gang_valid && ctx_valid_w[s+m][t];
+              if (!gang_found) begin
+                gang_found = 1'b1;
+                gang_first = slice_t'(s + m);
+              end
+            end
           end
         end
 
@@ -249,27 +354,34 @@ module gsc_diverge
           ctx_o[Warp].stop_pc    = ctx_stop_pc_w[s][t];
           ctx_o[Warp].mask       = gmask_t'(ctx_mask_w[s][t]);
           ctx_o[Warp].width      = GangOne;
-          if (gang_joined_i[Warp]) begin
-            ctx_o[Warp].mask  = gang_mask;
-            ctx_o[Warp].width = gang_width_i[Warp];
-            if (leader != slice_t'(s)) begin
-              ctx_o[Warp].valid = 1'b0;
-            end
+          if (lead_here) begin
+            ctx_o[Warp].valid      = gang_valid && gang_found;
+            ctx_o[Warp].split      = ctx_split_w[gang_first][t];
+            ctx_o[Warp].pc         = ctx_pc_w[gang_first][t];
+            ctx_o[Warp].stop_valid = ctx_stop_valid_w[gang_first][t];
+            ctx_o[Warp].stop_pc    = ctx_stop_pc_w[gang_first][t];
+            ctx_o[Warp].mask       = gang_mask;
+            ctx_o[Warp].width      = lead_width;
+          end else if (joined_w[s][t]) begin
+            ctx_o[Warp].valid = 1'b0;
           end
         end
 
 `ifndef SYNTHESIS
         assert property (@(posedge clk) disable iff (!rst_ni)
-                         (gang_joined_i[Warp] && leader != slice_t'(s) && ctx_valid_w[s][t] &&
-                          gang_joined_i[warp_id(
-            leader, slot_t'(t)
-        )]) |-> (ctx_pc_w[s][t] == ctx_pc_w[leader][t]))
+                         (joined_w[s][t] && leader != slice_t'(s) && ctx_valid_w[s][t] &&
+                          joined_w[leader][t] && ctx_valid_w[leader][t])
+                         |-> (ctx_pc_w[s][t] == ctx_pc_w[leader][t]))
         else $error("gsc_diverge: joined gang members at different PCs");
 
         assert property (@(posedge clk) disable iff (!rst_ni)
-                         (adv_i.valid && adv_i.warp == Warp && !init && !kill)
-                         |-> (ctx_valid_w[s][t] && adv_i.split == ctx_split_w[s][t]))
+                         (adv_own && !init && !kill && live_w[s][t] != '0 && ctx_valid_w[s][t])
+                         |-> (adv_i.split == ctx_split_w[s][t]))
         else $error("gsc_diverge: advance of a split that is not presented");
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (gang_split && !init && !kill) |-> gang_joined_i[Warp])
+        else $error("gsc_diverge: ganged branch of a warp outside a gang");
 `endif
       end else begin : g_unused
         assign ctx_valid_w[s][t]      = 1'b0;
@@ -282,6 +394,10 @@ module gsc_diverge
         assign halting_w[s][t]        = 1'b0;
         assign parity_err_w[s][t]     = 1'b0;
         assign cta_w[s][t]            = '0;
+        assign joined_w[s][t]         = 1'b0;
+        assign parked_w[s][t]         = 1'b0;
+        assign base_split_w[s][t]     = '0;
+        assign lead_owed_w[s][t]      = 1'b0;
         assign ctx_o[Warp]            = '0;
         assign warp_live_o[Warp]      = 1'b0;
         assign warp_blocked_o[Warp]   = 1'b0;

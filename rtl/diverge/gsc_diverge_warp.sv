@@ -6,6 +6,8 @@
 // one split per cycle, so no event ever has to chase a chain of merges. A
 // parked split gives its table entry back, and its lanes are then held in the
 // merge entry's arrived mask until the entry fires into a new split.
+// While its gang is branch-split, a base-level split that reaches the gang's
+// re-join PC waits there in SplitGang until every live member has arrived.
 module gsc_diverge_warp
   import gsc_pkg::*;
 (
@@ -26,10 +28,12 @@ module gsc_diverge_warp
     input split_t adv_split_i,
     input pc_t    adv_pc_i,
     input logic   adv_ctrl_i,
+    input logic   adv_lead_i,
 
     input logic   bra_i,
     input logic   bar_i,
     input logic   exit_i,
+    input logic   res_ganged_i,
     input split_t res_split_i,
     input lmask_t res_active_i,
     input lmask_t res_taken_i,
@@ -38,6 +42,9 @@ module gsc_diverge_warp
     input pc_t    res_reconv_i,
 
     input logic bar_release_i,
+
+    input logic gang_split_i,
+    input logic gang_rejoin_i,
 
     output logic   ctx_valid_o,
     output split_t ctx_split_o,
@@ -50,6 +57,9 @@ module gsc_diverge_warp
     output logic   live_any_o,
     output logic   halting_o,
     output logic   blocked_o,
+    output logic   gang_parked_o,
+    output split_t base_split_o,
+    output logic   lead_owed_o,
     output logic   parity_err_o
 );
 
@@ -58,7 +68,8 @@ module gsc_diverge_warp
     SplitReady  = 3'd1,
     SplitCtrl   = 3'd2,
     SplitBar    = 3'd3,
-    SplitArrive = 3'd4
+    SplitArrive = 3'd4,
+    SplitGang   = 3'd5
   } split_state_e;
 
   typedef struct packed {
@@ -127,6 +138,18 @@ module gsc_diverge_warp
   logic   live_any_q;
   logic   blocked_q;
   logic   blocked_d;
+  logic   gang_parked_q;
+  split_t base_split_q;
+
+  // Re-join PC of a branch-split gang, and an advance still owed by decode
+  logic   gang_wait_q;
+  logic   gang_wait_d;
+  pc_t    gang_pc_q;
+  pc_t    gang_pc_d;
+  logic   skip_q;
+  logic   skip_d;
+  logic   skip_lead_q;
+  logic   skip_lead_d;
 
   // Events only touch a warp that still runs
   logic   running;
@@ -135,9 +158,11 @@ module gsc_diverge_warp
   logic   bar_go;
   logic   exit_go;
   logic   release_go;
+  logic   adv_skip;
 
   assign running    = (live_q != '0) && !halting_q;
   assign adv_go     = adv_i && running;
+  assign adv_skip   = adv_go && skip_q && (adv_lead_i == skip_lead_q);
   assign bra_go     = bra_i && running;
   assign bar_go     = bar_i && running;
   assign exit_go    = exit_i && running;
@@ -159,6 +184,16 @@ module gsc_diverge_warp
   assign adv_park       = adv_entry.link_valid && (adv_pc_i == adv_link_entry.reconv);
   assign res_stop_valid = res_entry.link_valid;
   assign res_stop_pc    = res_link_entry.reconv;
+
+  // The splitting branch itself may land on the re-join PC, so it compares
+  // against its own reconvergence PC before the register is written.
+  logic gang_park_on;
+  pc_t  gang_park_pc;
+  logic adv_gang_park;
+
+  assign gang_park_on  = gang_wait_q || (gang_split_i && merge_en_q);
+  assign gang_park_pc  = gang_split_i ? res_reconv_i : gang_pc_q;
+  assign adv_gang_park = !adv_entry.link_valid && gang_wait_q && (adv_pc_i == gang_pc_q);
 
   // One marked split joins its merge entry per cycle
   logic         arrive_en;
@@ -217,6 +252,11 @@ module gsc_diverge_warp
   lmask_t exit_mask;
   assign exit_mask = exit_go ? (res_active_i & live_q) : '0;
 
+  // A merge that fires at base level on the re-join PC parks for the gang
+  function automatic logic fire_gang_park(logic outer_valid, pc_t reconv);
+    return !outer_valid && gang_wait_q && (reconv == gang_pc_q);
+  endfunction
+
   // Table update
   lmask_t       [MaxSplits-1:0] expected_next;
   lmask_t       [MaxSplits-1:0] arrived_next;
@@ -252,19 +292,26 @@ module gsc_diverge_warp
   assign exit_fire_entry = merge_q[exit_fire_idx];
 
   always_comb begin
-    split_d    = split_q;
-    merge_d    = merge_q;
-    live_d     = live_q;
-    halting_d  = halting_q;
-    alloc_fail = 1'b0;
+    split_d     = split_q;
+    merge_d     = merge_q;
+    live_d      = live_q;
+    halting_d   = halting_q;
+    alloc_fail  = 1'b0;
+    gang_wait_d = gang_wait_q;
+    gang_pc_d   = gang_pc_q;
+    skip_d      = skip_q;
+    skip_lead_d = skip_lead_q;
 
     // Parked split leaves the table
     if (arrive_en && running) begin
       split_d[arrive_idx] = '0;
     end
 
-    // Fetch advance
-    if (adv_go) begin
+    // Fetch advance. A resolution that overtook its advance has already moved
+    // the split, so the late advance only clears the debt.
+    if (adv_skip) begin
+      skip_d = 1'b0;
+    end else if (adv_go) begin
       // A branch, barrier or exit just ahead of the stop PC resolves before the
       // split may park, so ctrl takes precedence over the stop compare.
       split_d[adv_split_i].pc = adv_pc_i;
@@ -272,9 +319,18 @@ module gsc_diverge_warp
         split_d[adv_split_i].state = SplitCtrl;
       end else if (adv_park) begin
         split_d[adv_split_i].state = SplitArrive;
+      end else if (adv_gang_park) begin
+        split_d[adv_split_i].state = SplitGang;
       end else begin
         split_d[adv_split_i].state = SplitReady;
       end
+    end
+
+    // The ordered path can beat decode's advance for the same pair
+    if ((bra_go || bar_go || exit_go) && (res_entry.state != SplitCtrl) &&
+        !(adv_go && !adv_skip && (adv_split_i == res_split_i))) begin
+      skip_d      = 1'b1;
+      skip_lead_d = res_ganged_i;
     end
 
     // Barrier wait
@@ -288,8 +344,13 @@ module gsc_diverge_warp
     if (bra_go) begin
       if (uniform) begin
         split_d[res_split_i].pc = uniform_pc;
-        split_d[res_split_i].state =
-            (res_stop_valid && (uniform_pc == res_stop_pc)) ? SplitArrive : SplitReady;
+        if (res_stop_valid && (uniform_pc == res_stop_pc)) begin
+          split_d[res_split_i].state = SplitArrive;
+        end else if (!res_entry.link_valid && gang_park_on && (uniform_pc == gang_park_pc)) begin
+          split_d[res_split_i].state = SplitGang;
+        end else begin
+          split_d[res_split_i].state = SplitReady;
+        end
       end else if (!split_free_any || (merge_en_q && !merge_free_any)) begin
         alloc_fail = 1'b1;
       end else if (merge_en_q) begin
@@ -340,7 +401,13 @@ module gsc_diverge_warp
     if (release_go) begin
       for (int i = 0; i < MaxSplits; i++) begin
         if (split_q[i].state == SplitBar) begin
-          split_d[i].state = split_q[i].bar_park ? SplitArrive : SplitReady;
+          if (split_q[i].bar_park) begin
+            split_d[i].state = SplitArrive;
+          end else if (!split_q[i].link_valid && gang_wait_q && (split_q[i].pc == gang_pc_q)) begin
+            split_d[i].state = SplitGang;
+          end else begin
+            split_d[i].state = SplitReady;
+          end
           split_d[i].bar_park = 1'b0;
         end
       end
@@ -360,20 +427,38 @@ module gsc_diverge_warp
     // A completed entry becomes a split in the slot of the split that
     // completed it: the arriving one, or the one whose exit emptied it
     if (arrive_en && complete[arrive_entry.link] && (expected_next[arrive_entry.link] != '0)) begin
-      split_d[arrive_idx]            = '0;
-      split_d[arrive_idx].pc         = arrive_link_entry.reconv;
-      split_d[arrive_idx].mask       = expected_next[arrive_entry.link];
+      split_d[arrive_idx] = '0;
+      split_d[arrive_idx].pc = arrive_link_entry.reconv;
+      split_d[arrive_idx].mask = expected_next[arrive_entry.link];
       split_d[arrive_idx].link_valid = arrive_link_entry.outer_valid;
-      split_d[arrive_idx].link       = arrive_link_entry.outer;
-      split_d[arrive_idx].state      = arrive_link_entry.outer_same ? SplitArrive : SplitReady;
+      split_d[arrive_idx].link = arrive_link_entry.outer;
+      split_d[arrive_idx].state = arrive_link_entry.outer_same ?
+          SplitArrive : (fire_gang_park(arrive_link_entry.outer_valid, arrive_link_entry.reconv) ?
+                         SplitGang : SplitReady);
     end
     if (fire_exit != '0) begin
-      split_d[res_split_i]            = '0;
-      split_d[res_split_i].pc         = exit_fire_entry.reconv;
-      split_d[res_split_i].mask       = expected_next[exit_fire_idx];
+      split_d[res_split_i] = '0;
+      split_d[res_split_i].pc = exit_fire_entry.reconv;
+      split_d[res_split_i].mask = expected_next[exit_fire_idx];
       split_d[res_split_i].link_valid = exit_fire_entry.outer_valid;
-      split_d[res_split_i].link       = exit_fire_entry.outer;
-      split_d[res_split_i].state      = exit_fire_entry.outer_same ? SplitArrive : SplitReady;
+      split_d[res_split_i].link = exit_fire_entry.outer;
+      split_d[res_split_i].state = exit_fire_entry.outer_same ?
+          SplitArrive : (fire_gang_park(exit_fire_entry.outer_valid, exit_fire_entry.reconv) ?
+                         SplitGang : SplitReady);
+    end
+
+    // Gang branch split and re-join
+    if (bra_go && gang_split_i) begin
+      gang_wait_d = merge_en_q;
+      gang_pc_d   = res_reconv_i;
+    end
+    if (gang_rejoin_i) begin
+      gang_wait_d = 1'b0;
+      for (int i = 0; i < MaxSplits; i++) begin
+        if (split_q[i].state == SplitGang) begin
+          split_d[i].state = SplitReady;
+        end
+      end
     end
 
     // Entry, halt and kill override the rest
@@ -385,15 +470,21 @@ module gsc_diverge_warp
       split_d[0].mask  = init_live_i;
       live_d           = init_live_i;
       halting_d        = 1'b0;
+      gang_wait_d      = 1'b0;
+      skip_d           = 1'b0;
     end else if (kill_i) begin
-      split_d   = '0;
-      merge_d   = '0;
-      live_d    = '0;
-      halting_d = 1'b0;
+      split_d     = '0;
+      merge_d     = '0;
+      live_d      = '0;
+      halting_d   = 1'b0;
+      gang_wait_d = 1'b0;
+      skip_d      = 1'b0;
     end else if (halt_i && running) begin
-      split_d   = '0;
-      merge_d   = '0;
-      halting_d = 1'b1;
+      split_d     = '0;
+      merge_d     = '0;
+      halting_d   = 1'b1;
+      gang_wait_d = 1'b0;
+      skip_d      = 1'b0;
     end else if (halt_done_i && halting_q) begin
       live_d    = '0;
       halting_d = 1'b0;
@@ -431,6 +522,19 @@ module gsc_diverge_warp
 
   assign repick = init_i || kill_i || halt_i || adv_go || !ctx_valid_q;
 
+  // Sole split of a joined member and the gang park flag
+  logic   gang_parked_d;
+  split_t base_split_d;
+
+  always_comb begin
+    gang_parked_d = 1'b0;
+    base_split_d  = '0;
+    for (int i = MaxSplits - 1; i >= 0; i--) begin
+      if (split_d[i].state == SplitGang) gang_parked_d = 1'b1;
+      if (split_d[i].state != SplitFree) base_split_d = split_t'(i);
+    end
+  end
+
   always_comb begin
     ctx_valid_d      = ctx_valid_q;
     ctx_split_d      = ctx_split_q;
@@ -445,6 +549,12 @@ module gsc_diverge_warp
       ctx_mask_d       = split_d[pick_idx].mask;
       ctx_stop_valid_d = split_d[pick_idx].link_valid;
       ctx_stop_pc_d    = merge_d[split_d[pick_idx].link].reconv;
+      // A base-level split of a branch-split gang must not be fetched past
+      // the re-join PC
+      if (!split_d[pick_idx].link_valid && gang_wait_d) begin
+        ctx_stop_valid_d = 1'b1;
+        ctx_stop_pc_d    = gang_pc_d;
+      end
     end
   end
 
@@ -452,7 +562,7 @@ module gsc_diverge_warp
   always_comb begin
     blocked_d = (live_d != '0) && !halting_d;
     for (int i = 0; i < MaxSplits; i++) begin
-      if (split_d[i].state inside {SplitReady, SplitCtrl, SplitArrive}) begin
+      if (split_d[i].state inside {SplitReady, SplitCtrl, SplitArrive, SplitGang}) begin
         blocked_d = 1'b0;
       end
     end
@@ -485,6 +595,12 @@ module gsc_diverge_warp
       ctx_stop_pc_q    <= '0;
       live_any_q       <= 1'b0;
       blocked_q        <= 1'b0;
+      gang_parked_q    <= 1'b0;
+      base_split_q     <= '0;
+      gang_wait_q      <= 1'b0;
+      gang_pc_q        <= '0;
+      skip_q           <= 1'b0;
+      skip_lead_q      <= 1'b0;
     end else begin
       split_q          <= split_d;
       merge_q          <= merge_d;
@@ -498,13 +614,20 @@ module gsc_diverge_warp
       ctx_stop_pc_q    <= ctx_stop_pc_d;
       live_any_q       <= (live_d != '0);
       blocked_q        <= blocked_d;
+      gang_parked_q    <= gang_parked_d;
+      base_split_q     <= base_split_d;
+      gang_wait_q      <= gang_wait_d;
+      gang_pc_q        <= gang_pc_d;
+      skip_q           <= skip_d;
+      skip_lead_q      <= skip_lead_d;
       if (init_i) begin
         merge_en_q <= init_merge_en_i;
       end
     end
   end
 
-  assign ctx_valid_o      = ctx_valid_q;
+  // A presented context is stale while its advance is owed
+  assign ctx_valid_o      = ctx_valid_q && !skip_q;
   assign ctx_split_o      = ctx_split_q;
   assign ctx_pc_o         = ctx_pc_q;
   assign ctx_mask_o       = ctx_mask_q;
@@ -514,6 +637,9 @@ module gsc_diverge_warp
   assign live_any_o       = live_any_q;
   assign halting_o        = halting_q;
   assign blocked_o        = blocked_q;
+  assign gang_parked_o    = gang_parked_q;
+  assign base_split_o     = base_split_q;
+  assign lead_owed_o      = skip_q && skip_lead_q;
 
 `ifndef SYNTHESIS
   // Splits and parked lanes are disjoint and cover the live threads
@@ -548,13 +674,29 @@ module gsc_diverge_warp
   else $error("gsc_diverge_warp: one exit completed two merge entries");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
-                   (adv_go && !init_i && !kill_i) |-> (adv_entry.state == SplitReady))
+                   (adv_go && !adv_skip && !init_i && !kill_i) |-> (adv_entry.state == SplitReady))
   else $error("gsc_diverge_warp: advance of a split that is not ready");
 
   assert property (@(posedge clk) disable iff (!rst_ni)
                    ((bra_go || bar_go || exit_go) && !init_i && !kill_i)
-                   |-> (res_entry.state == SplitCtrl && res_active_i == res_entry.mask))
+                   |-> (res_entry.state inside {SplitCtrl, SplitReady} &&
+                        res_active_i == res_entry.mask))
   else $error("gsc_diverge_warp: resolution for a split that does not wait or with other lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   ((bra_go || bar_go || exit_go) && !init_i && !kill_i && !halt_i) |-> !skip_q)
+  else $error("gsc_diverge_warp: second resolution while an advance is owed");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_skip |-> adv_ctrl_i)
+  else $error("gsc_diverge_warp: owed advance without a control instruction");
+
+  logic [MaxSplits-1:0] used;
+  always_comb begin
+    for (int i = 0; i < MaxSplits; i++) used[i] = (split_q[i].state != SplitFree);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) gang_parked_q |-> $onehot(used))
+  else $error("gsc_diverge_warp: gang-parked warp with more than one split");
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 //
 // A gang forms from the warp_init broadcasts of its members and joins when the
 // last member has arrived, so fetch never starts a gang with members missing.
-// Members whose threads have all ended leave the gang. The arbiter grants one
+// Members whose threads have all ended leave the gang. A branch split and the
+// re-join are tracked per member in gsc_diverge, which sees the members' PCs.
+// The arbiter grants one
 // ordered-path group per cycle, round-robin over every slot and slice set
 // whose member slices all request it.
 module gsc_gang
@@ -21,14 +23,16 @@ module gsc_gang
     input  ord_req_t   [MaxSlices-1:0] ord_req_i,
     input  logic                       lsu_ready_i,
     output ord_gnt_t                   ord_gnt_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // reserved for branch splits of joined gangs
+    /* verilator lint_off UNUSEDSIGNAL */  // branch splits are resolved in gsc_diverge
     input  ord_group_t                 ord_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output err_evt_t                   err_o,
     output logic       [  MaxCtas-1:0] kill_req_o,
     // gsc_diverge
     input  warp_vec_t                  warp_live_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // branch splits are resolved in gsc_diverge
     input  br_res_t    [MaxSlices-1:0] br_res_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output warp_vec_t                  gang_joined_o,
     output warp_vec_t                  gang_hold_o,
     output gang_e      [ MaxWarps-1:0] gang_width_o
@@ -46,8 +50,6 @@ module gsc_gang
     cta_t   cta;
     gang_e  width;
     smask_t members;
-    pc_t    rejoin_pc;
-    smask_t parked;
     logic   parity;
   } gang_entry_t;
 
@@ -223,30 +225,6 @@ module gsc_gang
   );
 
 `ifndef SYNTHESIS
-  // A joined gang's branch must go the same way in every active lane
-  for (genvar p = 0; p < NumPairs; p++) begin : g_assert
-    for (genvar t = 0; t < MaxSlots; t++) begin : g_slot
-      logic any_taken;
-      logic any_fall;
-
-      always_comb begin
-        any_taken = 1'b0;
-        any_fall  = 1'b0;
-        for (int s = 0; s < MaxSlices; s++) begin
-          if (br_res_i[s].valid && br_res_i[s].warp == warp_id(
-                  slice_t'(s), slot_t'(t)
-              ) && gang_q[p][t].joined && gang_q[p][t].members[s]) begin
-            any_taken = any_taken || (br_res_i[s].taken != '0);
-            any_fall  = any_fall || ((br_res_i[s].active & ~br_res_i[s].taken) != '0);
-          end
-        end
-      end
-
-      assert property (@(posedge clk) disable iff (!rst_ni) !(any_taken && any_fall))
-      else $error("gsc_gang: branch of a joined gang is not uniform (branch split not built)");
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_ni)
                    init_gang |-> (init_pair == 1'b0 || NumSlices > 2))
   else $error("gsc_gang: gang placed in slices that are not built");

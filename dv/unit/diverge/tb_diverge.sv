@@ -109,6 +109,7 @@ module tb_diverge;
   int failed = 0;
   int cycle = 0;
   bit parity_expected = 1'b0;
+  bit early_window = 1'b0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -893,7 +894,7 @@ module tb_diverge;
     #1;
     cycle++;
     for (int w = 0; w < NumWarps; w++) begin
-      if (ctx_before[w].valid && !(adv.valid && adv.warp == warp_of(
+      if (!early_window && ctx_before[w].valid && !(adv.valid && adv.warp == warp_of(
               w
           )) && !kill.valid && !fault[0].valid && !(warp_init.valid && warp_init.warp == warp_of(
               w
@@ -1095,6 +1096,152 @@ module tb_diverge;
     gang_width  = '0;
   endtask
 
+  // Gang branch split and re-join of a pair in slot 2
+  localparam int SplitSlot = 2;
+
+  function automatic bit ctx_is(warp_t w, pc_t pc, gmask_t mask, gang_e width);
+    return ctx_u[w].valid && ctx_u[w].pc == pc && ctx_u[w].mask == mask && ctx_u[w].width == width;
+  endfunction
+
+  task automatic split_adv(warp_t w, split_t split, pc_t next_pc, bit ctrl);
+    adv.valid   = 1'b1;
+    adv.warp    = w;
+    adv.split   = split;
+    adv.next_pc = next_pc;
+    adv.ctrl    = ctrl;
+  endtask
+
+  // One branch group: lanes of member m take the branch where taken[m] is set
+  task automatic split_bra(smask_t group, split_t split, pc_t pc, int target, int reconv,
+                           logic [1:0][7:0] masks, logic [1:0][7:0] taken);
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(SplitSlot);
+    ord_grp   = group;
+    for (int m = 0; m < 2; m++) begin
+      if (!group[m]) continue;
+      lane_u[m].valid   = 1'b1;
+      lane_u[m].slot    = slot_t'(SplitSlot);
+      lane_u[m].split   = split;
+      lane_u[m].cta     = 4'd7;
+      lane_u[m].pc      = pc;
+      lane_u[m].mask    = masks[m];
+      lane_u[m].dec.op  = OpBra;
+      lane_u[m].dec.rb  = reg_t'(int'(CondNonzero) << 4);
+      lane_u[m].dec.imm = {16'(target), 16'(reconv)};
+      for (int l = 0; l < 8; l++) lane_u[m].a[l] = taken[m][l] ? 32'd5 : 32'd0;
+    end
+  endtask
+
+  task automatic gang_split_phase(bit merge_en);
+    warp_t            leader = warp_id(slice_t'(0), slot_t'(SplitSlot));
+    warp_t            member = warp_id(slice_t'(1), slot_t'(SplitSlot));
+    logic       [7:0] member_live = 8'h7e;
+    pc_t              join_pc = BasePc + 32'h20;
+    fetch_ctx_t       c;
+    string            tag = merge_en ? "gang split" : "gang split, merge disabled";
+
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = 4'd7;
+      warp_init.pc = BasePc;
+      warp_init.live = (m == 0) ? 8'hff : member_live;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = merge_en;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+    tick();
+
+    // Joined at the branch, leader takes it and the member falls through
+    c = ctx_u[leader];
+    check(ctx_is(leader, BasePc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
+          tag, ": pair not presented joined at entry"});
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    tick();
+    split_bra(4'b0011, c.split, BasePc, 3, 4, {member_live, 8'hff}, {8'h00, 8'hff});
+    tick();
+    tick();
+    check(ctx_is(leader, BasePc + 24, gmask_t'(8'hff), GangOne) && ctx_is(
+          member, BasePc + 8, gmask_t'(member_live), GangOne), {
+          tag, ": members not presented alone after a non-uniform branch"});
+
+    // Leader reaches the re-join PC first and parks there
+    split_adv(leader, ctx_u[leader].split, join_pc, 1'b0);
+    tick();
+    tick();
+    check(!ctx_u[leader].valid == merge_en, {tag, ": leader parking at the re-join PC"});
+    split_adv(member, ctx_u[member].split, BasePc + 16, 1'b0);
+    tick();
+    tick();
+    check(ctx_is(member, BasePc + 16, gmask_t'(member_live), GangOne), {
+          tag, ": member stopped before the re-join PC"});
+    split_adv(member, ctx_u[member].split, join_pc, 1'b0);
+    tick();
+    repeat (3) tick();
+
+    if (!merge_en) begin
+      check(ctx_is(leader, join_pc, gmask_t'(8'hff), GangOne) && ctx_is(
+            member, join_pc, gmask_t'(member_live), GangOne), {tag, ": members re-joined"});
+      kill.valid = 1'b1;
+      kill.cta   = 4'd7;
+      tick();
+      tick();
+      check(!warp_live[leader] && !warp_live[member], {tag, ": killed pair still live"});
+      gang_joined = '0;
+      gang_width  = '0;
+      return;
+    end
+    check(ctx_is(leader, join_pc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
+          tag, ": pair not re-joined at the re-join PC"});
+
+    // A uniform ganged branch whose resolution overtakes decode's advance
+    c = ctx_u[leader];
+    early_window = 1'b1;
+    split_bra(4'b0011, c.split, join_pc, 2, 2, {member_live, 8'hff}, {member_live, 8'hff});
+    tick();
+    tick();
+    check(!ctx_u[leader].valid, {tag, ": stale context shown while an advance is owed"});
+    split_adv(leader, c.split, join_pc + 8, 1'b1);
+    tick();
+    early_window = 1'b0;
+    tick();
+    check(ctx_is(leader, join_pc + 16, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
+          tag, ": pair not at the branch target after an early resolution"});
+
+    // Exit together
+    c = ctx_u[leader];
+    split_adv(leader, c.split, join_pc + 24, 1'b1);
+    tick();
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(SplitSlot);
+    ord_grp   = 4'b0011;
+    for (int m = 0; m < 2; m++) begin
+      lane_u[m].valid  = 1'b1;
+      lane_u[m].slot   = slot_t'(SplitSlot);
+      lane_u[m].split  = c.split;
+      lane_u[m].cta    = 4'd7;
+      lane_u[m].pc     = join_pc + 16;
+      lane_u[m].mask   = (m == 0) ? 8'hff : member_live;
+      lane_u[m].dec.op = OpExit;
+    end
+    mcta[SplitSlot] = 7;
+    mcta[NumSlots+SplitSlot] = 7;
+    exits_expected.push_back('{w: SplitSlot, mask: 8'hff, halt: 1'b0});
+    exits_expected.push_back('{w: NumSlots + SplitSlot, mask: member_live, halt: 1'b0});
+    repeat (4) tick();
+    check(exits_expected.size() == 0, {tag, ": exit reports missing"});
+    check(!warp_live[leader] && !warp_live[member], {tag, ": pair still live after its exit"});
+    gang_joined = '0;
+    gang_width  = '0;
+  endtask
+
   // A flipped bit in a stored split must be reported on its next read
   task automatic parity_phase();
     bit seen_err = 1'b0;
@@ -1185,6 +1332,8 @@ module tb_diverge;
     mcta[5] = 6;
     exits_expected.delete();
     gang_phase();
+    gang_split_phase(1'b1);
+    gang_split_phase(1'b0);
     parity_phase();
 
     // random programs, random warps and policy
