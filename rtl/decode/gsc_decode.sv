@@ -27,6 +27,7 @@ module gsc_decode #(
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
     input gsc_pkg::coll_src_t [gsc_pkg::MaxSlices-1:0][7:0] coll_src_i,
     input gsc_pkg::warp_vec_t mem_pass_i,
+    input gsc_pkg::ord_gnt_t ord_gnt_i,
 
     output gsc_pkg::fault_t    fault_o,
     output gsc_pkg::warp_vec_t warp_busy_o,
@@ -88,6 +89,7 @@ module gsc_decode #(
   warp_vec_t live_q;
   warp_vec_t halted_q;
   warp_vec_t memwait_q;
+  warp_vec_t ordwait_q;
   warp_vec_t advq_q;
   warp_vec_t advpend_q;
   pc_t adv_pc_q[MaxWarps];
@@ -106,6 +108,7 @@ module gsc_decode #(
   warp_vec_t live_d;
   warp_vec_t halted_d;
   warp_vec_t memwait_d;
+  warp_vec_t ordwait_d;
   warp_vec_t advq_d;
   warp_vec_t advpend_d;
   pc_t adv_pc_d[MaxWarps];
@@ -207,6 +210,10 @@ module gsc_decode #(
   // A gang member checks its own registers against its leader's head
   /* verilator lint_off UNUSEDSIGNAL */
   // Hazards look at the register fields only
+  function automatic logic is_ordered(pipe_e pipe);
+    return pipe == PipeMem || pipe == PipeCtrl;
+  endfunction
+
   dec_t effective[MaxWarps];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -258,7 +265,10 @@ module gsc_decode #(
       end
 
       // A warp whose CTA is being killed picks nothing in the kill cycle
+      // One ordered instruction per warp in the collectors, because another
+      // split of the warp may reach a branch or memory access meanwhile
       hazard_free[w] = warp_used[w] && live_q[w] && !halted_q[w] && !memwait_q[w] && !raw && !war &&
+          !(ordwait_q[w] && is_ordered(effective[w].pipe)) &&
           !(kill_i.valid && cta_q[w] == kill_i.cta);
     end
   end
@@ -551,6 +561,12 @@ module gsc_decode #(
     live_d = live_q;
     halted_d = halted_q;
     memwait_d = memwait_q & ~mem_pass_i;
+    ordwait_d = ordwait_q;
+    if (ord_gnt_i.valid) begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (ord_gnt_i.group[s]) ordwait_d[warp_id(slice_t'(s), ord_gnt_i.slot)] = 1'b0;
+      end
+    end
     advq_d = advq_q;
     advpend_d = advpend_q;
 
@@ -605,6 +621,7 @@ module gsc_decode #(
         end
         if (head_dec[owner].wr_rd) sb_d[warp_id(slice_t'(s), slot)][head_dec[owner].rd] = 1'b1;
         if (is_mem_wait(head_dec[owner].op)) memwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
+        if (is_ordered(head_dec[owner].pipe)) ordwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
       end
     end
 
@@ -624,6 +641,7 @@ module gsc_decode #(
           ent_valid_d[w] = 2'b00;
           sb_d[w] = '0;
           memwait_d[w] = 1'b0;
+          ordwait_d[w] = 1'b0;
           advq_d[w] = 1'b0;
           advpend_d[w] = 1'b0;
         end
@@ -639,6 +657,7 @@ module gsc_decode #(
       width_d[warp_init_i.warp] = GangOne;
       sb_d[warp_init_i.warp] = '0;
       memwait_d[warp_init_i.warp] = 1'b0;
+      ordwait_d[warp_init_i.warp] = 1'b0;
       advq_d[warp_init_i.warp] = 1'b0;
       advpend_d[warp_init_i.warp] = 1'b0;
     end
@@ -668,6 +687,7 @@ module gsc_decode #(
       live_q <= '0;
       halted_q <= '0;
       memwait_q <= '0;
+      ordwait_q <= '0;
       advq_q <= '0;
       advpend_q <= '0;
     end else begin
@@ -680,6 +700,7 @@ module gsc_decode #(
       live_q <= live_d;
       halted_q <= halted_d;
       memwait_q <= memwait_d;
+      ordwait_q <= ordwait_d;
       advq_q <= advq_d;
       advpend_q <= advpend_d;
     end

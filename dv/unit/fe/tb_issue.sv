@@ -35,6 +35,7 @@ module tb_issue;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
   coll_src_t [MaxSlices-1:0][7:0] coll_src;
   warp_vec_t mem_pass;
+  ord_gnt_t ord_gnt;
   fault_t fault;
   warp_vec_t warp_busy;
 
@@ -76,6 +77,7 @@ module tb_issue;
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
+      .ord_gnt_i          (ord_gnt),
       .fault_o            (fault),
       .warp_busy_o        (warp_busy),
       .sched_ready_o      (ready),
@@ -278,6 +280,7 @@ module tb_issue;
     bit pending[3];
     bit write;
     reg_t rd;
+    bit ordered;
   } collector_t;
 
   typedef struct {
@@ -293,6 +296,7 @@ module tb_issue;
   } pass_t;
 
   collector_t coll[Slices][Collectors];
+  warp_t ord_leaving[$];
   clear_t clears[$];
   pass_t passes[$];
   int stall_slice = -1;
@@ -312,11 +316,20 @@ module tb_issue;
         end
         if (!coll[s][c].pending[0] && !coll[s][c].pending[1] && !coll[s][c].pending[2]) begin
           coll[s][c].busy = 0;
+          if (coll[s][c].ordered) ord_leaving.push_back(wid(s, coll[s][c].slot));
           if (coll[s][c].write) begin
             clears.push_back('{cycle + $urandom_range(2, 9), s, coll[s][c].slot, coll[s][c].rd});
           end
         end
       end
+    end
+
+    // Ordered instructions leave one per cycle
+    ord_gnt = '0;
+    if (ord_leaving.size() > 0) begin
+      warp_t leaving;
+      leaving = ord_leaving.pop_front();
+      ord_gnt = '{valid: 1'b1, slot: leaving[4:0], group: smask_t'(1 << leaving[6:5])};
     end
 
     // Scoreboard clears, one per bank and slice
@@ -372,6 +385,7 @@ module tb_issue;
         coll[s][c].pending[2] = is.dec.use_rc;
         coll[s][c].write = is.dec.wr_rd;
         coll[s][c].rd = is.dec.rd;
+        coll[s][c].ordered = is.dec.pipe inside {PipeMem, PipeCtrl};
         return;
       end
     end
