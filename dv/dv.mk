@@ -12,7 +12,13 @@ DV_CXX := $(wildcard dv/harness/*.cpp) dv/tests/gsc_tests.cpp dv/tests/gsc_sim.c
 DV_DEPS := $(DV_CXX) $(wildcard dv/harness/*.h dv/tests/*.h dv/model/*.h dv/asm/*.h) dv/tb/gsc_tb_top.sv \
   $(wildcard $(RTL)/*.f $(RTL)/*/*.sv)
 
-TOP_VFLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+# Build speed only, the checks are unchanged. The root module comes out as a
+# few huge functions, so we split them for the compiler and keep -O0 on the
+# code that runs once at startup.
+TOP_SPEED_FLAGS ?= --unroll-count 4 --output-split 5000 --output-split-cfuncs 5000 \
+  -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+TOP_VFLAGS := --cc --exe --build -j $(JOBS) $(TOP_SPEED_FLAGS) --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique +define+GSC_FAULT_INJECT --top-module gsc_tb_top \
   -CFLAGS "-std=c++17 -I$(DV_DIR) -I$(DV_DIR)/harness -I$(DV_DIR)/tests" \
   -CFLAGS '-DGSC_CASES_DIR=\"$(DV_DIR)/tests/cases\"'

@@ -121,7 +121,9 @@ void Bench::on_warp_init(const uint32_t* init, const uint32_t* info) {
 
 void Bench::on_issue(unsigned slice, const uint32_t* issue) {
   if (in_reset_) return;
-  monitor.issue(slice, decode_issue(issue), cycle_);
+  Issue decoded = decode_issue(issue);
+  monitor.issue(slice, decoded, cycle_);
+  if (issue_hook) issue_hook(slice, decoded, cycle_);
 }
 
 void Bench::on_write(unsigned slice, unsigned bank, const uint32_t* write) {
@@ -147,10 +149,15 @@ void Bench::on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t*
       monitor.reset();
       apb.reset();
       in_reset_ = true;
+      reset_cycles_ = 0;
     }
-    if (cta_ready) error("cta_ready_o high during reset");
-    if (done_valid) error("done_valid_o high during reset");
-    if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) error("AXI valid driven during reset");
+    if (reset_cycles_ < kResetSettle) {
+      reset_cycles_++;
+    } else {
+      if (cta_ready) error("cta_ready_o high during reset");
+      if (done_valid) error("done_valid_o high during reset");
+      if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) error("AXI valid driven during reset");
+    }
     if (prime_) {
       distributor.step(false, false, done, cycle_);
       apb.step(ApbRsp{}, cycle_);

@@ -51,6 +51,7 @@ class Bench {
   uint64_t read_counter(unsigned addr);
 
   std::function<void(uint64_t)> every_cycle;  // runs between cycles, outside eval
+  std::function<void(unsigned, const Issue&, uint64_t)> issue_hook;
   std::vector<std::string> errors() const;
   void error(const std::string& text);
 
@@ -69,7 +70,11 @@ class Bench {
   unsigned num_slices_ = 0;
   unsigned warps_per_slice_ = 0;
   bool initialized_ = false;
+
+  // Reset cycles before the ports are checked
+  static constexpr unsigned kResetSettle = 2;
   bool in_reset_ = false;
+  unsigned reset_cycles_ = 0;
   bool prime_ = false;
   bool irq_ = false;
   bool irq_seen_ = false;

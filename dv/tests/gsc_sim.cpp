@@ -91,8 +91,11 @@ int main(int argc, char** argv) {
     bench.l2.config().trace = options.trace;
     bench.monitor.verbose = options.trace;
     top = std::make_unique<Vgsc_tb_top>(context.get(), "gsc_tb_top");
+    // rst_ni starts high and falls before the first clock edge, because the
+    // flops reset on that falling edge. Low from time 0 it has no edge, and a
+    // random initial state would survive into reset.
     top->clk = 0;
-    top->rst_ni = 0;
+    top->rst_ni = 1;
     top->eval();
     if (!bench.initialized()) {
       std::printf("FAIL %s: the testbench never called gsc_tb_init\n", options.test.c_str());

@@ -21,6 +21,7 @@ namespace {
 constexpr unsigned kRegId = 0x000;
 constexpr unsigned kRegConfig = 0x004;
 constexpr unsigned kRegCtrl = 0x008;
+constexpr unsigned kRegStatus = 0x00c;
 constexpr unsigned kRegIrqStatus = 0x010;
 constexpr unsigned kRegIrqEnable = 0x014;
 constexpr unsigned kRegRecStatus = 0x040;
@@ -34,6 +35,8 @@ constexpr unsigned kRegPerfStalls = 0x0a0;
 constexpr uint32_t kIdValue = 0x47534301;
 constexpr uint32_t kIrqAll = 0x3f;
 constexpr unsigned kIrqLaunch = 1u << 4;
+constexpr uint32_t kCtrlLocalReset = 1u << 5;
+constexpr uint32_t kStatusResetBusy = 1u << 1;
 
 // Error classes
 constexpr unsigned kErrRfCorrected = 1;
@@ -65,6 +68,12 @@ struct Record {
   unsigned cls = 0, warp = 0, cta = 0, lane = 0, syndrome = 0, resp = 0;
   uint32_t pc = 0, addr = 0;
 };
+
+// Corrected, parity and unconsumed errors are logged without an interrupt
+bool raises_interrupt(unsigned cls) {
+  return cls != kErrRfCorrected && cls != kErrSmemCorrected && cls != kErrIcacheParity && cls != kErrL1Parity &&
+         cls != kErrRfUnconsumed && cls != 0;
+}
 
 struct Kernel {
   std::string name;
@@ -201,7 +210,12 @@ class Test {
       record.cls = (word0 >> 25) & 0x1f;
       record.pc = bench_.apb_read(kRegRecWord + 4).data;
       record.addr = bench_.apb_read(kRegRecWord + 8).data;
-      if (!(bench_.apb_read(kRegRecWord + 12).data & 1)) fail(kernel, "REC_WORD3 valid with records held", "0");
+      uint32_t word3 = bench_.apb_read(kRegRecWord + 12).data;
+      bool raised = (word3 >> 31) & 1;
+      if (raised != raises_interrupt(record.cls))
+        fail(kernel, "REC_WORD3 bit 31 " + std::string(raised ? "clear" : "set") + " for class " +
+                         std::to_string(record.cls), hex(word3));
+      if (word3 & 0x7fff0000u) fail(kernel, "REC_WORD3 [30:16] zero", hex(word3));
       bench_.apb_write(kRegRecPop, 1);
       records.push_back(record);
     }
@@ -379,8 +393,14 @@ class Test {
     for (const auto& desc : scenario.ctas)
       if (!scenario.not_modelled.count(desc.cta_id))
         windows.push_back({desc.param_addr, desc.param_addr + kCaseParamStride});
+    std::vector<std::pair<uint32_t, uint32_t>> skipped;
+    for (uint32_t cta : scenario.not_modelled)
+      skipped.push_back({kCaseParamBase + cta * kCaseParamStride, kCaseParamBase + (cta + 1) * kCaseParamStride});
     unsigned mismatches = 0;
     for (uint32_t addr : addrs) {
+      if (std::any_of(skipped.begin(), skipped.end(),
+                      [&](const auto& window) { return addr >= window.first && addr < window.second; }))
+        continue;
       if (!scenario.compare_all_memory) {
         bool inside = std::any_of(windows.begin(), windows.end(),
                                   [&](const auto& window) { return addr >= window.first && addr < window.second; });
@@ -797,7 +817,8 @@ int run_reset(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
-// Double-bit error in one CTA's registers: that CTA is killed, the rest exact
+// Double-bit error in a register row of a ganged CTA: that CTA is killed
+// within 200 cycles of the read, every other CTA exact
 // ---------------------------------------------------------------------------
 
 int run_double_bit(Bench& bench, const SimOptions& options) {
@@ -805,34 +826,47 @@ int run_double_bit(Bench& bench, const SimOptions& options) {
   Kernel kernel;
   if (!test.load_kernel("sys_collector", kernel)) return test.finish();
   Variant variant;
+  variant.gang = static_cast<int>(std::min(2u, bench.num_slices()));
   Scenario scenario = case_scenario(kernel, variant, true);
-  uint32_t victim = 0;
+  const uint32_t victim = 0;
+  const unsigned kill_limit = 200;
   scenario.not_modelled = {victim};
+  int chosen = -1;
   uint64_t flip_cycle = 0;
+  uint64_t read_cycle = 0;
 
-  // Flip two bits of lane 0 in one row of every register bank. The row is the
-  // victim's in every slice or free, so no other CTA can consume it.
+  // The first issue of a victim warp that names a register in the flipped row
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    if (chosen < 0 || read_cycle) return;
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    unsigned row = static_cast<unsigned>(chosen);
+    if (!warp.valid || warp.cta_id != victim || row < warp.row_base || row >= warp.row_base + warp.row_count) return;
+    unsigned offset = row - warp.row_base;
+    for (unsigned source : {issue.ra, issue.rb, issue.rc})
+      if (source / 4 == offset) read_cycle = cycle;
+  };
+
+  // Flip two bits of lane 0 in one row of every register bank. The row holds
+  // r16 to r19 of a ganged victim warp and belongs to no other CTA in any
+  // slice, so the loop reads it within a few cycles.
   scenario.after_launch = [&] {
     unsigned warps = narrow_warps(scenario.ctas);
     if (!bench.run_until([&] { return placed_warps(bench.monitor) == warps; }, 100000)) return;
     bench.run(500);
-    const CtaTrace* trace = bench.monitor.trace(victim);
-    if (!trace) return;
-    int chosen = -1;
     for (unsigned row = 0; row < 256 && chosen < 0; row++) {
       bool used = false, clean = true;
       for (unsigned slice = 0; slice < bench.num_slices(); slice++) {
         for (unsigned slot = 0; slot < kMaxSlots; slot++) {
           const WarpSlot& warp = bench.monitor.warp(slice, slot);
           if (!warp.valid || row < warp.row_base || row >= warp.row_base + warp.row_count) continue;
-          if (warp.cta_id == victim) used |= row == warp.row_base + 4;
+          if (warp.cta_id == victim) used |= row == warp.row_base + 4 && warp.gang != 0;
           else clean = false;
         }
       }
       if (used && clean) chosen = static_cast<int>(row);
     }
     if (chosen < 0) {
-      test.fail(kernel.name, "a register row held only by CTA 0", "none");
+      test.fail(kernel.name, "a register row of a ganged warp held only by CTA 0", "none");
       return;
     }
     unsigned banks = 0;
@@ -853,17 +887,117 @@ int run_double_bit(Bench& bench, const SimOptions& options) {
 
   RunResult result;
   test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  if (chosen < 0) return test.finish();
   auto report = bench.distributor.reports().find(victim);
   if (report == bench.distributor.reports().end()) {
     test.fail(kernel.name, "a report for CTA 0", "none");
-  } else {
-    if (report->second.done.status != static_cast<unsigned>(Status::Killed))
-      test.fail(kernel.name, "CTA 0 KILLED", "status " + std::to_string(report->second.done.status));
-    if (report->second.done.first_error.cls != kErrRfUncorrected)
-      test.fail(kernel.name, "CTA 0 first error RF_UNCORRECTED",
-                "class " + std::to_string(report->second.done.first_error.cls));
-    test.note("kill reported " + std::to_string(report->second.cycle - flip_cycle) + " cycles after the flip");
+    return test.finish();
   }
+  const Done& done = report->second.done;
+  if (done.status != static_cast<unsigned>(Status::Killed))
+    test.fail(kernel.name, "CTA 0 KILLED", "status " + std::to_string(done.status));
+  if (done.first_error.cls != kErrRfUncorrected)
+    test.fail(kernel.name, "CTA 0 first error RF_UNCORRECTED", "class " + std::to_string(done.first_error.cls));
+  bool recorded = std::any_of(result.records.begin(), result.records.end(),
+                              [](const Record& record) { return record.cls == kErrRfUncorrected; });
+  if (!recorded)
+    test.fail(kernel.name, "an RF_UNCORRECTED record", std::to_string(result.records.size()) + " records");
+  if (!read_cycle) {
+    test.fail(kernel.name, "a read of the flipped row by CTA 0", "none seen");
+    return test.finish();
+  }
+  uint64_t delay = report->second.cycle - read_cycle;
+  test.note("kill reported " + std::to_string(delay) + " cycles after the first read of the row");
+  if (report->second.cycle < read_cycle || delay > kill_limit)
+    test.fail(kernel.name, "CTA 0 reported within " + std::to_string(kill_limit) + " cycles of the read at cycle " +
+                               std::to_string(read_cycle),
+              "reported at cycle " + std::to_string(report->second.cycle));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Local reset with reads outstanding: the core drains AXI, reports every CTA
+// ABORTED, then takes a new CTA
+// ---------------------------------------------------------------------------
+
+int run_local_reset(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "slow");
+  Variant variant;
+  Scenario first = case_scenario(kernel, variant, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+
+  if (!bench.run_until([&] { return bench.l2.reads_outstanding() >= 4; }, 50000)) {
+    test.fail(kernel.name, "4 reads outstanding", std::to_string(bench.l2.reads_outstanding()));
+    return test.finish();
+  }
+  bench.distributor.clear_queue();
+  unsigned outstanding = bench.l2.reads_outstanding();
+  uint64_t start = bench.cycle();
+
+  // Every report of the reset must find the L2 idle
+  unsigned busy_reports = 0;
+  size_t reports_seen = bench.distributor.reports().size();
+  bench.every_cycle = [&](uint64_t) {
+    size_t reports = bench.distributor.reports().size();
+    if (reports != reports_seen && !bench.l2.idle()) busy_reports++;
+    reports_seen = reports;
+  };
+  const uint64_t reset_limit = 30000;
+  bench.apb_write(kRegCtrl, kCtrlLocalReset | 0x7);
+  uint64_t busy_end = 0;
+  bench.run_until(
+      [&] {
+        if (bench.apb_read(kRegStatus).data & kStatusResetBusy) return false;
+        busy_end = bench.cycle();
+        return true;
+      },
+      reset_limit);
+  bench.every_cycle = nullptr;
+  test.note("local reset with " + std::to_string(outstanding) + " reads outstanding, done after " +
+            std::to_string(bench.cycle() - start) + " cycles");
+  if (!busy_end) {
+    test.fail(kernel.name, "STATUS local reset busy clear within " + std::to_string(reset_limit) + " cycles",
+              "still busy, " + std::to_string(bench.distributor.reports().size()) + " reports, " +
+                  std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
+    return test.finish();
+  }
+  if (busy_reports) test.fail(kernel.name, "the L2 idle at every report", std::to_string(busy_reports) + " reports");
+  if (bench.l2.reads_outstanding() || bench.l2.writes_outstanding())
+    test.fail(kernel.name, "no AXI transaction outstanding after the local reset",
+              std::to_string(bench.l2.reads_outstanding()) + " reads, " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes");
+  for (const auto& entry : bench.distributor.accepted()) {
+    auto report = bench.distributor.reports().find(entry.first);
+    if (report == bench.distributor.reports().end()) {
+      test.fail(kernel.name, "a report for CTA " + std::to_string(entry.first), "none");
+      continue;
+    }
+    unsigned status = report->second.done.status;
+    if (status != static_cast<unsigned>(Status::Aborted) && report->second.cycle >= start)
+      test.fail(kernel.name, "CTA " + std::to_string(entry.first) + " ABORTED", "status " + std::to_string(status));
+  }
+
+  // A fresh CTA after the reset runs exactly
+  test.setup(kernel.name, true);
+  CtaDesc after = case_desc(kernel.header, 100);
+  bench.distributor.push(Test::to_bits(after));
+  if (!test.run_to_completion(kDefaultTimeout)) test.fail(kernel.name, "CTA 100 reported", "no report");
+  Scenario second = first;
+  second.ctas = {after};
+  second.compare_all_memory = false;
+  Model model(test.model_config(true));
+  model.memory().load64(kCaseCodeBase, kernel.code);
+  CtaResult expected = model.run_cta(after);
+  test.compare_cta(second, after, expected);
+  test.compare_memory(second, model);
   return test.finish();
 }
 
@@ -938,6 +1072,7 @@ const std::map<std::string, Runner>& registry() {
       {"placement_64", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 64); }},
       {"reset_mid", run_reset},
       {"double_bit", run_double_bit},
+      {"local_reset", run_local_reset},
       {"random_errors", run_random_errors},
       {"mixed_ctas", run_mixed},
   };
