@@ -186,9 +186,9 @@ before it is read (registers and shared memory are cleared on allocation) or
 guarded by a valid bit in flops (I-cache and L1).
 
 A local reset (CTRL.local_reset) resets everything except RAS. It first
-quiesces the core: CTA acceptance, fetch and issue stop, AR and AW take no
-new transaction, every instruction in flight finishes and every AXI
-transaction is answered. It then sends an ABORTED report for every resident
+quiesces the core: CTA acceptance, fetch and issue stop, so no new
+instruction reaches the LSU and no new fill starts, while every instruction
+in flight finishes and every AXI transaction it needs is sent and answered. It then sends an ABORTED report for every resident
 or staged CTA, holds the core in reset for 16 cycles and releases it. The L2
 therefore never sees an orphan transaction. While the core is in local reset,
 cta_ready_o, done_valid_o and every AXI valid are low, and APB keeps

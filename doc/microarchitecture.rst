@@ -40,9 +40,10 @@ Instruction fetch        gsc_ifetch    1         16 KB 4-way I-cache with parity
                                                  line fills over AXI
 Decode                   gsc_decode    1         decoder, two buffer entries per narrow warp,
                                                  per-warp scoreboard, gang issue arbitration
-Gang manager             gsc_gang      1         gang table, ordered-path arbiter, split and re-join
+Gang manager             gsc_gang      1         gang table, joined state, ordered-path arbiter
 Slice scheduler          gsc_sched     per slice greedy-then-oldest issue, watchdog, counters
-Divergence unit          gsc_diverge   1         split and merge tables of every narrow warp
+Divergence unit          gsc_diverge   1         split and merge tables of every narrow warp,
+                                                 branch split and re-join of gangs
 Operand collectors       gsc_collector per slice eight collectors of three sources, bank arbiter,
                                                  ECC check, scrub requests
 Register file            gsc_regfile   per slice four single-port banks, SECDED, write queues,

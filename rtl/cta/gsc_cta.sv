@@ -32,6 +32,7 @@ module gsc_cta
     input  exit_evt_t   [MaxSlices-1:0] exit_i,
     input  fault_t      [          1:0] fault_i,
     input  logic        [  MaxCtas-1:0] kill_req_i,
+    input  err_evt_t    [MaxSlices+1:0] kill_err_i,
     output kill_t                       kill_o,
     input  warp_vec_t                   warp_live_i,
     input  warp_vec_t                   warp_blocked_i,
@@ -271,6 +272,24 @@ module gsc_cta
   logic [MaxCtas-1:0] busy_any;
   logic [MaxCtas-1:0] lsu_busy_q;
   logic [MaxCtas-1:0] drained_q;
+  warp_vec_t halted;
+  warp_vec_t busy_counted;
+
+  // Decode keeps the memory wait and the pending write of a faulting
+  // instruction until the warp is placed again, so we stop counting a warp as
+  // busy once it has halted. Its older accesses still show in lsu_busy_i.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted <= '0;
+    end else begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (exit_i[s].valid && exit_i[s].halt) halted[exit_i[s].warp] <= 1'b1;
+      end
+      if (warp_init_o.valid) halted[warp_init_o.warp] <= 1'b0;
+    end
+  end
+
+  assign busy_counted = warp_busy_i & ~halted;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,11 +303,11 @@ module gsc_cta
       for (int c = 0; c < MaxCtas; c++) begin
         automatic warp_vec_t member = '0;
         for (int w = 0; w < MaxWarps; w++) member[w] = warp_valid[w] && warp_cta[w] == cta_t'(c);
-        pending_any[c] <= |(member & (warp_live_i | warp_busy_i));
+        pending_any[c] <= |(member & (warp_live_i | busy_counted));
         unseen_any[c] <= |(member & ~warp_seen);
         live_any[c] <= |(member & warp_live_i);
         unblocked_any[c] <= |(member & warp_live_i & ~warp_blocked_i);
-        busy_any[c] <= |(member & warp_busy_i);
+        busy_any[c] <= |(member & busy_counted);
       end
       lsu_busy_q <= lsu_busy_i;
     end
@@ -498,6 +517,17 @@ module gsc_cta
             first_valid[c] <= 1'b1;
             first_error[c] <= fault_i[f].rec;
           end
+        end
+      end
+
+      // Records of the units that request kills. They can trail the request
+      // by a few cycles, so we take them apart from it.
+      for (int k = MaxSlices + 1; k >= 0; k--) begin
+        automatic cta_t c = kill_err_i[k].rec.cta;
+        if (kill_err_i[k].valid && kill_err_i[k].irq && (phase[c] == CtaPrep || phase[c] == CtaRun)
+            && !first_valid[c] && !(barrier_error_any && barrier_error_pick == c)) begin
+          first_valid[c] <= 1'b1;
+          first_error[c] <= kill_err_i[k].rec;
         end
       end
 

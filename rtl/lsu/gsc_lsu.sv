@@ -207,7 +207,6 @@ module gsc_lsu
       .inv_req_i        (inv_req_i),
       .inv_done_o       (inv_done_o),
       .killed_i         (killed),
-      .quiesce_i        (quiesce_i),
       .err_o            (l1_err),
       .empty_o          (l1_empty),
       .idle_o           (l1_idle),

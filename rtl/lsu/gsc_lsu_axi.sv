@@ -68,8 +68,10 @@ module gsc_lsu_axi
   end
 
   assign ar_free = !ar_valid;
+  // Quiesce holds back instruction fills only. Reads and writes of instructions
+  // already in the LSU still go out, so that the LSU can drain and go idle.
   assign fill_ready_o = running && ar_free && !quiesce_i;
-  assign read_req_ready_o = running && ar_free && !quiesce_i && !fill_req_i.valid;
+  assign read_req_ready_o = running && ar_free && !fill_req_i.valid;
   assign ar_done = ar_valid && axi_rsp_i.ar_ready;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -151,7 +153,7 @@ module gsc_lsu_axi
   logic                            w_done;
   logic       [WriteCountBits-1:0] writes_outstanding;
 
-  assign write_req_ready_o = !write_active && !quiesce_i;
+  assign write_req_ready_o = !write_active;
   assign aw_done = aw_pending && axi_rsp_i.aw_ready;
   assign w_done = w_pending && axi_rsp_i.w_ready;
 

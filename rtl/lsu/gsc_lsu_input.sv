@@ -167,10 +167,9 @@ module gsc_lsu_input
   logic             shuffle_done;
   logic       [1:0] base_slice;
 
-  assign base_slice = dispatch.group[0] ? 2'd0 : dispatch.group[1] ? 2'd1 :
-      dispatch.group[2] ? 2'd2 : 2'd3;
+  assign base_slice = group_base(dispatch.group);
 
-  assign head_pop = !dispatch_valid || dispatch_done;
+  assign head_pop   = !dispatch_valid || dispatch_done;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +223,7 @@ module gsc_lsu_input
     fault_o.group = dispatch.group;
     fault_o.cta = dispatch.cta;
     fault_o.rec.cls = dispatch_class;
-    fault_o.rec.warp = warp_id(dispatch_lane[4:3], dispatch.slot);
+    fault_o.rec.warp = warp_id(base_slice, dispatch.slot);
     fault_o.rec.cta = dispatch.cta;
     fault_o.rec.lane = group_lane(dispatch.group, dispatch_lane);
     fault_o.rec.pc = dispatch.pc;
@@ -254,7 +253,7 @@ module gsc_lsu_input
       bar_arrive_o.cta   <= dispatch.cta;
       bar_arrive_o.slot  <= dispatch.slot;
       bar_arrive_o.group <= dispatch.group;
-      bar_arrive_o.mask  <= dispatch.mask >> {base_slice, 3'b000};
+      bar_arrive_o.mask  <= dispatch.mask;
     end
   end
 
@@ -328,13 +327,38 @@ module gsc_lsu_input
   assign shuffle_valid_o = shuffle_busy;
   assign shuffle_o = shuffle_q;
 
+  // Groups held in the buffer, per CTA
+  cta_t arriving_cta;
+  logic [MaxCtas-1:0][CountBits-1:0] buffered;
+
+  always_comb begin
+    arriving_cta = ord_i.lane[0].cta;
+    for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
+      if (ord_i.group[slice]) arriving_cta = ord_i.lane[slice].cta;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffered <= '0;
+    end else begin
+      for (int c = 0; c < MaxCtas; c++) begin
+        buffered[c] <= buffered[c] +
+            CountBits'(push && buffer_ready && arriving_cta == cta_t'(c)) -
+            CountBits'(head_valid && head_pop && leader.cta == cta_t'(c));
+      end
+    end
+  end
+
   // Per-CTA occupancy
   always_comb begin
     cta_busy_o = '0;
     for (int entry = 0; entry < MaxSlices; entry++) begin
       if (ord_i.valid && ord_i.group[entry]) cta_busy_o[ord_i.lane[entry].cta] = 1'b1;
     end
-    if (head_valid) cta_busy_o[leader.cta] = 1'b1;
+    for (int c = 0; c < MaxCtas; c++) begin
+      if (buffered[c] != '0) cta_busy_o[c] = 1'b1;
+    end
     if (dispatch_valid) cta_busy_o[dispatch.cta] = 1'b1;
     if (shuffle_busy) cta_busy_o[shuffle_q.cta] = 1'b1;
   end
@@ -344,6 +368,8 @@ module gsc_lsu_input
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) push |-> buffer_ready)
   else $error("gsc_lsu_input: group arrived while the buffer was full");
+  assert property (@(posedge clk) disable iff (!rst_ni) head_valid |-> buffered[leader.cta] != '0)
+  else $error("gsc_lsu_input: buffered group missing from its CTA count");
   assert property (@(posedge clk) disable iff (!rst_ni) ord_i.valid |-> ord_i.group != '0)
   else $error("gsc_lsu_input: group with no member");
   assert property (@(posedge clk) disable iff (!rst_ni)

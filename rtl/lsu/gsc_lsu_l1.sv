@@ -31,7 +31,6 @@ module gsc_lsu_l1
     input  logic                      inv_req_i,
     output logic                      inv_done_o,
     input  logic        [MaxCtas-1:0] killed_i,
-    input  logic                      quiesce_i,
     output err_evt_t                  err_o,
     output logic                      empty_o,
     output logic                      idle_o,
@@ -522,7 +521,6 @@ module gsc_lsu_l1
       .b_ready_o        (b_ready_o),
       .store_done_o     (store_done_o),
       .killed_i         (killed_i),
-      .quiesce_i        (quiesce_i),
       .empty_o          (write_empty)
   );
 

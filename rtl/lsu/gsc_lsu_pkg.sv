@@ -139,14 +139,17 @@ package gsc_lsu_pkg;
     return index;
   endfunction
 
-  // Lane index within the issuing group, members counted from the lowest slice
+  // Lowest member slice of an issuing group, the leader of a gang
   /* verilator lint_off UNUSEDSIGNAL */
-  // The top slice is never the lowest member of a gang
-  function automatic lane_t group_lane(smask_t group, lane_t lane);
-    logic [1:0] base;
-    base = group[0] ? 2'd0 : group[1] ? 2'd1 : group[2] ? 2'd2 : 2'd3;
-    return lane - lane_t'({base, 3'b000});
+  // A group whose lower three slices are clear can only be the top slice
+  function automatic slice_t group_base(smask_t group);
+    return group[0] ? 2'd0 : group[1] ? 2'd1 : group[2] ? 2'd2 : 2'd3;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lane index within the issuing group, members counted from the lowest slice
+  function automatic lane_t group_lane(smask_t group, lane_t lane);
+    return lane - lane_t'({group_base(group), 3'b000});
+  endfunction
 
 endpackage

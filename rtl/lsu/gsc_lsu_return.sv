@@ -263,7 +263,7 @@ module gsc_lsu_return
     fault_o.group = slot_group[finish_slot];
     fault_o.cta = slot_cta[finish_slot];
     fault_o.rec.cls = slot_store[finish_slot] ? ErrAxiWrite : ErrAxiRead;
-    fault_o.rec.warp = warp_id(slot_error_lane[finish_slot][4:3], slot_warp[finish_slot]);
+    fault_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
     fault_o.rec.cta = slot_cta[finish_slot];
     fault_o.rec.lane = group_lane(slot_group[finish_slot], slot_error_lane[finish_slot]);
     fault_o.rec.resp = slot_error_resp[finish_slot];

@@ -34,7 +34,6 @@ module gsc_lsu_write
     output logic                      b_ready_o,
     output store_done_t               store_done_o,
     input  logic        [MaxCtas-1:0] killed_i,
-    input  logic                      quiesce_i,
     output logic                      empty_o
 );
 
@@ -98,7 +97,7 @@ module gsc_lsu_write
   assign write_head_ready = write_unissued != '0 && write_read_wait[write_issue_ptr] == '0 &&
       write_state == WriteIdle;
   assign write_skip = (write_head_ready || write_state == WriteSend) && write_killed;
-  assign write_start = write_head_ready && !write_killed && !quiesce_i &&
+  assign write_start = write_head_ready && !write_killed &&
       write_outstanding < (WriteBits + 1)'(Cfg.max_writes);
   assign write_sent = write_state == WriteSend && !write_killed && write_req_ready_i;
   assign write_req_valid_o = write_state == WriteSend && !write_killed;

@@ -80,6 +80,7 @@ module tb_cta
       .exit_i           (exit_evt),
       .fault_i          (fault),
       .kill_req_i       (kill_req),
+      .kill_err_i       ('0),
       .kill_o           (kill),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),

@@ -372,8 +372,6 @@ module tb_gsc_lsu;
   err_class_e    expected_errors       [$];
   int            inv_done_count = 0;
   int            writes_after_kill = 0;
-  int            new_ar_in_quiesce = 0;
-  int            new_aw_in_quiesce = 0;
   bit            ar_valid_before = 0;
   bit            aw_valid_before = 0;
   int            killed_cta = -1;
@@ -732,8 +730,6 @@ module tb_gsc_lsu;
       if (axi_req.aw_valid && axi_rsp.aw_ready && killed_region(axi_req.aw.addr)) begin
         writes_after_kill++;
       end
-      if (quiesce && quiesce_before && axi_req.ar_valid && !ar_valid_before) new_ar_in_quiesce++;
-      if (quiesce && quiesce_before && axi_req.aw_valid && !aw_valid_before) new_aw_in_quiesce++;
       ar_valid_before = axi_req.ar_valid && !axi_rsp.ar_ready;
       aw_valid_before = axi_req.aw_valid && !axi_rsp.aw_ready;
       quiesce_before  = quiesce;
@@ -1093,7 +1089,7 @@ module tb_gsc_lsu;
     check(smem_code(shared_word) != {secded_check(32'h0bad_0000), 32'h0bad_0000},
           "no scrub of an uncorrectable word");
 
-    // Quiesce holds back new bursts, and traffic resumes after it
+    // Under quiesce the instructions already inside drain, and only fills wait
     latency_min = 100;
     latency_max = 200;
     for (int warp_index = 4; warp_index < 12; warp_index++) begin
@@ -1104,10 +1100,8 @@ module tb_gsc_lsu;
     end
     quiesce <= 1'b1;
     wait_cycles(800);
-    check(reads.size() == 0 && b_queue.size() == 0, "started bursts finish under quiesce");
-    check(new_ar_in_quiesce == 0 && new_aw_in_quiesce == 0, $sformatf(
-          "no new burst under quiesce (%0d reads, %0d writes)", new_ar_in_quiesce, new_aw_in_quiesce
-          ));
+    check(reads.size() == 0 && b_queue.size() == 0, "every burst finishes under quiesce");
+    check(idle, "idle under quiesce once the instructions inside have drained");
     quiesce <= 1'b0;
     drain(5000);
     check(idle, "idle after quiesce");
