@@ -6,6 +6,32 @@ yet built, with its reason. A test listed here still runs in CI and is
 reported, but does not fail the run (dv/known_failing.txt for unit tests,
 dv/tests/known_failing.txt for top-level tests).
 
+Failing tests
+-------------
+
+* case:barrier_deadlock: the BARRIER record of a barrier that cannot complete
+  names no PC and no waiting thread, because a barrier arrival carries no PC
+  to gsc_cta. The CTA is killed and reported correctly.
+* case:sys_exit_reuse: warps placed into slots freed by exited CTAs wait more
+  than 4,096 cycles for their first issue behind memory-bound warps, so the
+  watchdog reports them in a fault-free run. The starvation claim of the slice
+  scheduler does not get them in.
+* double_bit: the CTA is killed and reported 19 cycles after the read, but
+  register writebacks already in the pipes land in its slots after they were
+  freed, because gsc_exec has no kill input and gsc_cta does not wait for
+  them.
+* case:sys_collector and case:sys_collector@sbe: the three-source FMA kernel
+  gives collector stalls in 29.2% of issue cycles against the 5% target, and
+  a watchdog record.
+
+Missed targets
+--------------
+
+* Collector stalls of the three-source FMA kernel at the top level: 29.2%
+  against at most 5% (make test-top, case:sys_collector). The collector
+  testbench reaches 4.5% with its own stream (make unit-collector).
+* 400 MHz at the slow corner: see the first design weakness below.
+
 Features not built
 ------------------
 
@@ -39,3 +65,9 @@ Design weaknesses
 * Register writebacks of a killed CTA still in the pipes land in rows the CTA
   owns until it drains; they are harmless but not dropped.
 * The RAS block takes rst_ni without a synchronizer of its own.
+* After an LSU fault, gsc_decode keeps the halted warp's memory wait and
+  pending writes until its slot is placed again, so STATUS.quiesced and the
+  core idle bit stay low until then. gsc_cta ignores the busy bit of halted
+  warps, so completion is not affected.
+* The reduced build is linted and elaborated, but its top-level tests run
+  only in make test-top-long, which was not run.
