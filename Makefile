@@ -16,7 +16,7 @@ include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit model clean
 
-all: lint test elab
+all: lint elab test
 
 # Lint of both shipped builds; waivers sit in the sources with their reasons
 lint: lint-verilator lint-slang
