@@ -1,6 +1,7 @@
 // Greta-SC full file list, packages first
 rtl/pkg/gsc_pkg.sv
 rtl/pkg/gsc_secded_pkg.sv
+rtl/cta/gsc_cta_pkg.sv
 rtl/lsu/gsc_lsu_pkg.sv
 rtl/regfile/gsc_rf_pkg.sv
 rtl/common/gsc_fifo.sv

@@ -5,6 +5,7 @@
 // initialize the warps one per cycle.
 module gsc_cta_place
   import gsc_pkg::*;
+  import gsc_cta_pkg::*;
 #(
     parameter gsc_cfg_t Cfg = GscFullCfg
 ) (
@@ -69,29 +70,6 @@ module gsc_cta_place
     PlacePrep,
     PlaceInit
   } place_state_e;
-
-  // Lowest set bit
-  function automatic logic [1:0] first4(logic [3:0] vec);
-    logic [1:0] index;
-    index = '0;
-    for (int i = 3; i >= 0; i--) if (vec[i]) index = 2'(i);
-    return index;
-  endfunction
-
-  function automatic logic [2:0] first8(logic [7:0] vec);
-    logic [2:0] index;
-    index = '0;
-    for (int i = 7; i >= 0; i--) if (vec[i]) index = 3'(i);
-    return index;
-  endfunction
-
-  function automatic slot_t first32(logic [31:0] vec);
-    logic [1:0] group;
-    logic [3:0] group_any;
-    for (int g = 0; g < 4; g++) group_any[g] = |vec[8*g+:8];
-    group = first4(group_any);
-    return {group, first8(vec[8*group+:8])};
-  endfunction
 
   function automatic logic [NumRows-1:0] row_span(row_t base, logic [4:0] count);
     logic [NumRows-1:0] ones;

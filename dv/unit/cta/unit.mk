@@ -2,7 +2,7 @@
 UNIT_TESTS += unit-cta
 
 CTA_BUILD := $(BUILD)/unit/cta
-CTA_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/cta/gsc_cta_search.sv $(RTL)/cta/gsc_cta_place.sv \
+CTA_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/cta/gsc_cta_pkg.sv $(RTL)/cta/gsc_cta_search.sv $(RTL)/cta/gsc_cta_place.sv \
   $(RTL)/cta/gsc_cta_barrier.sv $(RTL)/cta/gsc_cta.sv dv/unit/cta/tb_cta.sv
 CTA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cta \
   -CFLAGS -O0 -j 2
