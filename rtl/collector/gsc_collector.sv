@@ -451,11 +451,12 @@ module gsc_collector
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The pipes take only the opcode, destination and immediate of the decode
-  function automatic ex_req_t pipe_request(slot_t slot, dec_t dec, lmask_t mask,
+  function automatic ex_req_t pipe_request(slot_t slot, cta_t cta, dec_t dec, lmask_t mask,
                                            lanes_t [NumSrcs-1:0] operand);
     ex_req_t request;
     request.valid = 1'b1;
     request.slot = slot;
+    request.cta = cta;
     request.op = dec.op;
     request.rd = dec.rd;
     request.wr_rd = dec.wr_rd;
@@ -486,15 +487,15 @@ module gsc_collector
   always_ff @(posedge clk) begin
     if (int_go) begin
       int_q <=
-          pipe_request(slot_q[int_coll], dec_q[int_coll], mask_q[int_coll], operand_now[int_coll]);
+          pipe_request(slot_q[int_coll], cta_q[int_coll], dec_q[int_coll], mask_q[int_coll], operand_now[int_coll]);
     end
     if (fma_go) begin
       fma_q <=
-          pipe_request(slot_q[fma_coll], dec_q[fma_coll], mask_q[fma_coll], operand_now[fma_coll]);
+          pipe_request(slot_q[fma_coll], cta_q[fma_coll], dec_q[fma_coll], mask_q[fma_coll], operand_now[fma_coll]);
     end
     if (sfu_go) begin
       sfu_q <=
-          pipe_request(slot_q[sfu_coll], dec_q[sfu_coll], mask_q[sfu_coll], operand_now[sfu_coll]);
+          pipe_request(slot_q[sfu_coll], cta_q[sfu_coll], dec_q[sfu_coll], mask_q[sfu_coll], operand_now[sfu_coll]);
     end
   end
 

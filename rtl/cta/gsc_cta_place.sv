@@ -130,6 +130,7 @@ module gsc_cta_place
 
   warp_t [ListDepth-1:0] list_warp;
   gang_e [ListDepth-1:0] list_gang;
+  smask_t [ListDepth-1:0] list_members;
 
   // Search results
   logic [2:0] unit_q;
@@ -465,6 +466,7 @@ module gsc_cta_place
                 row_count: row_count,
                 tid_base: tid_t'({init_index, 3'b000}),
                 gang: list_gang[init_index],
+                members: list_members[init_index],
                 policy: policy
             };
             warp_seen[init_warp[6:5]][init_warp[4:0]] <= 1'b0;
@@ -522,6 +524,7 @@ module gsc_cta_place
           warp_row[s][slot] <= pick_row_q[s];
           list_warp[member] <= warp_id(2'(s), slot);
           list_gang[member] <= gang;
+          list_members[member] <= pick_slices_q;
         end
       end
     end

@@ -17,6 +17,7 @@ module gsc_exec_tag #(
   typedef struct packed {
     logic   valid;
     slot_t  slot;
+    cta_t   cta;
     reg_t   rd;
     lmask_t mask;
   } tag_t;
@@ -30,6 +31,7 @@ module gsc_exec_tag #(
       tag_q[0] <= '{
           valid: req_i.valid && req_i.wr_rd,
           slot: req_i.slot,
+          cta: req_i.cta,
           rd: req_i.rd,
           mask: req_i.mask
       };
@@ -42,6 +44,7 @@ module gsc_exec_tag #(
   assign wb_o = '{
           valid: tag_q[Depth-1].valid,
           slot: tag_q[Depth-1].slot,
+          cta: tag_q[Depth-1].cta,
           rd: tag_q[Depth-1].rd,
           mask: tag_q[Depth-1].mask,
           data: data_i,

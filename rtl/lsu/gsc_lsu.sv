@@ -345,6 +345,7 @@ module gsc_lsu
     for (int slice = 0; slice < MaxSlices; slice++) begin
       wb_o[slice].valid = wb_busy && wb_pending[slice] && !killed[wb_hold.cta];
       wb_o[slice].slot = wb_hold.slot;
+      wb_o[slice].cta = wb_hold.cta;
       wb_o[slice].rd = wb_hold.rd;
       wb_o[slice].mask = wb_hold.mask[slice*Lanes+:Lanes];
       wb_o[slice].data = wb_hold.data[slice*Lanes+:Lanes];

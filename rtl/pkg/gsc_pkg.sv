@@ -91,6 +91,8 @@ package gsc_pkg;
   typedef logic [CodeBits-1:0] code_t;
   typedef logic [9:0] tid_t;
   typedef logic [10:0] tcount_t;  // 1 to 1,024
+  typedef logic [MaxSlots-1:0] slot_vec_t;
+  typedef logic [MaxCtas-1:0] cta_vec_t;
 
   function automatic warp_t warp_id(slice_t slice, slot_t slot);
     return {slice, slot};
@@ -452,6 +454,7 @@ package gsc_pkg;
     logic [4:0] row_count;  // ceil(R/4), 1 to 16
     tid_t       tid_base;   // thread index of lane 0
     gang_e      gang;
+    smask_t     members;    // slices of the gang's members, or the warp's own slice
     policy_t    policy;
   } warp_init_t;
 
@@ -544,6 +547,7 @@ package gsc_pkg;
   typedef struct packed {
     logic valid;
     slot_t slot;
+    cta_t cta;
     op_e op;
     reg_t rd;
     logic wr_rd;
@@ -557,6 +561,7 @@ package gsc_pkg;
   typedef struct packed {
     logic   valid;
     slot_t  slot;
+    cta_t   cta;
     reg_t   rd;
     lmask_t mask;
     lanes_t data;
