@@ -22,6 +22,7 @@ TOP_VFLAGS := --cc --exe --build -j $(JOBS) $(TOP_SPEED_FLAGS) --assert -Wno-fat
   --x-assign unique --x-initial unique +define+GSC_FAULT_INJECT --top-module gsc_tb_top \
   -CFLAGS "-std=c++17 -I$(DV_DIR) -I$(DV_DIR)/harness -I$(DV_DIR)/tests" \
   -CFLAGS '-DGSC_CASES_DIR=\"$(DV_DIR)/tests/cases\"'
+TOP_VFLAGS += dv/tb/gsc_coll_probe.sv dv/tb/gsc_sched_probe.sv dv/tb/gsc_ord_probe.sv
 
 .PHONY: build-top build-top-reduced test-top test-top-long test-harness
 
