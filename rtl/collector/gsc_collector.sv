@@ -3,6 +3,8 @@
 // arbiter, checks ECC on every lane and latches the operands. A complete
 // collector dispatches to its pipe after reserving a write-queue entry, or
 // waits for the ordered path when it holds a memory or control instruction.
+// A consumed double-bit error poisons the collector, which then sends and
+// writes nothing and stays occupied until its CTA is dead.
 module gsc_collector
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -21,6 +23,8 @@ module gsc_collector
     /* verilator lint_on UNUSEDSIGNAL */
     input  cta_info_t  [ MaxCtas-1:0]                  cta_info_i,
     input  kill_t                                      kill_i,
+    input  cta_vec_t                                   cta_dead_i,
+    output slot_vec_t                                  busy_slots_o,
     output ord_req_t                                   ord_req_o,
     input  ord_gnt_t                                   ord_gnt_i,
     output ord_lane_t                                  ord_lane_o,
@@ -72,6 +76,7 @@ module gsc_collector
   // Collector state
   logic [Colls-1:0] busy_q;
   logic [Colls-1:0] drop_q;
+  logic [Colls-1:0] poison_q;
   slot_t [Colls-1:0] slot_q;
   split_t [Colls-1:0] split_q;
   pc_t [Colls-1:0] pc_q;
@@ -405,8 +410,8 @@ module gsc_collector
 
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
-      kill_hit[coll] = kill_i.valid & (cta_q[coll] == kill_i.cta);
-      ready[coll] = busy_q[coll] & ~drop_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
+      kill_hit[coll] = (kill_i.valid & (cta_q[coll] == kill_i.cta)) | cta_dead_i[cta_q[coll]];
+      ready[coll] = busy_q[coll] & ~drop_q[coll] & ~poison_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
                   & ~(|(waiting_q[coll] & ~arrived[coll]));
       int_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeInt)
                      & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0));
@@ -587,6 +592,7 @@ module gsc_collector
     if (!rst_ni) begin
       busy_q <= '0;
       drop_q <= '0;
+      poison_q <= '0;
       pending_q <= '0;
       inflight_q <= '0;
       waiting_q <= '0;
@@ -608,24 +614,30 @@ module gsc_collector
       end
       waiting_q <= waiting_q & ~arrived;
 
-      // Kill and uncorrectable errors drop the instruction
+      // An uncorrectable error poisons the instruction. The collector keeps
+      // it, so that the warp cannot present a later ordered instruction to a
+      // gang whose other members still hold this one, and the kill frees it.
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (result_fatal[bank]) begin
+          poison_q[result[bank].tag.coll] <= 1'b1;
+          pending_q[result[bank].tag.coll] <= '0;
+        end
+      end
       for (int coll = 0; coll < Colls; coll++) begin
-        if (release_coll[coll]) drop_q[coll] <= 1'b0;
+        if (release_coll[coll]) begin
+          drop_q[coll]   <= 1'b0;
+          poison_q[coll] <= 1'b0;
+        end
         if (busy_q[coll] && kill_hit[coll]) begin
           drop_q[coll] <= 1'b1;
           pending_q[coll] <= '0;
-        end
-      end
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (result_fatal[bank]) begin
-          drop_q[result[bank].tag.coll] <= 1'b1;
-          pending_q[result[bank].tag.coll] <= '0;
         end
       end
 
       // Allocation: every busy collector is older than the new one
       if (issue_take) begin
         drop_q[alloc] <= 1'b0;
+        poison_q[alloc] <= 1'b0;
         pending_q[alloc] <= issue_need;
         inflight_q[alloc] <= '0;
         waiting_q[alloc] <= issue_use;
@@ -669,6 +681,31 @@ module gsc_collector
 
   assign coll_free_o = coll_free_q;
 
+  // Slot presence, registered. The dispatch registers count as well.
+  slot_vec_t busy_slots_d;
+  slot_vec_t busy_slots_q;
+
+  always_comb begin
+    busy_slots_d = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      if (busy_q[coll]) busy_slots_d[slot_q[coll]] = 1'b1;
+    end
+    if (int_valid_q) busy_slots_d[int_q.slot] = 1'b1;
+    if (fma_valid_q) busy_slots_d[fma_q.slot] = 1'b1;
+    if (sfu_valid_q) busy_slots_d[sfu_q.slot] = 1'b1;
+    if (ord_valid_q) busy_slots_d[ord_lane_q.slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_slots_q <= '0;
+    end else begin
+      busy_slots_q <= busy_slots_d;
+    end
+  end
+
+  assign busy_slots_o = busy_slots_q;
+
   always_comb begin
     for (int coll = 0; coll < 8; coll++) begin
       coll_src_o[coll].busy = busy_q[coll];
@@ -711,6 +748,10 @@ module gsc_collector
       kill_i.valid, 2
   ) |-> ord_go)
   else $error("gsc_collector: slice %0d granted slot has no ordered instruction", Slice);
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_poison_check
+    assert property (@(posedge clk) disable iff (!rst_ni) poison_q[coll] && release_coll[coll] |-> drop_q[coll])
+    else $error("gsc_collector: slice %0d collector %0d left poisoned before its CTA died", Slice, coll);
+  end
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_valid_q |-> !$past(sfu_valid_q))
   else $error("gsc_collector: slice %0d back-to-back SFU dispatch", Slice);
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check

@@ -2,6 +2,8 @@
 // Writebacks from the pipes were reserved at dispatch and always find room,
 // the LSU has its own share of every queue. The collector's arbiter decides
 // which access each bank makes, and the bank executes it one cycle later.
+// Writes of a dead CTA are dropped at the bank, and busy_slots_o tells the CTA
+// unit which warp slots still have a write queued or in a read-merge-write.
 module gsc_regfile
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -18,6 +20,12 @@ module gsc_regfile
     output logic                                      lsu_wb_ready_o,
     input  rf_clear_t                                 rf_clear_i,
     output logic                                      rf_clear_done_o,
+    input  cta_vec_t                                  cta_dead_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ownership check reads warp initialization
+    input  warp_init_t                                warp_init_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output slot_vec_t                                 busy_slots_o,
     output sb_clear_t [NumBanks-1:0]                  sb_clear_o,
     output wb_t       [NumBanks-1:0]                  wr_obs_o,
     input  rf_cmd_t   [NumBanks-1:0]                  rf_cmd_i,
@@ -41,6 +49,15 @@ module gsc_regfile
   logic [NumBanks-1:0][LsuCountBits-1:0] lsu_count;
   logic lsu_ready_q;
 
+  slot_vec_t [NumBanks-1:0] queue_slots;
+  logic [NumBanks-1:0] rmw_busy;
+  slot_t [NumBanks-1:0] rmw_slot;
+  logic [NumBanks-1:0] bank_write;
+  wq_entry_t [NumBanks-1:0] bank_write_entry;
+  logic [NumBanks-1:0] bank_scrub;
+  row_t [NumBanks-1:0] bank_scrub_row;
+  slot_vec_t busy_slots_q;
+
   rf_clear_t clear_q;
   logic [Rows-1:0] clear_rows;
   logic clear_done_q;
@@ -56,6 +73,7 @@ module gsc_regfile
       source_push[port] = source[port].valid;
       source_bank[port] = bank_of(source[port].slot, source[port].rd);
       source_entry[port].slot = source[port].slot;
+      source_entry[port].cta = source[port].cta;
       source_entry[port].rd = source[port].rd;
       source_entry[port].row = row_of(row_base_i[source[port].slot], source[port].rd);
       source_entry[port].mask = source[port].mask;
@@ -83,7 +101,8 @@ module gsc_regfile
         .push_data_i(source_entry),
         .pop_i      (pop[bank]),
         .head_o     (head[bank]),
-        .count_o    (wq_count_o[bank])
+        .count_o    (wq_count_o[bank]),
+        .slots_o    (queue_slots[bank])
     );
 
     gsc_rf_bank #(
@@ -96,9 +115,16 @@ module gsc_regfile
         .pop_o       (pop[bank]),
         .clear_i     (clear_q.valid),
         .clear_rows_i(clear_rows),
+        .cta_dead_i  (cta_dead_i),
         .rd_data_o   (rd_data_o[bank]),
         .obs_o       (wr_obs_o[bank]),
-        .sb_clear_o  (sb_clear_o[bank])
+        .sb_clear_o  (sb_clear_o[bank]),
+        .write_o     (bank_write[bank]),
+        .write_entry_o(bank_write_entry[bank]),
+        .scrub_write_o(bank_scrub[bank]),
+        .scrub_row_o (bank_scrub_row[bank]),
+        .rmw_busy_o  (rmw_busy[bank]),
+        .rmw_slot_o  (rmw_slot[bank])
     );
 
     assign wq_head_partial_o[bank] = ~(&head[bank].mask);
@@ -143,6 +169,30 @@ module gsc_regfile
 
   assign lsu_wb_ready_o = lsu_ready_q;
 
+  // Slot presence, registered. Writebacks arriving this cycle count too.
+  slot_vec_t busy_slots_d;
+
+  always_comb begin
+    busy_slots_d = '0;
+    for (int port = 0; port < WqPorts; port++) begin
+      if (source_push[port]) busy_slots_d[source[port].slot] = 1'b1;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      busy_slots_d |= queue_slots[bank];
+      if (rmw_busy[bank]) busy_slots_d[rmw_slot[bank]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_slots_q <= '0;
+    end else begin
+      busy_slots_q <= busy_slots_d;
+    end
+  end
+
+  assign busy_slots_o = busy_slots_q;
+
   // Row clear
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,6 +219,43 @@ module gsc_regfile
       lsu_wb_i
   ))
   else $error("gsc_regfile: unknown LSU writeback");
+
+  // Row ownership. A row is written only by a write of the slot whose CTA
+  // owns it, or by a scrub of that row, which keeps every good codeword.
+  cta_t [MaxSlots-1:0] owner_slot_cta;
+  cta_t [Rows-1:0] owner_row_cta;
+  logic [Rows-1:0] owner_row_known;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_slot_cta <= '0;
+      owner_row_cta <= '0;
+      owner_row_known <= '0;
+    end else if (warp_init_i.valid && warp_init_i.warp[6:5] == slice_t'(Slice)) begin
+      owner_slot_cta[warp_init_i.warp[4:0]] <= warp_init_i.cta;
+      for (int row = 0; row < Rows; row++) begin
+        if (row >= int'(warp_init_i.row_base) && row < int'(warp_init_i.row_base) + int'(warp_init_i.row_count))
+        begin
+          owner_row_cta[row] <= warp_init_i.cta;
+          owner_row_known[row] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_owner_check
+    // Rows not given to any warp since reset have no owner to compare with
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     bank_write[bank] && owner_row_known[bank_write_entry[bank].row]
+                     |-> bank_write_entry[bank].cta == owner_slot_cta[bank_write_entry[bank].slot]
+                         && owner_row_cta[bank_write_entry[bank].row] == bank_write_entry[bank].cta)
+    else $error("gsc_regfile: slice %0d bank %0d row %0d written by slot %0d of CTA %0d, not its owner",
+                Slice, bank, bank_write_entry[bank].row, bank_write_entry[bank].slot, bank_write_entry[bank].cta);
+    assert property (@(posedge clk) disable iff (!rst_ni) bank_scrub[bank] |-> !bank_write[bank])
+    else $error("gsc_regfile: slice %0d bank %0d scrub of row %0d met a queue write", Slice, bank,
+                bank_scrub_row[bank]);
+  end
+
   for (genvar port = 0; port < WqPorts - 1; port++) begin : g_pipe_check
     assert property (@(posedge clk) disable iff (!rst_ni) source[port].valid |-> !$isunknown(
         source[port]

@@ -1,7 +1,8 @@
 // One register-file bank, a single-port array of eight SECDED codewords per
 // row. It executes the access granted by the collector's arbiter in the cycle
 // after the grant. A partial write and a scrub are locked sequences, and the
-// arbiter keeps the port free for their later cycles.
+// arbiter keeps the port free for their later cycles. A write of a dead CTA
+// is popped from the queue but never reaches the array.
 module gsc_rf_bank
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -16,9 +17,16 @@ module gsc_rf_bank
     output logic                 pop_o,
     input  logic                 clear_i,
     input  logic      [Rows-1:0] clear_rows_i,
+    input  cta_vec_t             cta_dead_i,
     output code_row_t            rd_data_o,
     output wb_t                  obs_o,
-    output sb_clear_t            sb_clear_o
+    output sb_clear_t            sb_clear_o,
+    output logic                 write_o,
+    output wq_entry_t            write_entry_o,
+    output logic                 scrub_write_o,
+    output row_t                 scrub_row_o,
+    output logic                 rmw_busy_o,
+    output slot_t                rmw_slot_o
 );
 
   localparam int unsigned RowBits = $clog2(Rows);
@@ -41,6 +49,9 @@ module gsc_rf_bank
   logic partial_start;
   logic scrub_start;
   logic scrub_commit;
+
+  logic full_commit;
+  logic rmw_commit;
 
   logic rmw_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +89,11 @@ module gsc_rf_bank
   assign scrub_commit = scrub_write_q & (|scrub_fix_q);
   assign pop_o = write_cmd;
 
+  // Writes of a killed CTA are dropped at the array, the read of a partial
+  // write still happens so that the lock timing is the same for every write
+  assign full_commit = full_write & ~cta_dead_i[head_i.cta];
+  assign rmw_commit = rmw_q & ~cta_dead_i[hold_q.cta];
+
   // Lane encoders, shared by queue writes and scrub rewrites
   assign encode_data = scrub_write_q ? scrub_data_q : head_i.data;
 
@@ -99,7 +115,7 @@ module gsc_rf_bank
   // Array port
   always_comb begin
     ram_req = read_cmd | write_cmd | scrub_start | rmw_q | scrub_commit;
-    ram_we  = full_write | rmw_q | scrub_commit;
+    ram_we  = full_commit | rmw_commit | scrub_commit;
     if (rmw_q) ram_addr = hold_q.row;
     else if (scrub_write_q) ram_addr = scrub_row_q;
     else if (write_cmd) ram_addr = head_i.row;
@@ -172,10 +188,11 @@ module gsc_rf_bank
       obs_q <= '0;
       sb_clear_q <= '0;
     end else begin
-      obs_q.valid <= full_write | rmw_q;
+      obs_q.valid <= full_commit | rmw_commit;
       sb_clear_q.valid <= (full_write & head_i.sb_clear) | (rmw_q & hold_q.sb_clear);
       if (full_write || rmw_q) begin
         obs_q.slot <= rmw_q ? hold_q.slot : head_i.slot;
+        obs_q.cta <= rmw_q ? hold_q.cta : head_i.cta;
         obs_q.rd <= rmw_q ? hold_q.rd : head_i.rd;
         obs_q.mask <= rmw_q ? hold_q.mask : head_i.mask;
         obs_q.data <= rmw_q ? hold_q.data : head_i.data;
@@ -188,6 +205,15 @@ module gsc_rf_bank
 
   assign obs_o = obs_q;
   assign sb_clear_o = sb_clear_q;
+
+  // Array writes, for the ownership check
+  assign write_o = full_commit | rmw_commit;
+  assign write_entry_o = rmw_q ? hold_q : head_i;
+  assign scrub_write_o = scrub_commit;
+  assign scrub_row_o = scrub_row_q;
+
+  assign rmw_busy_o = rmw_q;
+  assign rmw_slot_o = hold_q.slot;
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */

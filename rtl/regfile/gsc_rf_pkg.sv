@@ -43,6 +43,7 @@ package gsc_rf_pkg;
 
   typedef struct packed {
     slot_t  slot;
+    cta_t   cta;
     reg_t   rd;
     row_t   row;
     lmask_t mask;

@@ -9,7 +9,8 @@ module gsc_rf_wqueue
     input  wq_entry_t [    WqPorts-1:0] push_data_i,
     input  logic                        pop_i,
     output wq_entry_t                   head_o,
-    output logic      [WqCountBits-1:0] count_o
+    output logic      [WqCountBits-1:0] count_o,
+    output slot_vec_t                   slots_o
 );
 
   localparam int unsigned PtrBits = $clog2(WqDepth);
@@ -50,6 +51,17 @@ module gsc_rf_wqueue
 
   assign head_o  = entries[read_ptr];
   assign count_o = count;
+
+  // Slots with an entry between the pointers
+  logic [WqDepth-1:0][PtrBits-1:0] offset;
+
+  always_comb begin
+    slots_o = '0;
+    for (int entry = 0; entry < WqDepth; entry++) begin
+      offset[entry] = PtrBits'(entry) - read_ptr;
+      if ({1'b0, offset[entry]} < count) slots_o[entries[entry].slot] = 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */

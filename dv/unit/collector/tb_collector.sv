@@ -6,7 +6,8 @@ module tb_collector;
 
   localparam gsc_cfg_t Cfg = GscFullCfg;
   localparam int Slice = 0;
-  localparam int NumWarps = 8;
+  localparam int NumWarps = 12;
+  localparam int TrafficWarps = 8;
   localparam int RowsPerWarp = 16;
   localparam int RandomCycles = 12000;
   localparam int StreamCycles = 6000;
@@ -30,6 +31,9 @@ module tb_collector;
   warp_init_t warp_init;
   cta_info_t [MaxCtas-1:0] cta_info;
   kill_t kill;
+  cta_vec_t cta_dead;
+  slot_vec_t coll_busy_slots;
+  slot_vec_t rf_busy_slots;
   ord_req_t ord_req;
   ord_gnt_t ord_gnt;
   ord_lane_t ord_lane;
@@ -60,6 +64,17 @@ module tb_collector;
 
   always #5 clk = ~clk;
 
+  // Dead CTA slots, as the CTA unit keeps them: set by the kill, cleared
+  // when a warp of the slot is placed again
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      cta_dead <= #1 '0;
+    end else begin
+      if (warp_init.valid) cta_dead[warp_init.cta] <= #1 1'b0;
+      if (kill.valid) cta_dead[kill.cta] <= #1 1'b1;
+    end
+  end
+
   gsc_collector #(
       .Cfg  (Cfg),
       .Slice(Slice)
@@ -72,6 +87,8 @@ module tb_collector;
       .warp_init_i      (warp_init),
       .cta_info_i       (cta_info),
       .kill_i           (kill),
+      .cta_dead_i       (cta_dead),
+      .busy_slots_o     (coll_busy_slots),
       .ord_req_o        (ord_req),
       .ord_gnt_i        (ord_gnt),
       .ord_lane_o       (ord_lane),
@@ -103,6 +120,9 @@ module tb_collector;
       .lsu_wb_ready_o   (lsu_ready),
       .rf_clear_i       (rf_clear),
       .rf_clear_done_o  (rf_clear_done),
+      .cta_dead_i       (cta_dead),
+      .warp_init_i      (warp_init),
+      .busy_slots_o     (rf_busy_slots),
       .sb_clear_o       (sb_clear),
       .wr_obs_o         (wr_obs),
       .rf_cmd_i         (rf_cmd),
@@ -281,6 +301,12 @@ module tb_collector;
   int count_unconsumed = 0;
   int count_injected = 0;
   int count_kill_req = 0;
+  int count_dropped = 0;
+  int dead_landed = 0;
+  cta_vec_t dead_at_write = '0;
+  slot_vec_t held_prior = '0;
+  slot_vec_t held_last = '0;
+  slot_vec_t queued_last = '0;
   int last_progress = 0;
   int scrub_writes = 0;
   int bank_idle[NumBanks];
@@ -500,13 +526,14 @@ module tb_collector;
           "%s dispatched for a killed CTA", name));
     check(
         request.op == entry.issue.dec.op && request.mask == entry.issue.mask
-          && request.wr_rd == entry.issue.dec.wr_rd,
+          && request.wr_rd == entry.issue.dec.wr_rd && int'(request.cta) == warp_cta[request.slot],
         $sformatf("%s request fields of slot %0d r%0d", name, request.slot, request.rd));
     check(operands_match(entry, request.mask, request.a, request.b, request.c, 1), $sformatf(
           "%s operands of slot %0d r%0d", name, request.slot, request.rd));
     wb = '0;
     wb.valid = 1'b1;
     wb.slot = request.slot;
+    wb.cta = request.cta;
     wb.rd = request.rd;
     wb.mask = request.mask;
     wb.sb_clear = 1'b1;
@@ -547,6 +574,7 @@ module tb_collector;
       piece.wb = '0;
       piece.wb.valid = 1'b1;
       piece.wb.slot = ord_lane.slot;
+      piece.wb.cta = ord_lane.cta;
       piece.wb.rd = ord_lane.dec.rd;
       for (int lane = 0; lane < Lanes; lane++) begin
         piece.wb.data[lane] = ord_lane.a[lane] ^ 32'h5a5a_0000 ^ word_t'(lane);
@@ -571,14 +599,30 @@ module tb_collector;
     bank_expect[bank_index(wb.slot, wb.rd)].push_back(wb);
   endtask
 
+  // A write of a dead CTA is dropped at the bank, so queued writes of dead
+  // warps may leave the front of the expected queue without a commit
   task automatic observe_commits();
     for (int bank = 0; bank < NumBanks; bank++) begin
       wb_t expected;
-      if (sb_clear[bank].valid) begin
+      if (sb_clear[bank].valid && warp_dead[sb_clear[bank].slot] && !wr_obs[bank].valid) begin
+        count_dropped++;
+        if (bank_expect[bank].size() != 0 && bank_expect[bank][0].slot == sb_clear[bank].slot
+            && bank_expect[bank][0].rd == sb_clear[bank].rd)
+          void'(bank_expect[bank].pop_front());
+      end else if (sb_clear[bank].valid) begin
         check(
             wr_obs[bank].valid && wr_obs[bank].sb_clear && sb_clear[bank].slot == wr_obs[bank].slot
               && sb_clear[bank].rd == wr_obs[bank].rd,
             "scoreboard clear without its write");
+      end
+      if (wr_obs[bank].valid) begin
+        check(!dead_at_write[warp_cta[wr_obs[bank].slot]],
+              $sformatf("bank %0d committed a write of a dead CTA", bank));
+        while (bank_expect[bank].size() != 0 && warp_dead[bank_expect[bank][0].slot]
+               && !(bank_expect[bank][0] == wr_obs[bank])) begin
+          void'(bank_expect[bank].pop_front());
+          count_dropped++;
+        end
       end
       if (!wr_obs[bank].valid) continue;
       count_commit++;
@@ -634,7 +678,7 @@ module tb_collector;
   endfunction
 
   task automatic inject_single();
-    int slot = rand_range(0, NumWarps - 1);
+    int slot = rand_range(0, TrafficWarps - 1);
     int register_index = rand_range(0, 23);
     int bank = bank_index(slot, register_index);
     int row = row_index(slot, register_index);
@@ -707,7 +751,7 @@ module tb_collector;
         if (phase == PhaseRandom && random_bit(85)) begin
           for (int attempt = 0; attempt < 4; attempt++) begin
             issue_t candidate;
-            candidate = random_issue(rand_range(0, NumWarps - 1));
+            candidate = random_issue(rand_range(0, TrafficWarps - 1));
             if (!warp_dead[candidate.slot] && !hazard(candidate, taken, taken_valid)) begin
               next = candidate;
               break;
@@ -716,7 +760,7 @@ module tb_collector;
         end else if (phase == PhaseStream) begin
           for (int attempt = 0; attempt < 8; attempt++) begin
             issue_t candidate;
-            candidate = stream_issue_for(rand_range(0, NumWarps - 1));
+            candidate = stream_issue_for(rand_range(0, TrafficWarps - 1));
             if (!warp_dead[candidate.slot] && !hazard(candidate, taken, taken_valid)) begin
               next = candidate;
               break;
@@ -785,6 +829,33 @@ module tb_collector;
         if (has_work && rf_cmd[bank].op == RfIdle) bank_idle[bank]++;
         else bank_idle[bank] = 0;
         check(bank_idle[bank] < 4, $sformatf("bank %0d idle with work waiting", bank));
+      end
+
+      // The bank wrote in the cycle before its commit shows
+      dead_at_write = cta_dead;
+
+      // Presence: a slot with an instruction held since the last cycle, or a
+      // write still to commit, must show busy in the registered vectors
+      begin
+        slot_vec_t held;
+        slot_vec_t queued;
+        held = '0;
+        queued = '0;
+        foreach (pipe_expect[key]) held[key/64] = 1'b1;
+        foreach (ord_expect[key]) held[key] = 1'b1;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          foreach (bank_expect[bank][index]) queued[bank_expect[bank][index].slot] = 1'b1;
+        end
+        for (int slot = 0; slot < NumWarps; slot++) begin
+          if (warp_dead[slot]) continue;
+          check(!(held_prior[slot] && held_last[slot]) || coll_busy_slots[slot],
+                $sformatf("slot %0d holds a collector but shows idle", slot));
+          check(!queued_last[slot] || rf_busy_slots[slot],
+                $sformatf("slot %0d has a write queued but shows idle", slot));
+        end
+        held_prior = held_last;
+        held_last = held;
+        queued_last = queued;
       end
 
       // Progress: nothing may sit in a collector for long
@@ -975,6 +1046,7 @@ module tb_collector;
     wb = '0;
     wb.valid = 1'b1;
     wb.slot = slot_t'(slot);
+    wb.cta = cta_t'(warp_cta[slot]);
     wb.rd = reg_t'(register_index);
     wb.mask = 8'h0f;
     wb.sb_clear = 1'b1;
@@ -1030,7 +1102,8 @@ module tb_collector;
     check(syndrome_of(stored[1]) == '0, "single and double: lane 1 not scrubbed");
     check(stored[6] == raw_double, "single and double: scrub touched the double-bit lane");
 
-    // With lane 6 active the instruction is dropped and its CTA killed
+    // With lane 6 active the instruction is poisoned. It holds its collector,
+    // writes nothing and leaves its destination pending until the kill.
     dec.rd = reg_t'(register_index + 2);
     directed_queue.push_back(make_issue(slot, dec, '1));
     directed_die.push_back(1);
@@ -1040,6 +1113,8 @@ module tb_collector;
     check(kill_seen[warp_cta[slot]], "single and double: no kill request for the CTA");
     check(pipe_expect.exists(pipe_key(slot, register_index + 2)),
           "single and double: dropped instruction left");
+    check(coll_busy && coll_busy_slots[slot], "single and double: poisoned collector released before the kill");
+    check(reg_pending[slot][register_index+2], "single and double: poisoned destination written");
     pipe_expect.delete(pipe_key(slot, register_index + 2));
     warp_dead[slot] = 1;
     warp_dead[slot^1] = 1;
@@ -1049,6 +1124,94 @@ module tb_collector;
     @(posedge clk);
     kill <= #1'0;
     drain(2000);
+    check(reg_pending[slot][register_index+2], "single and double: poisoned destination written after the kill");
+    check(!coll_busy_slots[slot] && !rf_busy_slots[slot], "single and double: slot still present after the kill");
+  endtask
+
+  // A store whose data has a consumed double-bit error is never presented to
+  // the ordered path. Its collector stays taken until the CTA is dead.
+  task automatic directed_poison_ordered();
+    dec_t dec;
+    int slot = 6;
+    int register_index = 33;
+    int bank = bank_index(slot, register_index);
+    int row = row_index(slot, register_index);
+    int uncorrected_before;
+    bit presented;
+    write_reg(slot, register_index, 32'h6600_0000);
+    uncorrected_before = count_uncorrected;
+    flip_bit(bank, row, 2 * CodeBits + 5);
+    flip_bit(bank, row, 2 * CodeBits + 30);
+    dec = base_dec(OpStg, PipeMem);
+    {dec.use_ra, dec.use_rb} = 2'b11;
+    dec.ra = 0;
+    dec.rb = reg_t'(register_index);
+    dec.imm = 32'h40;
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(1);
+    presented = 0;
+    repeat (80) begin
+      @(posedge clk);
+      if (ord_req.ready[slot] || (ord_lane.valid && ord_lane.slot == slot_t'(slot))) presented = 1;
+    end
+    check(!presented, "poisoned store: presented to the ordered path");
+    check(count_uncorrected == uncorrected_before + 1, "poisoned store: uncorrectable record missing");
+    check(kill_seen[warp_cta[slot]], "poisoned store: no kill request for the CTA");
+    check(ord_expect.exists(slot), "poisoned store: left the collectors");
+    check(coll_busy_slots[slot], "poisoned store: slot shows idle while its collector is held");
+    ord_expect.delete(slot);
+    ord_inflight[slot] = 0;
+    warp_dead[slot] = 1;
+    warp_dead[slot^1] = 1;
+    kill_cycle[slot] = cycle;
+    kill_cycle[slot^1] = cycle;
+    kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+    @(posedge clk);
+    kill <= #1'0;
+    drain(2000);
+    check(!coll_busy_slots[slot] && !coll_busy, "poisoned store: collector not freed by the kill");
+  endtask
+
+  // Writes already in the pipes when their CTA dies are dropped at the banks
+  task automatic directed_dead_writes();
+    dec_t dec;
+    int slot = 10;
+    int commits_before;
+    int dropped_before = count_dropped;
+    for (int index = 0; index < 6; index++) begin
+      write_reg(slot + (index % 2), 52 + index, 32'h5200_0000 + 32'(index));
+    end
+    commits_before = count_commit;
+    for (int index = 0; index < 6; index++) begin
+      dec = base_dec(OpMovi, PipeInt);
+      {dec.imm_b, dec.wr_rd} = 2'b11;
+      dec.rd = reg_t'(52 + index);
+      dec.imm = 32'hdead_0000 + 32'(index);
+      directed_queue.push_back(make_issue(slot + (index % 2), dec, '1));
+      directed_die.push_back(0);
+    end
+    // Kill as soon as the last one has dispatched, while writebacks are in flight
+    while (directed_queue.size() != 0 || pipe_expect.size() != 0) @(posedge clk);
+    kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+    warp_dead[slot] = 1;
+    warp_dead[slot+1] = 1;
+    kill_cycle[slot] = cycle;
+    kill_cycle[slot+1] = cycle;
+    @(posedge clk);
+    kill <= #1'0;
+    drain(2000);
+    check(!rf_busy_slots[slot] && !rf_busy_slots[slot+1], "dead writes: slots still present");
+    for (int index = 0; index < 6; index++) begin
+      int register_index = 52 + index;
+      int owner = slot + (index % 2);
+      code_row_t stored = ram_row(bank_index(owner, register_index), row_index(owner, register_index));
+      check(stored[0][31:0] == 32'h5200_0000 + 32'(index) || stored[0][31:0] == 32'hdead_0000 + 32'(index),
+            "dead writes: row holds neither value");
+      if (stored[0][31:0] == 32'hdead_0000 + 32'(index)) dead_landed++;
+    end
+    $display("dead writes: %0d of 6 landed before the kill, %0d commits, %0d writes dropped", dead_landed,
+             count_commit - commits_before, count_dropped);
+    check(count_dropped > dropped_before, "dead writes: no write was dropped");
   endtask
 
   // A kill drops the collectors of its CTA
@@ -1114,6 +1277,9 @@ module tb_collector;
     end
     last_gnt_slot = -1;
     pending_gnt_slot = -1;
+    held_prior = '0;
+    held_last = '0;
+    queued_last = '0;
     sfu_free_cycle = 0;
     issue <= #1'0;
     ord_gnt <= #1'0;
@@ -1198,6 +1364,8 @@ module tb_collector;
     directed_partial_vs_scrub(2);
     directed_partial_vs_scrub(5);
     directed_single_double();
+    directed_poison_ordered();
+    directed_dead_writes();
     directed_kill();
 
     // Read everything back and compare the arrays
@@ -1207,6 +1375,12 @@ module tb_collector;
     check(pipe_expect.size() == 0 && ord_expect.size() == 0,
           "instructions issued but never dispatched");
     for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int index = bank_expect[bank].size() - 1; index >= 0; index--) begin
+        if (warp_dead[bank_expect[bank][index].slot]) begin
+          bank_expect[bank].delete(index);
+          count_dropped++;
+        end
+      end
       check(bank_expect[bank].size() == 0, $sformatf("bank %0d lost writes", bank));
     end
     check_arrays(2, 30);
