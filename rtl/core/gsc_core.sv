@@ -60,6 +60,9 @@ module gsc_core
   logic l1_inv_done;
   logic inv_done;
   kill_t kill;
+  cta_vec_t cta_dead;
+  slot_vec_t [MaxSlices-1:0] coll_busy_slots;
+  slot_vec_t [MaxSlices-1:0] rf_busy_slots;
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
@@ -173,6 +176,17 @@ module gsc_core
 
   assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
       | coll_kill_req[2] | coll_kill_req[3];
+  // Dead CTA slots, from the kill until the slot is placed again. This stands
+  // in for the dead vector of the CTA unit until that unit drives it.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cta_dead <= '0;
+    end else begin
+      if (warp_init.valid) cta_dead[warp_init.cta] <= 1'b0;
+      if (kill.valid) cta_dead[kill.cta] <= 1'b1;
+    end
+  end
+
   // Each cache may answer at its own time; hold each answer until the
   // request drops
   logic icache_inv_seen;
@@ -395,6 +409,8 @@ module gsc_core
           .warp_init_i      (warp_init),
           .cta_info_i       (cta_info),
           .kill_i           (kill),
+          .cta_dead_i       (cta_dead),
+          .busy_slots_o     (coll_busy_slots[slice]),
           .ord_req_o        (ord_req[slice]),
           .ord_gnt_i        (ord_gnt),
           .ord_lane_o       (ord_lane[slice]),
@@ -426,6 +442,9 @@ module gsc_core
           .lsu_wb_ready_o   (lsu_wb_ready[slice]),
           .rf_clear_i       (rf_clear[slice]),
           .rf_clear_done_o  (rf_clear_done[slice]),
+          .cta_dead_i       (cta_dead),
+          .warp_init_i      (warp_init),
+          .busy_slots_o     (rf_busy_slots[slice]),
           .sb_clear_o       (sb_clear[slice]),
           .wr_obs_o         (rf_wr_obs[slice]),
           .rf_cmd_i         (rf_cmd),
@@ -462,6 +481,8 @@ module gsc_core
       assign lsu_wb_ready[slice] = 1'b1;
       assign rf_clear_done[slice] = 1'b0;
       assign coll_busy[slice] = 1'b0;
+      assign coll_busy_slots[slice] = '0;
+      assign rf_busy_slots[slice] = '0;
       assign coll_kill_req[slice] = '0;
       assign err[7+slice] = '0;
       assign err[7+MaxSlices+slice] = '0;
