@@ -3,7 +3,8 @@
 // into the issue stage and leaves it in the first cycle in which every member
 // slice has a free collector. Per slot we count cycles spent ready but
 // unissued, which drives both the starvation claim at 64 cycles and the
-// watchdog record.
+// watchdog record. Starving warps take turns, so a young warp is never held
+// behind older warps that keep starving.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -70,6 +71,8 @@ module gsc_sched #(
   slot_vec_t starving_ready;
   slot_vec_t candidates;
   slot_vec_t oldest;
+  slot_vec_t starve_turn;
+  logic starve_any;
   logic pick_valid;
   slot_t pick_slot;
 
@@ -105,12 +108,30 @@ module gsc_sched #(
     end
   end
 
+  // Round robin over starving warps. Oldest first would pass over a newly
+  // placed warp for as long as older warps keep starving, which they do when
+  // the collectors are full of memory instructions.
+  gsc_rr_arb #(
+      .N(MaxSlots)
+  ) u_starve_arb (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .req_i    (starving_ready),
+      .advance_i(pick_valid && starving_ready != '0),
+      .gnt_o    (starve_turn),
+      .valid_o  (starve_any)
+  );
+
   always_comb begin
     pick_valid = 1'b0;
     pick_slot  = '0;
     if (can_take_o && !gang_i.valid && candidates != '0) begin
       pick_valid = 1'b1;
-      if (starving_ready == '0 && prior_valid_q && lone_ready[prior_slot_q]) begin
+      if (starve_any) begin
+        for (int i = MaxSlots - 1; i >= 0; i--) begin
+          if (starve_turn[i]) pick_slot = slot_t'(i);
+        end
+      end else if (prior_valid_q && lone_ready[prior_slot_q]) begin
         pick_slot = prior_slot_q;
       end else begin
         for (int i = MaxSlots - 1; i >= 0; i--) begin
