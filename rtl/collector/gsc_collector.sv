@@ -575,14 +575,22 @@ module gsc_collector
 
   logic [Colls-1:0] release_coll;
   logic [Colls-1:0] busy_next;
+  logic [Colls-1:0] granted_now;
 
+  // A collector of a dead CTA is freed in the cycle the kill is seen, unless
+  // a read of it is in flight or granted now, whose return must still find it
   always_comb begin
+    granted_now = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (gnt_valid[bank]) granted_now[gnt_coll[bank]] = 1'b1;
+    end
     for (int coll = 0; coll < Colls; coll++) begin
       release_coll[coll] = (int_go && int_coll == coll_idx_t'(coll))
                          || (fma_go && fma_coll == coll_idx_t'(coll))
                          || (sfu_go && sfu_coll == coll_idx_t'(coll))
                          || ord_take[coll]
-                         || (busy_q[coll] && drop_q[coll] && inflight_q[coll] == '0);
+                         || (busy_q[coll] && (drop_q[coll] || kill_hit[coll]) && inflight_q[coll] == '0
+                             && !granted_now[coll]);
     end
     busy_next = busy_q & ~release_coll;
     if (issue_take) busy_next[alloc] = 1'b1;
@@ -749,7 +757,7 @@ module gsc_collector
   ) |-> ord_go)
   else $error("gsc_collector: slice %0d granted slot has no ordered instruction", Slice);
   for (genvar coll = 0; coll < Colls; coll++) begin : g_poison_check
-    assert property (@(posedge clk) disable iff (!rst_ni) poison_q[coll] && release_coll[coll] |-> drop_q[coll])
+    assert property (@(posedge clk) disable iff (!rst_ni) poison_q[coll] && release_coll[coll] |-> drop_q[coll] || kill_hit[coll])
     else $error("gsc_collector: slice %0d collector %0d left poisoned before its CTA died", Slice, coll);
   end
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_valid_q |-> !$past(sfu_valid_q))

@@ -283,6 +283,7 @@ module tb_collector;
   int last_gnt_slot = -1;
   int last_gnt_cycle = -10;
   int pending_gnt_slot = -1;
+  int withheld_slot = -1;
   int random_inject = 1;
 
   int count_issue = 0;
@@ -783,7 +784,8 @@ module tb_collector;
           if (ord_req.ready[slot]) begin
             check(ord_req.group[slot] == smask_t'(1 << Slice),
                   "ordered request with a foreign group");
-            if (!(slot == last_gnt_slot && cycle - last_gnt_cycle <= 2)) candidates.push_back(slot);
+            if (!(slot == last_gnt_slot && cycle - last_gnt_cycle <= 2) && slot != withheld_slot)
+              candidates.push_back(slot);
           end
         end
         if (candidates.size() != 0 && random_bit(70)) begin
@@ -1214,6 +1216,42 @@ module tb_collector;
     check(count_dropped > dropped_before, "dead writes: no write was dropped");
   endtask
 
+  // A ready ordered instruction whose grant never comes (as for a gang member
+  // whose sibling copy was poisoned) is freed by the dead bit alone
+  task automatic directed_dead_ordered();
+    dec_t dec;
+    int slot = 8;
+    bit sent;
+    withheld_slot = slot;
+    dec = base_dec(OpStg, PipeMem);
+    {dec.use_ra, dec.use_rb} = 2'b11;
+    dec.ra = 1;
+    dec.rb = 2;
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+    while (!ord_req.ready[slot]) @(posedge clk);
+    wait_cycles(20);
+    check(ord_req.ready[slot] && coll_busy_slots[slot], "dead ordered: store not waiting for its grant");
+    warp_dead[slot] = 1;
+    warp_dead[slot+1] = 1;
+    kill_cycle[slot] = cycle;
+    kill_cycle[slot+1] = cycle;
+    kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+    @(posedge clk);
+    kill <= #1'0;
+    sent = 0;
+    repeat (4) begin
+      @(posedge clk);
+      if (ord_lane.valid && ord_lane.slot == slot_t'(slot)) sent = 1;
+    end
+    check(!sent, "dead ordered: store left after the kill");
+    check(!ord_req.ready[slot] && !coll_busy_slots[slot], "dead ordered: collector not freed by the dead bit");
+    ord_expect.delete(slot);
+    ord_inflight[slot] = 0;
+    withheld_slot = -1;
+    drain(2000);
+  endtask
+
   // A kill drops the collectors of its CTA
   task automatic directed_kill();
     dec_t dec;
@@ -1236,6 +1274,9 @@ module tb_collector;
     kill_cycle[slot+1] = cycle;
     @(posedge clk);
     kill <= #1'0;
+    // Reads granted at the kill return three cycles later, and presence is registered
+    wait_cycles(7);
+    check(!coll_busy_slots[slot] && !coll_busy_slots[slot+1], "kill: collectors of the dead CTA not freed at once");
     drain(2000);
     // Whatever had not dispatched by the kill never does
     foreach (pipe_expect[key]) begin
@@ -1366,6 +1407,7 @@ module tb_collector;
     directed_single_double();
     directed_poison_ordered();
     directed_dead_writes();
+    directed_dead_ordered();
     directed_kill();
 
     // Read everything back and compare the arrays
