@@ -41,6 +41,7 @@ module gsc_coll_probe #(
   count_t state_pipe;
   count_t state_ordered;
   count_t state_other;
+  count_t full_ordered[Colls+1];
   count_t reads[NumBanks];
   count_t writes[NumBanks];
   count_t scrubs[NumBanks];
@@ -100,6 +101,7 @@ module gsc_coll_probe #(
       state_pipe <= 0;
       state_ordered <= 0;
       state_other <= 0;
+      for (int held = 0; held <= Colls; held++) full_ordered[held] <= 0;
       for (int bank = 0; bank < NumBanks; bank++) begin
         reads[bank] <= 0;
         writes[bank] <= 0;
@@ -117,6 +119,8 @@ module gsc_coll_probe #(
       issues <= issues + count_t'(issue_take_i);
       full_cycles <= full_cycles + count_t'(&busy_i);
       busy_sum <= busy_sum + count_t'($countones(busy_i));
+
+      if (&busy_i) full_ordered[$countones(busy_i & ord_ready_i)] <= full_ordered[$countones(busy_i & ord_ready_i)] + 1;
 
       // Collector states
       for (int coll = 0; coll < Colls; coll++) begin
@@ -156,6 +160,11 @@ module gsc_coll_probe #(
                Slice, cycles, issues, full_cycles, real'(busy_sum) / real'(cycles));
       $display("coll_probe slice %0d: collector cycles reading %0d, write slot %0d, pipe %0d, ordered %0d, dropped %0d",
                Slice, state_reading, state_write_slot, state_pipe, state_ordered, state_other);
+      for (int held = 0; held <= Colls; held++) begin
+        if (full_ordered[held] != 0)
+          $display("coll_probe slice %0d: all busy with %0d waiting for the ordered path: %0d cycles", Slice, held,
+                   full_ordered[held]);
+      end
       for (int bank = 0; bank < NumBanks; bank++) begin
         $display("coll_probe slice %0d bank %0d: reads %0d, writes %0d, scrubs %0d (queued %0d)",
                  Slice, bank, reads[bank], writes[bank], scrubs[bank], scrub_pushes[bank]);
