@@ -400,6 +400,7 @@ package gsc_pkg;
   localparam logic [11:0] RegPerfLanes = 12'h090;
   localparam logic [11:0] RegPerfGang = 12'h098;
   localparam logic [11:0] RegPerfStalls = 12'h0a0;
+  localparam logic [11:0] RegPerfHolds = 12'h0a8;
   localparam logic [11:0] RegPerfCtrl = 12'h0b0;
 
   localparam logic [31:0] GscIdValue = 32'h4753_4301;
@@ -668,6 +669,7 @@ package gsc_pkg;
     logic [3:0] lanes;
     logic       gang;   // issue belongs to a joined gang (counted once, at the leader)
     logic       stall;  // eligible instruction but no free collector
+    logic       hold;   // only ordered heads eligible, held by the ordered-path share
   } perf_evt_t;
 
   // Kill of one CTA, gsc_cta to every unit
