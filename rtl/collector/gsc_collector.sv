@@ -25,6 +25,7 @@ module gsc_collector
     input  kill_t                                      kill_i,
     input  cta_vec_t                                   cta_dead_i,
     output slot_vec_t                                  busy_slots_o,
+    output logic       [         3:0]                  ord_held_o,
     output ord_req_t                                   ord_req_o,
     input  ord_gnt_t                                   ord_gnt_i,
     output ord_lane_t                                  ord_lane_o,
@@ -688,6 +689,16 @@ module gsc_collector
   // ---------------------------------------------------------------------------
 
   assign coll_free_o = coll_free_q;
+
+  // Collectors holding ordered-path instructions, for the issue throttle
+  always_comb begin
+    ord_held_o = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      if (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)) begin
+        ord_held_o = ord_held_o + 4'd1;
+      end
+    end
+  end
 
   // Slot presence, registered. The dispatch registers count as well.
   slot_vec_t busy_slots_d;

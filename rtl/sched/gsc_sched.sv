@@ -4,7 +4,9 @@
 // slice has a free collector. Per slot we count cycles spent ready but
 // unissued, which drives both the starvation claim at 64 cycles and the
 // watchdog record. Starving warps take turns, so a young warp is never held
-// behind older warps that keep starving.
+// behind older warps that keep starving. A lone warp whose head goes to the
+// ordered path waits in the decoder while four collectors already hold such
+// instructions, so a backed-up LSU cannot take every collector of the slice.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -17,6 +19,7 @@ module gsc_sched #(
 
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
+    input  logic               [ 3:0] ord_held_i,
     input  logic                      quiesce_i,
     output gsc_pkg::perf_evt_t        perf_o,
     input  logic               [15:0] watchdog_limit_i,
@@ -46,6 +49,7 @@ module gsc_sched #(
   localparam int unsigned Slots = Cfg.warps_per_slice;
   localparam int unsigned WaitBits = 16;
   localparam logic [WaitBits-1:0] StarveLimit = WaitBits'(64);
+  localparam int unsigned OrdLimit = 4;
 
   typedef logic [MaxSlots-1:0] slot_vec_t;
 
@@ -68,6 +72,8 @@ module gsc_sched #(
   logic prior_valid_q;
 
   slot_vec_t lone_ready;
+  slot_vec_t ordered_head;
+  logic ord_throttle;
   slot_vec_t starving_ready;
   slot_vec_t candidates;
   slot_vec_t oldest;
@@ -98,7 +104,22 @@ module gsc_sched #(
   // Lone pick: starving first, then greedy, then oldest. The decoder holds a
   // picked warp back for one cycle, so greedy goes back to the warp picked
   // two cycles ago and two warps take turns.
-  assign lone_ready = ready_i & slot_used;
+  // Ordered-path throttle. A held head stays eligible, so it is counted as
+  // ready for the stall event, the starvation claim and the watchdog.
+  slot_vec_t eligible;
+  slot_vec_t held;
+
+  always_comb begin
+    for (int i = 0; i < MaxSlots; i++) begin
+      ordered_head[i] = head_i[i].dec.pipe == PipeMem || head_i[i].dec.pipe == PipeCtrl;
+    end
+    ord_throttle = 5'(ord_held_i) + 5'(stage_q.valid && (stage_q.dec.pipe == PipeMem || stage_q.dec.pipe == PipeCtrl))
+                 >= 5'(OrdLimit);
+  end
+
+  assign eligible = ready_i & slot_used;
+  assign held = eligible & ordered_head & {MaxSlots{ord_throttle}};
+  assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
   assign candidates = (starving_ready != '0) ? starving_ready : lone_ready;
 
@@ -268,7 +289,8 @@ module gsc_sched #(
       perf_o.gang <= stage_leaving && ($countones(
           stage_q.group
       ) > 1) && (stage_q.group & smask_t'((1 << Slice) - 1)) == '0;
-      perf_o.stall <= (stage_q.valid || lone_ready != '0 || gang_i.valid) && !coll_free_i;
+      perf_o.stall <= (stage_q.valid || eligible != '0 || gang_i.valid) && !coll_free_i;
+      perf_o.hold <= held != '0 && coll_free_i && !stage_q.valid && lone_ready == '0 && !gang_i.valid;
     end
   end
 
