@@ -12,7 +12,8 @@ module gsc_sched_probe #(
     input logic      coll_free_i,
     input logic      go_i,
     input logic [Slots-1:0] waiting_i,
-    input logic      starve_i
+    input logic      starve_i,
+    input logic      hold_i
 );
 
   typedef longint unsigned count_t;
@@ -24,6 +25,7 @@ module gsc_sched_probe #(
   count_t gang_wait;
   count_t starve_cycles;
   count_t longest_wait;
+  count_t holds;
   logic [31:0] wait_q[Slots];
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -35,6 +37,7 @@ module gsc_sched_probe #(
       gang_wait <= 0;
       starve_cycles <= 0;
       longest_wait <= 0;
+      holds <= 0;
       for (int slot = 0; slot < Slots; slot++) wait_q[slot] <= 0;
     end else begin
       cycles <= cycles + 1;
@@ -43,6 +46,7 @@ module gsc_sched_probe #(
       if (!stage_valid_i && !lone_any_i && !gang_valid_i) empty <= empty + 1;
       if (stage_valid_i && coll_free_i && !go_i) gang_wait <= gang_wait + 1;
       starve_cycles <= starve_cycles + count_t'(starve_i);
+      holds <= holds + count_t'(hold_i);
       for (int slot = 0; slot < Slots; slot++) begin
         wait_q[slot] <= waiting_i[slot] ? wait_q[slot] + 1 : 0;
         if (count_t'(wait_q[slot]) > longest_wait) longest_wait <= count_t'(wait_q[slot]);
@@ -56,6 +60,7 @@ module gsc_sched_probe #(
                cycles, issues, stalls, empty);
       $display("sched_probe slice %0d: %0d waiting for another member slice, %0d starving, longest ready wait %0d",
                Slice, gang_wait, starve_cycles, longest_wait);
+      $display("sched_probe slice %0d: %0d cycles with only ordered heads, held by the ordered-path share", Slice, holds);
     end
   end
 
@@ -69,10 +74,11 @@ bind gsc_sched gsc_sched_probe #(
     .rst_ni         (rst_ni),
     .stage_valid_i  (stage_q.valid),
     .stage_leaving_i(stage_leaving),
-    .lone_any_i     (lone_ready != '0),
+    .lone_any_i     (eligible != '0),
     .gang_valid_i   (gang_i.valid),
     .coll_free_i    (coll_free_i),
     .go_i           (go_i),
     .waiting_i      (waiting),
-    .starve_i       (starve_o)
+    .starve_i       (starve_o),
+    .hold_i         (perf_o.hold)
 );
