@@ -29,7 +29,7 @@ module gsc_ras
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumPerf = 6;
+  localparam int unsigned NumPerf = 5;
   localparam logic [4:0] CoreResetCycles = 5'd16;
   localparam logic [4:0] ReleaseCycles = 5'd4;
   localparam logic [15:0] WatchdogReset = 16'(Cfg.watchdog_reset);
@@ -90,7 +90,6 @@ module gsc_ras
       perf_step[2] = perf_step[2] + 6'(perf_q[s].lanes);
       perf_step[3] = perf_step[3] + 6'(perf_q[s].gang);
       perf_step[4] = perf_step[4] + 6'(perf_q[s].stall);
-      perf_step[5] = perf_step[5] + 6'(perf_q[s].hold);
     end
   end
 
