@@ -61,8 +61,11 @@ module gsc_core
   logic inv_done;
   kill_t kill;
   cta_vec_t cta_dead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Slot presence for the CTA unit's drain, which does not take it yet
   slot_vec_t [MaxSlices-1:0] coll_busy_slots;
   slot_vec_t [MaxSlices-1:0] rf_busy_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
