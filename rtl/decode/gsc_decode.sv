@@ -48,7 +48,9 @@ module gsc_decode #(
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_coll_free_i,
     input  gsc_pkg::issue_t [gsc_pkg::MaxSlices-1:0]                        sched_stage_i,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_starve_i,
-    input  logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_starve_i
+    input  logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_starve_i,
+    input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_full_i,
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_claim_o
 );
 
   import gsc_pkg::*;
@@ -363,11 +365,35 @@ module gsc_decode #(
   slot_t [MaxSlices-1:0] gang_slot;
   warp_t [MaxSlices-1:0] gang_leader;
 
+  // A ganged ordered-path head waits while any member slice has its ordered
+  // share full. Once it has starved it claims the share in every member
+  // slice, which then holds its own lone ordered heads until the gang is in.
+  slot_vec_t four_held;
+  slot_vec_t [1:0] pair_held;
+  slot_vec_t four_open;
+  slot_vec_t [1:0] pair_open;
+
+  always_comb begin
+    sched_ord_claim_o = '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_held[t] = is_ordered(head_dec[t].pipe) && (sched_ord_full_i != '0);
+      if (four_ready[t] && four_held[t] && sched_gang_starve_i[0][t]) sched_ord_claim_o = '1;
+      for (int p = 0; p < 2; p++) begin
+        pair_held[p][t] = is_ordered(head_dec[2*p*MaxSlots+t].pipe) && (sched_ord_full_i[2*p+:2] != 2'b00);
+        if (pair_ready[p][t] && pair_held[p][t] && sched_gang_starve_i[2*p][t]) begin
+          sched_ord_claim_o[2*p+:2] = 2'b11;
+        end
+      end
+    end
+    four_open = four_ready & ~four_held;
+    for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
+  end
+
   gsc_decode_gang u_gang (
       .clk          (clk),
       .rst_ni       (rst_ni),
-      .four_ready_i (four_ready),
-      .pair_ready_i (pair_ready),
+      .four_ready_i (four_open),
+      .pair_ready_i (pair_open),
       .can_take_i   (sched_can_take_i),
       .starve_i     (sched_starve_i),
       .gang_starve_i(sched_gang_starve_i),
