@@ -7,6 +7,8 @@
 // behind older warps that keep starving. A lone warp whose head goes to the
 // ordered path waits in the decoder while four collectors already hold such
 // instructions, so a backed-up LSU cannot take every collector of the slice.
+// A starving ganged ordered head claims that share, and the decoder holds
+// ganged ordered heads while a member slice's share is full.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -20,6 +22,8 @@ module gsc_sched #(
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
     input  logic               [ 3:0] ord_held_i,
+    output logic                      ord_full_o,
+    input  logic                      ord_claim_i,
     input  logic                      quiesce_i,
     output gsc_pkg::perf_evt_t        perf_o,
     input  logic               [15:0] watchdog_limit_i,
@@ -118,7 +122,8 @@ module gsc_sched #(
   end
 
   assign eligible = ready_i & slot_used;
-  assign held = eligible & ordered_head & {MaxSlots{ord_throttle}};
+  assign held = eligible & ordered_head & {MaxSlots{ord_throttle || ord_claim_i}};
+  assign ord_full_o = ord_throttle;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
   assign candidates = (starving_ready != '0) ? starving_ready : lone_ready;
