@@ -108,6 +108,8 @@ module gsc_core
   issue_t [MaxSlices-1:0] sched_stage;
   logic [MaxSlices-1:0] sched_starve;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
+  logic [MaxSlices-1:0] sched_ord_full;
+  logic [MaxSlices-1:0] sched_ord_claim;
 
   // Slices
   issue_t [MaxSlices-1:0] issue;
@@ -304,7 +306,9 @@ module gsc_core
       .sched_coll_free_i  (sched_coll_free),
       .sched_stage_i      (sched_stage),
       .sched_starve_i     (sched_starve),
-      .sched_gang_starve_i(sched_gang_starve)
+      .sched_gang_starve_i(sched_gang_starve),
+      .sched_ord_full_i   (sched_ord_full),
+      .sched_ord_claim_o  (sched_ord_claim)
   );
 
   gsc_diverge #(
@@ -380,6 +384,8 @@ module gsc_core
           .issue_o         (issue[slice]),
           .coll_free_i     (coll_free[slice]),
           .ord_held_i      (ord_held),
+          .ord_full_o      (sched_ord_full[slice]),
+          .ord_claim_i     (sched_ord_claim[slice]),
           .quiesce_i       (quiesce),
           .perf_o          (perf[slice]),
           .watchdog_limit_i(watchdog_limit),
@@ -499,6 +505,7 @@ module gsc_core
       assign sched_stage[slice] = '0;
       assign sched_starve[slice] = 1'b0;
       assign sched_gang_starve[slice] = '0;
+      assign sched_ord_full[slice] = 1'b0;
 
       // Signals towards a slice that this build leaves out
       /* verilator lint_off UNUSEDSIGNAL */
@@ -516,6 +523,7 @@ module gsc_core
         sched_head_cta[slice],
         sched_init_valid[slice],
         sched_kill_slots[slice],
+        sched_ord_claim[slice],
         sched_ready[slice]
       };
     end
