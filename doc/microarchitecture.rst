@@ -108,7 +108,33 @@ scheduler fills a slice that no gang claimed, greedy-then-oldest over its
 slots. A ganged instruction issues only when every member slice has a free
 collector. A lone warp or a gang that has been ready but unissued for 64
 cycles claims its slice or slices for the next issue, so neither can starve
-the other and the watchdog stays quiet in fault-free runs.
+the other and the watchdog stays quiet in fault-free runs. When several lone
+warps of a slice claim at once, they take turns in round-robin order. We
+started with oldest first, but then a warp placed into a freed slot lost
+every claim to older warps that kept starving behind memory instructions and
+waited past the watchdog limit. With round robin a claimant waits at most 64
+cycles plus one issue for each claimant ahead of it.
+
+A slice lets at most four of its eight collectors hold ordered-path
+instructions (memory, shuffle, barrier, branch, exit). A lone warp whose head
+goes to the ordered path is held in the instruction buffer while four
+collectors, counting the issue stage, already hold such instructions. We do
+this because the ordered path drains at the LSU's pace. In precise mode a
+burst of global stores leaves at the AXI write rate (32 writes outstanding
+against about 200 cycles, so 0.16 stores per cycle for the core), and without
+the limit the stores take every collector of every slice and block all ALU
+work. A held head is still eligible. It counts as ready for the starvation
+claim and the watchdog, and a held head that has waited 64 cycles takes the
+next free ordered slot through the claim. A ganged ordered head is held while
+any member slice has its share full. Once it has waited 64 cycles it claims
+the share in every member slice, and those slices then hold their lone
+ordered heads until the gang has issued.
+
+The scheduler reports two performance events per cycle. A collector stall is
+a cycle in which the slice had an eligible instruction (held heads included)
+but no free collector. An ordered-path hold is a cycle in which a collector
+was free but the only eligible heads were held by the limit, so the slice
+issued nothing. The two never count the same cycle.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -121,6 +147,32 @@ accesses per cycle.
 
 A collector with all operands dispatches to its pipe after reserving a slot
 in the destination bank's write queue, because the pipes never stall.
+
+Every pipe request and register writeback carries the CTA slot of its warp.
+A bank drops a write (full or read-merge-write) whose CTA is dead at the cycle
+it would reach the array. It still pops the queue entry and clears the
+scoreboard bit, and a dropped read-merge-write still reads the row, so the
+bank lock keeps its usual two cycles. A collector that holds an instruction
+of a dead CTA sends nothing and is freed once no read of it is in flight,
+which is at most six cycles after the dead bit rises. An assertion in the
+register file checks that every row write comes from a slot of the CTA that
+owns the row (taken from warp initialization). Scrubs are exempt because they
+only rewrite codewords of the row they read.
+
+Both the collectors and the register file report per warp slot whether
+anything of the slot is still in the slice, registered, as busy_slots_o. For
+the collectors that means an occupied collector or a dispatch register, and
+for the register file a write queue entry, a writeback being pushed, or a
+read-merge-write in progress. They are meant for the CTA unit, which frees a
+CTA only once they have stayed low for two samples.
+
+A double-bit error in a lane the instruction consumes poisons the collector.
+The collector sends nothing on its pipe or the ordered path and writes
+nothing, so the destination's scoreboard bit stays set, and it asks for the
+kill of the CTA. It keeps the instruction, and its slot stays present, until
+the CTA's dead bit rises. Freeing it earlier would let the warp present a
+later ordered instruction to a gang whose other members still hold this one,
+and would let the CTA be freed before the kill is recorded.
 
 ============ ===== ======= =========================================================
 Pipe         Lanes Latency Operations

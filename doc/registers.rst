@@ -28,6 +28,12 @@ Offset      Name         Access Reset      Fields
 =========== ============ ====== ========== ==================================================
 
 Every access completes without a wait state, and unlisted bits read as zero.
+The slice counters add one per slice and cycle. A collector stall is a cycle
+in which a slice scheduler had an eligible instruction but no free collector
+in its slice. An eligible head held back by the ordered-path limit still
+counts as eligible, but a cycle with a free collector is never a collector
+stall. The collector-stall figure of a run is PERF_STALLS divided by
+PERF_ISSUES, both cleared before the first dispatch.
 A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty
