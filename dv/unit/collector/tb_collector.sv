@@ -34,6 +34,7 @@ module tb_collector;
   cta_vec_t cta_dead;
   slot_vec_t coll_busy_slots;
   slot_vec_t rf_busy_slots;
+  logic [3:0] ord_held;
   ord_req_t ord_req;
   ord_gnt_t ord_gnt;
   ord_lane_t ord_lane;
@@ -89,6 +90,7 @@ module tb_collector;
       .kill_i           (kill),
       .cta_dead_i       (cta_dead),
       .busy_slots_o     (coll_busy_slots),
+      .ord_held_o       (ord_held),
       .ord_req_o        (ord_req),
       .ord_gnt_i        (ord_gnt),
       .ord_lane_o       (ord_lane),
@@ -308,6 +310,9 @@ module tb_collector;
   slot_vec_t held_prior = '0;
   slot_vec_t held_last = '0;
   slot_vec_t queued_last = '0;
+  int ord_count_last = 0;
+  int last_kill_seen = -100;
+  bit ord_dead_last = 0;
   int last_progress = 0;
   int scrub_writes = 0;
   int bank_idle[NumBanks];
@@ -860,6 +865,23 @@ module tb_collector;
         queued_last = queued;
       end
 
+      // Ordered instructions in collectors: those expected at the last edge,
+      // less the one whose lane shows now. Dead warps and the cycles right
+      // after a kill are left out, because a kill frees collectors without a
+      // lane.
+      begin
+        bit any_dead;
+        any_dead = 0;
+        foreach (ord_expect[slot]) if (warp_dead[slot]) any_dead = 1;
+        if (kill.valid) last_kill_seen = cycle;
+        if (!any_dead && !ord_dead_last && cycle - last_kill_seen > 8) begin
+          check(int'(ord_held) == ord_count_last - int'(ord_lane.valid),
+                $sformatf("ordered count %0d, expected %0d", ord_held, ord_count_last - int'(ord_lane.valid)));
+        end
+        ord_count_last = ord_expect.size();
+        ord_dead_last = any_dead;
+      end
+
       // Progress: nothing may sit in a collector for long
       if (!coll_busy) last_progress = cycle;
       check(cycle - last_progress < 400, "collectors made no progress for 400 cycles");
@@ -1321,6 +1343,7 @@ module tb_collector;
     held_prior = '0;
     held_last = '0;
     queued_last = '0;
+    ord_count_last = 0;
     sfu_free_cycle = 0;
     issue <= #1'0;
     ord_gnt <= #1'0;
