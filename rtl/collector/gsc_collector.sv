@@ -3,8 +3,6 @@
 // arbiter, checks ECC on every lane and latches the operands. A complete
 // collector dispatches to its pipe after reserving a write-queue entry, or
 // waits for the ordered path when it holds a memory or control instruction.
-// A consumed double-bit error poisons the collector, which then sends and
-// writes nothing and stays occupied until its CTA is dead.
 module gsc_collector
   import gsc_pkg::*;
   import gsc_rf_pkg::*;

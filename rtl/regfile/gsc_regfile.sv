@@ -2,8 +2,6 @@
 // Writebacks from the pipes were reserved at dispatch and always find room,
 // the LSU has its own share of every queue. The collector's arbiter decides
 // which access each bank makes, and the bank executes it one cycle later.
-// Writes of a dead CTA are dropped at the bank, and busy_slots_o tells the CTA
-// unit which warp slots still have a write queued or in a read-merge-write.
 module gsc_regfile
   import gsc_pkg::*;
   import gsc_rf_pkg::*;

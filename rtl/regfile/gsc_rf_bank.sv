@@ -1,8 +1,7 @@
 // One register-file bank, a single-port array of eight SECDED codewords per
 // row. It executes the access granted by the collector's arbiter in the cycle
 // after the grant. A partial write and a scrub are locked sequences, and the
-// arbiter keeps the port free for their later cycles. A write of a dead CTA
-// is popped from the queue but never reaches the array.
+// arbiter keeps the port free for their later cycles.
 module gsc_rf_bank
   import gsc_pkg::*;
   import gsc_rf_pkg::*;

@@ -1,14 +1,8 @@
-// Slice scheduler: greedy-then-oldest pick over the slice's warp slots.
-// A pick, or a joined gang's instruction handed in by the decoder, is loaded
-// into the issue stage and leaves it in the first cycle in which every member
-// slice has a free collector. Per slot we count cycles spent ready but
-// unissued, which drives both the starvation claim at 64 cycles and the
-// watchdog record. Starving warps take turns, so a young warp is never held
-// behind older warps that keep starving. A lone warp whose head goes to the
-// ordered path waits in the decoder while four collectors already hold such
-// instructions, so a backed-up LSU cannot take every collector of the slice.
-// A starving ganged ordered head claims that share, and the decoder holds
-// ganged ordered heads while a member slice's share is full.
+// Slice scheduler: greedy-then-oldest pick over the slice's warp slots, with
+// starving warps (ready but unissued for 64 cycles) taking turns first. A
+// pick, or a joined gang's instruction handed in by the decoder, waits in the
+// issue stage until every member slice has a free collector. An ordered-path
+// head is held back while four collectors of the slice hold such instructions.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
