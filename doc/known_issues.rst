@@ -62,6 +62,11 @@ Design weaknesses
 * No top-level test yet runs a ganged store stream beside lone ALU warps, so
   the ordered-path limit for gangs and their claim on the member slices are
   exercised only by the ordinary gang kernels.
+* While four collectors of a slice hold ordered instructions, the other four
+  cannot keep up with one three-source FMA per cycle. In the collector
+  testbench's spread-register stream with four stores held in collectors,
+  stalls rise from 4.4% to 20% of cycles (4,798 FMAs in 6,000 cycles). This
+  was measured once by hand and is not part of make unit-collector.
 * Branches need the LSU input to be ready on the ordered path, like memory
   instructions, so a warp looping over ALU work waits for a slot behind
   stores during a store burst. The limit only frees collectors for straight
