@@ -622,6 +622,7 @@ package gsc_pkg;
     slot_t  slot;
     smask_t group;
     gmask_t mask;
+    pc_t    pc;
   } bar_arrive_t;
 
   // Exit or halt of threads, gsc_diverge to gsc_cta
