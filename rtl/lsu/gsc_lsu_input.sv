@@ -254,6 +254,7 @@ module gsc_lsu_input
       bar_arrive_o.slot  <= dispatch.slot;
       bar_arrive_o.group <= dispatch.group;
       bar_arrive_o.mask  <= dispatch.mask;
+      bar_arrive_o.pc    <= dispatch.pc;
     end
   end
 
