@@ -34,9 +34,11 @@ module gsc_cta
     input  logic        [  MaxCtas-1:0] kill_req_i,
     input  err_evt_t    [MaxSlices+1:0] kill_err_i,
     output kill_t                       kill_o,
+    output cta_vec_t                    cta_dead_o,
     input  warp_vec_t                   warp_live_i,
     input  warp_vec_t                   warp_blocked_i,
-    input  warp_vec_t                   warp_busy_i,
+    input  warp_vec_t                   slot_busy_i,
+    input  warp_vec_t                   event_busy_i,
     input  logic        [  MaxCtas-1:0] lsu_busy_i,
     output err_evt_t                    err_o,
     output logic        [          4:0] resident_o
@@ -45,7 +47,6 @@ module gsc_cta
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned NumSlots = Cfg.warps_per_slice;
   localparam int unsigned NumCtas = Cfg.num_cta_slots;
-  localparam logic [3:0] KillSettle = 4'd8;
   localparam logic [3:0] DeadlockHold = 4'd15;
 
   typedef enum logic [2:0] {
@@ -156,7 +157,6 @@ module gsc_cta
   logic [MaxCtas-1:0] aborted;
   logic [MaxCtas-1:0] first_valid;
   err_rec_t [MaxCtas-1:0] first_error;
-  logic [MaxCtas-1:0][3:0] kill_age;
   logic [MaxCtas-1:0] kill_pending;
   logic [MaxCtas-1:0][3:0] deadlock_count;
   logic [MaxCtas-1:0] barrier_error_pending;
@@ -238,6 +238,10 @@ module gsc_cta
 
   logic [MaxCtas-1:0] barrier_active;
   logic [MaxCtas-1:0] barrier_complete;
+  logic [MaxCtas-1:0] waiter_valid;
+  warp_t [MaxCtas-1:0] waiter_warp;
+  logic [MaxCtas-1:0][2:0] waiter_lane;
+  pc_t [MaxCtas-1:0] waiter_pc;
 
   always_comb begin
     for (int c = 0; c < MaxCtas; c++) begin
@@ -255,59 +259,46 @@ module gsc_cta
       .warp_cta_i     (warp_cta),
       .init_valid_i   (warp_init_o.valid),
       .init_warp_i    (warp_init_o.warp),
+      .init_index_i   (warp_init_o.tid_base[9:3]),
       .bar_arrive_i   (bar_arrive_i),
       .exit_i         (exit_i),
       .bar_release_o  (bar_release_o),
-      .complete_o     (barrier_complete)
+      .complete_o     (barrier_complete),
+      .waiter_valid_o (waiter_valid),
+      .waiter_warp_o  (waiter_warp),
+      .waiter_lane_o  (waiter_lane),
+      .waiter_pc_o    (waiter_pc)
   );
 
   // ---------------------------------------------------------------------------
   // Per-CTA warp summaries, registered
   // ---------------------------------------------------------------------------
 
-  logic [MaxCtas-1:0] pending_any;
   logic [MaxCtas-1:0] unseen_any;
   logic [MaxCtas-1:0] live_any;
   logic [MaxCtas-1:0] unblocked_any;
-  logic [MaxCtas-1:0] busy_any;
+  logic [MaxCtas-1:0] present_any;
   logic [MaxCtas-1:0] lsu_busy_q;
   logic [MaxCtas-1:0] drained_q;
-  warp_vec_t halted;
-  warp_vec_t busy_counted;
 
-  // Decode keeps the memory wait and the pending write of a faulting
-  // instruction until the warp is placed again, so we stop counting a warp as
-  // busy once it has halted. Its older accesses still show in lsu_busy_i.
+  // Presence covers what a slice still holds of a warp and its queued table
+  // events. The decode scoreboard is left out on purpose, because a poisoned
+  // destination of a killed or halted warp stays pending for good.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      halted <= '0;
-    end else begin
-      for (int s = 0; s < MaxSlices; s++) begin
-        if (exit_i[s].valid && exit_i[s].halt) halted[exit_i[s].warp] <= 1'b1;
-      end
-      if (warp_init_o.valid) halted[warp_init_o.warp] <= 1'b0;
-    end
-  end
-
-  assign busy_counted = warp_busy_i & ~halted;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_any <= '1;
       unseen_any <= '1;
-      live_any <= '0;
+      live_any <= '1;
       unblocked_any <= '1;
-      busy_any <= '1;
+      present_any <= '1;
       lsu_busy_q <= '1;
     end else begin
       for (int c = 0; c < MaxCtas; c++) begin
         automatic warp_vec_t member = '0;
         for (int w = 0; w < MaxWarps; w++) member[w] = warp_valid[w] && warp_cta[w] == cta_t'(c);
-        pending_any[c] <= |(member & (warp_live_i | busy_counted));
         unseen_any[c] <= |(member & ~warp_seen);
         live_any[c] <= |(member & warp_live_i);
         unblocked_any[c] <= |(member & warp_live_i & ~warp_blocked_i);
-        busy_any[c] <= |(member & busy_counted);
+        present_any[c] <= |(member & (slot_busy_i | event_busy_i));
       end
       lsu_busy_q <= lsu_busy_i;
     end
@@ -318,10 +309,10 @@ module gsc_cta
 
   always_comb begin
     for (int c = 0; c < MaxCtas; c++) begin
-      drained[c] = phase[c] == CtaRun && !pending_any[c] && !lsu_busy_q[c] &&
-          (killed[c] ? kill_age[c] == KillSettle : !unseen_any[c]);
+      drained[c] = phase[c] == CtaRun && !live_any[c] && !present_any[c] && !lsu_busy_q[c] &&
+          (killed[c] || !unseen_any[c]);
       deadlocked[c] = phase[c] == CtaRun && !killed[c] && live_any[c] && !unblocked_any[c] &&
-          !busy_any[c] && !lsu_busy_q[c] && !barrier_complete[c] && !unseen_any[c];
+          !present_any[c] && !lsu_busy_q[c] && !barrier_complete[c] && !unseen_any[c];
     end
   end
 
@@ -388,7 +379,15 @@ module gsc_cta
     barrier_record = '0;
     barrier_record.cls = ErrBarrier;
     barrier_record.cta = barrier_error_pick;
+    if (waiter_valid[barrier_error_pick]) begin
+      barrier_record.warp = waiter_warp[barrier_error_pick];
+      barrier_record.lane = 5'(waiter_lane[barrier_error_pick]);
+      barrier_record.pc = waiter_pc[barrier_error_pick];
+    end
   end
+
+  // A killed slot stays dead until it is placed again
+  assign cta_dead_o = killed;
 
   assign free_valid = release_any && free_ready;
   assign free_cta   = release_pick;
@@ -418,7 +417,6 @@ module gsc_cta
       aborted <= '0;
       first_valid <= '0;
       first_error <= '0;
-      kill_age <= '0;
       kill_pending <= '0;
       deadlock_count <= '0;
       barrier_error_pending <= '0;
@@ -454,7 +452,6 @@ module gsc_cta
         aborted[slot_pick] <= 1'b0;
         first_valid[slot_pick] <= 1'b0;
         first_error[slot_pick] <= '0;
-        kill_age[slot_pick] <= '0;
         kill_pending[slot_pick] <= 1'b0;
         deadlock_count[slot_pick] <= '0;
         cta_info_o[slot_pick] <= '{
@@ -474,12 +471,11 @@ module gsc_cta
       end
       if (init_done && phase[engine_cta] == CtaPrep) phase[engine_cta] <= CtaRun;
 
-      // Kill requests and their settle time
+      // Kill requests
       for (int c = 0; c < MaxCtas; c++) begin
         if (kill_req_i[c] && (phase[c] == CtaPrep || phase[c] == CtaRun) && !killed[c]) begin
           kill_pending[c] <= 1'b1;
         end
-        if (killed[c] && kill_age[c] != KillSettle) kill_age[c] <= kill_age[c] + 4'd1;
       end
       if (kill_any) begin
         kill_o <= '{valid: 1'b1, cta: kill_pick};

@@ -1,9 +1,11 @@
 // Barrier counters of the CTA unit, one per CTA slot. Arrivals add the
 // threads of the arriving group, and exits and halts lower the live count. A
 // halting warp also takes back the threads it had parked at the barrier. We
-// release one barrier per cycle, when arrivals reach the live count.
+// release one barrier per cycle, when arrivals reach the live count, and keep
+// the lowest waiting thread of each CTA for the record of a stuck barrier.
 module gsc_cta_barrier
   import gsc_pkg::*;
+  import gsc_cta_pkg::first8;
 (
     input  logic                        clk,
     input  logic                        rst_ni,
@@ -14,10 +16,15 @@ module gsc_cta_barrier
     input  cta_t        [ MaxWarps-1:0] warp_cta_i,
     input  logic                        init_valid_i,
     input  warp_t                       init_warp_i,
+    input  logic        [          6:0] init_index_i,
     input  bar_arrive_t                 bar_arrive_i,
     input  exit_evt_t   [MaxSlices-1:0] exit_i,
     output kill_t                       bar_release_o,
-    output logic        [  MaxCtas-1:0] complete_o
+    output logic        [  MaxCtas-1:0] complete_o,
+    output logic        [  MaxCtas-1:0] waiter_valid_o,
+    output warp_t       [  MaxCtas-1:0] waiter_warp_o,
+    output logic        [  MaxCtas-1:0][2:0] waiter_lane_o,
+    output pc_t         [  MaxCtas-1:0] waiter_pc_o
 );
 
   tcount_t [MaxCtas-1:0] arrivals;
@@ -72,6 +79,50 @@ module gsc_cta_barrier
 
   assign complete_o = complete;
 
+  // Lowest waiting thread. A CTA keeps the waiting warp with the lowest index
+  // within the CTA, its lowest waiting lane and the PC of that lane's barrier.
+  logic [MaxWarps-1:0][6:0] warp_index;
+  logic [MaxCtas-1:0] waiter_valid;
+  logic [MaxCtas-1:0][6:0] waiter_index;
+  warp_t [MaxCtas-1:0] waiter_warp;
+  logic [MaxCtas-1:0][2:0] waiter_lane;
+  pc_t [MaxCtas-1:0] waiter_pc;
+
+  logic [MaxSlices-1:0] halt_now;
+  logic arrive_any;
+  logic [6:0] arrive_index;
+  warp_t arrive_warp;
+  logic [2:0] arrive_lane;
+
+  always_comb begin
+    for (int s = 0; s < MaxSlices; s++) halt_now[s] = exit_i[s].valid && exit_i[s].halt;
+
+    arrive_any = 1'b0;
+    arrive_index = '0;
+    arrive_warp = '0;
+    arrive_lane = '0;
+    for (int s = MaxSlices - 1; s >= 0; s--) begin
+      automatic warp_t warp = warp_id(2'(s), bar_arrive_i.slot);
+      automatic logic [2:0] lane = first8(bar_arrive_i.mask[Lanes*s+:Lanes]);
+      automatic logic halting = 1'b0;
+      for (int h = 0; h < MaxSlices; h++) begin
+        if (halt_now[h] && exit_i[h].warp == warp) halting = 1'b1;
+      end
+      if (arrive_count[s] != '0 && !halting && (!arrive_any || warp_index[warp] <= arrive_index))
+      begin
+        arrive_any = 1'b1;
+        arrive_index = warp_index[warp];
+        arrive_warp = warp;
+        arrive_lane = lane;
+      end
+    end
+  end
+
+  assign waiter_valid_o = waiter_valid;
+  assign waiter_warp_o  = waiter_warp;
+  assign waiter_lane_o  = waiter_lane;
+  assign waiter_pc_o    = waiter_pc;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       arrivals <= '0;
@@ -115,6 +166,42 @@ module gsc_cta_barrier
         if (ready != '0 && warp_cta_i[w] == release_cta) warp_arrived[w] <= '0;
       end
       if (init_valid_i) warp_arrived[init_warp_i] <= '0;
+    end
+  end
+
+  // Index of each warp within its CTA, read only while the warp is placed
+  always_ff @(posedge clk) begin
+    if (init_valid_i) warp_index[init_warp_i] <= init_index_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_valid <= '0;
+      waiter_index <= '0;
+      waiter_warp  <= '0;
+      waiter_lane  <= '0;
+      waiter_pc    <= '0;
+    end else begin
+      for (int c = 0; c < MaxCtas; c++) begin
+        automatic logic held = waiter_valid[c];
+        for (int s = 0; s < MaxSlices; s++) begin
+          if (halt_now[s] && exit_i[s].warp == waiter_warp[c]) held = 1'b0;
+        end
+
+        // A later split of the same warp counts when it brings a lower lane
+        if (arrive_any && bar_arrive_i.cta == cta_t'(c) && (!held || arrive_index < waiter_index[c] ||
+            (arrive_index == waiter_index[c] && arrive_lane < waiter_lane[c]))) begin
+          held = 1'b1;
+          waiter_index[c] <= arrive_index;
+          waiter_warp[c]  <= arrive_warp;
+          waiter_lane[c]  <= arrive_lane;
+          waiter_pc[c]    <= bar_arrive_i.pc;
+        end
+        if ((ready != '0 && release_cta == cta_t'(c)) || (start_i && start_cta_i == cta_t'(c))) begin
+          held = 1'b0;
+        end
+        waiter_valid[c] <= held;
+      end
     end
   end
 

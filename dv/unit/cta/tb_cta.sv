@@ -47,7 +47,9 @@ module tb_cta
   kill_t kill;
   warp_vec_t warp_live;
   warp_vec_t warp_blocked;
-  warp_vec_t warp_busy;
+  warp_vec_t slot_busy;
+  warp_vec_t event_busy;
+  cta_vec_t cta_dead;
   logic [MaxCtas-1:0] lsu_busy;
   err_evt_t err;
   logic [4:0] resident;
@@ -82,9 +84,11 @@ module tb_cta
       .kill_req_i       (kill_req),
       .kill_err_i       ('0),
       .kill_o           (kill),
+      .cta_dead_o       (cta_dead),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),
-      .warp_busy_i      (warp_busy),
+      .slot_busy_i      (slot_busy),
+      .event_busy_i     (event_busy),
       .lsu_busy_i       (lsu_busy),
       .err_o            (err),
       .resident_o       (resident)
@@ -134,6 +138,8 @@ module tb_cta
     int reports;
     bit [7:0] live_mask[$];
     int arrived[$];
+    bit [7:0] wait_lanes[$];
+    bit [7:0][31:0] wait_pc[$];
     int live;
     int arrivals;
   } cta_t_model;
@@ -525,6 +531,8 @@ module tb_cta
         if (found >= 0) clears_done[p.slice].delete(found);
         ctas[id].live_mask.push_back(live);
         ctas[id].arrived.push_back(0);
+        ctas[id].wait_lanes.push_back('0);
+        ctas[id].wait_pc.push_back('0);
         ctas[id].inits++;
         if (ctas[id].inits == ctas[id].warps) begin
           for (int s = 0; s < MaxSlices; s++) begin
@@ -551,12 +559,20 @@ module tb_cta
           check(
               done.first_error.cls == ctas[id].first.cls &&
                 done.first_error.pc == ctas[id].first.pc &&
-                done.first_error.addr == ctas[id].first.addr,
+                done.first_error.addr == ctas[id].first.addr &&
+                done.first_error.warp == ctas[id].first.warp &&
+                done.first_error.lane == ctas[id].first.lane,
               $sformatf(
-              "CTA %0d first error class %0d, model %0d",
+              "CTA %0d first error class %0d pc %h warp %h lane %0d, model %0d pc %h warp %h lane %0d",
               id,
               done.first_error.cls,
-              ctas[id].first.cls
+              done.first_error.pc,
+              done.first_error.warp,
+              done.first_error.lane,
+              ctas[id].first.cls,
+              ctas[id].first.pc,
+              ctas[id].first.warp,
+              ctas[id].first.lane
               ));
         end else begin
           check(done.first_error.cls == ErrNone, $sformatf("CTA %0d has a first error", id));
@@ -580,6 +596,33 @@ module tb_cta
       if (ctas.exists(id)) begin
         ctas[id].arrivals = 0;
         foreach (ctas[id].arrived[i]) ctas[id].arrived[i] = 0;
+        foreach (ctas[id].wait_lanes[i]) ctas[id].wait_lanes[i] = '0;
+      end
+    end
+  end
+
+  // Dead bits: set by a kill, kept until the slot is placed again
+  int dead_owner[MaxCtas];
+
+  initial foreach (dead_owner[c]) dead_owner[c] = -1;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      foreach (dead_owner[c]) dead_owner[c] = -1;
+    end else begin
+      if (kill.valid) begin
+        check(cta_info[kill.cta].valid, "kill of a slot without a CTA");
+        dead_owner[kill.cta] = int'(cta_info[kill.cta].cta_id);
+      end
+      for (int c = 0; c < MaxCtas; c++) begin
+        if (cta_dead[c]) check(dead_owner[c] >= 0, $sformatf("slot %0d dead without a kill", c));
+        if (dead_owner[c] >= 0 && ctas[dead_owner[c]].reports == 0) begin
+          check(cta_dead[c], $sformatf("slot %0d of killed CTA %0d not dead", c, dead_owner[c]));
+        end
+      end
+      if (warp_init.valid) begin
+        check(!cta_dead[warp_init.cta], "warp init into a dead slot");
+        dead_owner[warp_init.cta] = -1;
       end
     end
   end
@@ -601,7 +644,8 @@ module tb_cta
     fault = '0;
     kill_req = '0;
     warp_blocked = '0;
-    warp_busy = '0;
+    slot_busy = '0;
+    event_busy = '0;
     lsu_busy = '0;
   endtask
 
@@ -700,17 +744,19 @@ module tb_cta
     if (halt) begin
       ctas[id].arrivals -= ctas[id].arrived[k];
       ctas[id].arrived[k] = 0;
+      ctas[id].wait_lanes[k] = '0;
     end
     cycles(1);
     exit_evt = '0;
   endtask
 
   // Arrival of one issuing group (a lone warp or the members of a gang)
-  task automatic arrive(int id, int k, int members, bit [7:0] mask);
+  task automatic arrive(int id, int k, int members, bit [7:0] mask, bit [31:0] pc = 32'h40);
     bar_arrive = '0;
     bar_arrive.valid = 1'b1;
     bar_arrive.cta = cta_t'(ctas[id].slot);
     bar_arrive.slot = slot_t'(ctas[id].where[k].slot);
+    bar_arrive.pc = pc;
     for (int m = 0; m < members; m++) begin
       place_t p = ctas[id].where[k+m];
       bit [7:0] lanes = mask & ctas[id].live_mask[k+m];
@@ -718,6 +764,8 @@ module tb_cta
       bar_arrive.mask[8*p.slice+:8] = lanes;
       ctas[id].arrivals += $countones(lanes);
       ctas[id].arrived[k+m] += $countones(lanes);
+      ctas[id].wait_lanes[k+m] |= lanes;
+      for (int l = 0; l < 8; l++) if (lanes[l]) ctas[id].wait_pc[k+m][l] = pc;
     end
     cycles(1);
     bar_arrive = '0;
@@ -729,6 +777,24 @@ module tb_cta
     check((release_count != prior) == expected, $sformatf(
           "%s: release %0d, expected %0d", what, release_count != prior, expected));
   endtask
+
+  // BARRIER record: the lowest waiting warp of the CTA, its lowest waiting
+  // lane and the PC of the barrier that lane waits at
+  function automatic err_rec_t stuck_record(int id);
+    err_rec_t rec = '0;
+    rec.cls = ErrBarrier;
+    rec.cta = cta_t'(ctas[id].slot);
+    for (int k = ctas[id].warps - 1; k >= 0; k--) begin
+      if (ctas[id].wait_lanes[k] != '0) begin
+        int lane = 0;
+        while (!ctas[id].wait_lanes[k][lane]) lane++;
+        rec.warp = warp_t'(warp_index(ctas[id].where[k]));
+        rec.lane = 5'(lane);
+        rec.pc   = ctas[id].wait_pc[k][lane];
+      end
+    end
+    return rec;
+  endfunction
 
   task automatic finish_cta(int id);
     for (int k = 0; k < ctas[id].warps; k++) begin
@@ -919,41 +985,127 @@ module tb_cta
     end
   endtask
 
+  task automatic block_all(int id, bit value);
+    for (int k = 0; k < ctas[id].warps; k++) warp_blocked[warp_index(ctas[id].where[k])] = value;
+  endtask
+
+  task automatic expect_stuck(int id);
+    int records = 0;
+    errors.delete();
+    ctas[id].status = StatusKilled;
+    ctas[id].first_valid = 1'b1;
+    ctas[id].first = stuck_record(id);
+    block_all(id, 1'b1);
+    wait_report(id, 400);
+    block_all(id, 1'b0);
+    foreach (errors[i]) begin
+      if (errors[i].rec.cls == ErrBarrier && errors[i].irq) begin
+        records++;
+        check(errors[i].rec == ctas[id].first, $sformatf("CTA %0d barrier record fields", id));
+      end
+    end
+    check(records == 1, $sformatf("%0d barrier records", records));
+  endtask
+
   task automatic test_deadlock();
     int a;
-    int b4;
+    int b;
+    int g;
+
+    // Arrivals out of index order, and two splits of one warp at two barriers
     launch(make_desc(24, 8, 1, 0), a);
     wait_placed(a);
     arrive(a, 0, 1, '1);
-    for (int k = 0; k < 3; k++) warp_blocked[warp_index(ctas[a].where[k])] = 1'b1;
-    errors.delete();
-    ctas[a].status = StatusKilled;
-    ctas[a].first_valid = 1'b1;
-    ctas[a].first = '0;
-    ctas[a].first.cls = ErrBarrier;
-    wait_report(a, 400);
-    for (int k = 0; k < 3; k++) warp_blocked[warp_index(ctas[a].where[k])] = 1'b0;
-    b4 = 0;
-    foreach (errors[i]) if (errors[i].rec.cls == ErrBarrier && errors[i].irq) b4++;
-    check(b4 == 1, $sformatf("%0d barrier records", b4));
+    expect_stuck(a);
+
+    launch(make_desc(40, 8, 1, 0), a);
+    wait_placed(a);
+    arrive(a, 3, 1, 8'hf0, 32'h200);
+    arrive(a, 1, 1, 8'h0c, 32'h180);
+    arrive(a, 1, 1, 8'h02, 32'h1c0);
+    arrive(a, 4, 1, 8'h01, 32'h200);
+    expect_stuck(a);
+
+    // The lowest waiting warp halts and a later arrival names the record
+    launch(make_desc(24, 8, 1, 0), b);
+    wait_placed(b);
+    arrive(b, 0, 1, 8'h80, 32'h300);
+    exit_threads(b, 0, '1, 1'b1);
+    arrive(b, 2, 1, 8'h3c, 32'h340);
+    expect_stuck(b);
+
+    // Gang arrivals name the lowest member with a waiting lane
+    if (NS >= 2) begin
+      launch(make_desc(32, 8, 2, 0), g);
+      wait_placed(g);
+      arrive(g, 2, 2, 8'h30, 32'h500);
+      arrive(g, 0, 2, 8'h40, 32'h480);
+      expect_stuck(g);
+    end
   endtask
 
   task automatic test_drain();
     int a;
+    int b;
+    int h;
     int w;
+    int v;
     launch(make_desc(16, 8, 1, 0), a);
     wait_placed(a);
     w = warp_index(ctas[a].where[0]);
-    warp_busy[w] = 1'b1;
+    v = warp_index(ctas[a].where[1]);
+    slot_busy[w] = 1'b1;
+    event_busy[v] = 1'b1;
     lsu_busy[ctas[a].slot] = 1'b1;
     finish_cta(a);
     cycles(30);
-    check(ctas[a].reports == 0, "report while a warp is busy");
-    warp_busy[w] = 1'b0;
+    check(ctas[a].reports == 0, "report while a slice holds a warp");
+    slot_busy[w] = 1'b0;
+    cycles(30);
+    check(ctas[a].reports == 0, "report while a table event is queued");
+    event_busy[v] = 1'b0;
     cycles(30);
     check(ctas[a].reports == 0, "report while memory traffic is in flight");
+
+    // Presence low in one sample only does not drain
+    slot_busy[v] = 1'b1;
     lsu_busy[ctas[a].slot] = 1'b0;
-    wait_report(a, 50);
+    cycles(10);
+    slot_busy[v] = 1'b0;
+    cycles(1);
+    slot_busy[v] = 1'b1;
+    cycles(20);
+    check(ctas[a].reports == 0, "report after a single sample without presence");
+    slot_busy[v] = 1'b0;
+    wait_report(a, 20);
+
+    // A halted warp drains by presence like any other
+    launch(make_desc(16, 8, 1, 0), h);
+    wait_placed(h);
+    w = warp_index(ctas[h].where[1]);
+    slot_busy[w] = 1'b1;
+    exit_threads(h, 1, '1, 1'b1);
+    exit_threads(h, 0, '1);
+    cycles(40);
+    check(ctas[h].reports == 0, "halted warp freed while a slice holds it");
+    slot_busy[w] = 1'b0;
+    wait_report(h, 20);
+
+    // A killed CTA waits for presence, with no fixed settle time
+    launch(make_desc(24, 8, 1, 0), b);
+    wait_placed(b);
+    w = warp_index(ctas[b].where[2]);
+    slot_busy[w] = 1'b1;
+    kill_req[ctas[b].slot] = 1'b1;
+    cycles(1);
+    kill_req = '0;
+    ctas[b].status = StatusKilled;
+    cycles(60);
+    check(ctas[b].reports == 0, "killed CTA reported while a slice holds a warp");
+    check(cta_dead[ctas[b].slot], "killed CTA slot not dead");
+    slot_busy[w] = 1'b0;
+    wait_report(b, 20);
+    check(cta_dead[ctas[b].slot], "dead bit cleared before the slot is placed again");
   endtask
 
   task automatic test_fault_and_kill();
