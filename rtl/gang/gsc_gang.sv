@@ -1,12 +1,12 @@
 // Gang manager: gang table and the ordered-path group arbiter.
 //
-// A gang forms from the warp_init broadcasts of its members and joins when the
-// last member has arrived, so fetch never starts a gang with members missing.
-// Members whose threads have all ended leave the gang. A branch split and the
-// re-join are tracked per member in gsc_diverge, which sees the members' PCs.
-// The arbiter grants one
-// ordered-path group per cycle, round-robin over every slot and slice set
-// whose member slices all request it.
+// A gang forms from the warp_init broadcasts of its members and joins once
+// every member named in the broadcast has arrived, so fetch never starts a
+// gang with members missing. Members whose threads have all ended leave the
+// gang. A branch split and the re-join are tracked per member in gsc_diverge,
+// which sees the members' PCs. The arbiter grants one ordered-path group per
+// cycle, round-robin over every slot and slice set whose member slices all
+// request it.
 module gsc_gang
   import gsc_pkg::*;
 #(
@@ -47,11 +47,21 @@ module gsc_gang
     logic   valid;
     logic   forming;
     logic   joined;
-    cta_t   cta;
     gang_e  width;
+    smask_t expected;
     smask_t members;
+    smask_t seen;
     logic   parity;
   } gang_entry_t;
+
+  // The owning CTA sits beside the entry, outside its parity, so that a
+  // parity error in any bit of the entry still kills the right CTA. An entry
+  // reports once and then waits for the kill.
+  typedef struct packed {
+    logic valid;
+    logic reported;
+    cta_t cta;
+  } gang_owner_t;
 
   function automatic gang_entry_t seal_gang(gang_entry_t entry);
     gang_entry_t sealed;
@@ -68,6 +78,8 @@ module gsc_gang
 
   gang_entry_t [NumPairs-1:0][MaxSlots-1:0] gang_q;
   gang_entry_t [NumPairs-1:0][MaxSlots-1:0] gang_d;
+  gang_owner_t [NumPairs-1:0][MaxSlots-1:0] owner_q;
+  gang_owner_t [NumPairs-1:0][MaxSlots-1:0] owner_d;
   logic        [NumPairs-1:0][MaxSlots-1:0] parity_err;
 
   // Incoming member
@@ -83,6 +95,8 @@ module gsc_gang
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     for (genvar t = 0; t < MaxSlots; t++) begin : g_slot
+      // The entry's state flop, under a fixed name for testbench forces
+      gang_entry_t entry_q;
       logic   init_here;
       smask_t members_next;
       smask_t live_members;
@@ -97,58 +111,62 @@ module gsc_gang
 
       always_comb begin
         gang_d[p][t] = gang_q[p][t];
+        owner_d[p][t] = owner_q[p][t];
         members_next = gang_q[p][t].members;
 
-        // Members that have no thread left leave
+        // A member leaves when its threads have all ended. Liveness can trail
+        // the init broadcast, so only a member once seen live can leave.
         if (gang_q[p][t].valid) begin
-          members_next = members_next & live_members;
+          gang_d[p][t].seen = gang_q[p][t].seen | (members_next & live_members);
+          members_next = members_next & ~(gang_q[p][t].seen & ~live_members);
         end
 
+        // New gang
         if (init_here) begin
           if (!gang_q[p][t].valid || !gang_q[p][t].forming ||
-              gang_q[p][t].cta != warp_init_i.cta) begin
-            gang_d[p][t]         = '0;
-            gang_d[p][t].valid   = 1'b1;
-            gang_d[p][t].forming = 1'b1;
-            gang_d[p][t].cta     = warp_init_i.cta;
-            gang_d[p][t].width   = warp_init_i.gang;
-            members_next         = '0;
+              owner_q[p][t].cta != warp_init_i.cta) begin
+            gang_d[p][t]          = '0;
+            gang_d[p][t].valid    = 1'b1;
+            gang_d[p][t].forming  = 1'b1;
+            gang_d[p][t].width    = warp_init_i.gang;
+            gang_d[p][t].expected = warp_init_i.members & gang_slices(warp_init_i.gang, p);
+            owner_d[p][t]         = '{valid: 1'b1, reported: 1'b0, cta: warp_init_i.cta};
+            members_next          = '0;
           end
           members_next[init_slice] = 1'b1;
         end
         gang_d[p][t].members = members_next;
+        if (parity_err[p][t]) owner_d[p][t].reported = 1'b1;
 
-        // Formation ends when every slice is present, when a member arrives
-        // with a partial mask, or on the first cycle that brings no member.
-        // This relies on gsc_cta placing a gang's warps in consecutive cycles.
-        if (gang_q[p][t].valid && gang_q[p][t].forming && !init_here) begin
-          gang_d[p][t].forming = 1'b0;
-          gang_d[p][t].joined  = 1'b1;
-        end
-        if (init_here && ((members_next == gang_slices(
-                warp_init_i.gang, p
-            )) || (warp_init_i.live != '1))) begin
+        // Joined once every expected member has been initialized
+        if (gang_d[p][t].forming && (gang_d[p][t].expected & ~members_next) == '0) begin
           gang_d[p][t].forming = 1'b0;
           gang_d[p][t].joined  = 1'b1;
         end
 
         if ((gang_d[p][t].members == '0 && !init_here) ||
-            (kill_i.valid && gang_q[p][t].valid && gang_q[p][t].cta == kill_i.cta)) begin
-          gang_d[p][t] = '0;
+            (kill_i.valid && owner_q[p][t].valid && owner_q[p][t].cta == kill_i.cta)) begin
+          gang_d[p][t]  = '0;
+          owner_d[p][t] = '0;
         end
 
         gang_d[p][t] = seal_gang(gang_d[p][t]);
       end
 
-      assign parity_err[p][t] = gang_q[p][t].valid && (^gang_q[p][t]);
+      // Every owned entry is checked in every cycle, the valid bit included
+      assign parity_err[p][t] = owner_q[p][t].valid && !owner_q[p][t].reported && (^entry_q);
 
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
-          gang_q[p][t] <= '0;
+          entry_q <= '0;
+          owner_q[p][t] <= '0;
         end else begin
-          gang_q[p][t] <= gang_d[p][t];
+          entry_q <= gang_d[p][t];
+          owner_q[p][t] <= owner_d[p][t];
         end
       end
+
+      assign gang_q[p][t] = entry_q;
     end
   end
 
@@ -197,8 +215,9 @@ module gsc_gang
           err_d.irq                    = 1'b1;
           err_d.rec.cls                = ErrTableParity;
           err_d.rec.warp               = warp_id(slice_t'(2 * p), slot_t'(t));
-          err_d.rec.cta                = gang_q[p][t].cta;
-          kill_req_d[gang_q[p][t].cta] = 1'b1;
+          err_d.rec.cta                 = owner_q[p][t].cta;
+          err_d.rec.addr                = addr_t'({p[0], 5'(t)});
+          kill_req_d[owner_q[p][t].cta] = 1'b1;
         end
       end
     end

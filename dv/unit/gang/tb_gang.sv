@@ -228,18 +228,25 @@ module tb_gang;
   // Gang formation
   // ---------------------------------------------------------------------------
 
-  task automatic init_warp(int s, int t, int cta, gang_e gang, logic [7:0] live);
+  task automatic init_warp(int s, int t, int cta, gang_e gang, smask_t members, logic [7:0] live,
+                           bit live_now = 1'b1);
     warp_init = '0;
     warp_init.valid = 1'b1;
     warp_init.warp = warp_id(slice_t'(s), slot_t'(t));
     warp_init.cta = cta_t'(cta);
     warp_init.live = live;
     warp_init.gang = gang;
+    warp_init.members = members;
     warp_init.pc = 32'h100;
     @(posedge clk);
     #1;
     warp_init = '0;
-    warp_live[warp_id(slice_t'(s), slot_t'(t))] = 1'b1;
+    if (live_now) warp_live[warp_id(slice_t'(s), slot_t'(t))] = 1'b1;
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) @(posedge clk);
+    #1;
   endtask
 
   function automatic void expect_gang(string name, int t, smask_t members, gang_e width,
@@ -262,69 +269,180 @@ module tb_gang;
           "%s: slice %0d slot %0d still in a gang", name, s, t));
   endfunction
 
+  function automatic void expect_no_error(string name);
+    check(err.valid == 1'b0 && kill_req == '0, {name, ": table parity error reported"});
+  endfunction
+
+  task automatic clear_live();
+    warp_live = '0;
+    idle(2);
+  endtask
+
   task automatic run_formation();
-    // gang of four, slot 0
-    init_warp(0, 0, 1, GangFour, 8'hff);
+    // Gang of four, members one per cycle
+    init_warp(0, 0, 1, GangFour, 4'b1111, 8'hff);
     expect_gang("four, first member", 0, 4'b0001, GangFour, 1'b0);
-    init_warp(1, 0, 1, GangFour, 8'hff);
-    init_warp(2, 0, 1, GangFour, 8'hff);
+    init_warp(1, 0, 1, GangFour, 4'b1111, 8'hff);
+    init_warp(2, 0, 1, GangFour, 4'b1111, 8'hff);
     expect_gang("four, third member", 0, 4'b0111, GangFour, 1'b0);
-    init_warp(3, 0, 1, GangFour, 8'hff);
+    init_warp(3, 0, 1, GangFour, 4'b1111, 8'hff);
     expect_gang("four, joined", 0, 4'b1111, GangFour, 1'b1);
 
-    // two gangs of two on slot 1
-    init_warp(0, 1, 2, GangTwo, 8'hff);
-    init_warp(1, 1, 2, GangTwo, 8'hff);
-    init_warp(2, 1, 2, GangTwo, 8'hff);
-    expect_gang("pair low, joined", 1, 4'b0011, GangTwo, 1'b1);
+    // Two gangs of two on slot 1, interleaved
+    init_warp(0, 1, 2, GangTwo, 4'b0011, 8'hff);
+    init_warp(2, 1, 2, GangTwo, 4'b1100, 8'hff);
+    expect_gang("pair low, forming", 1, 4'b0001, GangTwo, 1'b0);
     expect_gang("pair high, forming", 1, 4'b0100, GangTwo, 1'b0);
-    init_warp(3, 1, 2, GangTwo, 8'h0f);
-    expect_gang("pair high, joined", 1, 4'b1100, GangTwo, 1'b1);
+    init_warp(1, 1, 2, GangTwo, 4'b0011, 8'hff);
+    expect_gang("pair low, joined", 1, 4'b0011, GangTwo, 1'b1);
+    expect_gang("pair high, still forming", 1, 4'b0100, GangTwo, 1'b0);
+    init_warp(3, 1, 2, GangTwo, 4'b1100, 8'h0f);
+    expect_gang("pair high with a partial member, joined", 1, 4'b1100, GangTwo, 1'b1);
 
-    // gang of four that ends with a partial member
-    init_warp(0, 2, 3, GangFour, 8'hff);
-    init_warp(1, 2, 3, GangFour, 8'h07);
-    expect_gang("partial four, joined", 2, 4'b0011, GangFour, 1'b1);
+    // Pauses between members keep the gang forming
+    init_warp(0, 2, 3, GangFour, 4'b1111, 8'hff);
+    idle(3);
+    expect_gang("four after a pause", 2, 4'b0001, GangFour, 1'b0);
+    init_warp(1, 2, 3, GangFour, 4'b1111, 8'hff);
+    init_warp(2, 2, 3, GangFour, 4'b1111, 8'hff);
+    idle(5);
+    expect_gang("four, three of four after a pause", 2, 4'b0111, GangFour, 1'b0);
+    init_warp(3, 2, 3, GangFour, 4'b1111, 8'h01);
+    expect_gang("four, joined after pauses", 2, 4'b1111, GangFour, 1'b1);
 
-    // gang of four with two full members and then a pause
-    init_warp(0, 3, 4, GangFour, 8'hff);
-    init_warp(1, 3, 4, GangFour, 8'hff);
-    @(posedge clk);
-    #1;
-    expect_gang("short four, joined after the pause", 3, 4'b0011, GangFour, 1'b1);
+    // Liveness that trails the init does not drop a member
+    init_warp(0, 3, 4, GangTwo, 4'b0011, 8'hff, 1'b0);
+    idle(2);
+    init_warp(1, 3, 4, GangTwo, 4'b0011, 8'hff, 1'b0);
+    idle(3);
+    expect_gang("pair joined before its members are live", 3, 4'b0011, GangTwo, 1'b1);
+    warp_live[warp_id(2'd0, 5'd3)] = 1'b1;
+    warp_live[warp_id(2'd1, 5'd3)] = 1'b1;
+    idle(2);
+    expect_gang("pair live", 3, 4'b0011, GangTwo, 1'b1);
 
-    // a member with no thread left leaves, the rest stays joined
+    // A member with no thread left leaves, the rest stays joined
     warp_live[warp_id(2'd3, 5'd0)] = 1'b0;
-    @(posedge clk);
-    #1;
+    idle(1);
     expect_alone("member left", 3, 0);
     expect_gang("rest of the four", 0, 4'b0111, GangFour, 1'b1);
 
-    // all members gone: the entry frees, a new gang can form on the slot
+    // All members gone: the entry frees, a new gang can form on the slot
     warp_live[warp_id(2'd0, 5'd0)] = 1'b0;
     warp_live[warp_id(2'd1, 5'd0)] = 1'b0;
     warp_live[warp_id(2'd2, 5'd0)] = 1'b0;
-    @(posedge clk);
-    #1;
+    idle(1);
     for (int s = 0; s < NumSlices; s++) expect_alone("gang ended", s, 0);
-    init_warp(2, 0, 5, GangTwo, 8'hff);
-    init_warp(3, 0, 5, GangTwo, 8'hff);
+    init_warp(2, 0, 5, GangTwo, 4'b1100, 8'hff);
+    init_warp(3, 0, 5, GangTwo, 4'b1100, 8'hff);
     expect_gang("new pair on a freed slot", 0, 4'b1100, GangTwo, 1'b1);
 
-    // kill removes the CTA's gangs only
+    // A kill removes the CTA's gangs only
     kill.valid = 1'b1;
     kill.cta   = 4'd2;
-    @(posedge clk);
-    #1;
+    idle(1);
     kill = '0;
     for (int s = 0; s < NumSlices; s++) expect_alone("killed", s, 1);
     expect_gang("other CTA survives the kill", 0, 4'b1100, GangTwo, 1'b1);
 
-    // lone warps never join
-    init_warp(0, 3, 6, GangOne, 8'hff);
+    // Lone warps never join
+    init_warp(1, 1, 6, GangOne, 4'b0010, 8'hff);
+    idle(1);
+    expect_alone("lone warp", 1, 1);
+    expect_no_error("formation");
+    clear_live();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table parity: a flipped bit in any entry bit kills exactly the owner
+  // ---------------------------------------------------------------------------
+
+  // valid, forming, joined, width, expected, members, seen and parity
+  localparam int EntryBits = 18;
+
+  int records;
+  cta_t record_cta;
+  logic [MaxCtas-1:0] kills_seen;
+
+  always @(posedge clk) begin
+    if (rst_ni && err.valid) begin
+      records++;
+      record_cta <= err.rec.cta;
+      check(err.irq && err.rec.cls == ErrTableParity, "parity record class and interrupt");
+    end
+    if (rst_ni) kills_seen <= kills_seen | kill_req;
+  end
+
+  // Flip bit b of the entry at pair p, slot t for one cycle
+  task automatic flip_entry(int p, int t, int b);
+    logic [EntryBits-1:0] value;
+    case ({p[0], 2'(t)})
+      3'd0: value = dut.g_pair[0].g_slot[0].entry_q;
+      3'd1: value = dut.g_pair[0].g_slot[1].entry_q;
+      3'd4: value = dut.g_pair[1].g_slot[0].entry_q;
+      default: value = dut.g_pair[1].g_slot[1].entry_q;
+    endcase
+    value[b] = !value[b];
+    case ({p[0], 2'(t)})
+      3'd0: force dut.g_pair[0].g_slot[0].entry_q = value;
+      3'd1: force dut.g_pair[0].g_slot[1].entry_q = value;
+      3'd4: force dut.g_pair[1].g_slot[0].entry_q = value;
+      default: force dut.g_pair[1].g_slot[1].entry_q = value;
+    endcase
     @(posedge clk);
     #1;
-    check(err.valid == 1'b0 && kill_req == '0, "table parity error reported");
+    case ({p[0], 2'(t)})
+      3'd0: release dut.g_pair[0].g_slot[0].entry_q;
+      3'd1: release dut.g_pair[0].g_slot[1].entry_q;
+      3'd4: release dut.g_pair[1].g_slot[0].entry_q;
+      default: release dut.g_pair[1].g_slot[1].entry_q;
+    endcase
+  endtask
+
+  task automatic run_parity();
+    for (int b = 0; b < EntryBits; b++) begin
+      int p = b % 2;
+      int t = (b / 2) % 2;
+      int owner = 8 + b % 8;
+      int other = 1 + b % 6;
+      smask_t members = (p == 0) ? 4'b0011 : 4'b1100;
+      // The victim pair and another CTA's pair on the other slot
+      init_warp(2 * p, t, owner, GangTwo, members, 8'hff);
+      init_warp(2 * p + 1, t, owner, GangTwo, members, 8'hff);
+      init_warp(2 * p, 1 - t, other, GangTwo, members, 8'hff);
+      init_warp(2 * p + 1, 1 - t, other, GangTwo, members, 8'hff);
+      idle(2);
+      records = 0;
+      kills_seen = '0;
+      flip_entry(p, t, b);
+      idle(4);
+      check(records == 1, $sformatf("bit %0d: %0d parity records", b, records));
+      check(record_cta == cta_t'(owner), $sformatf("bit %0d: record names CTA %0d", b, record_cta));
+      check(kills_seen == (MaxCtas'(1) << owner), $sformatf(
+            "bit %0d: kill requests %h for owner %0d", b, kills_seen, owner));
+      expect_gang($sformatf("bit %0d: other CTA's gang", b), 1 - t, members, GangTwo, 1'b1);
+
+      // The unit that owns kills does it, and the entry is cleared
+      kill.valid = 1'b1;
+      kill.cta   = cta_t'(owner);
+      idle(1);
+      kill = '0;
+      for (int s = 2 * p; s < 2 * p + 2; s++) expect_alone($sformatf("bit %0d: killed", b), s, t);
+      kill.valid = 1'b1;
+      kill.cta   = cta_t'(other);
+      idle(1);
+      kill = '0;
+      clear_live();
+      check(records == 1 && kills_seen == (MaxCtas'(1) << owner), $sformatf(
+            "bit %0d: a record or kill after the kill", b));
+    end
+
+    // A flip in a free entry has no owner to kill
+    records = 0;
+    kills_seen = '0;
+    flip_entry(1, 1, EntryBits - 1);
+    idle(4);
+    check(records == 0 && kills_seen == '0, "flip in a free entry reported");
   endtask
 
   initial begin
@@ -340,6 +458,7 @@ module tb_gang;
     #1;
 
     run_formation();
+    run_parity();
 
     run_arbiter("arbiter, full load", 2000, 60, 100);
     run_arbiter("arbiter, light load", 2000, 5, 100);
