@@ -27,6 +27,10 @@ module gsc_decode #(
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
     input gsc_pkg::coll_src_t [gsc_pkg::MaxSlices-1:0][7:0] coll_src_i,
     input gsc_pkg::warp_vec_t mem_pass_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The record stays with gsc_cta and RAS
+    input gsc_pkg::fault_t lsu_fault_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input gsc_pkg::ord_gnt_t ord_gnt_i,
 
     output gsc_pkg::fault_t    fault_o,
@@ -94,6 +98,8 @@ module gsc_decode #(
   warp_vec_t advpend_q;
   pc_t adv_pc_q[MaxWarps];
   logic adv_ctrl_q[MaxWarps];
+  warp_vec_t mem_wr_q;
+  reg_t mem_rd_q[MaxWarps];
 
   logic [1:0] ent_valid_d[MaxWarps];
   logic [1:0] ent_fault_d[MaxWarps];
@@ -113,6 +119,8 @@ module gsc_decode #(
   warp_vec_t advpend_d;
   pc_t adv_pc_d[MaxWarps];
   logic adv_ctrl_d[MaxWarps];
+  warp_vec_t mem_wr_d;
+  reg_t mem_rd_d[MaxWarps];
 
   warp_vec_t warp_used;
 
@@ -324,14 +332,19 @@ module gsc_decode #(
     end
   end
 
+  // The registered copy predates a kill, so warps of the CTA being killed
+  // are masked here as well. Members of a gang share the leader's CTA.
+  warp_vec_t killing;
+
   always_comb begin
-    lone_ready = lone_ready_q & ~picked_q;
+    for (int w = 0; w < MaxWarps; w++) killing[w] = kill_i.valid && cta_q[w] == kill_i.cta;
+    lone_ready = lone_ready_q & ~picked_q & ~killing;
     for (int t = 0; t < MaxSlots; t++) begin
-      four_ready[t] = four_ready_q[t] && !picked_q[t] && !picked_q[MaxSlots+t] &&
+      four_ready[t] = four_ready_q[t] && !killing[t] && !picked_q[t] && !picked_q[MaxSlots+t] &&
           !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
       for (int p = 0; p < 2; p++) begin
-        pair_ready[p][t] = pair_ready_q[p][t] && !picked_q[2*p*MaxSlots+t] &&
-            !picked_q[(2*p+1)*MaxSlots+t];
+        pair_ready[p][t] = pair_ready_q[p][t] && !killing[2*p*MaxSlots+t] &&
+            !picked_q[2*p*MaxSlots+t] && !picked_q[(2*p+1)*MaxSlots+t];
       end
     end
   end
@@ -431,6 +444,7 @@ module gsc_decode #(
   // ---------------------------------------------------------------------------
 
   // A fault waits until the instruction ahead of it has left the issue stage
+  // and an earlier memory instruction has passed, which may fault first
   warp_vec_t fault_request;
   warp_vec_t fault_grant;
   warp_t fault_warp;
@@ -439,7 +453,7 @@ module gsc_decode #(
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       fault_request[w] = head_valid[w] && head_fault[w] && live_q[w] && !halted_q[w] &&
-          !stage_holds[w];
+          !memwait_q[w] && !stage_holds[w];
     end
   end
 
@@ -557,7 +571,9 @@ module gsc_decode #(
       sb_d[w] = sb_q[w];
       adv_pc_d[w] = adv_pc_q[w];
       adv_ctrl_d[w] = adv_ctrl_q[w];
+      mem_rd_d[w] = mem_rd_q[w];
     end
+    mem_wr_d = mem_wr_q;
     live_d = live_q;
     halted_d = halted_q;
     memwait_d = memwait_q & ~mem_pass_i;
@@ -574,7 +590,9 @@ module gsc_decode #(
     for (int s = 0; s < MaxSlices; s++) begin
       for (int b = 0; b < NumBanks; b++) begin
         if (sb_clear_i[s][b].valid) begin
-          sb_d[warp_id(slice_t'(s), sb_clear_i[s][b].slot)][sb_clear_i[s][b].rd] = 1'b0;
+          automatic warp_t warp = warp_id(slice_t'(s), sb_clear_i[s][b].slot);
+          sb_d[warp][sb_clear_i[s][b].rd] = 1'b0;
+          if (mem_rd_q[warp] == sb_clear_i[s][b].rd) mem_wr_d[warp] = 1'b0;
         end
       end
     end
@@ -620,7 +638,11 @@ module gsc_decode #(
           end
         end
         if (head_dec[owner].wr_rd) sb_d[warp_id(slice_t'(s), slot)][head_dec[owner].rd] = 1'b1;
-        if (is_mem_wait(head_dec[owner].op)) memwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
+        if (is_mem_wait(head_dec[owner].op)) begin
+          memwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
+          mem_wr_d[warp_id(slice_t'(s), slot)] = head_dec[owner].wr_rd;
+          mem_rd_d[warp_id(slice_t'(s), slot)] = head_dec[owner].rd;
+        end
         if (is_ordered(head_dec[owner].pipe)) ordwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
       end
     end
@@ -633,6 +655,22 @@ module gsc_decode #(
       end
     end
 
+    // Halt on a fault found by the LSU. The faulting memory instruction is the
+    // warp's last one, except for an AXI error with precise mode off, and its
+    // destination would otherwise stay pending until the slot is placed again.
+    if (lsu_fault_i.valid) begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
+        if (lsu_fault_i.group[s] && live_q[warp] && cta_q[warp] == lsu_fault_i.cta) begin
+          halted_d[warp] = 1'b1;
+          ent_valid_d[warp] = 2'b00;
+          memwait_d[warp] = 1'b0;
+          if (mem_wr_q[warp]) sb_d[warp][mem_rd_q[warp]] = 1'b0;
+          mem_wr_d[warp] = 1'b0;
+        end
+      end
+    end
+
     // Kill
     if (kill_i.valid) begin
       for (int w = 0; w < MaxWarps; w++) begin
@@ -641,6 +679,7 @@ module gsc_decode #(
           ent_valid_d[w] = 2'b00;
           sb_d[w] = '0;
           memwait_d[w] = 1'b0;
+          mem_wr_d[w] = 1'b0;
           ordwait_d[w] = 1'b0;
           advq_d[w] = 1'b0;
           advpend_d[w] = 1'b0;
@@ -657,6 +696,7 @@ module gsc_decode #(
       width_d[warp_init_i.warp] = GangOne;
       sb_d[warp_init_i.warp] = '0;
       memwait_d[warp_init_i.warp] = 1'b0;
+      mem_wr_d[warp_init_i.warp] = 1'b0;
       ordwait_d[warp_init_i.warp] = 1'b0;
       advq_d[warp_init_i.warp] = 1'b0;
       advpend_d[warp_init_i.warp] = 1'b0;
@@ -687,6 +727,7 @@ module gsc_decode #(
       live_q <= '0;
       halted_q <= '0;
       memwait_q <= '0;
+      mem_wr_q <= '0;
       ordwait_q <= '0;
       advq_q <= '0;
       advpend_q <= '0;
@@ -700,6 +741,7 @@ module gsc_decode #(
       live_q <= live_d;
       halted_q <= halted_d;
       memwait_q <= memwait_d;
+      mem_wr_q <= mem_wr_d;
       ordwait_q <= ordwait_d;
       advq_q <= advq_d;
       advpend_q <= advpend_d;
@@ -717,6 +759,7 @@ module gsc_decode #(
       resp_q[w] <= resp_d[w];
       adv_pc_q[w] <= adv_pc_d[w];
       adv_ctrl_q[w] <= adv_ctrl_d[w];
+      mem_rd_q[w] <= mem_rd_d[w];
     end
   end
 

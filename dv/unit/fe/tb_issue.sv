@@ -15,6 +15,8 @@ module tb_issue;
   localparam int InvalidAt = 17;
   localparam int FillFaultAt = 23;
   localparam int GangInvalidAt = 30;
+  localparam int LsuFaultAt = 20;
+  localparam int SecondKillCycle = 437;
   localparam logic [6:0] InvalidOpcode = 7'h7f;
 
   logic clk = 1'b0;
@@ -35,6 +37,7 @@ module tb_issue;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
   coll_src_t [MaxSlices-1:0][7:0] coll_src;
   warp_vec_t mem_pass;
+  fault_t lsu_fault;
   ord_gnt_t ord_gnt;
   fault_t fault;
   warp_vec_t warp_busy;
@@ -77,6 +80,7 @@ module tb_issue;
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
+      .lsu_fault_i        (lsu_fault),
       .ord_gnt_i          (ord_gnt),
       .fault_o            (fault),
       .warp_busy_o        (warp_busy),
@@ -372,7 +376,7 @@ module tb_issue;
     end
   endtask
 
-  task automatic allocate(int s, issue_t is);
+  task automatic allocate(int s, issue_t is, bit faults = 1'b0);
     for (int c = 0; c < Collectors; c++) begin
       if (!coll[s][c].busy) begin
         coll[s][c].busy = 1;
@@ -383,7 +387,7 @@ module tb_issue;
         coll[s][c].pending[0] = is.dec.use_ra;
         coll[s][c].pending[1] = is.dec.use_rb;
         coll[s][c].pending[2] = is.dec.use_rc;
-        coll[s][c].write = is.dec.wr_rd;
+        coll[s][c].write = is.dec.wr_rd && !faults;
         coll[s][c].rd = is.dec.rd;
         coll[s][c].ordered = is.dec.pipe inside {PipeMem, PipeCtrl};
         return;
@@ -396,17 +400,24 @@ module tb_issue;
   // Issue checks
   // ---------------------------------------------------------------------------
 
+  warp_t lsu_fault_warp;
+  int lsu_fault_index = -1;
+  int lsu_fault_due = -1;
+  int lsu_fault_rd = -1;
+
   task automatic take_issues();
     for (int s = 0; s < Slices; s++) begin
       warp_t w;
       warp_t lead;
       logic [63:0] word;
       int index;
+      bit faulting;
       if (!issue[s].valid) continue;
       check("issue only with a free collector", coll_free[s]);
       w = wid(s, issue[s].slot);
       lead = leader_of[w];
       check("issue for a placed warp", role[w] != RoleNone && !killed[w]);
+      check("no issue for a halted warp", !halted[lead]);
       index = (issue[s].pc - base[lead]) / 8;
       word  = code[lead][index];
 
@@ -443,10 +454,17 @@ module tb_issue;
             issue[s].dec.rd == word[55:50] && issue[s].dec.ra == word[49:44] &&
             issue[s].dec.op == op_e'(word[62:56]));
 
-      allocate(s, issue[s]);
+      // The first memory instruction of its warp from LsuFaultAt on faults in the LSU
+      faulting = w == lsu_fault_warp && is_mem(word) && index >= LsuFaultAt && lsu_fault_index < 0;
+      allocate(s, issue[s], faulting);
       lanes_issued[s] += $countones(issue[s].mask);
       if (writes(word)) pending_write[w][word[55:50]] = 1;
-      if (is_mem(word)) begin
+      if (faulting) begin
+        mem_blocked[w] = 1;
+        lsu_fault_index = index;
+        lsu_fault_due = cycle + $urandom_range(3, 20);
+        if (writes(word)) lsu_fault_rd = int'(word[55:50]);
+      end else if (is_mem(word)) begin
         mem_blocked[w] = 1;
         passes.push_back('{cycle + $urandom_range(2, 25), w});
       end
@@ -623,6 +641,24 @@ module tb_issue;
       stop_active[wid(s, 1)] = 1;
       stop_pc_of[wid(s, 1)]  = base[wid(s, 1)] + 8 * (9 + 4 * s);
     end
+    lsu_fault_warp = wid(0, 7);
+    add_warp(lsu_fault_warp, RoleLone, GangOne, lsu_fault_warp, 4'd1);
+    for (int i = LsuFaultAt; i < ProgramLength - 1; i++) begin
+      if (i % 4 == 0) code[lsu_fault_warp][i] = make(OpLdg, 0, 5, 2, 0, 0, 32'h40);
+      else if (is_mem(code[lsu_fault_warp][i])) code[lsu_fault_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
+    end
+
+    // CTA 3 issues independent moves, so it is ready in most cycles when it is
+    // killed. Slice 3 is left out to keep its watchdog count.
+    for (int s = 0; s < 3; s++) begin
+      add_warp(wid(s, 8), RoleLone, GangOne, wid(s, 8), 4'd3);
+      for (int i = 0; i < ProgramLength - 1; i++) code[wid(s, 8)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+    end
+    for (int s = 0; s < 2; s++) begin
+      add_warp(wid(s, 9), (s == 0) ? RoleLeader : RoleMember, GangTwo, wid(0, 9), 4'd3);
+      for (int i = 0; i < ProgramLength - 1; i++) code[wid(s, 9)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+    end
+
     kill_warp = wid(2, 6);
     add_warp(kill_warp, RoleLone, GangOne, kill_warp, 4'd2);
     for (int i = 0; i < ProgramLength - 1; i++) begin
@@ -691,6 +727,24 @@ module tb_issue;
         killed[kill_warp] = 1;
         kill_seen_at = cycle;
       end
+      if (cycle == SecondKillCycle) begin
+        kill = '{valid: 1'b1, cta: 4'd3};
+        for (int s = 0; s < 3; s++) killed[wid(s, 8)] = 1;
+        for (int s = 0; s < 2; s++) killed[wid(s, 9)] = 1;
+      end
+
+      // The LSU reports the fault instead of the address check
+      lsu_fault = '0;
+      if (cycle == lsu_fault_due) begin
+        lsu_fault.valid = 1'b1;
+        lsu_fault.slot = lsu_fault_warp[4:0];
+        lsu_fault.group = smask_t'(1 << lsu_fault_warp[6:5]);
+        lsu_fault.cta = 4'd1;
+        lsu_fault.rec.cls = ErrAxiRead;
+        lsu_fault.rec.warp = lsu_fault_warp;
+        halted[lsu_fault_warp] = 1;
+        faults_seen++;
+      end
       if (init_list.size() == 0 && cycle > 30) drive_fetch();
       else begin
         fetch = '0;
@@ -723,11 +777,18 @@ module tb_issue;
           check("halted gang stopped at the fault", next_index[w] == GangInvalidAt);
         else if (w == fill_fault_warp)
           check("fill fault warp stopped", base[w] + 8 * next_index[w] == pc_t'(fault_pc));
-        else if (w != kill_warp) check($sformatf("warp %0d finished", w), finished[w]);
+        else if (w == lsu_fault_warp)
+          check("LSU fault warp stopped after the load", next_index[w] == lsu_fault_index + 1);
+        else if (!killed[w]) check($sformatf("warp %0d finished", w), finished[w]);
       end
-      if (role[w] != RoleNone && w != kill_warp) check("warp idle at the end", !warp_busy[w]);
+      if (role[w] != RoleNone && !killed[w]) begin
+        check($sformatf("warp %0d idle at the end", w), !warp_busy[w]);
+      end
     end
-    check("three fault records", faults_seen == 3);
+    check("four fault records", faults_seen == 4);
+    check("LSU fault on a load with a destination", lsu_fault_index >= LsuFaultAt && lsu_fault_rd >= 0);
+    check("kill of CTA 3 while it was running", next_index[wid(0, 8)] > 4 &&
+          next_index[wid(0, 8)] < ProgramLength - 1);
     check("stop PCs reached", stops_hit >= 4 && empty_stops >= 1);
     check("watchdog records", watchdog_records >= 1 && watchdog_records <= 6);
     check("gangs issued", gang_issues > 100);
