@@ -63,6 +63,12 @@ module gsc_core
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
+  // The register file's write-port filter takes the dead CTAs
+  /* verilator lint_off UNUSEDSIGNAL */
+  cta_vec_t cta_dead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  warp_vec_t slot_busy;
+  warp_vec_t event_busy;
 
   // Front end
   fetch_ctx_t [MaxWarps-1:0] fetch_ctx;
@@ -193,6 +199,11 @@ module gsc_core
 
   assign inv_done = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
 
+  // Stand-ins for the drain: decode's warp busy until the slices report
+  // presence, and no divergence events until gsc_diverge reports them
+  assign slot_busy  = warp_busy;
+  assign event_busy = '0;
+
   gsc_cta #(
       .Cfg(Cfg)
   ) u_cta (
@@ -223,9 +234,11 @@ module gsc_core
       .kill_req_i       (kill_req),
       .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[3], err[2]}),
       .kill_o           (kill),
+      .cta_dead_o       (cta_dead),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),
-      .warp_busy_i      (warp_busy),
+      .slot_busy_i      (slot_busy),
+      .event_busy_i     (event_busy),
       .lsu_busy_i       (lsu_cta_busy),
       .err_o            (err[0]),
       .resident_o       (resident)
@@ -269,6 +282,7 @@ module gsc_core
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
+      .lsu_fault_i        (fault[1]),
       .ord_gnt_i          (ord_gnt),
       .fault_o            (fault[0]),
       .warp_busy_o        (warp_busy),
