@@ -1,5 +1,5 @@
 // APB3 registers, interrupt, performance counters and the local-reset
-// sequence. We capture read data and pslverr in the setup phase, so every
+// sequence. We capture read data and pslverr in the setup phase, so an
 // access completes without wait states. A local reset quiesces the core,
 // waits for idle, lets the CTA unit report every CTA as aborted, and then
 // holds the core in reset for 16 cycles.
@@ -109,6 +109,7 @@ module gsc_ras
 
   logic setup;
   logic access;
+  logic capture;
   logic [11:0] addr;
   logic [31:0] read_data;
   logic mapped;
@@ -126,6 +127,10 @@ module gsc_ras
 
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
+
+  // A setup phase that fell in reset is caught up in the access phase, at
+  // the cost of one wait state
+  assign capture = setup || (access && !apb_rsp_o.pready);
   assign addr = apb_req_i.paddr;
   assign quiesced = quiesce_o && core_idle_i;
 
@@ -189,7 +194,7 @@ module gsc_ras
 
   logic write;
 
-  assign write = access && apb_req_i.pwrite && !apb_rsp_o.pslverr;
+  assign write = access && apb_rsp_o.pready && apb_req_i.pwrite && !apb_rsp_o.pslverr;
   assign record_pop = write && addr == RegRecPop;
   assign perf_clear = write && addr == RegPerfCtrl && apb_req_i.pwdata[0];
 
@@ -197,7 +202,7 @@ module gsc_ras
     if (!rst_ni) begin
       apb_rsp_o <= '0;
       perf_high <= '0;
-    end else if (setup) begin
+    end else if (capture) begin
       apb_rsp_o.prdata  <= apb_req_i.pwrite ? 32'd0 : read_data;
       apb_rsp_o.pslverr <= !mapped || (apb_req_i.pwrite && !writable);
       apb_rsp_o.pready  <= 1'b1;
@@ -303,9 +308,11 @@ module gsc_ras
 `ifndef SYNTHESIS
   // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_ni) apb_req_i.psel && apb_req_i.penable
-                   |-> apb_rsp_o.pready)
+  assert property (@(posedge clk) disable iff (!rst_ni) apb_req_i.psel && apb_req_i.penable &&
+                   $past(rst_ni && apb_req_i.psel && !apb_req_i.penable) |-> apb_rsp_o.pready)
   else $error("gsc_ras: access phase without pready");
+  assert property (@(posedge clk) disable iff (!rst_ni) access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
+  else $error("gsc_ras: access phase held for more than one wait state");
   assert property (@(posedge clk) disable iff (!rst_ni) abort_o |-> quiesce_o)
   else $error("gsc_ras: abort without quiesce");
   assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_no |-> quiesce_o && !abort_o)

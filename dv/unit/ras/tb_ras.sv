@@ -564,6 +564,49 @@ module tb_ras;
     check_log("log after reset");
   endtask
 
+  // An access whose setup phase falls in reset completes after the reset ends,
+  // with a wait state and the register's reset value
+  task automatic access_across_reset(bit write, logic [11:0] addr, logic [31:0] wdata,
+                                     logic [31:0] expected, string what);
+    int waits = 0;
+    @(negedge clk);
+    rst_ni = 1'b0;
+    apb_req.paddr = addr;
+    apb_req.pwrite = write;
+    apb_req.pwdata = wdata;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    @(negedge clk);
+    check(!apb_rsp.pready, {what, ": pready in reset"});
+    apb_req.penable = 1'b1;
+    @(negedge clk);
+    check(!apb_rsp.pready, {what, ": pready in reset"});
+    rst_ni = 1'b1;
+    @(negedge clk);
+    while (!apb_rsp.pready && waits < 4) begin
+      waits++;
+      @(negedge clk);
+    end
+    check(apb_rsp.pready && waits == 0, $sformatf("%s: %0d cycles without pready after reset", what, waits));
+    check(!apb_rsp.pslverr && (write || apb_rsp.prdata == expected), $sformatf(
+          "%s: read %08h err %0d, expected %08h", what, apb_rsp.prdata, apb_rsp.pslverr, expected));
+    @(negedge clk);
+    apb_req = '0;
+    cycles(1);
+    fifo.delete();
+    overflow = 0;
+    foreach (class_count[k]) class_count[k] = 0;
+    irq_expected = '0;
+  endtask
+
+  task automatic test_access_across_reset();
+    access_across_reset(1'b0, RegWatchdog, '0, Cfg.watchdog_reset, "read across reset");
+    access_across_reset(1'b1, RegWatchdog, 32'h1234, '0, "write across reset");
+    read_expect(RegWatchdog, 32'h1234, "write across reset took effect");
+    access_across_reset(1'b0, RegCtrl, '0, 32'h7, "CTRL across reset");
+    check_log("log after resets");
+  endtask
+
   initial begin
     apb_req = '0;
     err = '0;
@@ -583,6 +626,7 @@ module tb_ras;
     test_perf();
     test_local_reset();
     test_rst_mid_traffic();
+    test_access_across_reset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-ras failed");
     $finish(0);
