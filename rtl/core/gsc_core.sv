@@ -35,7 +35,8 @@ module gsc_core
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned NumErrSources = 7 + 2 * MaxSlices;
 
-  // Local reset
+  // Resets
+  logic ras_rst_n;
   logic core_rst_request_n;
   logic core_rst_n;
 
@@ -140,6 +141,12 @@ module gsc_core
   // RAS and the local reset
   // ---------------------------------------------------------------------------
 
+  gsc_rst_sync u_ras_rst_sync (
+      .clk,
+      .rst_ni(rst_ni),
+      .rst_no(ras_rst_n)
+  );
+
   gsc_ras #(
       .Cfg(Cfg),
       .apb_req_t(apb_req_t),
@@ -147,7 +154,7 @@ module gsc_core
       .NumErrSources(NumErrSources)
   ) u_ras (
       .clk,
-      .rst_ni,
+      .rst_ni          (ras_rst_n),
       .apb_req_i       (apb_req_i),
       .apb_rsp_o       (apb_rsp_o),
       .irq_o           (irq_o),
@@ -571,6 +578,18 @@ module gsc_core
   assert property (@(posedge clk) disable iff (!rst_ni)
                    !(axi_req_o.ar_valid || axi_req_o.aw_valid) || core_rst_n)
   else $error("gsc_core: AXI request while the core is in local reset");
+
+  // Ports while the core is in reset and in the first cycle after
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(core_rst_n) |->
+                   !cta_ready_o && !done_valid_o)
+  else $error("gsc_core: launch or completion port open in reset");
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(core_rst_n) |->
+                   !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
+                   !axi_req_o.r_ready && !axi_req_o.b_ready)
+  else $error("gsc_core: AXI valid or ready in reset");
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n && $past(ras_rst_n) &&
+                   apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready)
+  else $error("gsc_core: APB stalled during the local reset");
 `endif
 
 endmodule
