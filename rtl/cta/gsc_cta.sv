@@ -35,6 +35,7 @@ module gsc_cta
     input  err_evt_t    [MaxSlices+1:0] kill_err_i,
     output kill_t                       kill_o,
     output cta_vec_t                    cta_dead_o,
+    output kill_t                       cta_freed_o,
     input  warp_vec_t                   warp_live_i,
     input  warp_vec_t                   warp_blocked_i,
     input  warp_vec_t                   slot_busy_i,
@@ -256,6 +257,7 @@ module gsc_cta
       .start_cta_i    (engine_cta),
       .start_threads_i(cta_info_o[engine_cta].threads),
       .active_i       (barrier_active),
+      .dead_i         (killed),
       .warp_cta_i     (warp_cta),
       .init_valid_i   (warp_init_o.valid),
       .init_warp_i    (warp_init_o.warp),
@@ -320,6 +322,10 @@ module gsc_cta
   // Arbitration of kills, records and reports
   // ---------------------------------------------------------------------------
 
+  // A kill is taken in every phase until the CTA is freed, and holds back the
+  // report and the release, so a late kill still ends in a KILLED report or
+  // at least a dead slot
+  logic [MaxCtas-1:0] killable;
   logic kill_any;
   cta_t kill_pick;
   logic barrier_error_any;
@@ -328,6 +334,13 @@ module gsc_cta
   cta_t report_pick;
   logic release_any;
   cta_t release_pick;
+
+  always_comb begin
+    for (int c = 0; c < MaxCtas; c++) begin
+      killable[c] = phase[c] == CtaPrep || phase[c] == CtaRun || phase[c] == CtaReport ||
+          phase[c] == CtaRelease || phase[c] == CtaReleasing;
+    end
+  end
 
   always_comb begin
     kill_any = 1'b0;
@@ -339,7 +352,7 @@ module gsc_cta
     release_any = 1'b0;
     release_pick = '0;
     for (int c = MaxCtas - 1; c >= 0; c--) begin
-      if (kill_pending[c] && (phase[c] == CtaPrep || phase[c] == CtaRun)) begin
+      if (kill_pending[c] && killable[c]) begin
         kill_any  = 1'b1;
         kill_pick = cta_t'(c);
       end
@@ -347,11 +360,11 @@ module gsc_cta
         barrier_error_any  = 1'b1;
         barrier_error_pick = cta_t'(c);
       end
-      if (phase[c] == CtaReport) begin
+      if (phase[c] == CtaReport && !kill_pending[c]) begin
         report_any  = 1'b1;
         report_pick = cta_t'(c);
       end
-      if (phase[c] == CtaRelease) begin
+      if (phase[c] == CtaRelease && !kill_pending[c]) begin
         release_any  = 1'b1;
         release_pick = cta_t'(c);
       end
@@ -387,7 +400,8 @@ module gsc_cta
   end
 
   // A killed slot stays dead until it is placed again
-  assign cta_dead_o = killed;
+  assign cta_dead_o  = killed;
+  assign cta_freed_o = '{valid: freed, cta: freed_cta};
 
   assign free_valid = release_any && free_ready;
   assign free_cta   = release_pick;
@@ -473,9 +487,7 @@ module gsc_cta
 
       // Kill requests
       for (int c = 0; c < MaxCtas; c++) begin
-        if (kill_req_i[c] && (phase[c] == CtaPrep || phase[c] == CtaRun) && !killed[c]) begin
-          kill_pending[c] <= 1'b1;
-        end
+        if (kill_req_i[c] && killable[c] && !killed[c]) kill_pending[c] <= 1'b1;
       end
       if (kill_any) begin
         kill_o <= '{valid: 1'b1, cta: kill_pick};
@@ -520,8 +532,9 @@ module gsc_cta
       // by a few cycles, so we take them apart from it.
       for (int k = MaxSlices + 1; k >= 0; k--) begin
         automatic cta_t c = kill_err_i[k].rec.cta;
-        if (kill_err_i[k].valid && kill_err_i[k].irq && (phase[c] == CtaPrep || phase[c] == CtaRun)
-            && !first_valid[c] && !(barrier_error_any && barrier_error_pick == c)) begin
+        if (kill_err_i[k].valid && kill_err_i[k].irq && (phase[c] == CtaPrep || phase[c] == CtaRun ||
+            phase[c] == CtaReport) && !first_valid[c] && !(barrier_error_any && barrier_error_pick == c))
+        begin
           first_valid[c] <= 1'b1;
           first_error[c] <= kill_err_i[k].rec;
         end

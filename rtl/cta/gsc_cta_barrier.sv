@@ -13,6 +13,7 @@ module gsc_cta_barrier
     input  cta_t                        start_cta_i,
     input  tcount_t                     start_threads_i,
     input  logic        [  MaxCtas-1:0] active_i,
+    input  logic        [  MaxCtas-1:0] dead_i,
     input  cta_t        [ MaxWarps-1:0] warp_cta_i,
     input  logic                        init_valid_i,
     input  warp_t                       init_warp_i,
@@ -59,6 +60,29 @@ module gsc_cta_barrier
       halt_take[s]  = '0;
       if (exit_i[s].valid && exit_i[s].halt) begin
         halt_take[s] = warp_arrived[warp] + (same_cycle ? arrive_count[warp[6:5]] : 4'd0);
+      end
+    end
+  end
+
+  // Counts per CTA. Late exits, halts and arrivals of a killed CTA are
+  // ignored, because its threads no longer count.
+  tcount_t [MaxCtas-1:0] add;
+  tcount_t [MaxCtas-1:0] take;
+  tcount_t [MaxCtas-1:0] gone;
+
+  always_comb begin
+    for (int c = 0; c < MaxCtas; c++) begin
+      add[c]  = '0;
+      take[c] = '0;
+      gone[c] = '0;
+      if (!dead_i[c]) begin
+        if (bar_arrive_i.valid && bar_arrive_i.cta == cta_t'(c)) add[c] = tcount_t'(arrive_total);
+        for (int s = 0; s < MaxSlices; s++) begin
+          if (exit_i[s].valid && exit_i[s].cta == cta_t'(c)) begin
+            take[c] = take[c] + tcount_t'(halt_take[s]);
+            gone[c] = gone[c] + tcount_t'(exit_count[s]);
+          end
+        end
       end
     end
   end
@@ -134,18 +158,8 @@ module gsc_cta_barrier
       bar_release_o.cta   <= release_cta;
 
       for (int c = 0; c < MaxCtas; c++) begin
-        automatic tcount_t add = '0;
-        automatic tcount_t take = '0;
-        automatic tcount_t gone = '0;
-        if (bar_arrive_i.valid && bar_arrive_i.cta == cta_t'(c)) add = tcount_t'(arrive_total);
-        for (int s = 0; s < MaxSlices; s++) begin
-          if (exit_i[s].valid && exit_i[s].cta == cta_t'(c)) begin
-            take = take + tcount_t'(halt_take[s]);
-            gone = gone + tcount_t'(exit_count[s]);
-          end
-        end
-        live[c] <= live[c] - gone;
-        arrivals[c] <= arrivals[c] + add - take;
+        live[c] <= live[c] - gone[c];
+        arrivals[c] <= arrivals[c] + add[c] - take[c];
         if (ready != '0 && release_cta == cta_t'(c)) arrivals[c] <= '0;
         if (start_i && start_cta_i == cta_t'(c)) begin
           live[c] <= start_threads_i;
@@ -211,6 +225,8 @@ module gsc_cta_barrier
   for (genvar c = 0; c < MaxCtas; c++) begin : g_assert_cta
     assert property (@(posedge clk) disable iff (!rst_ni) active_i[c] |-> arrivals[c] <= live[c])
     else $error("gsc_cta_barrier: CTA %0d has more arrivals than live threads", c);
+    assert property (@(posedge clk) disable iff (!rst_ni) gone[c] <= live[c])
+    else $error("gsc_cta_barrier: live count of CTA %0d wraps", c);
   end
   assert property (@(posedge clk) disable iff (!rst_ni) bar_release_o.valid |=> !bar_release_o.valid
                    || bar_release_o.cta != $past(

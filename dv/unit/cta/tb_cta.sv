@@ -50,6 +50,7 @@ module tb_cta
   warp_vec_t slot_busy;
   warp_vec_t event_busy;
   cta_vec_t cta_dead;
+  kill_t cta_freed;
   logic [MaxCtas-1:0] lsu_busy;
   err_evt_t err;
   logic [4:0] resident;
@@ -85,6 +86,7 @@ module tb_cta
       .kill_err_i       ('0),
       .kill_o           (kill),
       .cta_dead_o       (cta_dead),
+      .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),
       .slot_busy_i      (slot_busy),
@@ -597,6 +599,22 @@ module tb_cta
         ctas[id].arrivals = 0;
         foreach (ctas[id].arrived[i]) ctas[id].arrived[i] = 0;
         foreach (ctas[id].wait_lanes[i]) ctas[id].wait_lanes[i] = '0;
+      end
+    end
+  end
+
+  // A slot is freed only after the report of the CTA placed in it was offered
+  bit offered[int];
+  int frees = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && done_valid) offered[int'(done.cta_id)] = 1'b1;
+    if (rst_ni && cta_freed.valid) begin
+      frees++;
+      foreach (ctas[i]) begin
+        if (ctas[i].placed && ctas[i].slot == int'(cta_freed.cta) && !offered.exists(i)) begin
+          check(0, $sformatf("slot %0d freed before the report of CTA %0d", cta_freed.cta, i));
+        end
       end
     end
   end
@@ -1149,6 +1167,75 @@ module tb_cta
     wait_report(b, 200);
   endtask
 
+  // A kill after the CTA drained turns its report into KILLED while the report
+  // waits, and is ignored once the report was offered. Late exits and arrivals
+  // of a killed CTA do not count.
+  task automatic test_late_kill();
+    int x;
+    int y;
+    int z;
+    int n;
+    launch(make_desc(16, 8, 1, 0), x);
+    wait_placed(x);
+    launch(make_desc(16, 8, 1, 0), y);
+    wait_placed(y);
+    launch(make_desc(24, 8, 1, 0), z);
+    wait_placed(z);
+
+    ready_percent = 0;
+    cycles(2);
+    finish_cta(x);
+    n = 0;
+    while (!done_valid && n < 100) begin
+      cycles(1);
+      n++;
+    end
+    check(done_valid && done.cta_id == 32'(x), "report of the first CTA offered");
+    finish_cta(y);
+    cycles(20);
+    kill_req[ctas[y].slot] = 1'b1;
+    kill_req[ctas[x].slot] = 1'b1;
+    cycles(1);
+    kill_req = '0;
+    ctas[y].status = StatusKilled;
+    cycles(20);
+    check(cta_dead[ctas[y].slot], "a kill of a drained CTA sets its dead bit");
+    check(!cta_dead[ctas[x].slot], "a kill after the report was offered reached a freed slot");
+    ready_percent = 70;
+    wait_report(x, 200);
+    wait_report(y, 200);
+
+    // Exits and an arrival after the kill, more threads than the CTA has
+    kill_req[ctas[z].slot] = 1'b1;
+    cycles(1);
+    kill_req = '0;
+    ctas[z].status = StatusKilled;
+    cycles(3);
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 3; k++) begin
+        exit_evt = '0;
+        exit_evt[ctas[z].where[k].slice] = '{
+            valid: 1'b1,
+            warp: warp_t'(warp_index(ctas[z].where[k])),
+            cta: cta_t'(ctas[z].slot),
+            mask: '1,
+            halt: r[0]
+        };
+        cycles(1);
+      end
+    end
+    exit_evt = '0;
+    bar_arrive = '0;
+    bar_arrive.valid = 1'b1;
+    bar_arrive.cta = cta_t'(ctas[z].slot);
+    bar_arrive.slot = slot_t'(ctas[z].where[0].slot);
+    bar_arrive.group[ctas[z].where[0].slice] = 1'b1;
+    bar_arrive.mask = '1;
+    cycles(1);
+    bar_arrive = '0;
+    wait_report(z, 200);
+  endtask
+
   // A kill while the rows are being cleared skips every warp init
   task automatic test_kill_in_prep();
     int a;
@@ -1165,6 +1252,8 @@ module tb_cta
     check(slot >= 0 && ctas[a].inits == 0, "CTA not caught in prep");
     if (slot >= 0 && ctas[a].inits == 0) begin
       void'(place_queue.pop_front());
+      ctas[a].placed = 1'b1;
+      ctas[a].slot = slot;
       kill_req[slot] = 1'b1;
       cycles(1);
       kill_req = '0;
@@ -1298,6 +1387,8 @@ module tb_cta
     test_drain();
     $display("test %0t: fault_and_kill()", $time);
     test_fault_and_kill();
+    $display("test %0t: late_kill()", $time);
+    test_late_kill();
     $display("test %0t: abort()", $time);
     test_kill_in_prep();
     test_stress(60);
@@ -1305,6 +1396,7 @@ module tb_cta
 
     foreach (ctas[i])
     check(ctas[i].reports == 1, $sformatf("CTA %0d has %0d reports", i, ctas[i].reports));
+    check(frees > 20, $sformatf("%0d slots freed", frees));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-cta failed");
     $finish(0);
