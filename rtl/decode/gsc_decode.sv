@@ -23,6 +23,8 @@ module gsc_decode #(
     input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input gsc_pkg::kill_t      kill_i,
+    input gsc_pkg::cta_vec_t   cta_dead_i,
+    input gsc_pkg::kill_t      cta_freed_i,
 
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
     input gsc_pkg::coll_src_t [gsc_pkg::MaxSlices-1:0][7:0] coll_src_i,
@@ -123,6 +125,16 @@ module gsc_decode #(
   reg_t mem_rd_d[MaxWarps];
 
   warp_vec_t warp_used;
+
+  // Warps of a CTA that is being killed or is dead. An init can land in the
+  // kill cycle, so the dead bit is checked in every cycle, not only at the kill.
+  warp_vec_t killing;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) begin
+      killing[w] = (kill_i.valid && cta_q[w] == kill_i.cta) || cta_dead_i[cta_q[w]];
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
@@ -272,12 +284,10 @@ module gsc_decode #(
         end
       end
 
-      // A warp whose CTA is being killed picks nothing in the kill cycle
       // One ordered instruction per warp in the collectors, because another
       // split of the warp may reach a branch or memory access meanwhile
       hazard_free[w] = warp_used[w] && live_q[w] && !halted_q[w] && !memwait_q[w] && !raw && !war &&
-          !(ordwait_q[w] && is_ordered(effective[w].pipe)) &&
-          !(kill_i.valid && cta_q[w] == kill_i.cta);
+          !(ordwait_q[w] && is_ordered(effective[w].pipe)) && !killing[w];
     end
   end
 
@@ -334,10 +344,7 @@ module gsc_decode #(
 
   // The registered copy predates a kill, so warps of the CTA being killed
   // are masked here as well. Members of a gang share the leader's CTA.
-  warp_vec_t killing;
-
   always_comb begin
-    for (int w = 0; w < MaxWarps; w++) killing[w] = kill_i.valid && cta_q[w] == kill_i.cta;
     lone_ready = lone_ready_q & ~picked_q & ~killing;
     for (int t = 0; t < MaxSlots; t++) begin
       four_ready[t] = four_ready_q[t] && !killing[t] && !picked_q[t] && !picked_q[MaxSlots+t] &&
@@ -671,18 +678,27 @@ module gsc_decode #(
       end
     end
 
-    // Kill
-    if (kill_i.valid) begin
+    // Kill, and warps initialized into a dead CTA
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (live_q[w] && killing[w]) begin
+        live_d[w] = 1'b0;
+        ent_valid_d[w] = 2'b00;
+        sb_d[w] = '0;
+        memwait_d[w] = 1'b0;
+        mem_wr_d[w] = 1'b0;
+        ordwait_d[w] = 1'b0;
+        advq_d[w] = 1'b0;
+        advpend_d[w] = 1'b0;
+      end
+    end
+
+    // A freed CTA leaves nothing pending, whatever its halted warps still showed
+    if (cta_freed_i.valid) begin
       for (int w = 0; w < MaxWarps; w++) begin
-        if (live_q[w] && cta_q[w] == kill_i.cta) begin
-          live_d[w] = 1'b0;
-          ent_valid_d[w] = 2'b00;
+        if (cta_q[w] == cta_freed_i.cta) begin
           sb_d[w] = '0;
           memwait_d[w] = 1'b0;
           mem_wr_d[w] = 1'b0;
-          ordwait_d[w] = 1'b0;
-          advq_d[w] = 1'b0;
-          advpend_d[w] = 1'b0;
         end
       end
     end
@@ -707,8 +723,7 @@ module gsc_decode #(
     for (int s = 0; s < MaxSlices; s++) begin
       sched_init_valid_o[s] = warp_init_i.valid && warp_init_i.warp[6:5] == slice_t'(s);
       for (int t = 0; t < MaxSlots; t++) begin
-        sched_kill_slots_o[s][t] = kill_i.valid && live_q[s*MaxSlots+t] &&
-            cta_q[s*MaxSlots+t] == kill_i.cta;
+        sched_kill_slots_o[s][t] = live_q[s*MaxSlots+t] && killing[s*MaxSlots+t];
       end
     end
   end

@@ -22,6 +22,8 @@ module gsc_ifetch #(
     /* verilator lint_off UNUSEDSIGNAL */
     // Fetch keeps no CTA state: decode drops pairs of killed warps
     input gsc_pkg::kill_t kill_i,
+    // Only the warp of an init matters here
+    input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic inv_req_i,
@@ -375,6 +377,9 @@ module gsc_ifetch #(
 
     // Every finished fill wakes every parked warp, which then looks up again
     if (fill_finished) waiting_d = '0;
+
+    // A warp placed again starts without the wait of the slot's last owner
+    if (warp_init_i.valid) waiting_d[warp_init_i.warp] = 1'b0;
 
     if (inv_req_i) begin
       for (int lane = 0; lane < Lanes2; lane++) begin

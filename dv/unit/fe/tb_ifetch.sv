@@ -20,6 +20,7 @@ module tb_ifetch;
   fetch_pkt_t fetch_odd;
   logic quiesce;
   kill_t kill;
+  warp_init_t warp_init;
   logic inv_req;
   logic inv_done;
   ifill_req_t fill_req;
@@ -39,6 +40,7 @@ module tb_ifetch;
       .fetch_odd_o (fetch_odd),
       .quiesce_i   (quiesce),
       .kill_i      (kill),
+      .warp_init_i (warp_init),
       .inv_req_i   (inv_req),
       .inv_done_o  (inv_done),
       .fill_req_o  (fill_req),
@@ -105,6 +107,7 @@ module tb_ifetch;
   int parity_records = 0;
   int inv_count = 0;
   int packets_during_fills = 0;
+  int reinits = 0;
 
   task automatic check(string what, bit ok);
     if (ok) begin
@@ -180,6 +183,7 @@ module tb_ifetch;
     ibuf_empty = '0;
     quiesce = 1'b0;
     kill = '0;
+    warp_init = '0;
     inv_req = 1'b0;
     fill_ready = 1'b0;
     fill_rsp = '0;
@@ -253,6 +257,22 @@ module tb_ifetch;
         end
       end
 
+      // A warp placed again while it waits for a fill stops waiting. The
+      // fetch model keeps its context, so it simply looks up again.
+      if (warp_init.valid) begin
+        check("init clears the fill wait", !dut.waiting_q[warp_init.warp]);
+        reinits++;
+      end
+      warp_init = '0;
+      if (cycle % 700 == 350) begin
+        for (int i = 0; i < NumWarps && !warp_init.valid; i++) begin
+          if (dut.waiting_q[warp_of(i)] && dut.waiting_d[warp_of(i)]) begin
+            warp_init.valid = 1'b1;
+            warp_init.warp = warp_of(i);
+          end
+        end
+      end
+
       // Quiesce window: no new lookups, fills drain
       quiesce = (cycle >= 20000 && cycle < 21000);
       if (cycle == 20000) quiet_from = cycle;
@@ -294,6 +314,7 @@ module tb_ifetch;
     end
 
     check("four fills outstanding at once", max_outstanding == 4);
+    check("warps placed again while waiting", reinits > 10);
     check("hits served while fills are out", packets_during_fills > 100);
     check("fill errors delivered as faults", fill_errors > 0 && faults > 0);
     check("parity errors recorded", parity_records >= 4);

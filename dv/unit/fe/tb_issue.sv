@@ -17,6 +17,7 @@ module tb_issue;
   localparam int GangInvalidAt = 30;
   localparam int LsuFaultAt = 20;
   localparam int SecondKillCycle = 437;
+  localparam int FreeCycle = RunCycles - 100;
   localparam logic [6:0] InvalidOpcode = 7'h7f;
 
   logic clk = 1'b0;
@@ -34,6 +35,8 @@ module tb_issue;
   fetch_adv_t adv;
   warp_init_t warp_init;
   kill_t kill;
+  cta_vec_t cta_dead;
+  kill_t cta_freed;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
   coll_src_t [MaxSlices-1:0][7:0] coll_src;
   warp_vec_t mem_pass;
@@ -77,6 +80,8 @@ module tb_issue;
       .adv_o              (adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .cta_dead_i         (cta_dead),
+      .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
@@ -401,6 +406,10 @@ module tb_issue;
   // ---------------------------------------------------------------------------
 
   warp_t lsu_fault_warp;
+  warp_t stuck_warp;
+  warp_t zombie_warp;
+  int stuck_index = -1;
+  int stuck_fault_due = -1;
   int lsu_fault_index = -1;
   int lsu_fault_due = -1;
   int lsu_fault_rd = -1;
@@ -412,6 +421,7 @@ module tb_issue;
       logic [63:0] word;
       int index;
       bit faulting;
+      bit lost;
       if (!issue[s].valid) continue;
       check("issue only with a free collector", coll_free[s]);
       w = wid(s, issue[s].slot);
@@ -456,7 +466,12 @@ module tb_issue;
 
       // The first memory instruction of its warp from LsuFaultAt on faults in the LSU
       faulting = w == lsu_fault_warp && is_mem(word) && index >= LsuFaultAt && lsu_fault_index < 0;
-      allocate(s, issue[s], faulting);
+      lost = w == stuck_warp && is_mem(word);
+      allocate(s, issue[s], faulting || lost);
+      if (lost && stuck_index >= 0) begin
+        stuck_fault_due = cycle + 6;
+        if (stuck_fault_due == lsu_fault_due) stuck_fault_due++;
+      end
       lanes_issued[s] += $countones(issue[s].mask);
       if (writes(word)) pending_write[w][word[55:50]] = 1;
       if (faulting) begin
@@ -464,6 +479,12 @@ module tb_issue;
         lsu_fault_index = index;
         lsu_fault_due = cycle + $urandom_range(3, 20);
         if (writes(word)) lsu_fault_rd = int'(word[55:50]);
+      end else if (lost && stuck_index < 0) begin
+        mem_blocked[w] = 1;
+        stuck_index = index;
+        passes.push_back('{cycle + 9, w});
+      end else if (lost) begin
+        mem_blocked[w] = 1;
       end else if (is_mem(word)) begin
         mem_blocked[w] = 1;
         passes.push_back('{cycle + $urandom_range(2, 25), w});
@@ -547,7 +568,8 @@ module tb_issue;
       int index;
       w = warp_t'((k + cycle * 5) % MaxWarps);
       if (role[w] != RoleLone && role[w] != RoleLeader) continue;
-      if (!ibuf_empty[w] || fetch_sent[w] || fetch_stopped[w] || killed[w] || halted[w]) continue;
+      if (!ibuf_empty[w] || fetch_sent[w] || fetch_stopped[w] || halted[w]) continue;
+      if (killed[w] && w != zombie_warp) continue;
       if (resume_at[w] > cycle) continue;
       if ($urandom_range(0, 2) == 0) continue;
       index = (ctx_pc[w] - base[w]) / 8;
@@ -591,6 +613,8 @@ module tb_issue;
     fetch_odd = '0;
     warp_init = '0;
     kill = '0;
+    cta_dead = '0;
+    cta_freed = '0;
     sb_clear = '0;
     coll_src = '0;
     mem_pass = '0;
@@ -659,12 +683,42 @@ module tb_issue;
       for (int i = 0; i < ProgramLength - 1; i++) code[wid(s, 9)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
     end
 
+    // A load that passes its check but never writes back, as with precise mode
+    // off, leaves a pending bit after the next load faults and halts the warp.
+    // Only the free of the CTA clears it.
+    // It is placed after the watchdog window and draws no random numbers in its
+    // setup, so the other warps keep their random streams up to the window.
+    stuck_warp = wid(1, 7);
+    role[stuck_warp] = RoleLone;
+    width[stuck_warp] = GangOne;
+    leader_of[stuck_warp] = stuck_warp;
+    cta_of[stuck_warp] = 4'd4;
+    base[stuck_warp] = 32'h0010_0000 + 32'h1000 * int'(stuck_warp);
+    ctx_pc[stuck_warp] = base[stuck_warp];
+    next_index[stuck_warp] = 0;
+    for (int i = 0; i < ProgramLength - 1; i++) code[stuck_warp][i] = make(OpMovi, 0, 1, 0, 0, 0, i);
+    code[stuck_warp][ProgramLength-1] = make(OpExit, 0, 0, 0, 0, 0, 0);
+    code[stuck_warp][5] = make(OpLdg, 0, 3, 1, 0, 0, 32'h40);
+    code[stuck_warp][7] = make(OpLdg, 0, 4, 1, 0, 0, 32'h40);
+
+    // A warp placed into CTA 3 in its kill cycle must never issue
+    zombie_warp = wid(2, 10);
+    role[zombie_warp] = RoleLone;
+    width[zombie_warp] = GangOne;
+    leader_of[zombie_warp] = zombie_warp;
+    cta_of[zombie_warp] = 4'd3;
+    base[zombie_warp] = 32'h0010_0000 + 32'h1000 * int'(zombie_warp);
+    ctx_pc[zombie_warp] = base[zombie_warp];
+    for (int i = 0; i < ProgramLength; i++) code[zombie_warp][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+
     kill_warp = wid(2, 6);
     add_warp(kill_warp, RoleLone, GangOne, kill_warp, 4'd2);
     for (int i = 0; i < ProgramLength - 1; i++) begin
       code[kill_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
     end
-    for (int w = 0; w < MaxWarps; w++) if (role[w] != RoleNone) init_list.push_back(warp_t'(w));
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (role[w] != RoleNone && w != zombie_warp && w != stuck_warp) init_list.push_back(warp_t'(w));
+    end
 
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
@@ -727,10 +781,32 @@ module tb_issue;
         killed[kill_warp] = 1;
         kill_seen_at = cycle;
       end
+      if (cycle == WatchTo + 50) begin
+        warp_init.valid = 1'b1;
+        warp_init.warp = stuck_warp;
+        warp_init.cta = 4'd4;
+        warp_init.pc = ctx_pc[stuck_warp];
+      end
       if (cycle == SecondKillCycle) begin
         kill = '{valid: 1'b1, cta: 4'd3};
         for (int s = 0; s < 3; s++) killed[wid(s, 8)] = 1;
         for (int s = 0; s < 2; s++) killed[wid(s, 9)] = 1;
+        warp_init.valid = 1'b1;
+        warp_init.warp = zombie_warp;
+        warp_init.cta = 4'd3;
+        warp_init.pc = ctx_pc[zombie_warp];
+        killed[zombie_warp] = 1;
+      end
+      // The dead bits rise with the kills, as from gsc_cta
+      cta_dead[2] = cycle >= KillCycle;
+      cta_dead[3] = cycle >= SecondKillCycle;
+
+      cta_freed = '0;
+      if (cycle == FreeCycle) begin
+        check("stuck warp busy before its CTA is freed", warp_busy[stuck_warp]);
+        check("stuck warp halted at its second load", stuck_index == 5 && next_index[stuck_warp] == 8 &&
+              halted[stuck_warp]);
+        cta_freed = '{valid: 1'b1, cta: 4'd4};
       end
 
       // The LSU reports the fault instead of the address check
@@ -744,6 +820,13 @@ module tb_issue;
         lsu_fault.rec.warp = lsu_fault_warp;
         halted[lsu_fault_warp] = 1;
         faults_seen++;
+      end else if (cycle == stuck_fault_due) begin
+        lsu_fault.valid = 1'b1;
+        lsu_fault.slot = stuck_warp[4:0];
+        lsu_fault.group = smask_t'(1 << stuck_warp[6:5]);
+        lsu_fault.cta = 4'd4;
+        lsu_fault.rec.cls = ErrAxiRead;
+        halted[stuck_warp] = 1;
       end
       if (init_list.size() == 0 && cycle > 30) drive_fetch();
       else begin
@@ -779,9 +862,11 @@ module tb_issue;
           check("fill fault warp stopped", base[w] + 8 * next_index[w] == pc_t'(fault_pc));
         else if (w == lsu_fault_warp)
           check("LSU fault warp stopped after the load", next_index[w] == lsu_fault_index + 1);
-        else if (!killed[w]) check($sformatf("warp %0d finished", w), finished[w]);
+        else if (w == zombie_warp)
+          check("warp placed into a dead CTA never issued", next_index[w] == 0);
+        else if (!killed[w] && w != stuck_warp) check($sformatf("warp %0d finished", w), finished[w]);
       end
-      if (role[w] != RoleNone && !killed[w]) begin
+      if (role[w] != RoleNone) begin
         check($sformatf("warp %0d idle at the end", w), !warp_busy[w]);
       end
     end
