@@ -20,6 +20,7 @@ module gsc_gang
     input  warp_init_t                 warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  kill_t                      kill_i,
+    input  cta_vec_t                   cta_dead_i,
     input  ord_req_t   [MaxSlices-1:0] ord_req_i,
     input  logic                       lsu_ready_i,
     output ord_gnt_t                   ord_gnt_o,
@@ -233,11 +234,25 @@ module gsc_gang
     end
   end
 
+  // CTA of every warp slot, so that groups of a dead CTA are never granted
+  cta_t [MaxWarps-1:0] warp_cta;
+  warp_vec_t warp_dead;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) warp_cta <= '0;
+    else if (warp_init_i.valid) warp_cta[warp_init_i.warp] <= warp_init_i.cta;
+  end
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) warp_dead[w] = cta_dead_i[warp_cta[w]];
+  end
+
   gsc_gang_arb #(
       .Cfg(Cfg)
   ) u_arb (
       .clk        (clk),
       .rst_ni     (rst_ni),
+      .dead_i     (warp_dead),
       .ord_req_i  (ord_req_i),
       .lsu_ready_i(lsu_ready_i),
       .ord_gnt_o  (ord_gnt_o)

@@ -3,7 +3,8 @@
 // Candidates are every (slot, slice set) pair a group can take: each slice
 // alone, the two pairs and all four. The group granted last cycle is masked,
 // because its collectors only drop their request at the end of the cycle in
-// which they see the grant.
+// which they see the grant. Groups of a dead CTA are never granted, because
+// their collectors are flushed.
 module gsc_gang_arb
   import gsc_pkg::*;
 #(
@@ -13,6 +14,7 @@ module gsc_gang_arb
     /* verilator lint_off SYNCASYNCNET */  // the synchronous use is the assertions' disable
     input  logic                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  warp_vec_t                dead_i,
     input  ord_req_t [MaxSlices-1:0] ord_req_i,
     input  logic                     lsu_ready_i,
     output ord_gnt_t                 ord_gnt_o
@@ -36,8 +38,8 @@ module gsc_gang_arb
         eligible[t*NumSets+c] = (t < NumSlots) && lsu_ready_i;
         for (int s = 0; s < MaxSlices; s++) begin
           if (SliceSets[c][s]) begin
-            if (s >= NumSlices || !ord_req_i[s].ready[t] || ord_req_i[s].group[t] != SliceSets[c])
-            begin
+            if (s >= NumSlices || !ord_req_i[s].ready[t] || ord_req_i[s].group[t] != SliceSets[c] ||
+                dead_i[warp_id(slice_t'(s), slot_t'(t))]) begin
               eligible[t*NumSets+c] = 1'b0;
             end
           end

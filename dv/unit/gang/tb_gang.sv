@@ -30,6 +30,7 @@ module tb_gang;
 
   warp_init_t                 warp_init;
   kill_t                      kill;
+  cta_vec_t                   cta_dead;
   ord_req_t   [MaxSlices-1:0] ord_req;
   logic                       lsu_ready;
   ord_gnt_t                   ord_gnt;
@@ -48,6 +49,7 @@ module tb_gang;
       .rst_ni       (rst_ni),
       .warp_init_i  (warp_init),
       .kill_i       (kill),
+      .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (lsu_ready),
       .ord_gnt_o    (ord_gnt),
@@ -228,6 +230,8 @@ module tb_gang;
   // Gang formation
   // ---------------------------------------------------------------------------
 
+  int owner_of[MaxWarps];
+
   task automatic init_warp(int s, int t, int cta, gang_e gang, smask_t members, logic [7:0] live,
                            bit live_now = 1'b1);
     warp_init = '0;
@@ -238,6 +242,7 @@ module tb_gang;
     warp_init.gang = gang;
     warp_init.members = members;
     warp_init.pc = 32'h100;
+    owner_of[warp_id(slice_t'(s), slot_t'(t))] = cta;
     @(posedge clk);
     #1;
     warp_init = '0;
@@ -445,9 +450,44 @@ module tb_gang;
     check(records == 0 && kills_seen == '0, "flip in a free entry reported");
   endtask
 
+  // Groups of a dead CTA are never granted, the others go on
+  task automatic run_dead_arbiter();
+    int dead_grants = 0;
+    int live_grants = 0;
+    for (int s = 0; s < NumSlices; s++) init_warp(s, 2, 9, GangOne, smask_t'(1 << s), 8'hff);
+    clear_live();
+    cta_dead[9] = 1'b1;
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int t = 0; t < NumSlots; t++) pending[s][t] = 1'b0;
+    end
+    for (int t = 0; t < NumSlots; t++) slot_layout[t] = 0;
+    for (int n = 0; n < 500; n++) begin
+      add_work(50);
+      drive_req();
+      lsu_ready = 1'b1;
+      @(posedge clk);
+      #1;
+      if (ord_gnt.valid) begin
+        bit dead = 1'b0;
+        for (int s = 0; s < NumSlices; s++) begin
+          if (ord_gnt.group[s] && owner_of[warp_id(slice_t'(s), ord_gnt.slot)] == 9) dead = 1'b1;
+        end
+        if (dead) dead_grants++;
+        else live_grants++;
+        for (int s = 0; s < NumSlices; s++) if (ord_gnt.group[s]) pending[s][ord_gnt.slot] = 1'b0;
+      end
+    end
+    check(dead_grants == 0, $sformatf("%0d grants of a dead CTA", dead_grants));
+    check(live_grants > 200, $sformatf("only %0d grants of live CTAs", live_grants));
+    cta_dead = '0;
+    lsu_ready = 1'b0;
+    idle(2);
+  endtask
+
   initial begin
     warp_init = '0;
     kill      = '0;
+    cta_dead  = '0;
     ord_req   = '0;
     lsu_ready = 1'b0;
     warp_live = '0;
@@ -459,6 +499,7 @@ module tb_gang;
 
     run_formation();
     run_parity();
+    run_dead_arbiter();
 
     run_arbiter("arbiter, full load", 2000, 60, 100);
     run_arbiter("arbiter, light load", 2000, 5, 100);
