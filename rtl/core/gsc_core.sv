@@ -64,10 +64,8 @@ module gsc_core
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
-  // The register file's write-port filter takes the dead CTAs
-  /* verilator lint_off UNUSEDSIGNAL */
   cta_vec_t cta_dead;
-  /* verilator lint_on UNUSEDSIGNAL */
+  kill_t cta_freed;
   warp_vec_t slot_busy;
   warp_vec_t event_busy;
 
@@ -242,6 +240,7 @@ module gsc_core
       .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[3], err[2]}),
       .kill_o           (kill),
       .cta_dead_o       (cta_dead),
+      .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),
       .slot_busy_i      (slot_busy),
@@ -266,6 +265,7 @@ module gsc_core
       .fetch_odd_o (fetch_pkt_odd),
       .quiesce_i   (quiesce),
       .kill_i      (kill),
+      .warp_init_i (warp_init),
       .inv_req_i   (inv_req),
       .inv_done_o  (icache_inv_done),
       .fill_req_o  (fill_req),
@@ -286,6 +286,8 @@ module gsc_core
       .adv_o              (fetch_adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .cta_dead_i         (cta_dead),
+      .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
@@ -341,6 +343,7 @@ module gsc_core
       .rst_ni       (core_rst_n),
       .warp_init_i  (warp_init),
       .kill_i       (kill),
+      .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (lsu_ready),
       .ord_gnt_o    (ord_gnt),
