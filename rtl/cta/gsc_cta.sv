@@ -360,11 +360,11 @@ module gsc_cta
         barrier_error_any  = 1'b1;
         barrier_error_pick = cta_t'(c);
       end
-      if (phase[c] == CtaReport && !kill_pending[c]) begin
+      if (phase[c] == CtaReport && !kill_pending[c] && !kill_req_i[c]) begin
         report_any  = 1'b1;
         report_pick = cta_t'(c);
       end
-      if (phase[c] == CtaRelease && !kill_pending[c]) begin
+      if (phase[c] == CtaRelease && !kill_pending[c] && !kill_req_i[c]) begin
         release_any  = 1'b1;
         release_pick = cta_t'(c);
       end
