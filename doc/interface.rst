@@ -131,6 +131,16 @@ Class Name                    Raised by
 17    RF_UNCONSUMED           double-bit error in a lane not consumed
 ===== ======================= ===========================================
 
+Two classes fill the fields in their own way. A BARRIER record names the
+first waiting thread of the CTA: warp is the narrow warp with the lowest index
+within the CTA that has a thread waiting at the barrier, lane is its lowest
+waiting lane (0 to 7), and pc is the PC of the barrier instruction that this
+thread waits at. Thread 8k + l of the CTA is therefore reported as lane l of
+narrow warp k. For example, if threads 13 and 14 (narrow warp 1) and 20 to 23
+(narrow warp 2) wait, the record names lane 5 of narrow warp 1. A
+TABLE_PARITY record of the gang table names the gang's leader in warp and the
+entry in addr ({pair, slot}, where a gang of four uses pair 0).
+
 AXI4 master
 -----------
 
@@ -178,23 +188,65 @@ the same map to software.
 Clock and reset
 ---------------
 
-rst_ni resets every flop of the core asynchronously, RAS included. The core
-leaves reset through a two-flop synchronizer, so cta_ready_o is low in the
-first two cycles after rst_ni rises, while the APB port answers from the
-first cycle. RAM contents are not reset. Every RAM word is either written
-before it is read (registers and shared memory are cleared on allocation) or
-guarded by a valid bit in flops (I-cache and L1).
+Everything runs on clk. The core has two resets, rst_ni at the port and the
+local reset that RAS runs on request (CTRL.local_reset). Both reach the logic
+through reset synchronizers, so they assert asynchronously and deassert two
+clock edges after their source rises. RAS has a synchronizer of its own and
+is reset by rst_ni only. The rest of the core (we call it the core logic
+below) is reset by either. RAM contents are never reset. Every RAM word is
+either written before it is read (registers and shared memory are cleared on
+allocation) or guarded by a valid bit in flops (I-cache and L1).
 
-A local reset (CTRL.local_reset) resets everything except RAS. It first
-quiesces the core: CTA acceptance, fetch and issue stop, so no new
-instruction reaches the LSU and no new fill starts, while every instruction
-in flight finishes and every AXI transaction it needs is sent and answered. It then sends an ABORTED report for every resident
-or staged CTA, holds the core in reset for 16 cycles and releases it. The L2
-therefore never sees an orphan transaction. While the core is in local reset,
-cta_ready_o, done_valid_o and every AXI valid are low, and APB keeps
-working. Quiesce alone (CTRL.quiesce) closes the same gates and reports
-STATUS.quiesced once nothing is outstanding. Clearing it resumes with no
-state lost.
+The table below gives what each reset does when it is applied alone.
+
+===================== ========================================= ==========================================
+Item                  rst_ni                                    local reset
+===================== ========================================= ==========================================
+RAS registers         reset values (CTRL policy bits set,       kept
+(CTRL, IRQ, watchdog, quiesce clear, IRQ_STATUS, IRQ_ENABLE,
+records, counters)    record FIFO and counters zero, WATCHDOG
+                      4,096)
+irq_o                 low                                       kept, follows IRQ_STATUS and IRQ_ENABLE
+resident CTAs         dropped without a report                  ABORTED report each, then dropped
+staged descriptor     dropped without a report                  ABORTED report
+I-cache and L1        all lines invalid                         all lines invalid
+AXI transactions      none survive, the L2 is reset with rst_ni none outstanding, quiesce drains them first
+cta_ready_o           low                                       low
+done_valid_o          low                                       low after the last ABORTED report
+AXI valids            low                                       low
+RREADY, BREADY        low                                       low
+APB                   PREADY low, no access takes effect        answers with no wait states
+===================== ========================================= ==========================================
+
+No port accepts a transfer while the logic behind it is in reset. The launch
+port, the completion port and the AXI master belong to the core logic, so
+cta_ready_o, done_valid_o, every AXI valid, RREADY and BREADY are low while
+the core logic is in reset and in the first cycle after its reset ends. APB
+belongs to RAS, so PREADY stays low while RAS is in reset.
+
+In the cycle counts below, cycle 1 is the first cycle in which rst_ni is
+high, and the synchronized resets end at the end of cycle 2.
+
+* A CTA offered from cycle 1 to cycle 3 is held with cta_ready_o low and is
+  accepted in cycle 4 at the earliest. It then runs normally.
+* An APB transfer whose setup phase falls in cycle 1 or 2 is held with
+  PREADY low and completes in cycle 4, with the register's reset value for a
+  read and the written value taking effect for a write. From a setup phase
+  in cycle 3 on, transfers have no wait states.
+
+A local reset first quiesces the core: CTA acceptance, fetch and issue stop,
+so no new instruction reaches the LSU and no new fill starts, while every
+instruction in flight finishes and every AXI transaction it needs is sent
+and answered. RAS then has gsc_cta send an ABORTED report for every resident
+or staged CTA, without waiting for their threads, holds the core logic in
+reset for 16 cycles and releases it. The L2 therefore never sees an orphan
+transaction. CTRL.local_reset reads 1 from the write that starts the sequence
+until two cycles after the core logic leaves reset, and CTA acceptance
+stays closed until the cycle after it reads 0 again. A CTA offered in the
+first cycle after the core reset ends is therefore held and accepted later.
+APB works throughout with no wait states. Quiesce alone (CTRL.quiesce)
+closes the same gates and reports STATUS.quiesced once nothing is
+outstanding. Clearing it resumes with no state lost.
 
 Requests that meet
 ------------------

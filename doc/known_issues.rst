@@ -9,9 +9,10 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* case:barrier_deadlock: the BARRIER record of a barrier that cannot complete
-  names no PC and no waiting thread, because a barrier arrival carries no PC
-  to gsc_cta. The CTA is killed and reported correctly.
+* reset_mid: the test expects the first APB access after rst_ni to complete
+  within 3 cycles of the release. RAS now leaves reset through its own
+  synchronizer, so the access completes in the fourth cycle, as the interface
+  specification (Clock and reset) gives it. The test's bound predates that.
 * case:sys_exit_reuse: warps placed into slots freed by exited CTAs wait more
   than 4,096 cycles for their first issue behind memory-bound warps, so the
   watchdog reports them in a fault-free run. The starvation claim of the slice
@@ -59,15 +60,19 @@ Design weaknesses
 * The LSU input buffer (four ordered groups, about 10,000 bits) and the load
   return buffers (36,864 bits) are flops, above the 4,096-bit limit for flop
   arrays, so make synth refuses the design unless SYNTH_MEMORY_BITS is raised.
-* gsc_gang closes a forming gang on the first cycle without a new member,
-  because warp_init_t carries no member count. This relies on gsc_cta placing
-  the members of a gang in consecutive cycles, which it does.
 * Register writebacks of a killed CTA still in the pipes land in rows the CTA
   owns until it drains; they are harmless but not dropped.
-* The RAS block takes rst_ni without a synchronizer of its own.
-* After an LSU fault, gsc_decode keeps the halted warp's memory wait and
-  pending writes until its slot is placed again, so STATUS.quiesced and the
-  core idle bit stay low until then. gsc_cta ignores the busy bit of halted
-  warps, so completion is not affected.
+* With precise mode off, an AXI error on a load that is not the warp's last
+  memory instruction leaves that load's pending bit in decode until the CTA
+  is freed, so STATUS.quiesced and the core idle bit stay low until then.
+* If the lowest waiting warp of a CTA halts while it waits at the barrier,
+  the BARRIER record names the next warp that arrives after the halt. When
+  none arrives before the barrier is found stuck, the record's warp, lane and
+  pc are zero.
+* A gang instruction held in the issue stages of its member slices waits
+  there until every member slice has a free collector, and the other member
+  slices issue nothing meanwhile. A slice without a free collector for a
+  long time therefore stalls its partner slices too (seen in the issue
+  testbench when one slice is starved of collectors for 400 cycles).
 * The reduced build is linted and elaborated, but its top-level tests run
   only in make test-top-long, which was not run.

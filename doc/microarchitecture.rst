@@ -183,6 +183,17 @@ have all exited or halted leaves the gang. The policy bits (merge enable,
 load-split enable, precise memory faults) are sampled per CTA at dispatch.
 With merge disabled, splits never merge and branch-split gangs never re-join.
 
+The gang manager keeps one table entry per warp slot and slice pair (a gang
+of four uses pair 0). Each warp initialization names the slices of its
+gang's members, and an entry stays forming, with fetch held for its members,
+until every named member has been initialized. Gaps between the members'
+initializations therefore do no harm. The entry has one parity bit and is
+checked in every cycle. Its owning CTA is kept beside it, outside the
+parity, so a flip in any entry bit (the valid bit included) gives one
+TABLE_PARITY record and kills exactly the owner. The state flop of the entry
+for pair p and slot t is ``u_gang.g_pair[p].g_slot[t].entry_q`` under
+gsc_core, which testbenches may force.
+
 Barriers
 --------
 
@@ -196,6 +207,16 @@ threads wait at the barrier also takes them out of the arrivals. Completion
 releases every waiting split of the CTA. If every live thread waits at the
 barrier or is parked at a merge point and the barrier is not complete, the
 CTA is killed with a BARRIER record.
+
+The arrival carries the PC of the barrier instruction, and gsc_cta keeps one
+candidate per CTA for that record: the waiting warp with the lowest index
+within the CTA, its lowest waiting lane and that lane's barrier PC. An
+arrival replaces the candidate when it comes from a lower warp, or from the
+same warp with a lower lane, so a warp whose two splits wait at two barrier
+instructions reports the PC of its lowest lane. A release and a new
+placement clear the candidate, and so does a halt of the candidate's warp,
+because its threads leave the arrivals. Exits, halts and arrivals of a
+killed CTA are ignored, so late events cannot wrap its counts.
 
 Load-store unit
 ---------------
@@ -282,6 +303,33 @@ In-flight writebacks to the CTA are dropped, and so are its stores that have
 not reached AXI. A CTA's slots, registers, shared memory and barrier are
 freed, and its report sent, only when nothing of it remains in flight, so
 late data can never land in a newly placed CTA.
+
+gsc_cta tells "nothing remains" by presence rather than by waiting a fixed
+time. Each slice reports per warp slot whether anything of it is in a
+collector, a pipe or a write queue, the divergence unit reports per warp
+whether a table event is queued, and the LSU reports per CTA whether any
+request or AXI transaction remains. A CTA (finished, faulted, killed or
+aborted alike) is freed once every thread has exited, halted or been killed
+and all three reports have been low for the CTA in two consecutive samples.
+The two samples cover a hand-off in which an item sits in no unit's report
+for one cycle. The decode scoreboard is not part of this, because a
+destination poisoned by a double-bit error stays pending for good.
+
+A kill sets a dead bit for the CTA slot, which stays set until the slot is
+placed again. Decode drops the buffered instructions of the CTA's warps and
+refuses their issue from the kill cycle on, and also refuses a warp that is
+initialized into a dead slot in the kill cycle. The gang manager never
+grants an ordered-path group of a dead CTA, and the register file drops its
+writes. gsc_cta takes a kill request in every phase until the CTA is freed
+and holds back the report and the release while one is pending, so a kill
+that arrives after the CTA drained still ends in a KILLED report. When a
+CTA is freed, decode clears whatever its warps still show as pending.
+
+When a warp halts on a fault, decode clears its memory wait and the pending
+bit that the faulting load set, so STATUS.quiesced and the idle bit can rise
+while the CTA runs on. With precise mode off, an AXI error on a load that is
+not the warp's last memory instruction leaves that load's bit set until the
+CTA is freed.
 
 Records that raise no interrupt (corrected errors, unconsumed double-bit
 errors) enter the 16-entry record FIFO only while more than four entries are
