@@ -202,7 +202,7 @@ module gsc_core
     end
   end
 
-  assign inv_done = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
+  assign inv_done   = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
 
   // Stand-ins for the drain: decode's warp busy until the slices report
   // presence, and no divergence events until gsc_diverge reports them
@@ -583,15 +583,18 @@ module gsc_core
   else $error("gsc_core: AXI request while the core is in local reset");
 
   // Ports while the core is in reset and in the first cycle after
-  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(core_rst_n) |->
-                   !cta_ready_o && !done_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(
+      core_rst_n
+  ) |-> !cta_ready_o && !done_valid_o)
   else $error("gsc_core: launch or completion port open in reset");
-  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(core_rst_n) |->
-                   !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
-                   !axi_req_o.r_ready && !axi_req_o.b_ready)
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(
+      core_rst_n
+  ) |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.r_ready &&
+      !axi_req_o.b_ready)
   else $error("gsc_core: AXI valid or ready in reset");
-  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n && $past(ras_rst_n) &&
-                   apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready)
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n && $past(
+      ras_rst_n
+  ) && apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready)
   else $error("gsc_core: APB stalled during the local reset");
 `endif
 

@@ -395,16 +395,16 @@ module gsc_cta
     if (waiter_valid[barrier_error_pick]) begin
       barrier_record.warp = waiter_warp[barrier_error_pick];
       barrier_record.lane = 5'(waiter_lane[barrier_error_pick]);
-      barrier_record.pc = waiter_pc[barrier_error_pick];
+      barrier_record.pc   = waiter_pc[barrier_error_pick];
     end
   end
 
   // A killed slot stays dead until it is placed again
-  assign cta_dead_o  = killed;
+  assign cta_dead_o = killed;
   assign cta_freed_o = '{valid: freed, cta: freed_cta};
 
   assign free_valid = release_any && free_ready;
-  assign free_cta   = release_pick;
+  assign free_cta = release_pick;
 
   function automatic status_e final_status(logic is_aborted, logic is_killed, logic is_faulted);
     if (is_aborted) return StatusAborted;

@@ -7,25 +7,25 @@ module gsc_cta_barrier
   import gsc_pkg::*;
   import gsc_cta_pkg::first8;
 (
-    input  logic                        clk,
-    input  logic                        rst_ni,
-    input  logic                        start_i,
-    input  cta_t                        start_cta_i,
-    input  tcount_t                     start_threads_i,
-    input  logic        [  MaxCtas-1:0] active_i,
-    input  logic        [  MaxCtas-1:0] dead_i,
-    input  cta_t        [ MaxWarps-1:0] warp_cta_i,
-    input  logic                        init_valid_i,
-    input  warp_t                       init_warp_i,
-    input  logic        [          6:0] init_index_i,
-    input  bar_arrive_t                 bar_arrive_i,
-    input  exit_evt_t   [MaxSlices-1:0] exit_i,
-    output kill_t                       bar_release_o,
-    output logic        [  MaxCtas-1:0] complete_o,
-    output logic        [  MaxCtas-1:0] waiter_valid_o,
-    output warp_t       [  MaxCtas-1:0] waiter_warp_o,
+    input  logic                             clk,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  cta_t                             start_cta_i,
+    input  tcount_t                          start_threads_i,
+    input  logic        [  MaxCtas-1:0]      active_i,
+    input  logic        [  MaxCtas-1:0]      dead_i,
+    input  cta_t        [ MaxWarps-1:0]      warp_cta_i,
+    input  logic                             init_valid_i,
+    input  warp_t                            init_warp_i,
+    input  logic        [          6:0]      init_index_i,
+    input  bar_arrive_t                      bar_arrive_i,
+    input  exit_evt_t   [MaxSlices-1:0]      exit_i,
+    output kill_t                            bar_release_o,
+    output logic        [  MaxCtas-1:0]      complete_o,
+    output logic        [  MaxCtas-1:0]      waiter_valid_o,
+    output warp_t       [  MaxCtas-1:0]      waiter_warp_o,
     output logic        [  MaxCtas-1:0][2:0] waiter_lane_o,
-    output pc_t         [  MaxCtas-1:0] waiter_pc_o
+    output pc_t         [  MaxCtas-1:0]      waiter_pc_o
 );
 
   tcount_t [MaxCtas-1:0] arrivals;
@@ -121,10 +121,10 @@ module gsc_cta_barrier
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) halt_now[s] = exit_i[s].valid && exit_i[s].halt;
 
-    arrive_any = 1'b0;
+    arrive_any   = 1'b0;
     arrive_index = '0;
-    arrive_warp = '0;
-    arrive_lane = '0;
+    arrive_warp  = '0;
+    arrive_lane  = '0;
     for (int s = MaxSlices - 1; s >= 0; s--) begin
       automatic warp_t warp = warp_id(2'(s), bar_arrive_i.slot);
       automatic logic [2:0] lane = first8(bar_arrive_i.mask[Lanes*s+:Lanes]);
@@ -134,10 +134,10 @@ module gsc_cta_barrier
       end
       if (arrive_count[s] != '0 && !halting && (!arrive_any || warp_index[warp] <= arrive_index))
       begin
-        arrive_any = 1'b1;
+        arrive_any   = 1'b1;
         arrive_index = warp_index[warp];
-        arrive_warp = warp;
-        arrive_lane = lane;
+        arrive_warp  = warp;
+        arrive_lane  = lane;
       end
     end
   end

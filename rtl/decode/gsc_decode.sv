@@ -647,8 +647,8 @@ module gsc_decode #(
         if (head_dec[owner].wr_rd) sb_d[warp_id(slice_t'(s), slot)][head_dec[owner].rd] = 1'b1;
         if (is_mem_wait(head_dec[owner].op)) begin
           memwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
-          mem_wr_d[warp_id(slice_t'(s), slot)] = head_dec[owner].wr_rd;
-          mem_rd_d[warp_id(slice_t'(s), slot)] = head_dec[owner].rd;
+          mem_wr_d[warp_id(slice_t'(s), slot)]  = head_dec[owner].wr_rd;
+          mem_rd_d[warp_id(slice_t'(s), slot)]  = head_dec[owner].rd;
         end
         if (is_ordered(head_dec[owner].pipe)) ordwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
       end

@@ -98,7 +98,7 @@ module gsc_gang
     for (genvar t = 0; t < MaxSlots; t++) begin : g_slot
       // The entry's state flop, under a fixed name for testbench forces
       gang_entry_t entry_q;
-      logic   init_here;
+      logic init_here;
       smask_t members_next;
       smask_t live_members;
 
@@ -111,9 +111,9 @@ module gsc_gang
       end
 
       always_comb begin
-        gang_d[p][t] = gang_q[p][t];
+        gang_d[p][t]  = gang_q[p][t];
         owner_d[p][t] = owner_q[p][t];
-        members_next = gang_q[p][t].members;
+        members_next  = gang_q[p][t].members;
 
         // A member leaves when its threads have all ended. Liveness can trail
         // the init broadcast, so only a member once seen live can leave.
@@ -212,10 +212,10 @@ module gsc_gang
     for (int p = NumPairs - 1; p >= 0; p--) begin
       for (int t = MaxSlots - 1; t >= 0; t--) begin
         if (parity_err[p][t]) begin
-          err_d.valid                  = 1'b1;
-          err_d.irq                    = 1'b1;
-          err_d.rec.cls                = ErrTableParity;
-          err_d.rec.warp               = warp_id(slice_t'(2 * p), slot_t'(t));
+          err_d.valid                   = 1'b1;
+          err_d.irq                     = 1'b1;
+          err_d.rec.cls                 = ErrTableParity;
+          err_d.rec.warp                = warp_id(slice_t'(2 * p), slot_t'(t));
           err_d.rec.cta                 = owner_q[p][t].cta;
           err_d.rec.addr                = addr_t'({p[0], 5'(t)});
           kill_req_d[owner_q[p][t].cta] = 1'b1;

@@ -10,14 +10,14 @@ module gsc_gang_arb
 #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
-    input  logic                     clk,
+    input  logic                      clk,
     /* verilator lint_off SYNCASYNCNET */  // the synchronous use is the assertions' disable
-    input  logic                     rst_ni,
+    input  logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  warp_vec_t                dead_i,
-    input  ord_req_t [MaxSlices-1:0] ord_req_i,
-    input  logic                     lsu_ready_i,
-    output ord_gnt_t                 ord_gnt_o
+    input  warp_vec_t                 dead_i,
+    input  ord_req_t  [MaxSlices-1:0] ord_req_i,
+    input  logic                      lsu_ready_i,
+    output ord_gnt_t                  ord_gnt_o
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
@@ -39,7 +39,9 @@ module gsc_gang_arb
         for (int s = 0; s < MaxSlices; s++) begin
           if (SliceSets[c][s]) begin
             if (s >= NumSlices || !ord_req_i[s].ready[t] || ord_req_i[s].group[t] != SliceSets[c] ||
-                dead_i[warp_id(slice_t'(s), slot_t'(t))]) begin
+                dead_i[warp_id(
+                    slice_t'(s), slot_t'(t)
+                )]) begin
               eligible[t*NumSets+c] = 1'b0;
             end
           end

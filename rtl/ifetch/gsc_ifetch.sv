@@ -18,10 +18,10 @@ module gsc_ifetch #(
     output gsc_pkg::fetch_pkt_t                         fetch_o,
     output gsc_pkg::fetch_pkt_t                         fetch_odd_o,
 
-    input logic           quiesce_i,
+    input logic                quiesce_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Fetch keeps no CTA state: decode drops pairs of killed warps
-    input gsc_pkg::kill_t kill_i,
+    input gsc_pkg::kill_t      kill_i,
     // Only the warp of an init matters here
     input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */

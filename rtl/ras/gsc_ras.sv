@@ -309,7 +309,9 @@ module gsc_ras
   // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_ni) apb_req_i.psel && apb_req_i.penable &&
-                   $past(rst_ni && apb_req_i.psel && !apb_req_i.penable) |-> apb_rsp_o.pready)
+                   $past(
+      rst_ni && apb_req_i.psel && !apb_req_i.penable
+  ) |-> apb_rsp_o.pready)
   else $error("gsc_ras: access phase without pready");
   assert property (@(posedge clk) disable iff (!rst_ni) access && !apb_rsp_o.pready |=> apb_rsp_o.pready)
   else $error("gsc_ras: access phase held for more than one wait state");

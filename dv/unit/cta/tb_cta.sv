@@ -1253,7 +1253,7 @@ module tb_cta
     if (slot >= 0 && ctas[a].inits == 0) begin
       void'(place_queue.pop_front());
       ctas[a].placed = 1'b1;
-      ctas[a].slot = slot;
+      ctas[a].slot   = slot;
       kill_req[slot] = 1'b1;
       cycles(1);
       kill_req = '0;

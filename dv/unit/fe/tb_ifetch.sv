@@ -268,7 +268,7 @@ module tb_ifetch;
         for (int i = 0; i < NumWarps && !warp_init.valid; i++) begin
           if (dut.waiting_q[warp_of(i)] && dut.waiting_d[warp_of(i)]) begin
             warp_init.valid = 1'b1;
-            warp_init.warp = warp_of(i);
+            warp_init.warp  = warp_of(i);
           end
         end
       end

@@ -475,9 +475,9 @@ module tb_issue;
       lanes_issued[s] += $countones(issue[s].mask);
       if (writes(word)) pending_write[w][word[55:50]] = 1;
       if (faulting) begin
-        mem_blocked[w] = 1;
+        mem_blocked[w]  = 1;
         lsu_fault_index = index;
-        lsu_fault_due = cycle + $urandom_range(3, 20);
+        lsu_fault_due   = cycle + $urandom_range(3, 20);
         if (writes(word)) lsu_fault_rd = int'(word[55:50]);
       end else if (lost && stuck_index < 0) begin
         mem_blocked[w] = 1;
@@ -669,18 +669,21 @@ module tb_issue;
     add_warp(lsu_fault_warp, RoleLone, GangOne, lsu_fault_warp, 4'd1);
     for (int i = LsuFaultAt; i < ProgramLength - 1; i++) begin
       if (i % 4 == 0) code[lsu_fault_warp][i] = make(OpLdg, 0, 5, 2, 0, 0, 32'h40);
-      else if (is_mem(code[lsu_fault_warp][i])) code[lsu_fault_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
+      else if (is_mem(code[lsu_fault_warp][i]))
+        code[lsu_fault_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
     end
 
     // CTA 3 issues independent moves, so it is ready in most cycles when it is
     // killed. Slice 3 is left out to keep its watchdog count.
     for (int s = 0; s < 3; s++) begin
       add_warp(wid(s, 8), RoleLone, GangOne, wid(s, 8), 4'd3);
-      for (int i = 0; i < ProgramLength - 1; i++) code[wid(s, 8)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+      for (int i = 0; i < ProgramLength - 1; i++)
+      code[wid(s, 8)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
     end
     for (int s = 0; s < 2; s++) begin
       add_warp(wid(s, 9), (s == 0) ? RoleLeader : RoleMember, GangTwo, wid(0, 9), 4'd3);
-      for (int i = 0; i < ProgramLength - 1; i++) code[wid(s, 9)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+      for (int i = 0; i < ProgramLength - 1; i++)
+      code[wid(s, 9)][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
     end
 
     // A load that passes its check but never writes back, as with precise mode
@@ -696,7 +699,8 @@ module tb_issue;
     base[stuck_warp] = 32'h0010_0000 + 32'h1000 * int'(stuck_warp);
     ctx_pc[stuck_warp] = base[stuck_warp];
     next_index[stuck_warp] = 0;
-    for (int i = 0; i < ProgramLength - 1; i++) code[stuck_warp][i] = make(OpMovi, 0, 1, 0, 0, 0, i);
+    for (int i = 0; i < ProgramLength - 1; i++)
+    code[stuck_warp][i] = make(OpMovi, 0, 1, 0, 0, 0, i);
     code[stuck_warp][ProgramLength-1] = make(OpExit, 0, 0, 0, 0, 0, 0);
     code[stuck_warp][5] = make(OpLdg, 0, 3, 1, 0, 0, 32'h40);
     code[stuck_warp][7] = make(OpLdg, 0, 4, 1, 0, 0, 32'h40);
@@ -709,7 +713,8 @@ module tb_issue;
     cta_of[zombie_warp] = 4'd3;
     base[zombie_warp] = 32'h0010_0000 + 32'h1000 * int'(zombie_warp);
     ctx_pc[zombie_warp] = base[zombie_warp];
-    for (int i = 0; i < ProgramLength; i++) code[zombie_warp][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
+    for (int i = 0; i < ProgramLength; i++)
+    code[zombie_warp][i] = make(OpMovi, 0, i % 8, 0, 0, 0, i);
 
     kill_warp = wid(2, 6);
     add_warp(kill_warp, RoleLone, GangOne, kill_warp, 4'd2);
@@ -717,7 +722,8 @@ module tb_issue;
       code[kill_warp][i] = make(OpAdd, 0, 1, 1, 2, 0, 0);
     end
     for (int w = 0; w < MaxWarps; w++) begin
-      if (role[w] != RoleNone && w != zombie_warp && w != stuck_warp) init_list.push_back(warp_t'(w));
+      if (role[w] != RoleNone && w != zombie_warp && w != stuck_warp)
+        init_list.push_back(warp_t'(w));
     end
 
     repeat (3) @(negedge clk);
@@ -801,11 +807,11 @@ module tb_issue;
       cta_dead[2] = cycle >= KillCycle;
       cta_dead[3] = cycle >= SecondKillCycle;
 
-      cta_freed = '0;
+      cta_freed   = '0;
       if (cycle == FreeCycle) begin
         check("stuck warp busy before its CTA is freed", warp_busy[stuck_warp]);
-        check("stuck warp halted at its second load", stuck_index == 5 && next_index[stuck_warp] == 8 &&
-              halted[stuck_warp]);
+        check("stuck warp halted at its second load",
+              stuck_index == 5 && next_index[stuck_warp] == 8 && halted[stuck_warp]);
         cta_freed = '{valid: 1'b1, cta: 4'd4};
       end
 
@@ -864,16 +870,18 @@ module tb_issue;
           check("LSU fault warp stopped after the load", next_index[w] == lsu_fault_index + 1);
         else if (w == zombie_warp)
           check("warp placed into a dead CTA never issued", next_index[w] == 0);
-        else if (!killed[w] && w != stuck_warp) check($sformatf("warp %0d finished", w), finished[w]);
+        else if (!killed[w] && w != stuck_warp)
+          check($sformatf("warp %0d finished", w), finished[w]);
       end
       if (role[w] != RoleNone) begin
         check($sformatf("warp %0d idle at the end", w), !warp_busy[w]);
       end
     end
     check("four fault records", faults_seen == 4);
-    check("LSU fault on a load with a destination", lsu_fault_index >= LsuFaultAt && lsu_fault_rd >= 0);
-    check("kill of CTA 3 while it was running", next_index[wid(0, 8)] > 4 &&
-          next_index[wid(0, 8)] < ProgramLength - 1);
+    check("LSU fault on a load with a destination",
+          lsu_fault_index >= LsuFaultAt && lsu_fault_rd >= 0);
+    check("kill of CTA 3 while it was running", next_index[wid(0, 8)] > 4 && next_index[wid(0, 8
+          )] < ProgramLength - 1);
     check("stop PCs reached", stops_hit >= 4 && empty_stops >= 1);
     check("watchdog records", watchdog_records >= 1 && watchdog_records <= 6);
     check("gangs issued", gang_issues > 100);

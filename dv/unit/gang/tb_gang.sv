@@ -381,14 +381,18 @@ module tb_gang;
   // Flip bit b of the entry at pair p, slot t for one cycle
   task automatic flip_entry(int p, int t, int b);
     logic [EntryBits-1:0] value;
-    case ({p[0], 2'(t)})
+    case ({
+      p[0], 2'(t)
+    })
       3'd0: value = dut.g_pair[0].g_slot[0].entry_q;
       3'd1: value = dut.g_pair[0].g_slot[1].entry_q;
       3'd4: value = dut.g_pair[1].g_slot[0].entry_q;
       default: value = dut.g_pair[1].g_slot[1].entry_q;
     endcase
     value[b] = !value[b];
-    case ({p[0], 2'(t)})
+    case ({
+      p[0], 2'(t)
+    })
       3'd0: force dut.g_pair[0].g_slot[0].entry_q = value;
       3'd1: force dut.g_pair[0].g_slot[1].entry_q = value;
       3'd4: force dut.g_pair[1].g_slot[0].entry_q = value;
@@ -396,7 +400,9 @@ module tb_gang;
     endcase
     @(posedge clk);
     #1;
-    case ({p[0], 2'(t)})
+    case ({
+      p[0], 2'(t)
+    })
       3'd0: release dut.g_pair[0].g_slot[0].entry_q;
       3'd1: release dut.g_pair[0].g_slot[1].entry_q;
       3'd4: release dut.g_pair[1].g_slot[0].entry_q;
@@ -479,7 +485,7 @@ module tb_gang;
     end
     check(dead_grants == 0, $sformatf("%0d grants of a dead CTA", dead_grants));
     check(live_grants > 200, $sformatf("only %0d grants of live CTAs", live_grants));
-    cta_dead = '0;
+    cta_dead  = '0;
     lsu_ready = 1'b0;
     idle(2);
   endtask

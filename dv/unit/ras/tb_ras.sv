@@ -587,7 +587,8 @@ module tb_ras;
       waits++;
       @(negedge clk);
     end
-    check(apb_rsp.pready && waits == 0, $sformatf("%s: %0d cycles without pready after reset", what, waits));
+    check(apb_rsp.pready && waits == 0, $sformatf(
+          "%s: %0d cycles without pready after reset", what, waits));
     check(!apb_rsp.pslverr && (write || apb_rsp.prdata == expected), $sformatf(
           "%s: read %08h err %0d, expected %08h", what, apb_rsp.prdata, apb_rsp.pslverr, expected));
     @(negedge clk);
