@@ -12,6 +12,21 @@ Failing tests
 * case:barrier_deadlock: the BARRIER record of a barrier that cannot complete
   names no PC and no waiting thread, because a barrier arrival carries no PC
   to gsc_cta. The CTA is killed and reported correctly.
+* reset_mid: the test expects the first APB access after rst_ni to complete
+  within 3 cycles of the release. RAS now leaves reset through its own
+  synchronizer, so the access completes in the fourth cycle, as the interface
+  specification (Clock and reset) gives it. The test's bound predates that.
+* case:sys_exit_reuse: warps placed into slots freed by exited CTAs wait more
+  than 4,096 cycles for their first issue behind memory-bound warps, so the
+  watchdog reports them in a fault-free run. The starvation claim of the slice
+  scheduler does not get them in.
+* double_bit: the CTA is killed and reported 19 cycles after the read, but
+  register writebacks already in the pipes land in its slots after they were
+  freed, because gsc_exec has no kill input and gsc_cta does not wait for
+  them.
+* case:sys_collector and case:sys_collector@sbe: the three-source FMA kernel
+  gives collector stalls in 29.2% of issue cycles against the 5% target, and
+  a watchdog record.
 
 Missed targets
 --------------
@@ -82,5 +97,19 @@ Design weaknesses
   pending writes until its slot is placed again, so STATUS.quiesced and the
   core idle bit stay low until then. gsc_cta ignores the busy bit of halted
   warps, so completion is not affected.
+* Register writebacks of a killed CTA still in the pipes land in rows the CTA
+  owns until it drains; they are harmless but not dropped.
+* With precise mode off, an AXI error on a load that is not the warp's last
+  memory instruction leaves that load's pending bit in decode until the CTA
+  is freed, so STATUS.quiesced and the core idle bit stay low until then.
+* If the lowest waiting warp of a CTA halts while it waits at the barrier,
+  the BARRIER record names the next warp that arrives after the halt. When
+  none arrives before the barrier is found stuck, the record's warp, lane and
+  pc are zero.
+* A gang instruction held in the issue stages of its member slices waits
+  there until every member slice has a free collector, and the other member
+  slices issue nothing meanwhile. A slice without a free collector for a
+  long time therefore stalls its partner slices too (seen in the issue
+  testbench when one slice is starved of collectors for 400 cycles).
 * The reduced build is linted and elaborated, but its top-level tests run
   only in make test-top-long, which was not run.

@@ -35,7 +35,8 @@ module gsc_core
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned NumErrSources = 7 + 2 * MaxSlices;
 
-  // Local reset
+  // Resets
+  logic ras_rst_n;
   logic core_rst_request_n;
   logic core_rst_n;
 
@@ -69,6 +70,10 @@ module gsc_core
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
+  cta_vec_t cta_dead;
+  kill_t cta_freed;
+  warp_vec_t slot_busy;
+  warp_vec_t event_busy;
 
   // Front end
   fetch_ctx_t [MaxWarps-1:0] fetch_ctx;
@@ -142,6 +147,12 @@ module gsc_core
   // RAS and the local reset
   // ---------------------------------------------------------------------------
 
+  gsc_rst_sync u_ras_rst_sync (
+      .clk,
+      .rst_ni(rst_ni),
+      .rst_no(ras_rst_n)
+  );
+
   gsc_ras #(
       .Cfg(Cfg),
       .apb_req_t(apb_req_t),
@@ -149,7 +160,7 @@ module gsc_core
       .NumErrSources(NumErrSources)
   ) u_ras (
       .clk,
-      .rst_ni,
+      .rst_ni          (ras_rst_n),
       .apb_req_i       (apb_req_i),
       .apb_rsp_o       (apb_rsp_o),
       .irq_o           (irq_o),
@@ -210,7 +221,12 @@ module gsc_core
     end
   end
 
-  assign inv_done = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
+  assign inv_done   = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
+
+  // Stand-ins for the drain: decode's warp busy until the slices report
+  // presence, and no divergence events until gsc_diverge reports them
+  assign slot_busy  = warp_busy;
+  assign event_busy = '0;
 
   gsc_cta #(
       .Cfg(Cfg)
@@ -242,9 +258,12 @@ module gsc_core
       .kill_req_i       (kill_req),
       .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[3], err[2]}),
       .kill_o           (kill),
+      .cta_dead_o       (cta_dead),
+      .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),
       .warp_blocked_i   (warp_blocked),
-      .warp_busy_i      (warp_busy),
+      .slot_busy_i      (slot_busy),
+      .event_busy_i     (event_busy),
       .lsu_busy_i       (lsu_cta_busy),
       .err_o            (err[0]),
       .resident_o       (resident)
@@ -265,6 +284,7 @@ module gsc_core
       .fetch_odd_o (fetch_pkt_odd),
       .quiesce_i   (quiesce),
       .kill_i      (kill),
+      .warp_init_i (warp_init),
       .inv_req_i   (inv_req),
       .inv_done_o  (icache_inv_done),
       .fill_req_o  (fill_req),
@@ -285,9 +305,12 @@ module gsc_core
       .adv_o              (fetch_adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .cta_dead_i         (cta_dead),
+      .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
+      .lsu_fault_i        (fault[1]),
       .ord_gnt_i          (ord_gnt),
       .fault_o            (fault[0]),
       .warp_busy_o        (warp_busy),
@@ -341,6 +364,7 @@ module gsc_core
       .rst_ni       (core_rst_n),
       .warp_init_i  (warp_init),
       .kill_i       (kill),
+      .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (lsu_ready),
       .ord_gnt_o    (ord_gnt),
@@ -592,6 +616,21 @@ module gsc_core
   assert property (@(posedge clk) disable iff (!rst_ni)
                    !(axi_req_o.ar_valid || axi_req_o.aw_valid) || core_rst_n)
   else $error("gsc_core: AXI request while the core is in local reset");
+
+  // Ports while the core is in reset and in the first cycle after
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(
+      core_rst_n
+  ) |-> !cta_ready_o && !done_valid_o)
+  else $error("gsc_core: launch or completion port open in reset");
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(
+      core_rst_n
+  ) |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.r_ready &&
+      !axi_req_o.b_ready)
+  else $error("gsc_core: AXI valid or ready in reset");
+  assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n && $past(
+      ras_rst_n
+  ) && apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready)
+  else $error("gsc_core: APB stalled during the local reset");
 `endif
 
 endmodule
