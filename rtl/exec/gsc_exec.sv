@@ -1,7 +1,9 @@
 // Execution pipes of one slice. Each pipe returns a writeback exactly its
 // fixed latency after the request, so the register file can reserve the write
 // slot at dispatch and no pipe ever stalls. The SFU takes a new instruction
-// every fourth cycle and holds sfu_ready_o low in between.
+// every fourth cycle and holds sfu_ready_o low in between. busy_slots_o is
+// registered and marks every warp slot with an instruction at a pipe input, in
+// a pipe stage or on a writeback port in the cycle before.
 module gsc_exec #(
     /* verilator lint_off UNUSEDPARAM */
     // Sizes come from gsc_pkg, and the parameters keep the slice interface uniform
@@ -9,43 +11,60 @@ module gsc_exec #(
     parameter int unsigned       Slice = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic             clk,
+    input  logic               clk,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions sample the reset as their disable condition
-    input  logic             rst_ni,
+    input  logic               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  gsc_pkg::ex_req_t int_i,
-    input  gsc_pkg::ex_req_t fma_i,
-    input  gsc_pkg::ex_req_t sfu_i,
-    output logic             sfu_ready_o,
-    output gsc_pkg::wb_t     int_wb_o,
-    output gsc_pkg::wb_t     fma_wb_o,
-    output gsc_pkg::wb_t     sfu_wb_o
+    input  gsc_pkg::ex_req_t   int_i,
+    input  gsc_pkg::ex_req_t   fma_i,
+    input  gsc_pkg::ex_req_t   sfu_i,
+    output logic               sfu_ready_o,
+    output gsc_pkg::wb_t       int_wb_o,
+    output gsc_pkg::wb_t       fma_wb_o,
+    output gsc_pkg::wb_t       sfu_wb_o,
+    output gsc_pkg::slot_vec_t busy_slots_o
 );
 
   import gsc_pkg::*;
 
+  slot_vec_t int_busy;
+  slot_vec_t fma_busy;
+  slot_vec_t sfu_busy;
+
   gsc_exec_int u_int (
       .clk,
       .rst_ni,
-      .req_i(int_i),
-      .wb_o (int_wb_o)
+      .req_i       (int_i),
+      .wb_o        (int_wb_o),
+      .busy_slots_o(int_busy)
   );
 
   gsc_exec_fma u_fma (
       .clk,
       .rst_ni,
-      .req_i(fma_i),
-      .wb_o (fma_wb_o)
+      .req_i       (fma_i),
+      .wb_o        (fma_wb_o),
+      .busy_slots_o(fma_busy)
   );
 
   gsc_exec_sfu u_sfu (
       .clk,
       .rst_ni,
-      .req_i  (sfu_i),
-      .ready_o(sfu_ready_o),
-      .wb_o   (sfu_wb_o)
+      .req_i       (sfu_i),
+      .ready_o     (sfu_ready_o),
+      .wb_o        (sfu_wb_o),
+      .busy_slots_o(sfu_busy)
   );
+
+  // Slot presence
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_slots_o <= '0;
+    end else begin
+      busy_slots_o <= int_busy | fma_busy | sfu_busy;
+    end
+  end
 
 `ifndef SYNTHESIS
   function automatic logic is_int_op(op_e op);
@@ -80,6 +99,16 @@ module gsc_exec #(
 
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_i.valid |=> !sfu_ready_o [* 3])
   else $error("gsc_exec: SFU ready during its passes");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) int_i.valid |=> busy_slots_o[$past(
+      int_i.slot
+  )])
+  else $error("gsc_exec: slot of an INT request not marked busy");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) fma_wb_o.valid |=> busy_slots_o[$past(
+      fma_wb_o.slot
+  )])
+  else $error("gsc_exec: slot of an FMA writeback not marked busy");
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // FMA pipe: eight FP32 and FP16x2 lanes, FmaLatency stages
 module gsc_exec_fma (
-    input  logic             clk,
-    input  logic             rst_ni,
-    input  gsc_pkg::ex_req_t req_i,
-    output gsc_pkg::wb_t     wb_o
+    input  logic               clk,
+    input  logic               rst_ni,
+    input  gsc_pkg::ex_req_t   req_i,
+    output gsc_pkg::wb_t       wb_o,
+    output gsc_pkg::slot_vec_t busy_slots_o
 );
 
   import gsc_pkg::*;
@@ -28,7 +29,8 @@ module gsc_exec_fma (
       .rst_ni,
       .req_i,
       .data_i(result),
-      .wb_o
+      .wb_o,
+      .busy_slots_o
   );
 
 endmodule

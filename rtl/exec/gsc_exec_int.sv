@@ -1,13 +1,15 @@
 // INT and byte-SIMD pipe, eight lanes in IntLatency stages.
-// Every operation except the multiplies and SAD is finished in the first stage
-// and carried along. The 32x32 multiply forms four 16x16 partial products in
-// stage 1, sums them into low and high halves in stage 2, and applies the
-// signed correction with the low-half carry in stage 3.
+// Stage 1 only latches the operands, because the collector's dispatch mux and
+// the fan-out of each operand bit into every unit of the lane leave no room for
+// an ALU in the same cycle. Stage 2 finishes every single-cycle operation and
+// forms the multiply partial products and the SAD byte differences, and stage 3
+// sums the products into the 64-bit result and accumulates SAD.
 module gsc_exec_int (
-    input  logic             clk,
-    input  logic             rst_ni,
-    input  gsc_pkg::ex_req_t req_i,
-    output gsc_pkg::wb_t     wb_o
+    input  logic               clk,
+    input  logic               rst_ni,
+    input  gsc_pkg::ex_req_t   req_i,
+    output gsc_pkg::wb_t       wb_o,
+    output gsc_pkg::slot_vec_t busy_slots_o
 );
 
   import gsc_pkg::*;
@@ -19,8 +21,10 @@ module gsc_exec_int (
     SelSad
   } sel_e;
 
+  // Opcode decode
   sel_e select;
-  logic signed_high;
+  logic multiply;
+  logic shift_op;
 
   always_comb begin
     unique case (req_i.op)
@@ -31,32 +35,48 @@ module gsc_exec_int (
     endcase
   end
 
-  assign signed_high = (req_i.op == OpMulhi);
+  assign multiply = (req_i.op inside {OpMullo, OpMulhi, OpMulhiu});
+  assign shift_op = (req_i.op inside {OpShl, OpShr, OpSra});
 
+  op_e  s1_op;
   sel_e s1_select;
-  sel_e s2_select;
   logic s1_signed_high;
+  sel_e s2_select;
   logic s2_signed_high;
 
   always_ff @(posedge clk) begin
+    s1_op          <= req_i.op;
     s1_select      <= select;
+    s1_signed_high <= (req_i.op == OpMulhi);
     s2_select      <= s1_select;
-    s1_signed_high <= signed_high;
     s2_signed_high <= s1_signed_high;
   end
 
   lanes_t result;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    // Stage 1: operand latch
     word_t a;
     word_t b;
     word_t c;
+    word_t multiplicand;
+    word_t multiplier;
+    logic [4:0] shift;
 
-    assign a = req_i.a[lane];
-    assign b = req_i.b[lane];
-    assign c = req_i.c[lane];
+    // The multiplier and the shifter get their own operand flops, loaded only
+    // for their opcodes. This cuts the fan-out of the shared operand flops,
+    // which otherwise costs a third of the stage, and keeps synthesis from
+    // merging the copies with a and b.
+    always_ff @(posedge clk) begin
+      a            <= req_i.a[lane];
+      b            <= req_i.b[lane];
+      c            <= req_i.c[lane];
+      multiplicand <= multiply ? req_i.a[lane] : '0;
+      multiplier   <= multiply ? req_i.b[lane] : '0;
+      shift        <= shift_op ? req_i.b[lane][4:0] : '0;
+    end
 
-    // Stage 1: single-cycle operations
+    // Stage 2: single-cycle operations
     word_t direct;
     word_t sum;
     word_t difference;
@@ -78,15 +98,15 @@ module gsc_exec_int (
     end
 
     always_comb begin
-      unique case (req_i.op)
+      unique case (s1_op)
         OpAdd: direct = sum;
         OpSub: direct = difference;
         OpAnd: direct = a & b;
         OpOr: direct = a | b;
         OpXor: direct = a ^ b;
-        OpShl: direct = a << b[4:0];
-        OpShr: direct = a >> b[4:0];
-        OpSra: direct = word_t'($signed(a) >>> b[4:0]);
+        OpShl: direct = a << shift;
+        OpShr: direct = a >> shift;
+        OpSra: direct = word_t'($signed(a) >>> shift);
         OpMin: direct = less_signed ? a : b;
         OpMax: direct = less_signed ? b : a;
         OpMinu: direct = less_unsigned ? a : b;
@@ -105,19 +125,19 @@ module gsc_exec_int (
       endcase
     end
 
-    // Stage 1: partial products and byte differences
-    logic [31:0] product_ll;
-    logic [31:0] product_lh;
-    logic [31:0] product_hl;
-    logic [31:0] product_hh;
+    // Stage 2: partial products and byte differences
+    logic [31:0] product_low;
+    logic [32:0] product_middle;
+    logic [31:0] product_high;
     word_t signed_fix;
     logic [3:0][7:0] byte_diff;
+    logic [9:0] diff_sum;
 
-    assign product_ll = a[15:0] * b[15:0];
-    assign product_lh = a[15:0] * b[31:16];
-    assign product_hl = a[31:16] * b[15:0];
-    assign product_hh = a[31:16] * b[31:16];
-    assign signed_fix = (a[31] ? b : '0) + (b[31] ? a : '0);
+    assign product_low = multiplicand[15:0] * multiplier[15:0];
+    assign product_middle = 33'(multiplicand[15:0] * multiplier[31:16]) +
+        33'(multiplicand[31:16] * multiplier[15:0]);
+    assign product_high = multiplicand[31:16] * multiplier[31:16];
+    assign signed_fix = (multiplicand[31] ? multiplier : '0) + (multiplier[31] ? multiplicand : '0);
 
     for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_sad
       logic [7:0] a_byte;
@@ -127,59 +147,39 @@ module gsc_exec_int (
       assign byte_diff[byte_index] = (a_byte > b_byte) ? (a_byte - b_byte) : (b_byte - a_byte);
     end
 
-    word_t s1_direct;
-    word_t s1_c;
-    word_t s1_signed_fix;
-    logic [31:0] s1_ll;
-    logic [31:0] s1_lh;
-    logic [31:0] s1_hl;
-    logic [31:0] s1_hh;
-    logic [3:0][7:0] s1_byte_diff;
-
-    always_ff @(posedge clk) begin
-      s1_direct     <= direct;
-      s1_c          <= c;
-      s1_signed_fix <= signed_fix;
-      s1_ll         <= product_ll;
-      s1_lh         <= product_lh;
-      s1_hl         <= product_hl;
-      s1_hh         <= product_hh;
-      s1_byte_diff  <= byte_diff;
-    end
-
-    // Stage 2: partial-product sums and SAD accumulate
-    logic [33:0] low_sum;
-    word_t high_sum;
-    word_t sad_sum;
-
-    assign low_sum = 34'(s1_ll) + {2'b0, s1_lh[15:0], 16'b0} + {2'b0, s1_hl[15:0], 16'b0};
-    assign high_sum = s1_hh + 32'(s1_lh[31:16]) + 32'(s1_hl[31:16]);
-    assign sad_sum = s1_c + 32'(s1_byte_diff[0]) + 32'(s1_byte_diff[1]) +
-        32'(s1_byte_diff[2]) + 32'(s1_byte_diff[3]);
+    assign diff_sum = 10'(byte_diff[0]) + 10'(byte_diff[1]) + 10'(byte_diff[2]) + 10'(byte_diff[3]);
 
     word_t s2_direct;
-    word_t s2_low;
-    logic [1:0] s2_carry;
-    word_t s2_high;
+    word_t s2_c;
     word_t s2_signed_fix;
+    logic [31:0] s2_low;
+    logic [32:0] s2_middle;
+    logic [31:0] s2_high;
+    logic [9:0] s2_diff_sum;
 
     always_ff @(posedge clk) begin
-      s2_direct     <= (s1_select == SelSad) ? sad_sum : s1_direct;
-      s2_low        <= low_sum[31:0];
-      s2_carry      <= low_sum[33:32];
-      s2_high       <= high_sum;
-      s2_signed_fix <= s1_signed_fix;
+      s2_direct     <= direct;
+      s2_c          <= c;
+      s2_signed_fix <= signed_fix;
+      s2_low        <= product_low;
+      s2_middle     <= product_middle;
+      s2_high       <= product_high;
+      s2_diff_sum   <= diff_sum;
     end
 
-    // Stage 3: high word and result select
-    word_t high_word;
+    // Stage 3: product sum, signed correction and SAD accumulate
+    logic [63:0] product;
+    word_t sad;
 
-    assign high_word = s2_high + 32'(s2_carry) - (s2_signed_high ? s2_signed_fix : '0);
+    assign product = {s2_high, s2_low} + (64'(s2_middle) << 16) -
+        {(s2_signed_high ? s2_signed_fix : '0), 32'b0};
+    assign sad = s2_c + 32'(s2_diff_sum);
 
     always_ff @(posedge clk) begin
       unique case (s2_select)
-        SelLow:  result[lane] <= s2_low;
-        SelHigh: result[lane] <= high_word;
+        SelLow:  result[lane] <= product[31:0];
+        SelHigh: result[lane] <= product[63:32];
+        SelSad:  result[lane] <= sad;
         default: result[lane] <= s2_direct;
       endcase
     end
@@ -192,7 +192,8 @@ module gsc_exec_int (
       .rst_ni,
       .req_i,
       .data_i(result),
-      .wb_o
+      .wb_o,
+      .busy_slots_o
   );
 
 endmodule

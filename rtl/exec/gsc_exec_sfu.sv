@@ -4,11 +4,12 @@
 // Finished pairs shift into a collect register, so the writeback three cycles
 // after the last pass is driven straight from flops.
 module gsc_exec_sfu (
-    input  logic             clk,
-    input  logic             rst_ni,
-    input  gsc_pkg::ex_req_t req_i,
-    output logic             ready_o,
-    output gsc_pkg::wb_t     wb_o
+    input  logic               clk,
+    input  logic               rst_ni,
+    input  gsc_pkg::ex_req_t   req_i,
+    output logic               ready_o,
+    output gsc_pkg::wb_t       wb_o,
+    output gsc_pkg::slot_vec_t busy_slots_o
 );
 
   import gsc_pkg::*;
@@ -93,7 +94,8 @@ module gsc_exec_sfu (
       .rst_ni,
       .req_i (tag_req),
       .data_i({pass_result, collect_q}),
-      .wb_o
+      .wb_o,
+      .busy_slots_o
   );
 
 endmodule

@@ -1,20 +1,22 @@
-// Writeback tag delay line for one fixed-latency pipe
+// Writeback tag delay line and slot presence for one fixed-latency pipe
 module gsc_exec_tag #(
     parameter int unsigned Depth = 3
 ) (
-    input  logic             clk,
-    input  logic             rst_ni,
+    input  logic               clk,
+    input  logic               rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Opcode and operands belong to the lanes
-    input  gsc_pkg::ex_req_t req_i,
+    input  gsc_pkg::ex_req_t   req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gsc_pkg::lanes_t  data_i,
-    output gsc_pkg::wb_t     wb_o
+    input  gsc_pkg::lanes_t    data_i,
+    output gsc_pkg::wb_t       wb_o,
+    output gsc_pkg::slot_vec_t busy_slots_o
 );
 
   import gsc_pkg::*;
 
   typedef struct packed {
+    logic   busy;
     logic   valid;
     slot_t  slot;
     cta_t   cta;
@@ -29,6 +31,7 @@ module gsc_exec_tag #(
       tag_q <= '0;
     end else begin
       tag_q[0] <= '{
+          busy: req_i.valid,
           valid: req_i.valid && req_i.wr_rd,
           slot: req_i.slot,
           cta: req_i.cta,
@@ -50,5 +53,14 @@ module gsc_exec_tag #(
           data: data_i,
           sb_clear: tag_q[Depth-1].valid
       };
+
+  // Request at the input and every stage up to the writeback
+  always_comb begin
+    busy_slots_o = '0;
+    if (req_i.valid) busy_slots_o[req_i.slot] = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      if (tag_q[i].busy) busy_slots_o[tag_q[i].slot] = 1'b1;
+    end
+  end
 
 endmodule

@@ -47,17 +47,19 @@ module tb_exec;
   wb_t int_wb;
   wb_t fma_wb;
   wb_t sfu_wb;
+  slot_vec_t busy_slots;
 
   gsc_exec dut (
       .clk,
       .rst_ni,
-      .int_i      (int_req),
-      .fma_i      (fma_req),
-      .sfu_i      (sfu_req),
-      .sfu_ready_o(sfu_ready),
-      .int_wb_o   (int_wb),
-      .fma_wb_o   (fma_wb),
-      .sfu_wb_o   (sfu_wb)
+      .int_i       (int_req),
+      .fma_i       (fma_req),
+      .sfu_i       (sfu_req),
+      .sfu_ready_o (sfu_ready),
+      .int_wb_o    (int_wb),
+      .fma_wb_o    (fma_wb),
+      .sfu_wb_o    (sfu_wb),
+      .busy_slots_o(busy_slots)
   );
 
   always #5 clk = ~clk;
@@ -88,6 +90,48 @@ module tb_exec;
              int'(wb.sb_clear));
   endtask
 
+  // Slot presence: a request sent at cycle k shows in busy_slots from cycle
+  // k + 1 through the cycle after its writeback slot, k + latency + 1
+  localparam int unsigned SfuOccupancy = SfuLatency + Lanes / SfuLanes - 1;
+
+  longint busy_until  [MaxSlots];
+  longint busy_checks;
+  longint busy_seen;
+
+  function automatic longint pipe_occupancy(int pipe);
+    case (pipe)
+      PipeIntIndex: return longint'(IntLatency);
+      PipeFmaIndex: return longint'(FmaLatency);
+      default: return longint'(SfuOccupancy);
+    endcase
+  endfunction
+
+  function automatic void record_sent(int pipe, longint cycle, ex_req_t request);
+    longint last_cycle;
+    if (!request.valid) return;
+    last_cycle = cycle + pipe_occupancy(pipe) + 1;
+    if (last_cycle > busy_until[request.slot]) busy_until[request.slot] = last_cycle;
+  endfunction
+
+  function automatic int check_busy(longint cycle);
+    int mismatches;
+    mismatches = 0;
+    for (int slot = 0; slot < MaxSlots; slot++) begin
+      logic expected;
+      expected = (cycle <= busy_until[slot]);
+      if (busy_slots[slot] !== expected) begin
+        if (mismatches == 0) begin
+          $display("cycle %0d: busy_slots[%0d] is %b, expected %b", cycle, slot, busy_slots[slot],
+                   expected);
+        end
+        mismatches++;
+      end
+      if (expected) busy_seen++;
+    end
+    busy_checks++;
+    return mismatches;
+  endfunction
+
   longint target;
   longint sfu_target;
 
@@ -116,6 +160,9 @@ module tb_exec;
     errors = 0;
     sfu_busy_cycles = 0;
     cycle = 0;
+    busy_checks = 0;
+    busy_seen = 0;
+    for (int slot = 0; slot < MaxSlots; slot++) busy_until[slot] = -1;
 
     repeat (ResetCycles) @(negedge clk);
     rst_ni = 1'b1;
@@ -127,6 +174,7 @@ module tb_exec;
       check_writeback(PipeIntIndex, cycle, int_wb);
       check_writeback(PipeFmaIndex, cycle, fma_wb);
       check_writeback(PipeSfuIndex, cycle, sfu_wb);
+      if (check_busy(cycle) != 0) errors++;
 
       // Reset in mid-traffic drops everything in flight, and the cycle after
       // it carries new requests
@@ -134,6 +182,7 @@ module tb_exec;
         rst_ni = 1'b0;
         resets++;
         tb_flush();
+        for (int slot = 0; slot < MaxSlots; slot++) busy_until[slot] = -1;
       end else if (cycle == reset_cycle + longint'(ResetCycles)) begin
         rst_ni = 1'b1;
         if (!sfu_ready) errors++;
@@ -146,8 +195,11 @@ module tb_exec;
       end
       int_req = build_request(PipeIntIndex, cycle, int'(tb_vectors(PipeFmaIndex) >= target));
       fma_req = build_request(PipeFmaIndex, cycle, int'(tb_vectors(PipeFmaIndex) >= target));
+      record_sent(PipeIntIndex, cycle, int_req);
+      record_sent(PipeFmaIndex, cycle, fma_req);
       if (sfu_ready) begin
         sfu_req = build_request(PipeSfuIndex, cycle, int'(tb_vectors(PipeSfuIndex) >= sfu_target));
+        record_sent(PipeSfuIndex, cycle, sfu_req);
       end else begin
         sfu_req.valid = 1'b0;
         sfu_busy_cycles++;
@@ -162,7 +214,10 @@ module tb_exec;
     // Every accepted SFU instruction holds ready low for three cycles
     if (sfu_busy_cycles == 0) errors++;
     if (resets == 0) errors++;
+    // Presence must have been seen both set and clear
+    if (busy_seen == 0 || busy_seen == busy_checks * MaxSlots) errors++;
     $display("SFU busy cycles %0d", sfu_busy_cycles);
+    $display("busy slot samples %0d of %0d", busy_seen, busy_checks * MaxSlots);
     tb_summary(errors);
   end
 
