@@ -121,6 +121,10 @@ module gsc_core
   wb_t [MaxSlices-1:0] lsu_wb;
   logic [MaxSlices-1:0] lsu_wb_ready;
   logic [MaxSlices-1:0] coll_busy;
+  // Slot presence of the pipes, for the CTA drain; gsc_cta does not read it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_vec_t [MaxSlices-1:0] exec_busy_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MaxCtas-1:0] lsu_cta_busy;
   logic lsu_idle;
 
@@ -441,14 +445,15 @@ module gsc_core
           .Slice(slice)
       ) u_exec (
           .clk,
-          .rst_ni     (core_rst_n),
-          .int_i      (int_req),
-          .fma_i      (fma_req),
-          .sfu_i      (sfu_req),
-          .sfu_ready_o(sfu_ready),
-          .int_wb_o   (int_wb),
-          .fma_wb_o   (fma_wb),
-          .sfu_wb_o   (sfu_wb)
+          .rst_ni      (core_rst_n),
+          .int_i       (int_req),
+          .fma_i       (fma_req),
+          .sfu_i       (sfu_req),
+          .sfu_ready_o (sfu_ready),
+          .int_wb_o    (int_wb),
+          .fma_wb_o    (fma_wb),
+          .sfu_wb_o    (sfu_wb),
+          .busy_slots_o(exec_busy_slots[slice])
       );
     end else begin : g_absent
       assign issue[slice] = '0;
@@ -462,6 +467,7 @@ module gsc_core
       assign lsu_wb_ready[slice] = 1'b1;
       assign rf_clear_done[slice] = 1'b0;
       assign coll_busy[slice] = 1'b0;
+      assign exec_busy_slots[slice] = '0;
       assign coll_kill_req[slice] = '0;
       assign err[7+slice] = '0;
       assign err[7+MaxSlices+slice] = '0;
