@@ -16,15 +16,15 @@ module gsc_exec_sfu (
 
   localparam int unsigned Passes = Lanes / SfuLanes;
   localparam int unsigned CollectPairs = Passes - 1;
+  localparam int unsigned HoldPairs = Passes - 1;
 
   typedef logic [$clog2(Passes)-1:0] pass_t;
   typedef logic [SfuLanes-1:0][WordBits-1:0] pair_t;
 
-  logic accept;
-  logic busy_q;
+  logic  accept;
+  logic  busy_q;
   pass_t pass_q;
-  op_e op_q;
-  lanes_t operand_q;
+  op_e   op_q;
 
   assign ready_o = !busy_q;
   assign accept  = req_i.valid && ready_o;
@@ -43,10 +43,21 @@ module gsc_exec_sfu (
     end
   end
 
+  // Waiting pairs shift toward the lanes, so the lane operand is a two-way
+  // choice and not a choice by pass number in the same cycle as argument
+  // reduction.
+  pair_t [HoldPairs-1:0] hold_q;
+
   always_ff @(posedge clk) begin
     if (accept) begin
-      op_q      <= req_i.op;
-      operand_q <= req_i.a;
+      op_q <= req_i.op;
+      for (int pair = 0; pair < HoldPairs; pair++) begin
+        hold_q[pair] <= req_i.a[SfuLanes*(pair+1)+:SfuLanes];
+      end
+    end else if (busy_q) begin
+      for (int pair = 0; pair < HoldPairs - 1; pair++) begin
+        hold_q[pair] <= hold_q[pair+1];
+      end
     end
   end
 
@@ -56,9 +67,7 @@ module gsc_exec_sfu (
 
   always_comb begin
     pass_op = busy_q ? op_q : req_i.op;
-    for (int lane = 0; lane < SfuLanes; lane++) begin
-      pass_operand[lane] = busy_q ? operand_q[SfuLanes*pass_q+lane] : req_i.a[lane];
-    end
+    pass_operand = busy_q ? hold_q[0] : req_i.a[SfuLanes-1:0];
   end
 
   for (genvar lane = 0; lane < SfuLanes; lane++) begin : g_lane

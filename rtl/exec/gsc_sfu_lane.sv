@@ -1,7 +1,8 @@
 // One SFU lane: RCP, RSQ, EX2 and LG2 by table lookup and quadratic interpolation.
 // Stage 1 reduces the argument to a table segment and an offset h, stage 2
-// reads the coefficients and squares h, stage 3 forms the two products, stage 4
-// sums them, and stages 5 and 6 normalize, round to nearest even and pack.
+// reads the coefficients, squares h and forms the result exponent base, stage 3
+// forms the two products, stage 4 sums them, and stages 5 and 6 normalize,
+// round to nearest even and pack.
 // Results of arguments that reduce to exactly the start of the range (powers
 // of two, and integer EX2 arguments) are exact.
 module gsc_sfu_lane (
@@ -66,16 +67,16 @@ module gsc_sfu_lane (
   // Stage 1: argument reduction and special cases
   // ---------------------------------------------------------------------------
 
-  logic         sign;
-  logic  [ 7:0] field;
-  logic         is_nan;
-  logic         is_inf;
-  logic         is_zero;
-  logic  [23:0] mant;
-  logic  [ 4:0] leading_zeros;
-  logic  [22:0] norm_fraction;
-  logic  [ 7:0] effective_field;
-  sexp_t        unbiased;
+  logic        sign;
+  logic [ 7:0] field;
+  logic        is_nan;
+  logic        is_inf;
+  logic        is_zero;
+  logic [23:0] mant;
+  logic [ 4:0] leading_zeros;
+  logic [22:0] norm_fraction;
+  logic [ 7:0] effective_field;
+  logic        unbiased_odd;
 
   assign sign = a_i[31];
   assign field = a_i[30:23];
@@ -86,7 +87,7 @@ module gsc_sfu_lane (
   assign leading_zeros = count_leading_zeros(mant);
   assign norm_fraction = 23'(mant << leading_zeros);
   assign effective_field = (field == '0) ? 8'd1 : field;
-  assign unbiased = sexp_t'(effective_field) - sexp_t'(127) - sexp_t'(leading_zeros);
+  assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
 
   // EX2 argument as a two's-complement fixed-point number with 30 fraction bits
   logic ex2_large;
@@ -115,7 +116,6 @@ module gsc_sfu_lane (
   logic [6:0] index;
   logic [22:0] offset;
   logic exact;
-  sexp_t exp_base;
   logic out_sign;
   logic special;
   word_t special_value;
@@ -125,15 +125,13 @@ module gsc_sfu_lane (
     index = norm_fraction[22:16];
     offset = {norm_fraction[15:0], 7'b0};
     exact = (norm_fraction == '0);
-    exp_base = sexp_t'(127) - unbiased;
     out_sign = 1'b0;
     special = 1'b0;
     special_value = CanonicalNan;
     unique case (op_i)
       OpRsq: begin
-        table_select = unbiased[0] ? TableRsqOdd : TableRsqEven;
-        exact = (norm_fraction == '0) && !unbiased[0];
-        exp_base = sexp_t'(127) - (unbiased >>> 1);
+        table_select = unbiased_odd ? TableRsqOdd : TableRsqEven;
+        exact = (norm_fraction == '0) && !unbiased_odd;
         if (is_nan || (sign && !is_zero)) begin
           special = 1'b1;
         end else if (is_zero) begin
@@ -149,7 +147,6 @@ module gsc_sfu_lane (
         index = ex2_fraction[29:23];
         offset = ex2_fraction[22:0];
         exact = (ex2_fraction == '0);
-        exp_base = sexp_t'(127) + ex2_integer;
         if (is_nan) begin
           special = 1'b1;
         end else if (is_inf || ex2_large) begin
@@ -159,7 +156,6 @@ module gsc_sfu_lane (
       end
       OpLg2: begin
         table_select = TableLg2;
-        exp_base = unbiased;
         if (is_nan || (sign && !is_zero)) begin
           special = 1'b1;
         end else if (is_zero) begin
@@ -185,23 +181,29 @@ module gsc_sfu_lane (
     endcase
   end
 
+  op_e s1_op;
   logic s1_log;
   logic s1_exact;
   logic s1_sign;
   logic s1_special;
   word_t s1_special_value;
-  sexp_t s1_exp_base;
+  logic [7:0] s1_field;
+  logic [4:0] s1_leading_zeros;
+  sexp_t s1_ex2_integer;
   table_e s1_table;
   logic [6:0] s1_index;
   logic [22:0] s1_offset;
 
   always_ff @(posedge clk) begin
+    s1_op            <= op_i;
     s1_log           <= (op_i == OpLg2);
     s1_exact         <= exact;
     s1_sign          <= out_sign;
     s1_special       <= special;
     s1_special_value <= special_value;
-    s1_exp_base      <= exp_base;
+    s1_field         <= effective_field;
+    s1_leading_zeros <= leading_zeros;
+    s1_ex2_integer   <= ex2_integer;
     s1_table         <= table_select;
     s1_index         <= index;
     s1_offset        <= offset;
@@ -226,6 +228,21 @@ module gsc_sfu_lane (
 
   assign offset_square = 16'((32'(s1_offset[22:7]) * 32'(s1_offset[22:7])) >> 16);
 
+  // Exponent base, kept out of stage 1 where it would follow the leading-zero count
+  sexp_t unbiased;
+  sexp_t exp_base;
+
+  assign unbiased = sexp_t'(s1_field) - sexp_t'(127) - sexp_t'(s1_leading_zeros);
+
+  always_comb begin
+    unique case (s1_op)
+      OpRsq:   exp_base = sexp_t'(127) - (unbiased >>> 1);
+      OpEx2:   exp_base = sexp_t'(127) + s1_ex2_integer;
+      OpLg2:   exp_base = unbiased;
+      default: exp_base = sexp_t'(127) - unbiased;
+    endcase
+  end
+
   logic s2_log;
   logic s2_exact;
   logic s2_sign;
@@ -244,7 +261,7 @@ module gsc_sfu_lane (
     s2_sign          <= s1_sign;
     s2_special       <= s1_special;
     s2_special_value <= s1_special_value;
-    s2_exp_base      <= s1_exp_base;
+    s2_exp_base      <= exp_base;
     s2_c0            <= c0;
     s2_c1            <= c1;
     s2_c2            <= c2;
