@@ -160,8 +160,12 @@ module gsc_fma_core #(
   // The shifted-out part of the smaller operand is kept as one sticky bit
   // below the window, which gives exact round and sticky bits for both
   // signs of the sum as long as the round position is above it.
-  logic [2*M-1:0] product;
-  window_t product_ext;
+  // The two partial products enter the window sums as separate terms rather
+  // than as one product, so each sum is a single carry-save tree with one
+  // carry-propagate adder instead of a product adder followed by a window adder.
+  window_t product_low;
+  window_t product_high;
+  window_t product_sticky;
   window_t addend_ext;
   window_t sum;
   logic [Window+1:0] product_minus_addend;
@@ -170,15 +174,17 @@ module gsc_fma_core #(
   window_t magnitude;
   logic result_sign;
 
-  assign product = (2 * M)'(s1_partial_low) + ((2 * M)'(s1_partial_high) << Half);
-  assign product_ext = s1_product_below ? window_t'(s1_product_sticky) :
-      {Window'(product) << ProdShift, 1'b0};
+  assign product_low = s1_product_below ? '0 : window_t'(s1_partial_low) << (ProdShift + 1);
+  assign product_high = s1_product_below ? '0 :
+      window_t'(s1_partial_high) << (ProdShift + 1 + Half);
+  assign product_sticky = window_t'(s1_product_below && s1_product_sticky);
   assign addend_ext = {s1_addend, s1_addend_sticky};
   assign effective_sub = s1_prod_sign ^ s1_addend_sign;
 
-  assign sum = product_ext + addend_ext;
-  assign product_minus_addend = {1'b0, product_ext} - {1'b0, addend_ext};
-  assign addend_minus_product = addend_ext - product_ext;
+  assign sum = product_low + product_high + product_sticky + addend_ext;
+  assign product_minus_addend = {1'b0, product_low} + {1'b0, product_high} +
+      {1'b0, product_sticky} - {1'b0, addend_ext};
+  assign addend_minus_product = addend_ext - product_low - product_high - product_sticky;
 
   always_comb begin
     if (!effective_sub) begin
