@@ -27,9 +27,6 @@ SYNTH_UNITS := gsc_cta gsc_ras gsc_ifetch gsc_decode gsc_sched gsc_diverge gsc_g
   gsc_collector gsc_regfile gsc_exec gsc_lsu
 SYNTH_DIR := $(BUILD)/synth
 
-# Largest array that may be built from flops; larger ones stop the run
-SYNTH_MEMORY_BITS ?= 4096
-
 # Sources to add to the core list, for a unit that is not listed there yet
 SYNTH_EXTRA ?=
 
@@ -39,8 +36,8 @@ SYNTH_RUN = $(GATESYN) tools/synth.tcl \
   sdc $(SYNTH_SDC) \
   libs "$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" \
   dont_use "$(SYNTH_DONT_USE)" \
-  memory_bits $(SYNTH_MEMORY_BITS) \
   threads $(SYNTH_THREADS)
+SYNTH_SUMMARY = python3 tools/synth_summary.py
 
 .PHONY: synth synth-reduced synth-unit synth-list
 
@@ -55,7 +52,7 @@ synth: synth-list
 	@mkdir -p $(SYNTH_DIR)/gsc_core
 	$(SYNTH_RUN) top gsc_core keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_syn.f out $(SYNTH_DIR)/gsc_core \
 	  > $(SYNTH_DIR)/gsc_core/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/gsc_core/synth.log; exit 1; }
-	@cat $(SYNTH_DIR)/gsc_core/results.txt
+	$(SYNTH_SUMMARY) $(SYNTH_DIR)/gsc_core
 
 synth-reduced: synth-list
 	@mkdir -p $(SYNTH_DIR)/gsc_core_reduced
@@ -63,7 +60,7 @@ synth-reduced: synth-list
 	$(SYNTH_RUN) top gsc_core_reduced keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_reduced_syn.f \
 	  out $(SYNTH_DIR)/gsc_core_reduced \
 	  > $(SYNTH_DIR)/gsc_core_reduced/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/gsc_core_reduced/synth.log; exit 1; }
-	@cat $(SYNTH_DIR)/gsc_core_reduced/results.txt
+	$(SYNTH_SUMMARY) $(SYNTH_DIR)/gsc_core_reduced
 
 # One unit alone as the top, with its default configuration, for example
 # make synth-unit UNIT=gsc_lsu
@@ -72,4 +69,4 @@ synth-unit: synth-list
 	@mkdir -p $(SYNTH_DIR)/$(UNIT)
 	$(SYNTH_RUN) top $(UNIT) files $(SYNTH_DIR)/gsc_core_syn.f out $(SYNTH_DIR)/$(UNIT) \
 	  > $(SYNTH_DIR)/$(UNIT)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/$(UNIT)/synth.log; exit 1; }
-	@cat $(SYNTH_DIR)/$(UNIT)/results.txt
+	$(SYNTH_SUMMARY) $(SYNTH_DIR)/$(UNIT)

@@ -1,7 +1,7 @@
 # Synthesis of one Greta-SC build at the ASAP7 slow corner, run from synth.mk
 
 # Settings as key and value pairs
-array set option {threads 4 dont_use {} keep {} memory_bits 4096}
+array set option {threads 4 dont_use {} keep {}}
 foreach {key value} $argv {
   set option($key) $value
 }
@@ -23,7 +23,8 @@ if {[llength $option(dont_use)] > 0} {
 # Design
 set_thread_count $option(threads)
 set_design_rules -same_polarity
-set_memory_limit $option(memory_bits)
+# The memory limit stays at its default of 4,096 bits, the flop limit of the
+# storage rule, so an array that belongs in RAM stops the run.
 if {[llength $option(keep)] > 0} {
   set_keep_hierarchy $option(keep)
 }
@@ -52,6 +53,6 @@ report_worst_slack -max > $option(out)/worst_slack.txt
 report_tns > $option(out)/tns.txt
 report_checks -path_count 10 -format end > $option(out)/paths_end.txt
 report_checks -path_count 10 > $option(out)/paths.txt
-report_checks -path_count 200 -slack_max 0 -format end > $option(out)/failing.txt
+report_checks -path_count 20000 -slack_max 0 -format end > $option(out)/failing.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 write_netlist $option(out)/$option(top).v

@@ -16,4 +16,13 @@ tools-check:
 	@for tool in $(GATESYN) $(POPPY); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
+# The exec testbench in the simulator, beside its Verilator run
+UNIT_TESTS += unit-exec-sim
+
+.PHONY: unit-exec-sim
+unit-exec-sim:
+	@mkdir -p $(BUILD)/unit/exec-sim
+	cd $(BUILD)/unit/exec-sim && $(POPPY) sim $(abspath $(EXEC_SOURCES) $(EXEC_MODEL)) \
+	  --top tb_exec --seed 1 +vectors=100000 +seed=1
+
 include tools/synth.mk
