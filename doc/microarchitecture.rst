@@ -130,6 +130,17 @@ FMA          8     4       FP32 and FP16x2 (two halves per lane)
 SFU          2     6       RCP, RSQ, EX2, LG2; an 8-lane instruction takes 4 cycles
 ============ ===== ======= =========================================================
 
+The INT pipe spends its first stage on the operand latch alone, because the
+collector's dispatch register fans out into every unit of the lane. Single-cycle
+operations finish in stage 2, and the multiply and SAD sums in stage 3.
+
+Each slice's pipes report which warp slots have work in them, in a registered
+vector (busy_slots_o of gsc_exec). A slot's bit is set from the cycle after its
+request reaches a pipe input until the cycle after its writeback leaves the
+pipe, for every request, with or without a register write. An SFU instruction
+stays in it for all four passes. For example, an INT request in cycle 10
+writes back in cycle 13 and shows in the vector in cycles 11 to 14.
+
 Memory, shuffle, barrier, branch and exit instructions leave the collectors on
 the ordered path, in program order per warp and one group per cycle. A joined
 gang's members leave in the same cycle, so the LSU and the divergence unit
