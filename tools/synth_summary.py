@@ -9,7 +9,7 @@ from pathlib import Path
 RESULT_FIELDS = ("cells", "registers", "area", "worst slack", "total negative slack")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
-ESTIMATE = re.compile(r"^Path from (\S+) to (\S+): .* slack (-?[\d.]+)")
+ESTIMATE = re.compile(r"\[FLOW-040\] .* clock of [\d.]+ ps is (met with|missed by) ([\d.]+) ps")
 INDEX = re.compile(r"\[\d+\]")
 
 
@@ -54,11 +54,12 @@ def read_worst_path(folder):
 
 
 def read_estimate(folder):
-    slacks = [float(match.group(3)) for match in map(ESTIMATE.match, read_report(folder, "estimate.txt"))
-              if match]
-    if not slacks:
-        raise ReportError("estimate.txt: no paths")
-    return min(slacks)
+    for line in read_report(folder, "synth.log"):
+        match = ESTIMATE.search(line)
+        if match:
+            slack = float(match.group(2))
+            return slack if match.group(1) == "met with" else -slack
+    raise ReportError("synth.log: no layout estimate (FLOW-040)")
 
 
 # Pins and register suffixes go, bit and lane indices become [*]
@@ -68,9 +69,10 @@ def pattern(name):
     return INDEX.sub("[*]", name)
 
 
+# The reduced build wraps the core as u_core
 def unit_of(name):
     for part in re.split(r"[./]", name):
-        if part.startswith("u_"):
+        if part.startswith("u_") and part != "u_core":
             return part[2:]
     return "port"
 
@@ -92,13 +94,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", type=Path, help="results folder of one run, such as build/synth/gsc_core")
     parser.add_argument("--groups", type=int, default=0, help="also list this many worst path groups")
+    parser.add_argument("--per-unit", type=int, default=0, help="also list this many worst groups of each unit")
     args = parser.parse_args()
 
     try:
         results = read_results(args.folder)
         startpoint, endpoint = read_worst_path(args.folder)
         estimate = read_estimate(args.folder)
-        groups = read_groups(args.folder) if args.groups else []
+        groups = read_groups(args.folder) if args.groups or args.per_unit else []
     except ReportError as error:
         print(f"synth_summary: {error}", file=sys.stderr)
         return 1
@@ -111,12 +114,23 @@ def main():
     print(f"  from               {startpoint}")
     print(f"  to                 {endpoint}")
     print(f"total negative slack {float(results['total negative slack']):.0f} ps")
-    print(f"layout estimate      {estimate:.0f} ps (worst of the latest paths)")
+    print(f"layout estimate      {estimate:.0f} ps (worst setup slack with buffers and clock tree)")
     if args.groups:
         print()
         print(f"{'slack':>8}  {'unit':<10} start -> end")
         for (unit, start, end), slack in groups[:args.groups]:
             print(f"{slack:8.0f}  {unit:<10} {start} -> {end}")
+    if args.per_unit:
+        units = []
+        for (unit, _, _), _ in groups:
+            if unit not in units:
+                units.append(unit)
+        for unit in units:
+            print()
+            print(f"{unit}:")
+            rows = [(key, slack) for key, slack in groups if key[0] == unit]
+            for (_, start, end), slack in rows[:args.per_unit]:
+                print(f"{slack:8.0f}  {start} -> {end}")
     return 0
 
 
