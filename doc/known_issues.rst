@@ -42,6 +42,8 @@ Features not built
   yet, so CI runs lint, test and elab only.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
+* The pipes report which warp slots have work in flight (busy_slots_o of
+  gsc_exec), but gsc_cta does not wait for it before freeing a CTA yet.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
   the line; an I-cache tag error and data error in the same cycle produce one
   record only.
@@ -49,16 +51,25 @@ Features not built
 Design weaknesses
 -----------------
 
-* The full build misses 400 MHz in synthesis (make synth): the worst setup
-  slack at the slow corner is -777 ps on the path report (-234 ps on the
-  tool's layout estimate). The worst paths are the LSU write tracker, which
-  scans 48 entries in one cycle, the operand latch into the first INT stage,
-  and the divergence unit's resolution into the stop PC.
+* The full build misses 400 MHz in synthesis (make synth, run with the
+  memory limit raised until the tables and buffers move into RAM). The worst
+  setup slack at the slow corner is -680 ps on the path report and -407 ps on
+  the layout estimate. The worst paths are the divergence unit's resolution
+  into the stop PC and its error output, the decode busy vector fed from the
+  schedulers' wait state, and the LSU write tracker, which scans 48 entries
+  in one cycle. The reduced build (make synth-reduced) shows -591 ps and
+  -213 ps. The operand path into the first INT stage no longer fails,
+  because that stage is now an operand latch.
+* The exec's FMA stage 1 and INT stage 2 stay negative on the path report of
+  make synth (-374 ps and -161 ps), which times the operand flops' fan-out
+  without buffers. The layout estimate meets every register path of the exec
+  by at least 102 ps. Place and route has not been run to tell which figure
+  holds.
 * The divergence unit keeps every split and merge table in flops, about
   119,000 flops and a third of the core's cells (make synth).
 * The LSU input buffer (four ordered groups, about 10,000 bits) and the load
   return buffers (36,864 bits) are flops, above the 4,096-bit limit for flop
-  arrays, so make synth refuses the design unless SYNTH_MEMORY_BITS is raised.
+  arrays, so make synth and make synth-reduced stop at the memory limit.
 * gsc_gang closes a forming gang on the first cycle without a new member,
   because warp_init_t carries no member count. This relies on gsc_cta placing
   the members of a gang in consecutive cycles, which it does.
