@@ -1,7 +1,7 @@
 // Testbench of the ASAP7 RAM mapping at the shapes the core instantiates
 module tb_ram_map;
 
-  localparam int NumChecks = 12;
+  localparam int NumChecks = 15;
 
   logic clk = 1'b0;
   logic [NumChecks-1:0] done;
@@ -132,6 +132,38 @@ module tb_ram_map;
       .done  (done[11]),
       .passed(passed[11]),
       .failed(failed[11])
+  );
+
+  // Divergence table rows of the full and reduced builds, and one LSU return lane
+  tb_ram_1r1w_check #(
+      .Depth(32),
+      .Width(975),
+      .Seed (29)
+  ) u_rf_diverge (
+      .clk,
+      .done  (done[12]),
+      .passed(passed[12]),
+      .failed(failed[12])
+  );
+  tb_ram_1r1w_check #(
+      .Depth(16),
+      .Width(975),
+      .Seed (31)
+  ) u_rf_diverge_reduced (
+      .clk,
+      .done  (done[13]),
+      .passed(passed[13]),
+      .failed(failed[13])
+  );
+  tb_ram_1r1w_check #(
+      .Depth(32),
+      .Width(39),
+      .Seed (37)
+  ) u_rf_return_lane (
+      .clk,
+      .done  (done[14]),
+      .passed(passed[14]),
+      .failed(failed[14])
   );
 
   initial begin
