@@ -100,15 +100,31 @@ module gsc_exec #(
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_i.valid |=> !sfu_ready_o [* 3])
   else $error("gsc_exec: SFU ready during its passes");
 
-  assert property (@(posedge clk) disable iff (!rst_ni) int_i.valid |=> busy_slots_o[$past(
-      int_i.slot
-  )])
-  else $error("gsc_exec: slot of an INT request not marked busy");
+  // Presence covers every request and writeback, so no hand-off leaves a gap
+  slot_vec_t handoff_slots;
 
-  assert property (@(posedge clk) disable iff (!rst_ni) fma_wb_o.valid |=> busy_slots_o[$past(
-      fma_wb_o.slot
-  )])
-  else $error("gsc_exec: slot of an FMA writeback not marked busy");
+  always_comb begin
+    handoff_slots = '0;
+    if (int_i.valid) handoff_slots[int_i.slot] = 1'b1;
+    if (fma_i.valid) handoff_slots[fma_i.slot] = 1'b1;
+    if (sfu_i.valid) handoff_slots[sfu_i.slot] = 1'b1;
+    if (int_wb_o.valid) handoff_slots[int_wb_o.slot] = 1'b1;
+    if (fma_wb_o.valid) handoff_slots[fma_wb_o.slot] = 1'b1;
+    if (sfu_wb_o.valid) handoff_slots[sfu_wb_o.slot] = 1'b1;
+  end
+
+  slot_vec_t handoff_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_q <= '0;
+    end else begin
+      handoff_q <= handoff_slots;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) &(busy_slots_o | ~handoff_q))
+  else $error("gsc_exec: slot of a request or writeback not marked busy");
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ struct Request {
   bool wr_rd = false;
   uint32_t op = 0;
   uint32_t slot = 0;
+  uint32_t cta = 0;
   uint32_t rd = 0;
   uint32_t mask = 0;
   uint32_t a[kLanes] = {};
@@ -40,6 +41,7 @@ struct Expected {
   uint64_t due = 0;
   uint32_t op = 0;
   uint32_t slot = 0;
+  uint32_t cta = 0;
   uint32_t rd = 0;
   uint32_t mask = 0;
   uint32_t data[kLanes] = {};
@@ -49,6 +51,9 @@ struct Expected {
 };
 
 std::mt19937_64 rng(1);
+// CTA slots come from a stream of their own, so the operand vectors of a seed
+// are the same with or without them
+std::mt19937 cta_rng(1);
 Request current[kPipes];
 std::deque<Expected> pending[kPipes];
 uint32_t observed[kPipes][kLanes];
@@ -747,6 +752,7 @@ extern "C" {
 
 void tb_seed(long long seed) {
   rng.seed(static_cast<uint64_t>(seed));
+  cta_rng.seed(static_cast<uint32_t>(seed));
   build_sfu_tables();
 }
 
@@ -758,6 +764,7 @@ int tb_generate(int pipe, long long cycle, int idle) {
   request.op = pipe == kPipeInt ? int_op() : pipe == kPipeFma ? fma_op() : 0x40 + pick(4);
   request.wr_rd = request.op != 0x00 && pick(20) != 0;
   request.slot = pick(32);
+  request.cta = cta_rng() % 16;
   request.rd = pick(64);
   request.mask = pick(4) == 0 ? pick(256) : 0xff;
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -777,6 +784,7 @@ int tb_generate(int pipe, long long cycle, int idle) {
                    (pipe == kPipeInt ? kIntLatency : pipe == kPipeFma ? kFmaLatency : kSfuLatency);
     expected.op = request.op;
     expected.slot = request.slot;
+    expected.cta = request.cta;
     expected.rd = request.rd;
     expected.mask = request.mask;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -795,7 +803,8 @@ int tb_generate(int pipe, long long cycle, int idle) {
   }
   return static_cast<int>(request.valid) | (static_cast<int>(request.wr_rd) << 1) |
          static_cast<int>(request.op << 2) | static_cast<int>(request.slot << 9) |
-         static_cast<int>(request.rd << 14) | static_cast<int>(request.mask << 20);
+         static_cast<int>(request.rd << 14) | static_cast<int>(request.mask << 20) |
+         static_cast<int>(request.cta << 28);
 }
 
 int tb_operand(int pipe, int lane, int which) {
@@ -807,7 +816,7 @@ int tb_operand(int pipe, int lane, int which) {
 void tb_observe(int pipe, int lane, int data) { observed[pipe][lane] = static_cast<uint32_t>(data); }
 
 // Compare the writeback of a pipe in this cycle with the queue
-void tb_check(int pipe, long long cycle, int valid, int slot, int rd, int mask, int sb_clear) {
+void tb_check(int pipe, long long cycle, int valid, int slot, int cta, int rd, int mask, int sb_clear) {
   const bool due = !pending[pipe].empty() && pending[pipe].front().due == static_cast<uint64_t>(cycle);
   if (!due) {
     if (valid) {
@@ -819,7 +828,7 @@ void tb_check(int pipe, long long cycle, int valid, int slot, int rd, int mask, 
   const Expected expected = pending[pipe].front();
   pending[pipe].pop_front();
   if (!valid || !sb_clear || static_cast<uint32_t>(slot) != expected.slot ||
-      static_cast<uint32_t>(rd) != expected.rd || static_cast<uint32_t>(mask) != expected.mask) {
+      static_cast<uint32_t>(cta) != expected.cta || static_cast<uint32_t>(rd) != expected.rd || static_cast<uint32_t>(mask) != expected.mask) {
     ++failed;
     report_mismatch(pipe, "missing or wrong writeback tag", nullptr, -1, 0);
     return;

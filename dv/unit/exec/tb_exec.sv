@@ -29,6 +29,7 @@ module tb_exec;
     longint cycle,
     int valid,
     int slot,
+    int cta,
     int rd,
     int mask,
     int sb_clear
@@ -74,6 +75,7 @@ module tb_exec;
     request.slot = fields[13:9];
     request.rd = fields[19:14];
     request.mask = fields[27:20];
+    request.cta = fields[31:28];
     for (int lane = 0; lane < Lanes; lane++) begin
       request.a[lane] = tb_operand(pipe, lane, 0);
       request.b[lane] = tb_operand(pipe, lane, 1);
@@ -86,7 +88,7 @@ module tb_exec;
     for (int lane = 0; lane < Lanes; lane++) begin
       tb_observe(pipe, lane, wb.data[lane]);
     end
-    tb_check(pipe, cycle, int'(wb.valid), int'(wb.slot), int'(wb.rd), int'(wb.mask),
+    tb_check(pipe, cycle, int'(wb.valid), int'(wb.slot), int'(wb.cta), int'(wb.rd), int'(wb.mask),
              int'(wb.sb_clear));
   endtask
 
