@@ -1,9 +1,9 @@
 // INT and byte-SIMD pipe, eight lanes in IntLatency stages.
-// Stage 1 only latches the operands, because the collector's dispatch mux and
-// the fan-out of each operand bit into every unit of the lane leave no room for
-// an ALU in the same cycle. Stage 2 finishes every single-cycle operation and
-// forms the multiply partial products and the SAD byte differences, and stage 3
-// sums the products into the 64-bit result and accumulates SAD.
+// Stage 1 only latches the operands, because the fan-out of each operand bit
+// from the collector's dispatch register into every unit of the lane leaves no
+// room for an ALU in that cycle. Stage 2 finishes every single-cycle operation
+// and forms the multiply partial products and the SAD byte differences, and
+// stage 3 sums the products into the 64-bit result and accumulates SAD.
 module gsc_exec_int (
     input  logic               clk,
     input  logic               rst_ni,
