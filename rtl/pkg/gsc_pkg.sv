@@ -278,7 +278,8 @@ package gsc_pkg;
     ErrWatchdog = 5'd14,
     ErrBarrier = 5'd15,
     ErrLaunch = 5'd16,
-    ErrRfUnconsumed = 5'd17
+    ErrRfUnconsumed = 5'd17,
+    ErrTableCorrected = 5'd18
   } err_class_e;
 
   // Error record, also the first-error field of a completion report
