@@ -4,6 +4,7 @@ rtl/pkg/gsc_secded_pkg.sv
 rtl/cta/gsc_cta_pkg.sv
 rtl/lsu/gsc_lsu_pkg.sv
 rtl/regfile/gsc_rf_pkg.sv
+rtl/diverge/gsc_diverge_pkg.sv
 rtl/common/gsc_fifo.sv
 rtl/common/gsc_ram_1r1w.sv
 rtl/common/gsc_ram_sp.sv
@@ -23,6 +24,7 @@ rtl/decode/gsc_decode.sv
 rtl/decode/gsc_decode_instr.sv
 rtl/sched/gsc_sched.sv
 rtl/diverge/gsc_diverge.sv
+rtl/diverge/gsc_diverge_table.sv
 rtl/diverge/gsc_diverge_warp.sv
 rtl/gang/gsc_gang.sv
 rtl/gang/gsc_gang_arb.sv

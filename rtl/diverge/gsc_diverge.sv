@@ -1,13 +1,13 @@
 // Divergence unit: split and merge tables for every narrow warp.
 //
-// Each narrow warp owns one gsc_diverge_warp with its tables and its presented
-// fetch context. Branch, barrier and exit groups from the ordered path are
-// registered once per slice and then resolved in the member warps. A ganged
-// branch that is not uniform over the gang splits it until every live member
-// has parked at the branch's reconvergence PC. Exits and halts go to gsc_cta
-// per slice, an exit of the ordered path ahead of a pending halt report.
+// Each slice keeps its warps' tables in one RAM (gsc_diverge_table), and each
+// warp's running context in flops (gsc_diverge_warp). Branch, barrier and exit
+// groups from the ordered path are registered once per slice and become table
+// events. A ganged branch that is not uniform over the gang splits it until
+// every live member has parked at the branch's reconvergence PC.
 module gsc_diverge
   import gsc_pkg::*;
+  import gsc_diverge_pkg::*;
 #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -29,6 +29,7 @@ module gsc_diverge
     output warp_vec_t                  warp_blocked_o,
     output err_evt_t                   err_o,
     output logic       [  MaxCtas-1:0] kill_req_o,
+    output warp_vec_t                  event_busy_o,
     // gsc_gang
     input  warp_vec_t                  gang_joined_i,
     input  warp_vec_t                  gang_hold_i,
@@ -53,10 +54,22 @@ module gsc_diverge
     pc_t    target;
     pc_t    fall;
     pc_t    reconv;
+    logic   epoch;
   } res_t;
 
   res_t [MaxSlices-1:0] res_q;
   res_t [MaxSlices-1:0] res_d;
+
+  // Barrier epoch of each CTA, flipped by every release
+  cta_vec_t epoch_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (bar_release_i.valid) begin
+      epoch_q[bar_release_i.cta] <= !epoch_q[bar_release_i.cta];
+    end
+  end
 
   for (genvar s = 0; s < MaxSlices; s++) begin : g_res
     /* verilator lint_off UNUSEDSIGNAL */  // store data and operand fields go to the LSU only
@@ -91,6 +104,7 @@ module gsc_diverge
       res_d[s].target = lane.pc + {{13{lane.dec.imm[31]}}, lane.dec.imm[31:16], 3'b000};
       res_d[s].reconv = lane.pc + {{13{lane.dec.imm[15]}}, lane.dec.imm[15:0], 3'b000};
       res_d[s].fall   = lane.pc + 32'd8;
+      res_d[s].epoch  = epoch_q[lane.cta];
     end
 
     always_ff @(posedge clk or negedge rst_ni) begin
@@ -138,17 +152,29 @@ module gsc_diverge
   split_t [MaxSlices-1:0][MaxSlots-1:0] ctx_split_w;
   pc_t    [MaxSlices-1:0][MaxSlots-1:0] ctx_pc_w;
   lmask_t [MaxSlices-1:0][MaxSlots-1:0] ctx_mask_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] ctx_linked_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] ctx_stop_valid_w;
   pc_t    [MaxSlices-1:0][MaxSlots-1:0] ctx_stop_pc_w;
   lmask_t [MaxSlices-1:0][MaxSlots-1:0] live_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] running_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] dead_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] drop_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] merge_en_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] epoch_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] init_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] park_req_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] rejoin_req_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] busy_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] halting_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] halt_done_w;
-  logic   [MaxSlices-1:0][MaxSlots-1:0] parity_err_w;
   cta_t   [MaxSlices-1:0][MaxSlots-1:0] cta_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] joined_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] parked_w;
-  split_t [MaxSlices-1:0][MaxSlots-1:0] base_split_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] lead_owed_w;
+
+  ctx_load_t  [MaxSlices-1:0] load_s;
+  resolve_t   [MaxSlices-1:0] resolve_s;
+  table_err_t [MaxSlices-1:0] table_err_s;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar s = 0; s < MaxSlices; s++) begin : g_slice
@@ -156,23 +182,22 @@ module gsc_diverge
       localparam warp_t Warp = warp_id(slice_t'(s), slot_t'(t));
 
       if (s < NumSlices && t < NumSlots) begin : g_warp
-        logic   init;
-        logic   kill;
-        logic   halt;
-        logic   adv;
-        logic   adv_own;
-        logic   adv_lead;
-        split_t adv_split;
-        logic   res_hit;
-        split_t res_split;
-        logic   release_hit;
-        slice_t leader;
-        logic   live_any;
-        logic   blocked;
-        cta_t   cta_q;
-        logic   gang_split_q;
-        logic   gang_split;
-        logic   gang_rejoin;
+        logic      init;
+        logic      kill;
+        logic      halt;
+        logic      adv;
+        logic      adv_own;
+        logic      adv_lead;
+        split_t    adv_split;
+        logic      res_hit;
+        slice_t    leader;
+        logic      live_any;
+        logic      blocked;
+        cta_t      cta_q;
+        logic      gang_split_q;
+        logic      gang_split;
+        logic      gang_rejoin;
+        ctx_load_t load;
 
         assign init = warp_init_i.valid && (warp_init_i.warp == Warp);
         assign kill = kill_i.valid && (kill_i.cta == cta_q);
@@ -207,11 +232,7 @@ module gsc_diverge
         assign adv = adv_own || adv_lead;
         assign adv_split = adv_own ? adv_i.split : ctx_split_w[s][t];
 
-        // A ganged group carries the leader's split, and each member resolves
-        // its own single split instead
         assign res_hit = (res_q[s].slot == slot_t'(t)) && (res_q[s].cta == cta_q);
-        assign res_split = res_q[s].ganged ? base_split_w[s][t] : res_q[s].split;
-        assign release_hit = bar_release_i.valid && (bar_release_i.cta == cta_q);
         assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges;
 
         // Re-join once every live member waits at the gang's PC
@@ -251,6 +272,11 @@ module gsc_diverge
           end
         end
 
+        always_comb begin
+          load       = load_s[s];
+          load.valid = load_s[s].valid && (load_s[s].slot == slot_t'(t));
+        end
+
         gsc_diverge_warp u_warp (
             .clk             (clk),
             .rst_ni          (rst_ni),
@@ -266,38 +292,41 @@ module gsc_diverge
             .adv_pc_i        (adv_i.next_pc),
             .adv_ctrl_i      (adv_i.ctrl),
             .adv_lead_i      (!adv_own),
-            .bra_i           (res_q[s].bra && res_hit),
-            .bar_i           (res_q[s].bar && res_hit),
-            .exit_i          (res_q[s].ret && res_hit),
+            .res_i           ((res_q[s].bra || res_q[s].bar || res_q[s].ret) && res_hit),
             .res_ganged_i    (res_q[s].ganged && (leader != slice_t'(s))),
-            .res_split_i     (res_split),
-            .res_active_i    (res_q[s].active),
-            .res_taken_i     (res_q[s].taken),
-            .res_target_i    (res_q[s].target),
-            .res_fall_i      (res_q[s].fall),
-            .res_reconv_i    (res_q[s].reconv),
-            .bar_release_i   (release_hit),
-            .gang_split_i    (gang_split),
+            .exit_i          (res_q[s].ret && res_hit),
+            .exit_lanes_i    (res_q[s].active),
+            .epoch_i         (epoch_q[cta_q]),
+            .load_i          (load),
+            .busy_i          (busy_w[s][t]),
             .gang_rejoin_i   (gang_rejoin),
             .ctx_valid_o     (ctx_valid_w[s][t]),
             .ctx_split_o     (ctx_split_w[s][t]),
             .ctx_pc_o        (ctx_pc_w[s][t]),
             .ctx_mask_o      (ctx_mask_w[s][t]),
+            .ctx_linked_o    (ctx_linked_w[s][t]),
             .ctx_stop_valid_o(ctx_stop_valid_w[s][t]),
             .ctx_stop_pc_o   (ctx_stop_pc_w[s][t]),
             .live_o          (live_w[s][t]),
             .live_any_o      (live_any),
+            .running_o       (running_w[s][t]),
+            .dead_o          (dead_w[s][t]),
+            .drop_o          (drop_w[s][t]),
+            .merge_en_o      (merge_en_w[s][t]),
             .halting_o       (halting_w[s][t]),
             .blocked_o       (blocked),
             .gang_parked_o   (parked_w[s][t]),
-            .base_split_o    (base_split_w[s][t]),
             .lead_owed_o     (lead_owed_w[s][t]),
-            .parity_err_o    (parity_err_w[s][t])
+            .park_req_o      (park_req_w[s][t]),
+            .rejoin_req_o    (rejoin_req_w[s][t])
         );
 
         assign cta_w[s][t]          = cta_q;
+        assign epoch_w[s][t]        = epoch_q[cta_q];
+        assign init_w[s][t]         = init;
         assign warp_live_o[Warp]    = live_any;
         assign warp_blocked_o[Warp] = blocked;
+        assign event_busy_o[Warp]   = busy_w[s][t];
 
         // A joined gang is presented at its leader's warp, even after the
         // leader's own threads have ended, because decode keeps the gang's
@@ -382,26 +411,89 @@ module gsc_diverge
         assert property (@(posedge clk) disable iff (!rst_ni)
                          (gang_split && !init && !kill) |-> gang_joined_i[Warp])
         else $error("gsc_diverge: ganged branch of a warp outside a gang");
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (res_q[s].bra && res_hit && !res_q[s].ganged && running_w[s][t])
+                         |-> (res_q[s].split == ctx_split_w[s][t]))
+        else $error("gsc_diverge: resolution of a split that is not running");
 `endif
       end else begin : g_unused
         assign ctx_valid_w[s][t]      = 1'b0;
         assign ctx_split_w[s][t]      = '0;
         assign ctx_pc_w[s][t]         = '0;
         assign ctx_mask_w[s][t]       = '0;
+        assign ctx_linked_w[s][t]     = 1'b0;
         assign ctx_stop_valid_w[s][t] = 1'b0;
         assign ctx_stop_pc_w[s][t]    = '0;
         assign live_w[s][t]           = '0;
+        assign running_w[s][t]        = 1'b0;
+        assign dead_w[s][t]           = 1'b1;
+        assign drop_w[s][t]           = 1'b0;
+        assign merge_en_w[s][t]       = 1'b0;
+        assign epoch_w[s][t]          = 1'b0;
+        assign init_w[s][t]           = 1'b0;
+        assign park_req_w[s][t]       = 1'b0;
+        assign rejoin_req_w[s][t]     = 1'b0;
         assign halting_w[s][t]        = 1'b0;
-        assign parity_err_w[s][t]     = 1'b0;
         assign cta_w[s][t]            = '0;
         assign joined_w[s][t]         = 1'b0;
         assign parked_w[s][t]         = 1'b0;
-        assign base_split_w[s][t]     = '0;
         assign lead_owed_w[s][t]      = 1'b0;
         assign ctx_o[Warp]            = '0;
         assign warp_live_o[Warp]      = 1'b0;
         assign warp_blocked_o[Warp]   = 1'b0;
+        assign event_busy_o[Warp]     = 1'b0;
       end
+    end
+
+    // Table events of the slice
+    if (s < NumSlices) begin : g_table
+      always_comb begin
+        slot_t slot;
+        slot = res_q[s].slot;
+        resolve_s[s] = '0;
+        resolve_s[s].valid      = (res_q[s].bra || res_q[s].bar || res_q[s].ret) &&
+            (res_q[s].cta == cta_w[s][slot]) && running_w[s][slot];
+        resolve_s[s].kind = res_q[s].bra ? EventBranch : (res_q[s].bar ? EventBar : EventExit);
+        resolve_s[s].slot = slot;
+        resolve_s[s].taken = res_q[s].taken;
+        resolve_s[s].lanes = res_q[s].active & live_w[s][slot];
+        resolve_s[s].target = res_q[s].target;
+        resolve_s[s].fall = res_q[s].fall;
+        resolve_s[s].reconv = res_q[s].reconv;
+        resolve_s[s].gang_split = res_q[s].bra && res_q[s].ganged && gang_diverges;
+        resolve_s[s].epoch = res_q[s].epoch;
+      end
+
+      gsc_diverge_table #(
+          .NumSlots(NumSlots)
+      ) u_table (
+          .clk             (clk),
+          .rst_ni          (rst_ni),
+          .res_i           (resolve_s[s]),
+          .init_req_i      (init_w[s]),
+          .park_req_i      (park_req_w[s]),
+          .rejoin_req_i    (rejoin_req_w[s]),
+          .drop_i          (drop_w[s]),
+          .ctx_split_i     (ctx_split_w[s]),
+          .ctx_pc_i        (ctx_pc_w[s]),
+          .ctx_mask_i      (ctx_mask_w[s]),
+          .ctx_linked_i    (ctx_linked_w[s]),
+          .ctx_stop_valid_i(ctx_stop_valid_w[s]),
+          .ctx_stop_pc_i   (ctx_stop_pc_w[s]),
+          .live_i          (live_w[s]),
+          .merge_en_i      (merge_en_w[s]),
+          .epoch_i         (epoch_w[s]),
+          .dead_i          (dead_w[s]),
+          .load_o          (load_s[s]),
+          .busy_o          (busy_w[s]),
+          .err_o           (table_err_s[s])
+      );
+    end else begin : g_no_table
+      assign resolve_s[s]   = '0;
+      assign load_s[s]      = '0;
+      assign busy_w[s]      = '0;
+      assign table_err_s[s] = '0;
     end
   end
 
@@ -453,7 +545,8 @@ module gsc_diverge
     end
   end
 
-  // Table parity: record the first warp, kill every CTA that saw one
+  // Table ECC: an uncorrectable row kills its CTA and raises the interrupt, a
+  // corrected one is logged only. One record per cycle, uncorrectable first.
   err_evt_t               err_d;
   logic     [MaxCtas-1:0] kill_req_d;
 
@@ -461,16 +554,27 @@ module gsc_diverge
     err_d      = '0;
     kill_req_d = '0;
     for (int s = MaxSlices - 1; s >= 0; s--) begin
-      for (int t = MaxSlots - 1; t >= 0; t--) begin
-        if (parity_err_w[s][t]) begin
-          err_d.valid             = 1'b1;
-          err_d.irq               = 1'b1;
-          err_d.rec.cls           = ErrTableParity;
-          err_d.rec.warp          = warp_id(slice_t'(s), slot_t'(t));
-          err_d.rec.cta           = cta_w[s][t];
-          err_d.rec.pc            = ctx_pc_w[s][t];
-          kill_req_d[cta_w[s][t]] = 1'b1;
-        end
+      if (table_err_s[s].valid && !table_err_s[s].uncorrectable && !err_d.irq) begin
+        err_d.valid        = 1'b1;
+        err_d.rec.cls      = ErrTableCorrected;
+        err_d.rec.warp     = warp_id(slice_t'(s), table_err_s[s].slot);
+        err_d.rec.cta      = cta_w[s][table_err_s[s].slot];
+        err_d.rec.syndrome = table_err_s[s].syndrome;
+        err_d.rec.pc       = ctx_pc_w[s][table_err_s[s].slot];
+        err_d.rec.addr     = addr_t'(table_err_s[s].slot);
+      end
+    end
+    for (int s = MaxSlices - 1; s >= 0; s--) begin
+      if (table_err_s[s].valid && table_err_s[s].uncorrectable) begin
+        err_d.valid                               = 1'b1;
+        err_d.irq                                 = 1'b1;
+        err_d.rec.cls                             = ErrTableParity;
+        err_d.rec.warp                            = warp_id(slice_t'(s), table_err_s[s].slot);
+        err_d.rec.cta                             = cta_w[s][table_err_s[s].slot];
+        err_d.rec.syndrome                        = table_err_s[s].syndrome;
+        err_d.rec.pc                              = ctx_pc_w[s][table_err_s[s].slot];
+        err_d.rec.addr                            = addr_t'(table_err_s[s].slot);
+        kill_req_d[cta_w[s][table_err_s[s].slot]] = 1'b1;
       end
     end
   end
