@@ -77,6 +77,11 @@ module gsc_core
   warp_vec_t warp_busy;
   warp_vec_t warp_live;
   warp_vec_t warp_blocked;
+  // Table events still queued or in flight per warp, for the CTA unit's drain.
+  // Not read yet, because gsc_cta takes it in a later change.
+  /* verilator lint_off UNUSEDSIGNAL */
+  warp_vec_t diverge_event_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   warp_vec_t mem_pass;
   fault_t [1:0] fault;
   exit_evt_t [MaxSlices-1:0] exit_evt;
@@ -307,6 +312,7 @@ module gsc_core
       .warp_blocked_o(warp_blocked),
       .err_o         (err[2]),
       .kill_req_o    (diverge_kill_req),
+      .event_busy_o  (diverge_event_busy),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
