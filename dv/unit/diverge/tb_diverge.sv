@@ -58,6 +58,7 @@ module tb_diverge;
   err_evt_t                   err;
   logic       [  MaxCtas-1:0] kill_req;
   br_res_t    [MaxSlices-1:0] br_res;
+  warp_vec_t                  event_busy;
 
   warp_vec_t                  gang_joined = '0;
   warp_vec_t                  gang_hold = '0;
@@ -98,6 +99,7 @@ module tb_diverge;
       .warp_blocked_o(warp_blocked),
       .err_o         (err),
       .kill_req_o    (kill_req),
+      .event_busy_o  (event_busy),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
@@ -108,7 +110,7 @@ module tb_diverge;
   int passed = 0;
   int failed = 0;
   int cycle = 0;
-  bit parity_expected = 1'b0;
+  bit ecc_expected = 1'b0;
   bit early_window = 1'b0;
 
   function automatic void check(bit ok, string what);
@@ -500,14 +502,10 @@ module tb_diverge;
     end
   endfunction
 
-  // Other splits that have been ready long enough for the unit to see them
-  function automatic int m_ready_others(int w, int except);
+  function automatic int m_ready_count(int w, int except);
     int n = 0;
     for (int i = 0; i < 16; i++) begin
-      if (i != except && msplit[w][i].valid && msplit[w][i].state == StateReady &&
-          msplit[w][i].since + 4 <= cycle) begin
-        n++;
-      end
+      if (i != except && msplit[w][i].valid && msplit[w][i].state == StateReady) n++;
     end
     return n;
   endfunction
@@ -551,8 +549,9 @@ module tb_diverge;
   bit dead[NumWarps];
   int bar_count[MaxCtas];
   int release_due[MaxCtas];
-  int rotate_warp = -1;
-  logic [7:0] rotate_mask;
+  int last_arrival[MaxCtas];
+  bit rotate_due[NumWarps];
+  logic [7:0] rotate_mask[NumWarps];
 
   function automatic warp_t warp_of(int w);
     return warp_id(slice_t'(w / NumSlots), slot_t'(w % NumSlots));
@@ -568,7 +567,9 @@ module tb_diverge;
 
   function automatic void barrier_check(int cta);
     if (bar_count[cta] > 0 && bar_count[cta] == live_threads(cta) && release_due[cta] < 0) begin
-      release_due[cta] = cycle + 3 + rand_below(4);
+      // An early release lands while the last arrival is still a queued table event
+      release_due[cta]  = cycle + 1 + rand_below(10);
+      last_arrival[cta] = cycle;
     end
   endfunction
 
@@ -620,6 +621,24 @@ module tb_diverge;
     if (candidates.size() == 0 || rand_below(8) == 0) return;
     w = candidates[rand_below(candidates.size())];
     c = ctx_u[warp_of(w)];
+    index = index_of(c.pc);
+
+    // Decode parks a split fetched at its stop PC without issuing anything.
+    // The model parked these lanes when their barrier completed.
+    if (c.stop_valid && c.pc == c.stop_pc) begin
+      i = m_find(w, c.mask[7:0]);
+      check(i < 0 || msplit[w][i].pc != index || msplit[w][i].link < 0 ||
+            mmerge[w][msplit[w][i].link].reconv != index, $sformatf(
+            "warp %0d split %b at its stop PC %h is not parked in the model", w, c.mask[7:0], c.pc));
+      rotate_due[w] = 1'b0;
+      adv.valid   = 1'b1;
+      adv.warp    = warp_of(w);
+      adv.split   = c.split;
+      adv.next_pc = c.pc;
+      adv.ctrl    = 1'b0;
+      return;
+    end
+
     i = m_find(w, c.mask[7:0]);
     check(i >= 0, $sformatf("warp %0d presents mask %b that the model lacks", w, c.mask[7:0]));
     if (i < 0) return;
@@ -637,20 +656,20 @@ module tb_diverge;
           mmerge[w][msplit[w][i].link].reconv)), $sformatf(
           "warp %0d split %b stop PC %h", w, c.mask[7:0], c.stop_pc));
     check(c.mask[31:8] == '0 && c.width == GangOne, "lone warp shows a gang mask");
-    index = index_of(c.pc);
-    kind  = prog_kind[index];
+
+    // After a uniform branch, another ready split goes first
+    if (rotate_due[w]) begin
+      check(c.mask[7:0] != rotate_mask[w], $sformatf(
+            "warp %0d did not rotate to its other ready split", w));
+      rotate_due[w] = 1'b0;
+    end
+
+    kind = prog_kind[index];
     for (int l = 0; l < 8; l++) begin
       if (c.mask[l]) trace[w*8+l].push_back(index);
     end
     if (index == final_exit) final_count[w]++;
 
-    if (kind == KindAlu && m_ready_others(
-            w, i
-        ) > 0 &&
-            !(msplit[w][i].link >= 0 && index + 1 == mmerge[w][msplit[w][i].link].reconv)) begin
-      rotate_warp = w;
-      rotate_mask = c.mask[7:0];
-    end
     adv.valid   = 1'b1;
     adv.warp    = warp_of(w);
     adv.split   = c.split;
@@ -722,7 +741,16 @@ module tb_diverge;
     check(i >= 0 && msplit[e.w][i].state == StateCtrl, "resolution for a split that does not wait");
     if (i < 0) return;
     case (kind)
-      KindBra: m_branch(e.w, i, e.taken, prog_target[e.pc], prog_reconv[e.pc]);
+      KindBra: begin
+        int others = m_ready_count(e.w, i);
+        int after;
+        m_branch(e.w, i, e.taken, prog_target[e.pc], prog_reconv[e.pc]);
+        after = m_find(e.w, e.mask);
+        if (others > 0 && after >= 0 && msplit[e.w][after].state == StateReady) begin
+          rotate_due[e.w]  = 1'b1;
+          rotate_mask[e.w] = e.mask;
+        end
+      end
       KindBar: begin
         msplit[e.w][i].state = StateBar;
         bar_count[mcta[e.w]] += $countones(e.mask);
@@ -742,7 +770,8 @@ module tb_diverge;
         // every live split of the CTA's warps waits at the barrier now
         for (int w = 0; w < NumWarps; w++) begin
           if (mused[w] && !dead[w] && mcta[w] == cta && mlive[w] != '0) begin
-            check(m_bar_lanes(w) == mlive[w] && warp_blocked[warp_of(w)], $sformatf(
+            check(m_bar_lanes(w) == mlive[w] &&
+                  (warp_blocked[warp_of(w)] || cycle < last_arrival[cta] + 8), $sformatf(
                   "warp %0d not blocked at a complete barrier", w));
           end
         end
@@ -778,6 +807,7 @@ module tb_diverge;
     bar_count[mcta[w]] -= $countones(waiting);
     m_clear(w);
     dead[w] = 1'b1;
+    rotate_due[w] = 1'b0;
     barrier_check(mcta[w]);
   endtask
 
@@ -905,13 +935,7 @@ module tb_diverge;
     end
     drive_idle();
     monitor_exits();
-    if (rotate_warp >= 0) begin
-      check(!ctx_u[warp_of(rotate_warp)].valid || ctx_u[warp_of(rotate_warp
-            )].mask[7:0] != rotate_mask, $sformatf(
-            "warp %0d did not rotate to its other ready split", rotate_warp));
-      rotate_warp = -1;
-    end
-    if (!parity_expected) check(!err.valid && kill_req == '0, "table parity error reported");
+    if (!ecc_expected) check(!err.valid && kill_req == '0, "table error reported");
   endtask
 
   // Run the current program on a set of warps until every thread has ended
@@ -926,9 +950,10 @@ module tb_diverge;
       halted[t] = 1'b0;
     end
     for (int w = 0; w < NumWarps; w++) begin
-      mused[w] = 1'b0;
-      dead[w]  = 1'b0;
-      mlive[w] = '0;
+      mused[w]      = 1'b0;
+      dead[w]       = 1'b0;
+      mlive[w]      = '0;
+      rotate_due[w] = 1'b0;
     end
     for (int cta = 0; cta < MaxCtas; cta++) begin
       bar_count[cta]   = 0;
@@ -1001,6 +1026,16 @@ module tb_diverge;
     end
   endtask
 
+  // Let every table event finish before the next look at the contexts
+  task automatic wait_idle();
+    int quiet = 0;
+    for (int k = 0; k < 30 && quiet < 3; k++) begin
+      quiet = (event_busy == '0) ? quiet + 1 : 0;
+      if (quiet < 3) tick();
+    end
+    check(quiet == 3, "table events still busy after 30 cycles");
+  endtask
+
   // A joined pair (slot 1 of slices 0 and 1) runs straight code with a
   // uniform branch: only the leader shows, with both members' lanes
   task automatic gang_phase();
@@ -1047,6 +1082,7 @@ module tb_diverge;
     foreach (expect_pc[k]) begin
       int kind = prog_kind[index_of(expect_pc[k])];
       tick();
+      wait_idle();
       c = ctx_u[leader];
       check(
           c.valid && c.pc == expect_pc[k] && c.width == GangTwo &&
@@ -1161,6 +1197,7 @@ module tb_diverge;
 
     // Joined at the branch, leader takes it and the member falls through
     c = ctx_u[leader];
+    wait_idle();
     check(ctx_is(leader, BasePc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not presented joined at entry"});
     split_adv(leader, c.split, BasePc + 8, 1'b1);
@@ -1168,6 +1205,7 @@ module tb_diverge;
     split_bra(4'b0011, c.split, BasePc, 3, 4, {member_live, 8'hff}, {8'h00, 8'hff});
     tick();
     tick();
+    wait_idle();
     check(ctx_is(leader, BasePc + 24, gmask_t'(8'hff), GangOne) && ctx_is(
           member, BasePc + 8, gmask_t'(member_live), GangOne), {
           tag, ": members not presented alone after a non-uniform branch"});
@@ -1176,10 +1214,12 @@ module tb_diverge;
     split_adv(leader, ctx_u[leader].split, join_pc, 1'b0);
     tick();
     tick();
+    wait_idle();
     check(!ctx_u[leader].valid == merge_en, {tag, ": leader parking at the re-join PC"});
     split_adv(member, ctx_u[member].split, BasePc + 16, 1'b0);
     tick();
     tick();
+    wait_idle();
     check(ctx_is(member, BasePc + 16, gmask_t'(member_live), GangOne), {
           tag, ": member stopped before the re-join PC"});
     split_adv(member, ctx_u[member].split, join_pc, 1'b0);
@@ -1187,6 +1227,7 @@ module tb_diverge;
     repeat (3) tick();
 
     if (!merge_en) begin
+      wait_idle();
       check(ctx_is(leader, join_pc, gmask_t'(8'hff), GangOne) && ctx_is(
             member, join_pc, gmask_t'(member_live), GangOne), {tag, ": members re-joined"});
       kill.valid = 1'b1;
@@ -1198,6 +1239,7 @@ module tb_diverge;
       gang_width  = '0;
       return;
     end
+    wait_idle();
     check(ctx_is(leader, join_pc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not re-joined at the re-join PC"});
 
@@ -1207,11 +1249,13 @@ module tb_diverge;
     split_bra(4'b0011, c.split, join_pc, 2, 2, {member_live, 8'hff}, {member_live, 8'hff});
     tick();
     tick();
+    wait_idle();
     check(!ctx_u[leader].valid, {tag, ": stale context shown while an advance is owed"});
     split_adv(leader, c.split, join_pc + 8, 1'b1);
     tick();
     early_window = 1'b0;
     tick();
+    wait_idle();
     check(ctx_is(leader, join_pc + 16, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not at the branch target after an early resolution"});
 
@@ -1236,51 +1280,113 @@ module tb_diverge;
     exits_expected.push_back('{w: SplitSlot, mask: 8'hff, halt: 1'b0});
     exits_expected.push_back('{w: NumSlots + SplitSlot, mask: member_live, halt: 1'b0});
     repeat (4) tick();
+    wait_idle();
     check(exits_expected.size() == 0, {tag, ": exit reports missing"});
     check(!warp_live[leader] && !warp_live[member], {tag, ": pair still live after its exit"});
     gang_joined = '0;
     gang_width  = '0;
   endtask
 
-  // A flipped bit in a stored split must be reported on its next read
-  task automatic parity_phase();
-    bit seen_err = 1'b0;
-    bit seen_kill = 1'b0;
+  // Flip stored bits of a warp's row through the RAM model's hook. Word 0 of
+  // the row holds split 0, whose mask sits at row bits 12 to 5.
+  localparam int EccWarp = 2;
+  localparam int EccCta = 9;
+
+  task automatic ecc_start();
     warp_init.valid = 1'b1;
-    warp_init.warp = warp_of(2);
-    warp_init.cta = 4'd9;
+    warp_init.warp = warp_of(EccWarp);
+    warp_init.cta = cta_t'(EccCta);
     warp_init.pc = BasePc;
     warp_init.live = 8'hff;
+    warp_init.gang = GangOne;
     warp_init.policy.merge_en = 1'b1;
     tick();
+    repeat (6) tick();
+    check(ctx_u[warp_of(EccWarp)].valid, "warp for the ECC test not presented");
+  endtask
+
+  // Advance over a control instruction and resolve it on the ordered path
+  task automatic ecc_resolve(op_e op, output bit seen_err, output err_evt_t seen,
+                             output logic [MaxCtas-1:0] seen_kill);
+    fetch_ctx_t c = ctx_u[warp_of(EccWarp)];
+    seen_err  = 1'b0;
+    seen      = '0;
+    seen_kill = '0;
+    adv.valid   = 1'b1;
+    adv.warp    = warp_of(EccWarp);
+    adv.split   = c.split;
+    adv.next_pc = c.pc + 8;
+    adv.ctrl    = 1'b1;
     tick();
-    check(ctx_u[warp_of(2)].valid, "warp for the parity test not presented");
-    dut.g_slice[0].g_slot[2].g_warp.u_warp.split_q[ctx_u[warp_of(2)].split].pc[7] ^= 1'b1;
-    parity_expected = 1'b1;
-    adv.valid = 1'b1;
-    adv.warp = warp_of(2);
-    adv.split = ctx_u[warp_of(2)].split;
-    adv.next_pc = ctx_u[warp_of(2)].pc + 8;
-    for (int k = 0; k < 4; k++) begin
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(EccWarp);
+    ord_grp   = 4'b0001;
+    lane_u[0].valid   = 1'b1;
+    lane_u[0].slot    = slot_t'(EccWarp);
+    lane_u[0].split   = c.split;
+    lane_u[0].cta     = cta_t'(EccCta);
+    lane_u[0].pc      = c.pc;
+    lane_u[0].mask    = 8'hff;
+    lane_u[0].dec.op  = op;
+    lane_u[0].dec.rb  = reg_t'(int'(CondAlways) << 4);
+    lane_u[0].dec.imm = {16'd2, 16'd3};
+    for (int k = 0; k < 10; k++) begin
       tick();
       if (err.valid) begin
         seen_err = 1'b1;
-        check(err.rec.cls == ErrTableParity && err.rec.warp == warp_of(2) && err.rec.cta == 4'd9,
-              "parity record names the wrong class, warp or CTA");
+        seen     = err;
       end
-      if (kill_req != '0) begin
-        seen_kill = 1'b1;
-        check(kill_req == 16'h0200, "parity kill request for the wrong CTA");
-      end
+      seen_kill |= kill_req;
     end
-    check(seen_err && seen_kill, "flipped split bit not reported");
+  endtask
+
+  task automatic ecc_phase();
+    bit              seen_err;
+    err_evt_t        seen;
+    logic [MaxCtas-1:0] seen_kill;
+
+    // One flipped bit is corrected, logged without the interrupt, and written back
+    ecc_expected = 1'b1;
+    ecc_start();
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    exits_expected.delete();
+    mcta[EccWarp] = EccCta;
+    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    check(seen_err && seen.rec.cls == ErrTableCorrected && !seen.irq &&
+          seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta) &&
+          seen.rec.addr == addr_t'(EccWarp), $sformatf(
+          "corrected table error: seen %0d class %0d irq %0d warp %h cta %0d", seen_err,
+          seen.rec.cls, seen.irq, seen.rec.warp, seen.rec.cta));
+    check(seen_kill == '0, "corrected table error killed a CTA");
+    check(ctx_u[warp_of(EccWarp)].valid && ctx_u[warp_of(EccWarp)].pc == BasePc + 16 &&
+          ctx_u[warp_of(EccWarp)].mask == gmask_t'(8'hff),
+          "warp not at the branch target with every lane after a corrected error");
+
+    // The scrubbed row reads clean on the next event
+    exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b0});
+    ecc_resolve(OpExit, seen_err, seen, seen_kill);
+    check(exits_expected.size() == 0, "exit report missing after the scrub");
+    check(!seen_err && seen_kill == '0, "table error reported again after the scrub");
+    check(!warp_live[warp_of(EccWarp)], "warp still live after its exit");
+    exits_expected.delete();
+
+    // Two flipped bits in one word kill the CTA and load no context
+    ecc_start();
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 9);
+    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    check(seen_err && seen.rec.cls == ErrTableParity && seen.irq &&
+          seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta), $sformatf(
+          "uncorrectable table error: seen %0d class %0d irq %0d", seen_err, seen.rec.cls, seen.irq));
+    check(seen_kill == 16'(1 << EccCta), "uncorrectable table error killed the wrong CTA");
+    check(!ctx_u[warp_of(EccWarp)].valid, "context loaded from an uncorrectable row");
     kill.valid = 1'b1;
-    kill.cta   = 4'd9;
+    kill.cta   = cta_t'(EccCta);
     tick();
     tick();
-    parity_expected = 1'b0;
+    check(!warp_live[warp_of(EccWarp)] && !event_busy[warp_of(EccWarp)], "killed warp still live");
+    ecc_expected = 1'b0;
     tick();
-    check(!warp_live[warp_of(2)], "killed warp still live");
   endtask
 
   initial begin
@@ -1334,7 +1440,7 @@ module tb_diverge;
     gang_phase();
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
-    parity_phase();
+    ecc_phase();
 
     // random programs, random warps and policy
     for (int iter = 0; iter < 300; iter++) begin

@@ -1,13 +1,15 @@
 UNIT_TESTS += unit-diverge
 
 DIVERGE_BUILD := $(BUILD)/unit/diverge
-DIVERGE_SRCS := $(RTL)/pkg/gsc_pkg.sv $(RTL)/diverge/gsc_diverge_warp.sv \
-  $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv
+DIVERGE_SRCS := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/diverge/gsc_diverge_pkg.sv \
+  $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv $(RTL)/common/gsc_secded_enc.sv \
+  $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_warp.sv $(RTL)/diverge/gsc_diverge_table.sv \
+  $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv dv/unit/diverge/tb_diverge_dpi.cpp
 
 .PHONY: unit-diverge
 unit-diverge:
 	@mkdir -p $(DIVERGE_BUILD)
-	$(VERILATOR) --binary --timing --assert --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert --unroll-count 4 --build-jobs 2 +define+GSC_FAULT_INJECT -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_diverge -Mdir $(DIVERGE_BUILD)/obj $(DIVERGE_SRCS) > $(DIVERGE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DIVERGE_BUILD)/build.log; exit 1; }
 	$(DIVERGE_BUILD)/obj/Vtb_diverge +verilator+quiet | grep -v '^- ' | tee $(DIVERGE_BUILD)/run.log
