@@ -1389,6 +1389,42 @@ module tb_diverge;
     tick();
   endtask
 
+  // A kill or a halt lands while the warp's branch event is in the table
+  // pipeline: the event must load no context and write nothing
+  task automatic drop_phase(bit use_halt);
+    bit              seen_err;
+    err_evt_t        seen;
+    logic [MaxCtas-1:0] seen_kill;
+    string           tag = use_halt ? "halt with an event in flight" : "kill with an event in flight";
+    ecc_expected = 1'b0;
+    ecc_start();
+    exits_expected.delete();
+    exits_optional.delete();
+    mcta[EccWarp] = EccCta;
+    if (use_halt) exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b1});
+    fork
+      ecc_resolve(OpBra, seen_err, seen, seen_kill);
+      begin
+        repeat (2) @(posedge clk);
+        #2;
+        if (use_halt) begin
+          fault[0].valid = 1'b1;
+          fault[0].slot  = slot_t'(EccWarp);
+          fault[0].group = 4'b0001;
+          fault[0].cta   = cta_t'(EccCta);
+        end else begin
+          kill.valid = 1'b1;
+          kill.cta   = cta_t'(EccCta);
+        end
+      end
+    join
+    check(!ctx_u[warp_of(EccWarp)].valid && !event_busy[warp_of(EccWarp)], {
+          tag, ": context loaded or event still busy"});
+    check(!warp_live[warp_of(EccWarp)], {tag, ": warp still live"});
+    check(exits_expected.size() == 0, {tag, ": halt report missing"});
+    exits_expected.delete();
+  endtask
+
   initial begin
     int warps[$];
     int ctas [$];
@@ -1441,6 +1477,8 @@ module tb_diverge;
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
     ecc_phase();
+    drop_phase(1'b0);
+    drop_phase(1'b1);
 
     // random programs, random warps and policy
     for (int iter = 0; iter < 300; iter++) begin
