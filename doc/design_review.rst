@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 no part in it and read only the requirements and the plan. They worked
 concrete cases through it and reported only faults they could show. A second
-reading of the plan added cases 14 to 16. Each fix below is part of the
+reading of the plan added cases 14 to 16, and the review of the move of the
+split and merge tables into RAM added cases 17 to 21. Each fix below is part of the
 specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -127,3 +128,51 @@ fail today.
      - each member's load pieces are collected and the register is written
        once, after every piece returned without error
      - LSU unit test (error on one piece)
+   * - 17
+     - a branch event of warp w waits behind two others when its CTA is
+       killed, then loads the next split, and w issues after the kill on a
+       row that may belong to the next CTA (a park queued before a halt does
+       the same)
+     - high
+     - a kill or halt sets the warp's dead bit and drops its pending and
+       in-flight events, an event of a dead warp writes nothing and loads no
+       context, and the bit clears when the slot's initialization is queued;
+       the unit reports per warp whether an event is pending (event_busy_o)
+       for the CTA unit's drain
+     - divergence unit test (a kill and a halt one cycle after a branch
+       resolution, random kills and faults); the top-level drain waits for
+       gsc_cta to read event_busy_o
+   * - 18
+     - a single-bit flip in a table row with parity only kills the CTA, so
+       the single-bit injection target cannot be met
+     - high
+     - SECDED per 32-bit word of the row, the modify stage corrects, every
+       event writes its row back (scrub), and a double-bit error kills the
+       CTA
+     - divergence unit test (single and double flips through the RAM hook);
+       case:sys_prodcons@sbe
+   * - 19
+     - the not-taken split waits at the barrier, the taken split exits, no
+       split is ready, and a release that readies only running contexts
+       never wakes the stored split (also a release landing while the last
+       arrival's event is queued)
+     - high
+     - with no ready split the event loads a waiting split as the context;
+       each CTA has an epoch bit that every release flips, and a waiting
+       split is ready whenever its stored bit differs, compared in flops for
+       the context and at the modify stage for the row
+     - divergence unit test (barrier ahead of a merge point, releases one to
+       ten cycles after the last arrival); case:barrier_exit
+   * - 20
+     - a flop rule that put the collectors' operand latches into a 1R1W macro
+       would cap the three-source FMA at one per three cycles
+     - high
+     - buffers written at several entries per cycle or read whole stay in
+       flops, the operand latches among them
+     - case:sys_collector (collector stalls)
+   * - 21
+     - warp initialization read and checked a row left random by power-up or
+       a kill, so the first CTA in a slot could be killed at launch
+     - medium
+     - initialization writes the whole row without reading it
+     - top-level tests from a random initial state (case:sys_mixed@rand)

@@ -118,7 +118,8 @@ Class Name                    Raised by
 4     SMEM_UNCORRECTED        double-bit error in shared memory
 5     ICACHE_PARITY           I-cache tag or instruction parity
 6     L1_PARITY               L1 tag or data parity
-7     TABLE_PARITY            gang, split or merge table parity
+7     TABLE_PARITY            gang table parity, or a double-bit error in a
+                              split and merge table row
 8     AXI_READ                SLVERR or DECERR on a data read
 9     AXI_WRITE               SLVERR or DECERR on a write
 10    AXI_FILL                SLVERR or DECERR on an instruction fill
@@ -129,6 +130,8 @@ Class Name                    Raised by
 15    BARRIER                 barrier that cannot complete
 16    LAUNCH                  descriptor that can never fit
 17    RF_UNCONSUMED           double-bit error in a lane not consumed
+18    TABLE_CORRECTED         single-bit error in a split and merge table
+                              row, corrected
 ===== ======================= ===========================================
 
 AXI4 master

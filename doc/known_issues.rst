@@ -53,9 +53,24 @@ Design weaknesses
   slack at the slow corner is -777 ps on the path report (-234 ps on the
   tool's layout estimate). The worst paths are the LSU write tracker, which
   scans 48 entries in one cycle, the operand latch into the first INT stage,
-  and the divergence unit's resolution into the stop PC.
-* The divergence unit keeps every split and merge table in flops, about
-  119,000 flops and a third of the core's cells (make synth).
+  and the divergence unit's resolution into the stop PC. The divergence unit
+  now takes the stop PC in a stage of its own, but synthesis was not rerun.
+* A table event of the divergence unit takes four cycles before fetch can use
+  the warp again, three more than the flop tables took, and a warp no longer
+  fetches another split while its branch resolves.
+* Under a resolution in every cycle of one slice, parks, initializations and
+  re-joins of that slice get through only once per burst (one skid entry).
+  The ordered path carries one group per cycle for the whole core, so such a
+  burst ends when any other slice or a memory instruction takes a cycle.
+* When two slices find a table ECC error in one cycle, only one record is
+  written (an uncorrectable one first). Every uncorrectable error still kills
+  its CTA.
+* gsc_cta does not read event_busy_o yet, so a killed CTA is freed after its
+  fixed settle time and not when its table events have drained. The dropped
+  events write nothing, so this is safe today.
+* The top-level harness does not list TABLE_CORRECTED among the corrected
+  classes, so a single-bit flip that lands in a live table row fails an sbe
+  run with an unexpected record.
 * The LSU input buffer (four ordered groups, about 10,000 bits) and the load
   return buffers (36,864 bits) are flops, above the 4,096-bit limit for flop
   arrays, so make synth refuses the design unless SYNTH_MEMORY_BITS is raised.

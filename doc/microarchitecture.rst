@@ -170,6 +170,72 @@ entry 0 holds J, expected 0xff. Both splits run until they reach J and park.
 When the second arrives, the entry fires and the warp continues at J as one
 split with mask 0xff.
 
+Table storage
+~~~~~~~~~~~~~
+
+The tables live in RAM. Each slice has one 1R1W RAM (gsc_diverge_table) with
+a row per warp slot, and the row holds the warp's whole split table, merge
+table and the gang's re-join PC (782 bits). PCs are stored without their
+three zero bits. The row is cut into 25 words of 32 bits, each with its own
+SECDED code, so the RAM is 975 bits wide. Only the running context of each
+warp is in flops (gsc_diverge_warp), because fetch looks at every warp in
+every cycle. It holds the split being fetched (index, PC, mask, stop PC and
+whether it waits for a resolution), the live mask, the barrier epoch of a
+waiting split and a dead bit.
+
+An advance only moves the context PC. Everything that changes a table is an
+event: a branch, barrier or exit resolution, a park (an advance that reaches
+the stop PC), a warp initialization, and a gang re-join. Events go through a
+four-stage pipeline at one per cycle and slice:
+
+======= ===============================================================
+Stage   Work
+======= ===============================================================
+select  picks the event and reads the row, compares the branch outcome
+        with the running context (uniform, park, target at the merge PC)
+correct SECDED check and correction of the 25 words
+modify  applies the event to the row (free-entry search, arrival at the
+        merge entry, exit clearing every mask, barrier waits released)
+write   picks the next split round-robin after the stopped one, reads
+        its stop PC, writes the row back and loads the running context
+======= ===============================================================
+
+Resolutions from the ordered path go first. Parks, initializations and
+re-joins wait as a pending bit per slot and take the free cycles. A request
+that has waited seven cycles goes ahead, and the resolution of that cycle
+waits in a one-entry skid register. The context stays invalid from the event
+until the write stage loads it, so the next event of a warp always reads the
+row after it was written. The modify stage still takes the row from the write
+stage, or from the rows written in the two cycles before, when the slot
+matches, because a read in the cycle of the write returns the old row.
+
+A branch whose reconvergence PC equals the running split's stop PC creates
+no merge entry. Both sides link to the current entry, which fires when all
+of them arrive. A side that lands on the merge PC joins the entry at once.
+A split that waits at the barrier stores its CTA's epoch bit, which every
+release flips. It counts as ready whenever the stored bit differs, in the
+running context (compared in flops every cycle) and in the row (at the
+modify stage). When no split is ready, the write stage loads a waiting split,
+so a warp whose live splits all wait at the barrier still shows it. A
+released split whose PC is its stop PC is fetched, and decode turns it into a
+park without issuing anything.
+
+For example, warp 5 runs ``bra.nz r1, L1, J`` with split 0 (mask 0xff) and
+lanes 0 to 2 taken. The resolution reaches the select stage in the cycle after
+the ordered path, the write stage three cycles later writes split 0 at L1
+(0x07), split 1 at the fall-through (0xf8) and merge entry 0 (J, expected
+0xff), and loads split 1 into the context, because the pick starts after the
+stopped split. Fetch can use the context in the next cycle.
+
+Every event corrects and rewrites its row, so it also scrubs it. A corrected
+word gives a TABLE_CORRECTED record without the interrupt. An uncorrectable
+word loads no context, writes nothing and kills the CTA with a TABLE_PARITY
+record. Initialization writes the row without reading it. A kill or halt sets
+the warp's dead bit and drops its pending and in-flight events, so none of
+them writes the row or loads a context, and the bit clears with the next
+initialization. The unit reports per warp whether an event is pending or in
+the pipeline (event_busy_o), for the CTA unit's drain.
+
 While a gang is joined, each member has exactly one split and all members
 share its PC. A ganged branch whose outcome is not uniform over the gang's
 active lanes splits the gang, each member continues alone with its own split
@@ -266,7 +332,10 @@ I-cache or L1 parity error               line invalidated, refetched, replayed w
 double-bit error in a consumed lane      the instruction writes and sends nothing, the record, interrupt
                                          CTA is killed
 double-bit error in a lane not consumed  data left as is                               record
-gang, split or merge table parity        CTA killed                                    record, interrupt
+gang table parity, double-bit error in   CTA killed                                    record, interrupt
+a split and merge table row
+single-bit error in a split and merge    corrected and written back by the warp's      counter, record
+table row                                next event
 AXI SLVERR or DECERR                     the issuing warps halt at the instruction,    record, interrupt
                                          the CTA runs on and reports FAULT
 misaligned or out-of-range address,      as an AXI error                               record, interrupt
