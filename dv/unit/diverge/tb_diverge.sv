@@ -3,6 +3,7 @@
 
 module tb_diverge;
   import gsc_pkg::*;
+  import gsc_diverge_pkg::*;
 
   localparam gsc_cfg_t TbCfg = '{
       num_slices: 2,
@@ -1425,6 +1426,180 @@ module tb_diverge;
     exits_expected.delete();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Events of one warp back to back, on a table slice driven directly. The
+  // unit never sends them (a warp's context is invalid until its event ends),
+  // so this checks the modify stage's bypass of the rows just written.
+  // ---------------------------------------------------------------------------
+
+  localparam int BypassSlot = 1;
+
+  resolve_t                  bt_res;
+  slot_vec_t                 bt_init;
+  slot_vec_t                 bt_park;
+  split_t    [MaxSlots-1:0]  bt_split;
+  pc_t       [MaxSlots-1:0]  bt_pc;
+  lmask_t    [MaxSlots-1:0]  bt_mask;
+  slot_vec_t                 bt_linked;
+  slot_vec_t                 bt_stop_valid;
+  pc_t       [MaxSlots-1:0]  bt_stop_pc;
+  lmask_t    [MaxSlots-1:0]  bt_live;
+  ctx_load_t                 bt_load;
+  slot_vec_t                 bt_busy;
+  table_err_t                bt_err;
+  int                        bt_bypasses = 0;
+  ctx_load_t                 bt_loads      [$];
+
+  gsc_diverge_table #(
+      .NumSlots(NumSlots)
+  ) u_bypass_table (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .res_i           (bt_res),
+      .init_req_i      (bt_init),
+      .park_req_i      (bt_park),
+      .rejoin_req_i    ('0),
+      .drop_i          ('0),
+      .ctx_split_i     (bt_split),
+      .ctx_pc_i        (bt_pc),
+      .ctx_mask_i      (bt_mask),
+      .ctx_linked_i    (bt_linked),
+      .ctx_stop_valid_i(bt_stop_valid),
+      .ctx_stop_pc_i   (bt_stop_pc),
+      .live_i          (bt_live),
+      .merge_en_i      ('1),
+      .epoch_i         ('0),
+      .dead_i          (~slot_vec_t'(1 << BypassSlot)),
+      .load_o          (bt_load),
+      .busy_o          (bt_busy),
+      .err_o           (bt_err)
+  );
+
+  always @(posedge clk) begin
+    if (u_bypass_table.m_q.valid && u_bypass_table.bypass) bt_bypasses++;
+    if (bt_load.valid) bt_loads.push_back(bt_load);
+  end
+
+  // Running context of the slot, as the warp would hold it
+  task automatic bt_context(split_t split, pc_t pc, lmask_t mask, logic linked, pc_t stop_pc);
+    bt_split[BypassSlot]      = split;
+    bt_pc[BypassSlot]         = pc;
+    bt_mask[BypassSlot]       = mask;
+    bt_linked[BypassSlot]     = linked;
+    bt_stop_valid[BypassSlot] = linked;
+    bt_stop_pc[BypassSlot]    = stop_pc;
+  endtask
+
+  function automatic resolve_t bt_resolve(event_e kind, lmask_t taken, lmask_t lanes, pc_t target,
+                                          pc_t fall, pc_t reconv);
+    resolve_t r;
+    r        = '0;
+    r.valid  = 1'b1;
+    r.kind   = kind;
+    r.slot   = slot_t'(BypassSlot);
+    r.taken  = taken;
+    r.lanes  = lanes;
+    r.target = target;
+    r.fall   = fall;
+    r.reconv = reconv;
+    return r;
+  endfunction
+
+  // Loads arrive in event order, one per event
+  task automatic bt_expect(string what, logic ready, pc_t pc, lmask_t mask, logic stop_valid,
+                           pc_t stop_pc);
+    ctx_load_t load;
+    for (int k = 0; k < 8 && bt_loads.size() == 0; k++) begin
+      @(posedge clk);
+      #1;
+      bt_res  = '0;
+      bt_init = '0;
+      bt_park = '0;
+    end
+    check(bt_loads.size() > 0, {"back to back, no load after ", what});
+    if (bt_loads.size() == 0) return;
+    load = bt_loads.pop_front();
+    check(load.ready == ready && (!ready || (load.pc == pc && load.mask == mask &&
+          load.stop_valid == stop_valid && (!stop_valid || load.stop_pc == stop_pc))), $sformatf(
+          "back to back, %s: ready %0d pc %h mask %b stop %0d %h", what, load.ready, load.pc,
+          load.mask, load.stop_valid, load.stop_pc));
+  endtask
+
+  task automatic bt_step();
+    @(posedge clk);
+    #1;
+    bt_res  = '0;
+    bt_init = '0;
+    bt_park = '0;
+  endtask
+
+  localparam pc_t BtEntry = 32'h0000_2000;
+  localparam pc_t BtTarget = 32'h0000_2040;
+  localparam pc_t BtFall = 32'h0000_2008;
+  localparam pc_t BtReconv = 32'h0000_2080;
+  localparam pc_t BtLoop = 32'h0000_2100;
+
+  task automatic bypass_phase();
+    bt_res        = '0;
+    bt_init       = '0;
+    bt_park       = '0;
+    bt_split      = '0;
+    bt_pc         = '0;
+    bt_mask       = '0;
+    bt_linked     = '0;
+    bt_stop_valid = '0;
+    bt_stop_pc    = '0;
+    bt_live       = '0;
+
+    // Initialization
+    bt_live[BypassSlot] = 8'hff;
+    bt_context('0, BtEntry, 8'hff, 1'b0, '0);
+    bt_init[BypassSlot] = 1'b1;
+    repeat (8) bt_step();
+    bt_expect("initialization", 1'b1, BtEntry, 8'hff, 1'b0, '0);
+
+    // Cycle 0: a divergent branch. Split 0 keeps the taken side and the
+    // fall side takes free split 1.
+    bt_res = bt_resolve(EventBranch, 8'h0f, '0, BtTarget, BtFall, BtReconv);
+    bt_step();
+
+    // Cycle 1: the taken side exits (bypass from the write stage)
+    bt_res = bt_resolve(EventExit, '0, 8'h0f, '0, '0, '0);
+    bt_context(3'd0, BtTarget, 8'h0f, 1'b1, BtReconv);
+    bt_step();
+
+    // Cycle 3: the fall side parks at the merge PC (from the row written a cycle before)
+    bt_context(3'd1, BtReconv, 8'hf0, 1'b1, BtReconv);
+    bt_park[BypassSlot] = 1'b1;
+    bt_step();
+    bt_step();
+    bt_live[BypassSlot] = 8'hf0;
+    bt_step();
+
+    // Cycle 6: a uniform branch (from the row written two cycles before)
+    bt_res = bt_resolve(EventBranch, 8'hff, '0, BtLoop, BtReconv + 8, BtLoop);
+    bt_context(3'd1, BtReconv, 8'hf0, 1'b0, '0);
+    bt_step();
+    repeat (8) bt_step();
+
+    // Far apart, the row read from the RAM agrees
+    bt_res = bt_resolve(EventExit, '0, 8'hf0, '0, '0, '0);
+    bt_context(3'd1, BtLoop, 8'hf0, 1'b0, '0);
+    bt_step();
+    bt_step();
+    bt_live[BypassSlot] = 8'h00;
+    repeat (6) bt_step();
+
+    bt_expect("the divergent branch", 1'b1, BtFall, 8'hf0, 1'b1, BtReconv);
+    bt_expect("the exit", 1'b1, BtFall, 8'hf0, 1'b1, BtReconv);
+    bt_expect("the park", 1'b1, BtReconv, 8'hf0, 1'b0, '0);
+    bt_expect("the uniform branch", 1'b1, BtLoop, 8'hf0, 1'b0, '0);
+    bt_expect("the last exit", 1'b0, '0, '0, 1'b0, '0);
+    check(bt_loads.size() == 0, "back to back, more loads than events");
+    check(bt_bypasses == 3, $sformatf("back to back events took the bypass %0d times", bt_bypasses));
+    check(!bt_err.valid, "back to back events read a bad row");
+  endtask
+
   initial begin
     int warps[$];
     int ctas [$];
@@ -1479,6 +1654,7 @@ module tb_diverge;
     ecc_phase();
     drop_phase(1'b0);
     drop_phase(1'b1);
+    bypass_phase();
 
     // random programs, random warps and policy
     for (int iter = 0; iter < 300; iter++) begin
