@@ -136,8 +136,8 @@ fail today.
      - high
      - a kill or halt sets the warp's dead bit and drops its pending and
        in-flight events, an event of a dead warp writes nothing and loads no
-       context, and the bit clears when the slot's initialization is queued;
-       the unit reports per warp whether an event is pending (event_busy_o)
+       context, and the bit clears when the slot's initialization is queued.
+       The unit reports per warp whether an event is pending (event_busy_o)
        for the CTA unit's drain
      - divergence unit test (a kill and a halt one cycle after a branch
        resolution, random kills and faults); the top-level drain waits for
@@ -157,8 +157,8 @@ fail today.
        never wakes the stored split (also a release landing while the last
        arrival's event is queued)
      - high
-     - with no ready split the event loads a waiting split as the context;
-       each CTA has an epoch bit that every release flips, and a waiting
+     - with no ready split the event loads a waiting split as the context.
+       Each CTA has an epoch bit that every release flips, and a waiting
        split is ready whenever its stored bit differs, compared in flops for
        the context and at the modify stage for the row
      - divergence unit test (barrier ahead of a merge point, releases one to

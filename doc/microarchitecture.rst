@@ -161,7 +161,7 @@ becomes one split at that PC with the outer link. Exits clear the exited
 threads from every split and every expected mask in parallel, and an entry
 whose arrived mask then equals its expected mask fires. Masks stay disjoint
 and cover the live threads, so eight threads bound both tables. Ready splits
-of a warp take turns at fetch.
+of a warp take turns at every control instruction.
 
 For example, a warp with all eight threads live executes ``bra.nz r1, L1,
 J``, where lanes 0 to 2 have r1 nonzero. The split becomes split 0 at L1
@@ -169,6 +169,19 @@ with mask 0x07 and split 1 at the fall-through with mask 0xf8, and merge
 entry 0 holds J, expected 0xff. Both splits run until they reach J and park.
 When the second arrives, the entry fires and the warp continues at J as one
 split with mask 0xff.
+
+While a gang is joined, each member has exactly one split and all members
+share its PC. A ganged branch whose outcome is not uniform over the gang's
+active lanes splits the gang, each member continues alone with its own split
+table, and the gang re-joins at the branch's reconvergence PC once every live
+member has parked there. A ganged load whose pieces hit for some members and
+miss for others may split the gang (load split), and the members re-join at
+the next branch or shuffle, which then executes ganged, so a load split never
+changes a result. A joined gang issues no branch while an earlier load of the
+gang still has pieces waiting for their L1 lookup. A member whose threads
+have all exited or halted leaves the gang. The policy bits (merge enable,
+load-split enable, precise memory faults) are sampled per CTA at dispatch.
+With merge disabled, splits never merge and branch-split gangs never re-join.
 
 Table storage
 ~~~~~~~~~~~~~
@@ -235,19 +248,6 @@ the warp's dead bit and drops its pending and in-flight events, so none of
 them writes the row or loads a context, and the bit clears with the next
 initialization. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
-
-While a gang is joined, each member has exactly one split and all members
-share its PC. A ganged branch whose outcome is not uniform over the gang's
-active lanes splits the gang, each member continues alone with its own split
-table, and the gang re-joins at the branch's reconvergence PC once every live
-member has parked there. A ganged load whose pieces hit for some members and
-miss for others may split the gang (load split), and the members re-join at
-the next branch or shuffle, which then executes ganged, so a load split never
-changes a result. A joined gang issues no branch while an earlier load of the
-gang still has pieces waiting for their L1 lookup. A member whose threads
-have all exited or halted leaves the gang. The policy bits (merge enable,
-load-split enable, precise memory faults) are sampled per CTA at dispatch.
-With merge disabled, splits never merge and branch-split gangs never re-join.
 
 Barriers
 --------
