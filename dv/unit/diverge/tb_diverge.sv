@@ -551,6 +551,19 @@ module tb_diverge;
   int bar_count[MaxCtas];
   int release_due[MaxCtas];
   int last_arrival[MaxCtas];
+  int early_releases = 0;
+  int waits_after_exit = 0;
+
+  // An exit that leaves only a split waiting at the barrier loads that split
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dut.load_s[s].valid && dut.load_s[s].waiting &&
+          (s == 0 ? dut.g_slice[0].g_table.u_table.w_q.kind :
+                    dut.g_slice[1].g_table.u_table.w_q.kind) == EventExit) begin
+        waits_after_exit++;
+      end
+    end
+  end
   bit rotate_due[NumWarps];
   logic [7:0] rotate_mask[NumWarps];
 
@@ -774,6 +787,12 @@ module tb_diverge;
             check(m_bar_lanes(w) == mlive[w] &&
                   (warp_blocked[warp_of(w)] || cycle < last_arrival[cta] + 8), $sformatf(
                   "warp %0d not blocked at a complete barrier", w));
+          end
+        end
+        for (int w = 0; w < NumWarps; w++) begin
+          if (mused[w] && !dead[w] && mcta[w] == cta && event_busy[warp_of(w)]) begin
+            early_releases++;
+            break;
           end
         end
         bar_release.valid = 1'b1;
@@ -1680,6 +1699,10 @@ module tb_diverge;
                 5 + rand_below(60), kill_cta, 5 + rand_below(80));
     end
 
+    check(waits_after_exit > 0, "no exit left a split waiting at the barrier as the context");
+    $display("exits that left a waiting split as the context: %0d", waits_after_exit);
+    check(early_releases > 0, "no barrier release landed while an arrival event was in flight");
+    $display("barrier releases with an arrival event in flight: %0d", early_releases);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
