@@ -204,9 +204,10 @@ four-stage pipeline at one per cycle and slice:
 ======= ===============================================================
 Stage   Work
 ======= ===============================================================
-select  picks the event and reads the row, compares the branch outcome
-        with the running context (uniform, park, target at the merge PC)
-correct SECDED check and correction of the 25 words
+select  picks the event, reads the row and takes the running context
+correct SECDED check and correction of the 25 words, and the branch
+        outcome against the running context (uniform, park, a side at
+        the merge PC)
 modify  applies the event to the row (free-entry search, arrival at the
         merge entry, exit clearing every mask, barrier waits released)
 write   picks the next split round-robin after the stopped one, reads
@@ -214,13 +215,17 @@ write   picks the next split round-robin after the stopped one, reads
 ======= ===============================================================
 
 Resolutions from the ordered path go first. Parks, initializations and
-re-joins wait as a pending bit per slot and take the free cycles. A request
+re-joins wait as a pending bit per slot and take the free cycles, in
+round-robin order picked a cycle ahead. A request
 that has waited seven cycles goes ahead, and the resolution of that cycle
 waits in a one-entry skid register. The context stays invalid from the event
 until the write stage loads it, so the next event of a warp always reads the
-row after it was written. The modify stage still takes the row from the write
-stage, or from the rows written in the two cycles before, when the slot
-matches, because a read in the cycle of the write returns the old row.
+row after it was written. Events of one slot that follow each other closer
+than that still work, because a read in the cycle of the write returns the
+old row: the correct stage then takes the row from the write stage or from
+the row written a cycle earlier, and the modify stage takes it from the
+write stage. The choice is made a cycle ahead, so the modify stage starts
+from flops.
 
 A branch whose reconvergence PC equals the running split's stop PC creates
 no merge entry. Both sides link to the current entry, which fires when all

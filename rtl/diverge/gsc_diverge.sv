@@ -448,12 +448,24 @@ module gsc_diverge
 
     // Table events of the slice
     if (s < NumSlices) begin : g_table
+      // Whether the resolving warp still runs is decided a cycle ahead, to
+      // keep the slot multiplexers out of the select stage. A kill or halt in
+      // between drops the event in the table.
+      logic go_q;
+
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          go_q <= 1'b0;
+        end else begin
+          go_q <= (ord_i.lane[s].cta == cta_w[s][ord_i.slot]) && running_w[s][ord_i.slot];
+        end
+      end
+
       always_comb begin
         slot_t slot;
         slot = res_q[s].slot;
         resolve_s[s] = '0;
-        resolve_s[s].valid      = (res_q[s].bra || res_q[s].bar || res_q[s].ret) &&
-            (res_q[s].cta == cta_w[s][slot]) && running_w[s][slot];
+        resolve_s[s].valid = (res_q[s].bra || res_q[s].bar || res_q[s].ret) && go_q;
         resolve_s[s].kind = res_q[s].bra ? EventBranch : (res_q[s].bar ? EventBar : EventExit);
         resolve_s[s].slot = slot;
         resolve_s[s].taken = res_q[s].taken;

@@ -64,43 +64,72 @@ module gsc_diverge_table
     logic   gang_split;
     logic   merge_en;
     logic   epoch;
+    logic   linked;
+    logic   stop_valid;
+    ipc_t   stop_pc;
   } stage_t;
 
-  // Pending requests
+  // Pending requests. The round-robin pick runs one cycle ahead into
+  // pick_slot_q, so the select stage starts from flops.
   slot_vec_t init_pend_q;
   slot_vec_t park_pend_q;
   slot_vec_t rejoin_pend_q;
-  slot_vec_t req_any;
+  slot_vec_t init_pend_d;
+  slot_vec_t park_pend_d;
+  slot_vec_t rejoin_pend_d;
+  slot_vec_t pend_q;
+  slot_vec_t served;
   logic      take_req;
-  slot_vec_t req_gnt;
+  slot_vec_t next_gnt;
+  logic      next_valid;
+  logic      pick_valid_q;
+  slot_t     pick_slot_q;
+  logic      pick_hold;
   logic      req_valid;
   slot_t     req_slot;
   event_e    req_kind;
 
-  assign req_any = init_pend_q | park_pend_q | rejoin_pend_q;
-
-  gsc_rr_arb #(
-      .N(MaxSlots)
-  ) u_req_arb (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .req_i    (req_any),
-      .advance_i(take_req),
-      .gnt_o    (req_gnt),
-      .valid_o  (req_valid)
-  );
+  assign pend_q    = init_pend_q | park_pend_q | rejoin_pend_q;
+  assign req_valid = pick_valid_q && pend_q[pick_slot_q];
+  assign req_slot  = pick_slot_q;
 
   always_comb begin
-    req_slot = '0;
-    for (int t = 0; t < MaxSlots; t++) begin
-      if (req_gnt[t]) req_slot = slot_t'(t);
-    end
     if (init_pend_q[req_slot]) begin
       req_kind = EventInit;
     end else if (rejoin_pend_q[req_slot]) begin
       req_kind = EventRejoin;
     end else begin
       req_kind = EventPark;
+    end
+  end
+
+  assign served = take_req ? slot_vec_t'(1) << req_slot : '0;
+  assign init_pend_d = (init_pend_q & ~served & ~drop_i) | init_req_i;
+  assign rejoin_pend_d = (rejoin_pend_q & ~(served & ~init_pend_q) & ~drop_i) | rejoin_req_i;
+  assign park_pend_d = (park_pend_q & ~(served & ~init_pend_q & ~rejoin_pend_q) & ~drop_i) |
+      park_req_i;
+  assign pick_hold = req_valid && !take_req && !drop_i[req_slot];
+
+  gsc_rr_arb #(
+      .N(MaxSlots)
+  ) u_req_arb (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .req_i    (init_pend_d | park_pend_d | rejoin_pend_d),
+      .advance_i(!pick_hold),
+      .gnt_o    (next_gnt),
+      .valid_o  (next_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+    end else if (!pick_hold) begin
+      pick_valid_q <= next_valid;
+      for (int t = 0; t < MaxSlots; t++) begin
+        if (next_gnt[t]) pick_slot_q <= slot_t'(t);
+      end
     end
   end
 
@@ -137,67 +166,57 @@ module gsc_diverge_table
   assign sel_kind  = take_req ? req_kind : pick_res.kind;
   assign sel_slot  = take_req ? req_slot : pick_res.slot;
 
-  // Prepare from the running context, which holds still while its event is busy
+  // Running context of the event's warp, which holds still while its event is
+  // busy. The comparisons wait for the correct stage to keep this one short.
   stage_t sel;
 
   always_comb begin
-    logic   linked;
-    logic   stop_valid;
-    ipc_t   stop_pc;
-    lmask_t mask;
-    logic   stop_hit;
-    logic   gang_hit;
-
-    linked = ctx_linked_i[sel_slot];
-    stop_valid = ctx_stop_valid_i[sel_slot];
-    stop_pc = ipc_of(ctx_stop_pc_i[sel_slot]);
-    mask = (sel_kind == EventInit) ? live_i[sel_slot] : ctx_mask_i[sel_slot];
-
-    sel = '0;
-    sel.valid = sel_valid;
-    sel.kind = sel_kind;
-    sel.slot = sel_slot;
-    sel.split = ctx_split_i[sel_slot];
-    sel.mask = mask;
-    sel.merge_en = merge_en_i[sel_slot];
-    sel.target_pc = ipc_of(pick_res.target);
-    sel.fall_pc = ipc_of(pick_res.fall);
-    sel.reconv_pc = ipc_of(pick_res.reconv);
+    sel            = '0;
+    sel.valid      = sel_valid;
+    sel.kind       = sel_kind;
+    sel.slot       = sel_slot;
+    sel.split      = ctx_split_i[sel_slot];
+    sel.mask       = (sel_kind == EventInit) ? live_i[sel_slot] : ctx_mask_i[sel_slot];
+    sel.merge_en   = merge_en_i[sel_slot];
+    sel.linked     = ctx_linked_i[sel_slot];
+    sel.stop_valid = ctx_stop_valid_i[sel_slot];
+    sel.stop_pc    = ipc_of(ctx_stop_pc_i[sel_slot]);
+    sel.pc         = ipc_of(ctx_pc_i[sel_slot]);
+    sel.target_pc  = ipc_of(pick_res.target);
+    sel.fall_pc    = ipc_of(pick_res.fall);
+    sel.reconv_pc  = ipc_of(pick_res.reconv);
     sel.gang_split = pick_res.gang_split;
-    sel.epoch = pick_res.epoch;
-    sel.taken = mask & pick_res.taken;
-    sel.fall = mask & ~pick_res.taken;
-    sel.uniform = (sel.taken == '0) || (sel.fall == '0) || (sel.target_pc == sel.fall_pc);
-    sel.uniform_pc = (sel.taken != '0) ? sel.target_pc : sel.fall_pc;
-    sel.elide = linked && (sel.reconv_pc == stop_pc);
-    sel.taken_at_reconv = (sel.target_pc == sel.reconv_pc);
-    sel.fall_at_reconv = (sel.fall_pc == sel.reconv_pc);
-
-    stop_hit = stop_valid && (sel.uniform_pc == stop_pc);
-    gang_hit = sel.gang_split && sel.merge_en && !linked && (sel.uniform_pc == sel.reconv_pc);
-
-    unique case (sel_kind)
-      EventInit, EventPark: sel.pc = ipc_of(ctx_pc_i[sel_slot]);
-      EventBar:             sel.pc = sel.fall_pc;
-      default:              sel.pc = sel.uniform_pc;
-    endcase
+    sel.epoch      = pick_res.epoch;
+    sel.taken      = pick_res.taken;
     if (sel_kind == EventExit) sel.mask = pick_res.lanes;
-    sel.park = (sel_kind == EventPark) || (sel_kind == EventBranch && sel.uniform &&
-                                           (stop_hit || gang_hit));
   end
 
+  // Branch outcome against the running split
+  function automatic stage_t prepare(stage_t raw);
+    stage_t ev;
+    logic   stop_hit;
+    logic   gang_hit;
+    ev = raw;
+    ev.taken = raw.mask & raw.taken;
+    ev.fall = raw.mask & ~raw.taken;
+    ev.uniform = (ev.taken == '0) || (ev.fall == '0) || (raw.target_pc == raw.fall_pc);
+    ev.uniform_pc = (ev.taken != '0) ? raw.target_pc : raw.fall_pc;
+    ev.elide = raw.linked && (raw.reconv_pc == raw.stop_pc);
+    ev.taken_at_reconv = (raw.target_pc == raw.reconv_pc);
+    ev.fall_at_reconv = (raw.fall_pc == raw.reconv_pc);
+    stop_hit = raw.stop_valid && (ev.uniform_pc == raw.stop_pc);
+    gang_hit = raw.gang_split && raw.merge_en && !raw.linked && (ev.uniform_pc == raw.reconv_pc);
+    unique case (raw.kind)
+      EventInit, EventPark: ev.pc = raw.pc;
+      EventBar:             ev.pc = raw.fall_pc;
+      default:              ev.pc = ev.uniform_pc;
+    endcase
+    ev.park = (raw.kind == EventPark) || (raw.kind == EventBranch && ev.uniform &&
+                                          (stop_hit || gang_hit));
+    return ev;
+  endfunction
+
   // Requests and the starvation count
-  slot_vec_t served;
-  slot_vec_t init_pend_d;
-  slot_vec_t park_pend_d;
-  slot_vec_t rejoin_pend_d;
-
-  assign served = take_req ? req_gnt : '0;
-  assign init_pend_d = (init_pend_q & ~served & ~drop_i) | init_req_i;
-  assign rejoin_pend_d = (rejoin_pend_q & ~(served & ~init_pend_q) & ~drop_i) | rejoin_req_i;
-  assign park_pend_d = (park_pend_q & ~(served & ~init_pend_q & ~rejoin_pend_q) & ~drop_i) |
-      park_req_i;
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       init_pend_q   <= '0;
@@ -284,35 +303,29 @@ module gsc_diverge_table
   logic             m_double_q;
   logic       [6:0] m_syndrome_q;
 
-  // Written rows of the last two cycles, for events of one warp back to back
+  // Events of one warp back to back take the row written ahead of them. The
+  // correct stage takes it from the write stage or from the row written a
+  // cycle earlier, and the modify stage from the write stage, with the
+  // choice made a cycle ahead so the modify stage starts from flops.
   /* verilator lint_off UNUSEDSIGNAL */  // the write stage needs only the slot and split
   stage_t           w_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic             w_single_q;
+  logic             w_double_q;
+  logic       [6:0] w_syndrome_q;
   table_row_t       w_row_q;
   logic             w_write;
   logic             h1_valid_q;
   slot_t            h1_slot_q;
   table_row_t       h1_row_q;
-  logic             h2_valid_q;
-  slot_t            h2_slot_q;
-  table_row_t       h2_row_q;
-
-  logic             bypass;
+  logic             m_from_w_q;
+  logic             d_from_w;
+  logic             d_from_h1;
   table_row_t       m_in;
 
-  always_comb begin
-    bypass = 1'b1;
-    if (w_write && w_q.slot == m_q.slot) begin
-      m_in = w_row_q;
-    end else if (h1_valid_q && h1_slot_q == m_q.slot) begin
-      m_in = h1_row_q;
-    end else if (h2_valid_q && h2_slot_q == m_q.slot) begin
-      m_in = h2_row_q;
-    end else begin
-      m_in   = m_read_q;
-      bypass = 1'b0;
-    end
-  end
+  assign d_from_w  = w_q.valid && w_q.slot == d_q.slot;
+  assign d_from_h1 = h1_valid_q && h1_slot_q == d_q.slot;
+  assign m_in      = m_from_w_q ? w_row_q : m_read_q;
 
   // Row searches
   split_t m_split_free;
@@ -495,14 +508,16 @@ module gsc_diverge_table
       end
     endcase
 
-    // Arrival at the stop PC: join the merge entry, or park for the gang
-    link    = m_row.split[s].link;
-    arrived = m_row.merge[link].arrived | m_row.split[s].mask;
+    // Arrival at the stop PC: join the merge entry, or park for the gang. It
+    // reads the row as it came in, because the event itself changes neither
+    // the split's mask and link nor the merge entries when it parks.
+    link    = running.link;
+    arrived = m_in.merge[link].arrived | running.mask;
     if (m_q.park) begin
-      if (!m_row.split[s].linked) begin
+      if (!running.linked) begin
         m_row.split[s].state = SplitGang;
-      end else if (arrived == m_row.merge[link].expected) begin
-        m_row.split[s] = fired_split(m_row.merge[link], arrived, m_row.gang_wait, m_row.gang_pc);
+      end else if (arrived == m_in.merge[link].expected) begin
+        m_row.split[s] = fired_split(m_in.merge[link], arrived, m_in.gang_wait, m_in.gang_pc);
         m_row.merge[link] = '0;
       end else begin
         m_row.merge[link].arrived = arrived;
@@ -524,9 +539,6 @@ module gsc_diverge_table
   // Write stage: pick the next running split and its stop PC
   // ---------------------------------------------------------------------------
 
-  logic w_single_q;
-  logic w_double_q;
-  logic [6:0] w_syndrome_q;
 
   logic [MaxSplits-1:0] w_ready;
   logic [MaxSplits-1:0] w_bar;
@@ -636,32 +648,38 @@ module gsc_diverge_table
       h1_valid_q   <= 1'b0;
       h1_slot_q    <= '0;
       h1_row_q     <= '0;
-      h2_valid_q   <= 1'b0;
-      h2_slot_q    <= '0;
-      h2_row_q     <= '0;
+      m_from_w_q   <= 1'b0;
     end else begin
       d_q <= sel;
 
-      m_q <= d_q;
+      m_q <= prepare(d_q);
       if (drop_i[d_q.slot]) m_q.valid <= 1'b0;
-      m_read_q     <= table_row_t'(d_data);
-      m_single_q   <= d_read && (d_single != '0);
-      m_double_q   <= d_read && (d_double != '0);
+      m_from_w_q   <= m_q.valid && m_q.slot == d_q.slot;
       m_syndrome_q <= d_first_syndrome;
+      if (d_from_w) begin
+        m_read_q   <= w_row_q;
+        m_single_q <= 1'b0;
+        m_double_q <= w_double_q;
+      end else if (d_from_h1) begin
+        m_read_q   <= h1_row_q;
+        m_single_q <= 1'b0;
+        m_double_q <= 1'b0;
+      end else begin
+        m_read_q   <= table_row_t'(d_data);
+        m_single_q <= d_read && (d_single != '0);
+        m_double_q <= d_read && (d_double != '0);
+      end
 
-      w_q          <= m_q;
+      w_q <= m_q;
       if (drop_i[m_q.slot]) w_q.valid <= 1'b0;
       w_row_q      <= m_row;
-      w_single_q   <= m_single_q && !bypass;
-      w_double_q   <= m_double_q && !bypass;
+      w_single_q   <= m_single_q && !m_from_w_q;
+      w_double_q   <= m_from_w_q ? w_double_q : m_double_q;
       w_syndrome_q <= m_syndrome_q;
 
       h1_valid_q   <= w_write;
       h1_slot_q    <= w_q.slot;
       h1_row_q     <= w_row_q;
-      h2_valid_q   <= h1_valid_q && !(w_write && w_q.slot == h1_slot_q);
-      h2_slot_q    <= h1_slot_q;
-      h2_row_q     <= h1_row_q;
     end
   end
 

@@ -1448,7 +1448,7 @@ module tb_diverge;
   // ---------------------------------------------------------------------------
   // Events of one warp back to back, on a table slice driven directly. The
   // unit never sends them (a warp's context is invalid until its event ends),
-  // so this checks the modify stage's bypass of the rows just written.
+  // so this checks the bypass of the rows just written.
   // ---------------------------------------------------------------------------
 
   localparam int BypassSlot = 1;
@@ -1495,7 +1495,10 @@ module tb_diverge;
   );
 
   always @(posedge clk) begin
-    if (u_bypass_table.m_q.valid && u_bypass_table.bypass) bt_bypasses++;
+    if (u_bypass_table.m_q.valid && u_bypass_table.m_from_w_q) bt_bypasses++;
+    if (u_bypass_table.d_q.valid && (u_bypass_table.d_from_w || u_bypass_table.d_from_h1)) begin
+      bt_bypasses++;
+    end
     if (bt_load.valid) bt_loads.push_back(bt_load);
   end
 
