@@ -190,9 +190,10 @@ The tables live in RAM. Each slice has one 1R1W RAM (gsc_diverge_table) with
 a row per warp slot, and the row holds the warp's whole split table, merge
 table and the gang's re-join PC (782 bits). PCs are stored without their
 three zero bits. The row is cut into 25 words of 32 bits, each with its own
-SECDED code, so the RAM is 975 bits wide. Only the running context of each
-warp is in flops (gsc_diverge_warp), because fetch looks at every warp in
-every cycle. It holds the split being fetched (index, PC, mask, stop PC and
+SECDED code, so the RAM is 975 bits wide. Synthesis builds it from 22
+fakeregfile_32x46 macros side by side per slice. Only the running context of
+each warp is in flops (gsc_diverge_warp), because fetch looks at every warp
+in every cycle. It holds the split being fetched (index, PC, mask, stop PC and
 whether it waits for a resolution), the live mask, the barrier epoch of a
 waiting split and a dead bit.
 
