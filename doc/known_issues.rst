@@ -54,7 +54,11 @@ Design weaknesses
   tool's layout estimate). The worst paths are the LSU write tracker, which
   scans 48 entries in one cycle, the operand latch into the first INT stage,
   and the divergence unit's resolution into the stop PC. The divergence unit
-  now takes the stop PC in a stage of its own, but synthesis was not rerun.
+  now takes the stop PC in a stage of its own. Synthesized alone (make
+  synth-unit UNIT=gsc_diverge) it shows -638 ps on the path report, on the
+  request pick into the select stage and the write stage into the context
+  PCs, both nets of 30 or more loads before any buffering, and positive slack
+  on the layout estimate. The whole core was not synthesized again.
 * A table event of the divergence unit takes four cycles before fetch can use
   the warp again, three more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves.
