@@ -604,7 +604,7 @@ module gsc_diverge_table
     end
   end
 
-  // Encode and write back; every event also scrubs its row
+  // Encode and write back, which also scrubs the row
   logic [RowWords*WordBits-1:0] w_data;
 
   assign w_data = (RowWords * WordBits)'(w_row_q);
