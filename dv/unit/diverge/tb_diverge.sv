@@ -3,6 +3,7 @@
 
 module tb_diverge;
   import gsc_pkg::*;
+  import gsc_diverge_pkg::*;
 
   localparam gsc_cfg_t TbCfg = '{
       num_slices: 2,
@@ -58,6 +59,7 @@ module tb_diverge;
   err_evt_t                   err;
   logic       [  MaxCtas-1:0] kill_req;
   br_res_t    [MaxSlices-1:0] br_res;
+  warp_vec_t                  event_busy;
 
   warp_vec_t                  gang_joined = '0;
   warp_vec_t                  gang_hold = '0;
@@ -98,6 +100,7 @@ module tb_diverge;
       .warp_blocked_o(warp_blocked),
       .err_o         (err),
       .kill_req_o    (kill_req),
+      .event_busy_o  (event_busy),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
@@ -108,7 +111,7 @@ module tb_diverge;
   int passed = 0;
   int failed = 0;
   int cycle = 0;
-  bit parity_expected = 1'b0;
+  bit ecc_expected = 1'b0;
   bit early_window = 1'b0;
 
   function automatic void check(bit ok, string what);
@@ -500,14 +503,10 @@ module tb_diverge;
     end
   endfunction
 
-  // Other splits that have been ready long enough for the unit to see them
-  function automatic int m_ready_others(int w, int except);
+  function automatic int m_ready_count(int w, int except);
     int n = 0;
     for (int i = 0; i < 16; i++) begin
-      if (i != except && msplit[w][i].valid && msplit[w][i].state == StateReady &&
-          msplit[w][i].since + 4 <= cycle) begin
-        n++;
-      end
+      if (i != except && msplit[w][i].valid && msplit[w][i].state == StateReady) n++;
     end
     return n;
   endfunction
@@ -551,8 +550,22 @@ module tb_diverge;
   bit dead[NumWarps];
   int bar_count[MaxCtas];
   int release_due[MaxCtas];
-  int rotate_warp = -1;
-  logic [7:0] rotate_mask;
+  int last_arrival[MaxCtas];
+  int early_releases = 0;
+  int waits_after_exit = 0;
+
+  // An exit that leaves only a split waiting at the barrier loads that split
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dut.load_s[s].valid && dut.load_s[s].waiting &&
+          (s == 0 ? dut.g_slice[0].g_table.u_table.w_q.kind :
+                    dut.g_slice[1].g_table.u_table.w_q.kind) == EventExit) begin
+        waits_after_exit++;
+      end
+    end
+  end
+  bit rotate_due[NumWarps];
+  logic [7:0] rotate_mask[NumWarps];
 
   function automatic warp_t warp_of(int w);
     return warp_id(slice_t'(w / NumSlots), slot_t'(w % NumSlots));
@@ -568,7 +581,9 @@ module tb_diverge;
 
   function automatic void barrier_check(int cta);
     if (bar_count[cta] > 0 && bar_count[cta] == live_threads(cta) && release_due[cta] < 0) begin
-      release_due[cta] = cycle + 3 + rand_below(4);
+      // An early release lands while the last arrival is still a queued table event
+      release_due[cta]  = cycle + 1 + rand_below(10);
+      last_arrival[cta] = cycle;
     end
   endfunction
 
@@ -620,6 +635,24 @@ module tb_diverge;
     if (candidates.size() == 0 || rand_below(8) == 0) return;
     w = candidates[rand_below(candidates.size())];
     c = ctx_u[warp_of(w)];
+    index = index_of(c.pc);
+
+    // Decode parks a split fetched at its stop PC without issuing anything.
+    // The model parked these lanes when their barrier completed.
+    if (c.stop_valid && c.pc == c.stop_pc) begin
+      i = m_find(w, c.mask[7:0]);
+      check(i < 0 || msplit[w][i].pc != index || msplit[w][i].link < 0 ||
+            mmerge[w][msplit[w][i].link].reconv != index, $sformatf(
+            "warp %0d split %b at its stop PC %h is not parked in the model", w, c.mask[7:0], c.pc));
+      rotate_due[w] = 1'b0;
+      adv.valid   = 1'b1;
+      adv.warp    = warp_of(w);
+      adv.split   = c.split;
+      adv.next_pc = c.pc;
+      adv.ctrl    = 1'b0;
+      return;
+    end
+
     i = m_find(w, c.mask[7:0]);
     check(i >= 0, $sformatf("warp %0d presents mask %b that the model lacks", w, c.mask[7:0]));
     if (i < 0) return;
@@ -637,20 +670,20 @@ module tb_diverge;
           mmerge[w][msplit[w][i].link].reconv)), $sformatf(
           "warp %0d split %b stop PC %h", w, c.mask[7:0], c.stop_pc));
     check(c.mask[31:8] == '0 && c.width == GangOne, "lone warp shows a gang mask");
-    index = index_of(c.pc);
-    kind  = prog_kind[index];
+
+    // After a uniform branch, another ready split goes first
+    if (rotate_due[w]) begin
+      check(c.mask[7:0] != rotate_mask[w], $sformatf(
+            "warp %0d did not rotate to its other ready split", w));
+      rotate_due[w] = 1'b0;
+    end
+
+    kind = prog_kind[index];
     for (int l = 0; l < 8; l++) begin
       if (c.mask[l]) trace[w*8+l].push_back(index);
     end
     if (index == final_exit) final_count[w]++;
 
-    if (kind == KindAlu && m_ready_others(
-            w, i
-        ) > 0 &&
-            !(msplit[w][i].link >= 0 && index + 1 == mmerge[w][msplit[w][i].link].reconv)) begin
-      rotate_warp = w;
-      rotate_mask = c.mask[7:0];
-    end
     adv.valid   = 1'b1;
     adv.warp    = warp_of(w);
     adv.split   = c.split;
@@ -722,7 +755,16 @@ module tb_diverge;
     check(i >= 0 && msplit[e.w][i].state == StateCtrl, "resolution for a split that does not wait");
     if (i < 0) return;
     case (kind)
-      KindBra: m_branch(e.w, i, e.taken, prog_target[e.pc], prog_reconv[e.pc]);
+      KindBra: begin
+        int others = m_ready_count(e.w, i);
+        int after;
+        m_branch(e.w, i, e.taken, prog_target[e.pc], prog_reconv[e.pc]);
+        after = m_find(e.w, e.mask);
+        if (others > 0 && after >= 0 && msplit[e.w][after].state == StateReady) begin
+          rotate_due[e.w]  = 1'b1;
+          rotate_mask[e.w] = e.mask;
+        end
+      end
       KindBar: begin
         msplit[e.w][i].state = StateBar;
         bar_count[mcta[e.w]] += $countones(e.mask);
@@ -742,8 +784,15 @@ module tb_diverge;
         // every live split of the CTA's warps waits at the barrier now
         for (int w = 0; w < NumWarps; w++) begin
           if (mused[w] && !dead[w] && mcta[w] == cta && mlive[w] != '0) begin
-            check(m_bar_lanes(w) == mlive[w] && warp_blocked[warp_of(w)], $sformatf(
+            check(m_bar_lanes(w) == mlive[w] &&
+                  (warp_blocked[warp_of(w)] || cycle < last_arrival[cta] + 8), $sformatf(
                   "warp %0d not blocked at a complete barrier", w));
+          end
+        end
+        for (int w = 0; w < NumWarps; w++) begin
+          if (mused[w] && !dead[w] && mcta[w] == cta && event_busy[warp_of(w)]) begin
+            early_releases++;
+            break;
           end
         end
         bar_release.valid = 1'b1;
@@ -778,6 +827,7 @@ module tb_diverge;
     bar_count[mcta[w]] -= $countones(waiting);
     m_clear(w);
     dead[w] = 1'b1;
+    rotate_due[w] = 1'b0;
     barrier_check(mcta[w]);
   endtask
 
@@ -905,13 +955,7 @@ module tb_diverge;
     end
     drive_idle();
     monitor_exits();
-    if (rotate_warp >= 0) begin
-      check(!ctx_u[warp_of(rotate_warp)].valid || ctx_u[warp_of(rotate_warp
-            )].mask[7:0] != rotate_mask, $sformatf(
-            "warp %0d did not rotate to its other ready split", rotate_warp));
-      rotate_warp = -1;
-    end
-    if (!parity_expected) check(!err.valid && kill_req == '0, "table parity error reported");
+    if (!ecc_expected) check(!err.valid && kill_req == '0, "table error reported");
   endtask
 
   // Run the current program on a set of warps until every thread has ended
@@ -926,9 +970,10 @@ module tb_diverge;
       halted[t] = 1'b0;
     end
     for (int w = 0; w < NumWarps; w++) begin
-      mused[w] = 1'b0;
-      dead[w]  = 1'b0;
-      mlive[w] = '0;
+      mused[w]      = 1'b0;
+      dead[w]       = 1'b0;
+      mlive[w]      = '0;
+      rotate_due[w] = 1'b0;
     end
     for (int cta = 0; cta < MaxCtas; cta++) begin
       bar_count[cta]   = 0;
@@ -1001,6 +1046,16 @@ module tb_diverge;
     end
   endtask
 
+  // Let every table event finish before the next look at the contexts
+  task automatic wait_idle();
+    int quiet = 0;
+    for (int k = 0; k < 30 && quiet < 3; k++) begin
+      quiet = (event_busy == '0) ? quiet + 1 : 0;
+      if (quiet < 3) tick();
+    end
+    check(quiet == 3, "table events still busy after 30 cycles");
+  endtask
+
   // A joined pair (slot 1 of slices 0 and 1) runs straight code with a
   // uniform branch: only the leader shows, with both members' lanes
   task automatic gang_phase();
@@ -1047,6 +1102,7 @@ module tb_diverge;
     foreach (expect_pc[k]) begin
       int kind = prog_kind[index_of(expect_pc[k])];
       tick();
+      wait_idle();
       c = ctx_u[leader];
       check(
           c.valid && c.pc == expect_pc[k] && c.width == GangTwo &&
@@ -1161,6 +1217,7 @@ module tb_diverge;
 
     // Joined at the branch, leader takes it and the member falls through
     c = ctx_u[leader];
+    wait_idle();
     check(ctx_is(leader, BasePc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not presented joined at entry"});
     split_adv(leader, c.split, BasePc + 8, 1'b1);
@@ -1168,6 +1225,7 @@ module tb_diverge;
     split_bra(4'b0011, c.split, BasePc, 3, 4, {member_live, 8'hff}, {8'h00, 8'hff});
     tick();
     tick();
+    wait_idle();
     check(ctx_is(leader, BasePc + 24, gmask_t'(8'hff), GangOne) && ctx_is(
           member, BasePc + 8, gmask_t'(member_live), GangOne), {
           tag, ": members not presented alone after a non-uniform branch"});
@@ -1176,10 +1234,12 @@ module tb_diverge;
     split_adv(leader, ctx_u[leader].split, join_pc, 1'b0);
     tick();
     tick();
+    wait_idle();
     check(!ctx_u[leader].valid == merge_en, {tag, ": leader parking at the re-join PC"});
     split_adv(member, ctx_u[member].split, BasePc + 16, 1'b0);
     tick();
     tick();
+    wait_idle();
     check(ctx_is(member, BasePc + 16, gmask_t'(member_live), GangOne), {
           tag, ": member stopped before the re-join PC"});
     split_adv(member, ctx_u[member].split, join_pc, 1'b0);
@@ -1187,6 +1247,7 @@ module tb_diverge;
     repeat (3) tick();
 
     if (!merge_en) begin
+      wait_idle();
       check(ctx_is(leader, join_pc, gmask_t'(8'hff), GangOne) && ctx_is(
             member, join_pc, gmask_t'(member_live), GangOne), {tag, ": members re-joined"});
       kill.valid = 1'b1;
@@ -1198,6 +1259,7 @@ module tb_diverge;
       gang_width  = '0;
       return;
     end
+    wait_idle();
     check(ctx_is(leader, join_pc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not re-joined at the re-join PC"});
 
@@ -1207,11 +1269,13 @@ module tb_diverge;
     split_bra(4'b0011, c.split, join_pc, 2, 2, {member_live, 8'hff}, {member_live, 8'hff});
     tick();
     tick();
+    wait_idle();
     check(!ctx_u[leader].valid, {tag, ": stale context shown while an advance is owed"});
     split_adv(leader, c.split, join_pc + 8, 1'b1);
     tick();
     early_window = 1'b0;
     tick();
+    wait_idle();
     check(ctx_is(leader, join_pc + 16, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not at the branch target after an early resolution"});
 
@@ -1236,51 +1300,326 @@ module tb_diverge;
     exits_expected.push_back('{w: SplitSlot, mask: 8'hff, halt: 1'b0});
     exits_expected.push_back('{w: NumSlots + SplitSlot, mask: member_live, halt: 1'b0});
     repeat (4) tick();
+    wait_idle();
     check(exits_expected.size() == 0, {tag, ": exit reports missing"});
     check(!warp_live[leader] && !warp_live[member], {tag, ": pair still live after its exit"});
     gang_joined = '0;
     gang_width  = '0;
   endtask
 
-  // A flipped bit in a stored split must be reported on its next read
-  task automatic parity_phase();
-    bit seen_err = 1'b0;
-    bit seen_kill = 1'b0;
+  // Flip stored bits of a warp's row through the RAM model's hook. Word 0 of
+  // the row holds split 0, whose mask sits at row bits 12 to 5.
+  localparam int EccWarp = 2;
+  localparam int EccCta = 9;
+
+  task automatic ecc_start();
     warp_init.valid = 1'b1;
-    warp_init.warp = warp_of(2);
-    warp_init.cta = 4'd9;
+    warp_init.warp = warp_of(EccWarp);
+    warp_init.cta = cta_t'(EccCta);
     warp_init.pc = BasePc;
     warp_init.live = 8'hff;
+    warp_init.gang = GangOne;
     warp_init.policy.merge_en = 1'b1;
     tick();
+    repeat (6) tick();
+    check(ctx_u[warp_of(EccWarp)].valid, "warp for the ECC test not presented");
+  endtask
+
+  // Advance over a control instruction and resolve it on the ordered path
+  task automatic ecc_resolve(op_e op, output bit seen_err, output err_evt_t seen,
+                             output logic [MaxCtas-1:0] seen_kill);
+    fetch_ctx_t c = ctx_u[warp_of(EccWarp)];
+    seen_err  = 1'b0;
+    seen      = '0;
+    seen_kill = '0;
+    adv.valid   = 1'b1;
+    adv.warp    = warp_of(EccWarp);
+    adv.split   = c.split;
+    adv.next_pc = c.pc + 8;
+    adv.ctrl    = 1'b1;
     tick();
-    check(ctx_u[warp_of(2)].valid, "warp for the parity test not presented");
-    dut.g_slice[0].g_slot[2].g_warp.u_warp.split_q[ctx_u[warp_of(2)].split].pc[7] ^= 1'b1;
-    parity_expected = 1'b1;
-    adv.valid = 1'b1;
-    adv.warp = warp_of(2);
-    adv.split = ctx_u[warp_of(2)].split;
-    adv.next_pc = ctx_u[warp_of(2)].pc + 8;
-    for (int k = 0; k < 4; k++) begin
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(EccWarp);
+    ord_grp   = 4'b0001;
+    lane_u[0].valid   = 1'b1;
+    lane_u[0].slot    = slot_t'(EccWarp);
+    lane_u[0].split   = c.split;
+    lane_u[0].cta     = cta_t'(EccCta);
+    lane_u[0].pc      = c.pc;
+    lane_u[0].mask    = 8'hff;
+    lane_u[0].dec.op  = op;
+    lane_u[0].dec.rb  = reg_t'(int'(CondAlways) << 4);
+    lane_u[0].dec.imm = {16'd2, 16'd3};
+    for (int k = 0; k < 10; k++) begin
       tick();
       if (err.valid) begin
         seen_err = 1'b1;
-        check(err.rec.cls == ErrTableParity && err.rec.warp == warp_of(2) && err.rec.cta == 4'd9,
-              "parity record names the wrong class, warp or CTA");
+        seen     = err;
       end
-      if (kill_req != '0) begin
-        seen_kill = 1'b1;
-        check(kill_req == 16'h0200, "parity kill request for the wrong CTA");
-      end
+      seen_kill |= kill_req;
     end
-    check(seen_err && seen_kill, "flipped split bit not reported");
+  endtask
+
+  task automatic ecc_phase();
+    bit              seen_err;
+    err_evt_t        seen;
+    logic [MaxCtas-1:0] seen_kill;
+
+    // One flipped bit is corrected, logged without the interrupt, and written back
+    ecc_expected = 1'b1;
+    ecc_start();
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    exits_expected.delete();
+    mcta[EccWarp] = EccCta;
+    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    check(seen_err && seen.rec.cls == ErrTableCorrected && !seen.irq &&
+          seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta) &&
+          seen.rec.addr == addr_t'(EccWarp), $sformatf(
+          "corrected table error: seen %0d class %0d irq %0d warp %h cta %0d", seen_err,
+          seen.rec.cls, seen.irq, seen.rec.warp, seen.rec.cta));
+    check(seen_kill == '0, "corrected table error killed a CTA");
+    check(ctx_u[warp_of(EccWarp)].valid && ctx_u[warp_of(EccWarp)].pc == BasePc + 16 &&
+          ctx_u[warp_of(EccWarp)].mask == gmask_t'(8'hff),
+          "warp not at the branch target with every lane after a corrected error");
+
+    // The scrubbed row reads clean on the next event
+    exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b0});
+    ecc_resolve(OpExit, seen_err, seen, seen_kill);
+    check(exits_expected.size() == 0, "exit report missing after the scrub");
+    check(!seen_err && seen_kill == '0, "table error reported again after the scrub");
+    check(!warp_live[warp_of(EccWarp)], "warp still live after its exit");
+    exits_expected.delete();
+
+    // Two flipped bits in one word kill the CTA and load no context
+    ecc_start();
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 9);
+    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    check(seen_err && seen.rec.cls == ErrTableParity && seen.irq &&
+          seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta), $sformatf(
+          "uncorrectable table error: seen %0d class %0d irq %0d", seen_err, seen.rec.cls, seen.irq));
+    check(seen_kill == 16'(1 << EccCta), "uncorrectable table error killed the wrong CTA");
+    check(!ctx_u[warp_of(EccWarp)].valid, "context loaded from an uncorrectable row");
     kill.valid = 1'b1;
-    kill.cta   = 4'd9;
+    kill.cta   = cta_t'(EccCta);
     tick();
     tick();
-    parity_expected = 1'b0;
+    check(!warp_live[warp_of(EccWarp)] && !event_busy[warp_of(EccWarp)], "killed warp still live");
+    ecc_expected = 1'b0;
     tick();
-    check(!warp_live[warp_of(2)], "killed warp still live");
+  endtask
+
+  // A kill or a halt lands while the warp's branch event is in the table
+  // pipeline: the event must load no context and write nothing
+  task automatic drop_phase(bit use_halt);
+    bit              seen_err;
+    err_evt_t        seen;
+    logic [MaxCtas-1:0] seen_kill;
+    string           tag = use_halt ? "halt with an event in flight" : "kill with an event in flight";
+    ecc_expected = 1'b0;
+    ecc_start();
+    exits_expected.delete();
+    exits_optional.delete();
+    mcta[EccWarp] = EccCta;
+    if (use_halt) exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b1});
+    fork
+      ecc_resolve(OpBra, seen_err, seen, seen_kill);
+      begin
+        repeat (2) @(posedge clk);
+        #2;
+        if (use_halt) begin
+          fault[0].valid = 1'b1;
+          fault[0].slot  = slot_t'(EccWarp);
+          fault[0].group = 4'b0001;
+          fault[0].cta   = cta_t'(EccCta);
+        end else begin
+          kill.valid = 1'b1;
+          kill.cta   = cta_t'(EccCta);
+        end
+      end
+    join
+    check(!ctx_u[warp_of(EccWarp)].valid && !event_busy[warp_of(EccWarp)], {
+          tag, ": context loaded or event still busy"});
+    check(!warp_live[warp_of(EccWarp)], {tag, ": warp still live"});
+    check(exits_expected.size() == 0, {tag, ": halt report missing"});
+    exits_expected.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Events of one warp back to back, on a table slice driven directly. The
+  // unit never sends them (a warp's context is invalid until its event ends),
+  // so this checks the bypass of the rows just written.
+  // ---------------------------------------------------------------------------
+
+  localparam int BypassSlot = 1;
+
+  resolve_t                  bt_res;
+  slot_vec_t                 bt_init;
+  slot_vec_t                 bt_park;
+  split_t    [MaxSlots-1:0]  bt_split;
+  pc_t       [MaxSlots-1:0]  bt_pc;
+  lmask_t    [MaxSlots-1:0]  bt_mask;
+  slot_vec_t                 bt_linked;
+  slot_vec_t                 bt_stop_valid;
+  pc_t       [MaxSlots-1:0]  bt_stop_pc;
+  lmask_t    [MaxSlots-1:0]  bt_live;
+  ctx_load_t                 bt_load;
+  slot_vec_t                 bt_busy;
+  table_err_t                bt_err;
+  int                        bt_bypasses = 0;
+  ctx_load_t                 bt_loads      [$];
+
+  gsc_diverge_table #(
+      .NumSlots(NumSlots)
+  ) u_bypass_table (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .res_i           (bt_res),
+      .init_req_i      (bt_init),
+      .park_req_i      (bt_park),
+      .rejoin_req_i    ('0),
+      .drop_i          ('0),
+      .ctx_split_i     (bt_split),
+      .ctx_pc_i        (bt_pc),
+      .ctx_mask_i      (bt_mask),
+      .ctx_linked_i    (bt_linked),
+      .ctx_stop_valid_i(bt_stop_valid),
+      .ctx_stop_pc_i   (bt_stop_pc),
+      .live_i          (bt_live),
+      .merge_en_i      ('1),
+      .epoch_i         ('0),
+      .dead_i          (~slot_vec_t'(1 << BypassSlot)),
+      .load_o          (bt_load),
+      .busy_o          (bt_busy),
+      .err_o           (bt_err)
+  );
+
+  always @(posedge clk) begin
+    if (u_bypass_table.m_q.valid && u_bypass_table.m_from_w_q) bt_bypasses++;
+    if (u_bypass_table.d_q.valid && (u_bypass_table.d_from_w || u_bypass_table.d_from_h1)) begin
+      bt_bypasses++;
+    end
+    if (bt_load.valid) bt_loads.push_back(bt_load);
+  end
+
+  // Running context of the slot, as the warp would hold it
+  task automatic bt_context(split_t split, pc_t pc, lmask_t mask, logic linked, pc_t stop_pc);
+    bt_split[BypassSlot]      = split;
+    bt_pc[BypassSlot]         = pc;
+    bt_mask[BypassSlot]       = mask;
+    bt_linked[BypassSlot]     = linked;
+    bt_stop_valid[BypassSlot] = linked;
+    bt_stop_pc[BypassSlot]    = stop_pc;
+  endtask
+
+  function automatic resolve_t bt_resolve(event_e kind, lmask_t taken, lmask_t lanes, pc_t target,
+                                          pc_t fall, pc_t reconv);
+    resolve_t r;
+    r        = '0;
+    r.valid  = 1'b1;
+    r.kind   = kind;
+    r.slot   = slot_t'(BypassSlot);
+    r.taken  = taken;
+    r.lanes  = lanes;
+    r.target = target;
+    r.fall   = fall;
+    r.reconv = reconv;
+    return r;
+  endfunction
+
+  // Loads arrive in event order, one per event
+  task automatic bt_expect(string what, logic ready, pc_t pc, lmask_t mask, logic stop_valid,
+                           pc_t stop_pc);
+    ctx_load_t load;
+    for (int k = 0; k < 8 && bt_loads.size() == 0; k++) begin
+      @(posedge clk);
+      #1;
+      bt_res  = '0;
+      bt_init = '0;
+      bt_park = '0;
+    end
+    check(bt_loads.size() > 0, {"back to back, no load after ", what});
+    if (bt_loads.size() == 0) return;
+    load = bt_loads.pop_front();
+    check(load.ready == ready && (!ready || (load.pc == pc && load.mask == mask &&
+          load.stop_valid == stop_valid && (!stop_valid || load.stop_pc == stop_pc))), $sformatf(
+          "back to back, %s: ready %0d pc %h mask %b stop %0d %h", what, load.ready, load.pc,
+          load.mask, load.stop_valid, load.stop_pc));
+  endtask
+
+  task automatic bt_step();
+    @(posedge clk);
+    #1;
+    bt_res  = '0;
+    bt_init = '0;
+    bt_park = '0;
+  endtask
+
+  localparam pc_t BtEntry = 32'h0000_2000;
+  localparam pc_t BtTarget = 32'h0000_2040;
+  localparam pc_t BtFall = 32'h0000_2008;
+  localparam pc_t BtReconv = 32'h0000_2080;
+  localparam pc_t BtLoop = 32'h0000_2100;
+
+  task automatic bypass_phase();
+    bt_res        = '0;
+    bt_init       = '0;
+    bt_park       = '0;
+    bt_split      = '0;
+    bt_pc         = '0;
+    bt_mask       = '0;
+    bt_linked     = '0;
+    bt_stop_valid = '0;
+    bt_stop_pc    = '0;
+    bt_live       = '0;
+
+    // Initialization
+    bt_live[BypassSlot] = 8'hff;
+    bt_context('0, BtEntry, 8'hff, 1'b0, '0);
+    bt_init[BypassSlot] = 1'b1;
+    repeat (8) bt_step();
+    bt_expect("initialization", 1'b1, BtEntry, 8'hff, 1'b0, '0);
+
+    // Cycle 0: a divergent branch. Split 0 keeps the taken side and the
+    // fall side takes free split 1.
+    bt_res = bt_resolve(EventBranch, 8'h0f, '0, BtTarget, BtFall, BtReconv);
+    bt_step();
+
+    // Cycle 1: the taken side exits (bypass from the write stage)
+    bt_res = bt_resolve(EventExit, '0, 8'h0f, '0, '0, '0);
+    bt_context(3'd0, BtTarget, 8'h0f, 1'b1, BtReconv);
+    bt_step();
+
+    // Cycle 3: the fall side parks at the merge PC (from the row written a cycle before)
+    bt_context(3'd1, BtReconv, 8'hf0, 1'b1, BtReconv);
+    bt_park[BypassSlot] = 1'b1;
+    bt_step();
+    bt_step();
+    bt_live[BypassSlot] = 8'hf0;
+    bt_step();
+
+    // Cycle 6: a uniform branch (from the row written two cycles before)
+    bt_res = bt_resolve(EventBranch, 8'hff, '0, BtLoop, BtReconv + 8, BtLoop);
+    bt_context(3'd1, BtReconv, 8'hf0, 1'b0, '0);
+    bt_step();
+    repeat (8) bt_step();
+
+    // Far apart, the row read from the RAM agrees
+    bt_res = bt_resolve(EventExit, '0, 8'hf0, '0, '0, '0);
+    bt_context(3'd1, BtLoop, 8'hf0, 1'b0, '0);
+    bt_step();
+    bt_step();
+    bt_live[BypassSlot] = 8'h00;
+    repeat (6) bt_step();
+
+    bt_expect("the divergent branch", 1'b1, BtFall, 8'hf0, 1'b1, BtReconv);
+    bt_expect("the exit", 1'b1, BtFall, 8'hf0, 1'b1, BtReconv);
+    bt_expect("the park", 1'b1, BtReconv, 8'hf0, 1'b0, '0);
+    bt_expect("the uniform branch", 1'b1, BtLoop, 8'hf0, 1'b0, '0);
+    bt_expect("the last exit", 1'b0, '0, '0, 1'b0, '0);
+    check(bt_loads.size() == 0, "back to back, more loads than events");
+    check(bt_bypasses == 3, $sformatf("back to back events took the bypass %0d times", bt_bypasses));
+    check(!bt_err.valid, "back to back events read a bad row");
   endtask
 
   initial begin
@@ -1334,7 +1673,10 @@ module tb_diverge;
     gang_phase();
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
-    parity_phase();
+    ecc_phase();
+    drop_phase(1'b0);
+    drop_phase(1'b1);
+    bypass_phase();
 
     // random programs, random warps and policy
     for (int iter = 0; iter < 300; iter++) begin
@@ -1360,6 +1702,10 @@ module tb_diverge;
                 5 + rand_below(60), kill_cta, 5 + rand_below(80));
     end
 
+    check(waits_after_exit > 0, "no exit left a split waiting at the barrier as the context");
+    $display("exits that left a waiting split as the context: %0d", waits_after_exit);
+    check(early_releases > 0, "no barrier release landed while an arrival event was in flight");
+    $display("barrier releases with an arrival event in flight: %0d", early_releases);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
