@@ -61,12 +61,8 @@ module gsc_core
   logic l1_inv_done;
   logic inv_done;
   kill_t kill;
-  cta_vec_t cta_dead;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Slot presence for the CTA unit's drain, which does not take it yet
   slot_vec_t [MaxSlices-1:0] coll_busy_slots;
   slot_vec_t [MaxSlices-1:0] rf_busy_slots;
-  /* verilator lint_on UNUSEDSIGNAL */
   kill_t bar_release;
   bar_arrive_t bar_arrive;
   logic [MaxCtas-1:0] kill_req;
@@ -88,11 +84,6 @@ module gsc_core
   warp_vec_t warp_busy;
   warp_vec_t warp_live;
   warp_vec_t warp_blocked;
-  // Table events still queued or in flight per warp, for the CTA unit's drain.
-  // Not read yet, because gsc_cta takes it in a later change.
-  /* verilator lint_off UNUSEDSIGNAL */
-  warp_vec_t diverge_event_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   warp_vec_t mem_pass;
   fault_t [1:0] fault;
   exit_evt_t [MaxSlices-1:0] exit_evt;
@@ -139,10 +130,7 @@ module gsc_core
   wb_t [MaxSlices-1:0] lsu_wb;
   logic [MaxSlices-1:0] lsu_wb_ready;
   logic [MaxSlices-1:0] coll_busy;
-  // Slot presence of the pipes, for the CTA drain; gsc_cta does not read it yet
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_vec_t [MaxSlices-1:0] exec_busy_slots;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [MaxCtas-1:0] lsu_cta_busy;
   logic lsu_idle;
 
@@ -193,7 +181,8 @@ module gsc_core
       .rst_no(core_rst_n)
   );
 
-  assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0);
+  assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0) & (slot_busy == '0)
+      & (event_busy == '0);
 
   // ---------------------------------------------------------------------------
   // CTA dispatch and barriers
@@ -201,17 +190,6 @@ module gsc_core
 
   assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
       | coll_kill_req[2] | coll_kill_req[3];
-  // Dead CTA slots, from the kill until the slot is placed again. This stands
-  // in for the dead vector of the CTA unit until that unit drives it.
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      cta_dead <= '0;
-    end else begin
-      if (warp_init.valid) cta_dead[warp_init.cta] <= 1'b0;
-      if (kill.valid) cta_dead[kill.cta] <= 1'b1;
-    end
-  end
-
   // Each cache may answer at its own time; hold each answer until the
   // request drops
   logic icache_inv_seen;
@@ -232,10 +210,15 @@ module gsc_core
 
   assign inv_done   = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
 
-  // Stand-ins for the drain: decode's warp busy until the slices report
-  // presence, and no divergence events until gsc_diverge reports them
-  assign slot_busy  = warp_busy;
-  assign event_busy = '0;
+  // Slot presence of the collectors, pipes and write queues of every slice.
+  // Each source is registered in its unit, and a hand-off between two units
+  // leaves at most one cycle uncovered, which gsc_cta's two-sample rule spans.
+  always_comb begin
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      slot_busy[slice*MaxSlots+:MaxSlots] = coll_busy_slots[slice] | rf_busy_slots[slice]
+          | exec_busy_slots[slice];
+    end
+  end
 
   gsc_cta #(
       .Cfg(Cfg)
@@ -360,7 +343,7 @@ module gsc_core
       .warp_blocked_o(warp_blocked),
       .err_o         (err[2]),
       .kill_req_o    (diverge_kill_req),
-      .event_busy_o  (diverge_event_busy),
+      .event_busy_o  (event_busy),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
