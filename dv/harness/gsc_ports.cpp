@@ -200,6 +200,7 @@ RegWrite decode_reg_write(const uint32_t* in) {
   RegWrite write;
   write.valid = reader.take(1);
   write.slot = reader.take(5);
+  write.cta = reader.take(4);
   write.rd = reader.take(6);
   write.mask = reader.take(8);
   // lanes_t is [Lanes-1:0][31:0], so lane 0 sits in the low word
@@ -223,6 +224,7 @@ WarpInit decode_warp_init(const uint32_t* in) {
   init.row_count = reader.take(5);
   init.tid_base = reader.take(10);
   init.gang = reader.take(2);
+  init.members = reader.take(4);
   init.policy = reader.take(3);
   check_end(reader.remaining(), "warp_init_t");
   return init;

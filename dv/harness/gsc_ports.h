@@ -23,8 +23,8 @@ constexpr unsigned kAxRspBits = 280;
 constexpr unsigned kApbReqBits = 47;
 constexpr unsigned kApbRspBits = 34;
 constexpr unsigned kIssueBits = 125;
-constexpr unsigned kWbBits = 277;
-constexpr unsigned kWarpInitBits = 80;
+constexpr unsigned kWbBits = 281;
+constexpr unsigned kWarpInitBits = 84;
 constexpr unsigned kCtaInfoBits = 103;
 
 struct DescBits {
@@ -97,7 +97,7 @@ struct Issue {
 
 struct RegWrite {
   bool valid = false;
-  unsigned slot = 0, rd = 0, mask = 0;
+  unsigned slot = 0, cta = 0, rd = 0, mask = 0;
   std::array<uint32_t, kLanes> data{};
   bool sb_clear = false;
 };
@@ -106,7 +106,7 @@ struct WarpInit {
   bool valid = false;
   unsigned warp = 0, cta = 0;
   uint32_t pc = 0;
-  unsigned live = 0, row_base = 0, row_count = 0, tid_base = 0, gang = 0, policy = 0;
+  unsigned live = 0, row_base = 0, row_count = 0, tid_base = 0, gang = 0, members = 0, policy = 0;
 };
 
 struct CtaInfo {
