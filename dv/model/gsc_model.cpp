@@ -40,6 +40,8 @@ constexpr uint64_t kStepLimit = 20000000;
 
 // err_class_e
 enum ErrClass : uint8_t {
+  kErrRfUncorrected = 2,
+  kErrSmemUncorrected = 4,
   kErrAxiRead = 8,
   kErrAxiWrite = 9,
   kErrAxiFill = 10,
@@ -141,23 +143,34 @@ bool valid_instr(const Instr& in) {
   return true;
 }
 
-// Highest register an instruction reads or writes, 0 when it names none
-unsigned highest_register(const Instr& in) {
+// Register operands an instruction writes and reads (rb also as store data)
+struct Uses {
+  bool writes, a, b, c;
+};
+
+Uses uses_of(const Instr& in) {
   unsigned op = in.opcode;
-  bool writes = (op >= kAdd && op <= kS2r) || (op >= kFfma && op <= kHmul2) ||
-                (op >= kRcp && op <= kLg2) || op == kLdg || op == kLds ||
-                (op >= kShflIdx && op <= kShflXor);
-  bool reads_a = (op >= kAdd && op <= kAvg) || (op >= kFfma && op <= kHmul2) ||
-                 (op >= kRcp && op <= kShflXor) || (op == kBra && (in.rb >> 4) != 0);
+  Uses use;
+  use.writes = (op >= kAdd && op <= kS2r) || (op >= kFfma && op <= kHmul2) ||
+               (op >= kRcp && op <= kLg2) || op == kLdg || op == kLds ||
+               (op >= kShflIdx && op <= kShflXor);
+  use.a = (op >= kAdd && op <= kAvg) || (op >= kFfma && op <= kHmul2) ||
+          (op >= kRcp && op <= kShflXor) || (op == kBra && (in.rb >> 4) != 0);
   bool reads_b = !in.imm_b && ((op >= kAdd && op <= kAvg) || (op >= kFfma && op <= kFsetle) ||
                                (op >= kHfma2 && op <= kHmul2) || (op >= kShflIdx && op <= kShflXor));
-  bool stores = op == kStg || op == kSts;
-  bool reads_c = op == kSel || op == kSad || op == kFfma || op == kHfma2;
+  use.b = reads_b || op == kStg || op == kSts;
+  use.c = op == kSel || op == kSad || op == kFfma || op == kHfma2;
+  return use;
+}
+
+// Highest register an instruction reads or writes, 0 when it names none
+unsigned highest_register(const Instr& in) {
+  Uses use = uses_of(in);
   unsigned highest = 0;
-  if (writes) highest = std::max(highest, in.rd);
-  if (reads_a) highest = std::max(highest, in.ra);
-  if (reads_b || stores) highest = std::max(highest, in.rb);
-  if (reads_c) highest = std::max(highest, in.rc);
+  if (use.writes) highest = std::max(highest, in.rd);
+  if (use.a) highest = std::max(highest, in.ra);
+  if (use.b) highest = std::max(highest, in.rb);
+  if (use.c) highest = std::max(highest, in.rc);
   return highest;
 }
 
@@ -271,6 +284,7 @@ struct Gang {
 
 struct Thread {
   std::array<uint32_t, kRegs> regs{};
+  uint64_t poisoned = 0;  // registers holding a double-bit error
   uint64_t retired = 0;
   bool exited = false, halted = false;
 };
@@ -289,9 +303,12 @@ struct Lane {
 class CtaRun {
  public:
   CtaRun(const ModelConfig& config, Memory& memory, const std::vector<ErrorRegion>& regions,
-         const CtaDesc& desc, std::string& diagnostic)
+         const std::vector<Poison>& poisons, const CtaDesc& desc, std::string& diagnostic)
       : config_(config), memory_(memory), regions_(regions), desc_(desc),
-        diagnostic_(diagnostic) {}
+        diagnostic_(diagnostic) {
+    for (const Poison& poison : poisons)
+      if (poison.cta_id == desc.cta_id) poisons_.push_back(poison);
+  }
 
   CtaResult run();
 
@@ -306,10 +323,14 @@ class CtaRun {
   std::vector<Warp> warps_;
   std::vector<Gang> gangs_;
   std::vector<uint32_t> shared_;
+  std::vector<uint8_t> shared_bad_;
+  std::vector<Poison> poisons_;
+  std::vector<bool> armed_;
   uint64_t next_split_id_ = 1;
   uint64_t steps_ = 0;
   bool faulted_ = false;
   bool aborted_ = false;
+  bool killed_ = false;
   bool has_error_ = false;
   ErrorRecord first_error_{};
 
@@ -333,6 +354,8 @@ class CtaRun {
   void check_gang(int gang);
   void check_barrier();
   const ErrorRegion* region_hit(uint32_t addr, int kind) const;
+  bool consume_poison(const Instr& in, const std::vector<Lane>& lanes, uint32_t pc);
+  void arm_poison(const std::vector<Lane>& lanes, uint32_t pc);
   bool run_group(int gang, unsigned warp, uint64_t split_id);
 };
 
@@ -354,6 +377,10 @@ void CtaRun::setup() {
   unsigned warp_count = (desc_.threads + kLanes - 1) / kLanes;
   threads_.assign(desc_.threads, Thread{});
   shared_.assign((desc_.smem_bytes + 3) / 4, 0);
+  shared_bad_.assign(shared_.size(), 0);
+  armed_.assign(poisons_.size(), false);
+  for (const Poison& poison : poisons_)
+    if (poison.shared && poison.smem_addr / 4 < shared_bad_.size()) shared_bad_[poison.smem_addr / 4] = 1;
   warps_.resize(warp_count);
   bool ganged = desc_.gang_size > 1;
   for (unsigned w = 0; w < warp_count; w++) {
@@ -395,6 +422,39 @@ const ErrorRegion* CtaRun::region_hit(uint32_t addr, int kind) const {
       return &region;
   }
   return nullptr;
+}
+
+// A consumed lane with a double-bit error: the instruction has issued, writes
+// nothing and leaves its destination pending, so the CTA is killed here
+bool CtaRun::consume_poison(const Instr& in, const std::vector<Lane>& lanes, uint32_t pc) {
+  Uses use = uses_of(in);
+  uint64_t consumed = 0;
+  if (use.a) consumed |= uint64_t{1} << in.ra;
+  if (use.b) consumed |= uint64_t{1} << in.rb;
+  if (use.c) consumed |= uint64_t{1} << in.rc;
+  bool found = false;
+  unsigned thread = 0;
+  for (const Lane& lane : lanes) {
+    if (!(threads_[lane.thread].poisoned & consumed)) continue;
+    if (!found || lane.thread < thread) thread = lane.thread;
+    found = true;
+  }
+  if (!found) return false;
+  record(kErrRfUncorrected, thread, pc, 0, 0);
+  killed_ = true;
+  return true;
+}
+
+void CtaRun::arm_poison(const std::vector<Lane>& lanes, uint32_t pc) {
+  for (size_t p = 0; p < poisons_.size(); p++) {
+    const Poison& poison = poisons_[p];
+    if (poison.shared || armed_[p] || poison.after_pc != pc) continue;
+    for (const Lane& lane : lanes) {
+      if (lane.thread != poison.thread) continue;
+      threads_[lane.thread].poisoned |= uint64_t{1} << poison.reg;
+      armed_[p] = true;
+    }
+  }
 }
 
 void CtaRun::record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp) {
@@ -616,6 +676,7 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
   }
 
   for (const Lane& lane : lanes) threads_[lane.thread].retired++;
+  if (consume_poison(in, lanes, pc)) return;
 
   // Operands
   size_t count = lanes.size();
@@ -627,7 +688,10 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
     c[i] = regs[in.rc];
   }
   auto write_rd = [&]() {
-    for (size_t i = 0; i < count; i++) threads_[lanes[i].thread].regs[in.rd] = result[i];
+    for (size_t i = 0; i < count; i++) {
+      threads_[lanes[i].thread].regs[in.rd] = result[i];
+      threads_[lanes[i].thread].poisoned &= ~(uint64_t{1} << in.rd);
+    }
   };
 
   switch (in.opcode) {
@@ -674,9 +738,17 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
 
       if (shared) {
         if (store) {
-          for (size_t i = 0; i < count; i++)
+          for (size_t i = 0; i < count; i++) {
             shared_[addr[i] / 4] = threads_[lanes[i].thread].regs[in.rb];
+            shared_bad_[addr[i] / 4] = 0;
+          }
         } else {
+          for (size_t i = 0; i < count; i++) {
+            if (!shared_bad_[addr[i] / 4]) continue;
+            record(kErrSmemUncorrected, lanes[i].thread, pc, addr[i], 0);
+            killed_ = true;
+            return;
+          }
           for (size_t i = 0; i < count; i++) result[i] = shared_[addr[i] / 4];
           write_rd();
         }
@@ -769,13 +841,14 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
       break;
   }
 
+  arm_poison(lanes, pc);
   advance(parts, pc + 8);
 }
 
 // Issue group runner
 bool CtaRun::run_group(int g, unsigned w, uint64_t split_id) {
   bool progressed = false;
-  for (int n = 0; n < 64 && !aborted_; n++) {
+  for (int n = 0; n < 64 && !aborted_ && !killed_; n++) {
     std::vector<Part> parts;
     if (g >= 0 && gangs_[g].joined) {
       for (unsigned member : gangs_[g].members) {
@@ -811,8 +884,7 @@ CtaResult CtaRun::run() {
   }
   setup();
 
-  bool killed = false;
-  while (!aborted_) {
+  while (!aborted_ && !killed_) {
     if (steps_ > kStepLimit) {
       diagnostic_ = "step limit reached";
       aborted_ = true;
@@ -828,6 +900,7 @@ CtaResult CtaRun::run() {
       for (const Split& split : warps_[w].splits) ids.push_back(split.id);
       for (uint64_t id : ids) progressed |= run_group(g, w, id);
     }
+    if (killed_) break;
     if (progressed) continue;
 
     bool live = false;
@@ -847,13 +920,13 @@ CtaResult CtaRun::run() {
           break;
         }
     record(kErrBarrier, waiting_thread, barrier_pc, 0, 0);
-    killed = true;
+    killed_ = true;
     break;
   }
 
   if (aborted_)
     result.status = Status::Aborted;
-  else if (killed)
+  else if (killed_)
     result.status = Status::Killed;
   else if (faulted_)
     result.status = Status::Fault;
@@ -875,10 +948,12 @@ Memory& Model::memory() { return memory_; }
 
 void Model::add_error_region(const ErrorRegion& region) { regions_.push_back(region); }
 
+void Model::add_poison(const Poison& poison) { poisons_.push_back(poison); }
+
 CtaResult Model::run_cta(const CtaDesc& desc) {
   fp::set_host_mode();
   diagnostic_.clear();
-  CtaRun run(config_, memory_, regions_, desc, diagnostic_);
+  CtaRun run(config_, memory_, regions_, poisons_, desc, diagnostic_);
   return run.run();
 }
 

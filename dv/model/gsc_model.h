@@ -53,6 +53,19 @@ class Memory {
   std::map<uint32_t, uint32_t> words_;
 };
 
+// A double-bit error planted in one CTA. A register error sits in one
+// thread's lane from the moment that thread retires after_pc until the
+// register is written again. A shared error sits in one word from placement
+// until a store writes the word.
+struct Poison {
+  uint32_t cta_id;
+  bool shared;
+  uint32_t thread;
+  unsigned reg;
+  uint32_t after_pc;
+  uint32_t smem_addr;
+};
+
 struct ErrorRegion {
   uint32_t base, size;
   uint8_t resp;
@@ -64,6 +77,7 @@ class Model {
   explicit Model(const ModelConfig& config);
   Memory& memory();
   void add_error_region(const ErrorRegion& region);
+  void add_poison(const Poison& poison);
   CtaResult run_cta(const CtaDesc& desc);
 
   // Why the last run ended Aborted (a register past the count or the step limit)
@@ -73,6 +87,7 @@ class Model {
   ModelConfig config_;
   Memory memory_;
   std::vector<ErrorRegion> regions_;
+  std::vector<Poison> poisons_;
   std::string diagnostic_;
 };
 

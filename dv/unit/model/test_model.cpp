@@ -683,6 +683,48 @@ void test_faults() {
          "shared address at the allocation size faults");
 }
 
+// Planted double-bit errors: the consumer retires, writes nothing and kills the CTA
+void test_poison() {
+  const char* source =
+      "    s2r r1, tid\n    movi r5, 2\n    movi r6, 7\n    add r7, r6, r1\n"
+      "    add r8, r5, r1\n    movi r9, 1\n    exit\n";
+  Kernel reg;
+  reg.model.add_poison(gsc::Poison{3, false, 10, 5, kCode + 8, 0});
+  run(reg, source, desc(16, 2));
+  const gsc::CtaResult& r = reg.result;
+  expect(r.status == gsc::Status::Killed && r.has_error && r.first_error.cls == 2 && r.first_error.thread == 10 &&
+             r.first_error.pc == kCode + 32,
+         "poisoned source kills at its consumer");
+  expect(r.retired[10] == 5 && r.regs[10][8] == 0 && r.regs[10][7] == 17, "consumer retires and writes nothing");
+
+  Kernel rewritten;
+  rewritten.model.add_poison(gsc::Poison{3, false, 2, 6, kCode + 8, 0});
+  run(rewritten, source, desc(8));
+  expect(rewritten.result.status == gsc::Status::Ok, "a write before the poison lands leaves no error");
+
+  Kernel other_cta;
+  other_cta.model.add_poison(gsc::Poison{4, false, 0, 5, kCode + 8, 0});
+  run(other_cta, source, desc(8));
+  expect(other_cta.result.status == gsc::Status::Ok, "poison of another CTA is ignored");
+
+  Kernel shared;
+  shared.model.add_poison(gsc::Poison{3, true, 0, 0, 0, 0x24});
+  run(shared,
+      "    s2r r1, tid\n    shl r2, r1, 2\n    sts [r2], r1\n    lds r3, [r2]\n"
+      "    lds r4, [r2 + 0x20]\n    exit\n",
+      desc(8, 1, 64));
+  const gsc::CtaResult& m = shared.result;
+  expect(m.status == gsc::Status::Killed && m.first_error.cls == 4 && m.first_error.thread == 1 &&
+             m.first_error.pc == kCode + 32 && m.first_error.addr == 0x24,
+         "poisoned shared word kills the load that reads it");
+
+  Kernel stored;
+  stored.model.add_poison(gsc::Poison{3, true, 0, 0, 0, 0x4});
+  run(stored, "    s2r r1, tid\n    shl r2, r1, 2\n    sts [r2], r1\n    lds r3, [r2]\n    exit\n",
+      desc(8, 1, 64));
+  expect(stored.result.status == gsc::Status::Ok, "a store clears the poisoned shared word");
+}
+
 void test_launch() {
   struct Case {
     uint32_t threads, regs, gang, smem, slices;
@@ -720,6 +762,7 @@ void test_model() {
   test_gang_leave();
   test_barrier();
   test_faults();
+  test_poison();
   test_launch();
   test_memory();
   test_sfu();
