@@ -71,6 +71,7 @@ void AxiL2::accept_read(const AxiAx& ax, uint64_t cycle) {
   if (config_.trace) std::printf("%8llu AR id %u addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.id, ax.addr);
   Read read;
   read.ax = ax;
+  read.epoch = epoch_;
   read.fetch = ax.id >= kFillIdBase;
   read.resp = pick_resp(ax.addr, false, read.fetch);
   latency_roll(cycle, read.due);
@@ -93,6 +94,7 @@ void AxiL2::accept_write(const AxiAx& ax, uint64_t cycle) {
   if (config_.trace) std::printf("%8llu AW addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.addr);
   Write write;
   write.ax = ax;
+  write.epoch = epoch_;
   writes_.push_back(write);
   stats_.writes++;
   stats_.max_writes_outstanding = std::max(stats_.max_writes_outstanding, writes_outstanding());
@@ -117,6 +119,7 @@ void AxiL2::absorb_beats(uint64_t cycle) {
           unsigned strobes = (beat.strb >> (4 * word)) & 0xfu;
           if (!strobes) continue;
           uint32_t addr = base + 4 * word;
+          if (forbidden_.count(addr)) error(cycle, "store to " + hex(addr) + ", which must never reach the L2");
           uint32_t value = read32(addr);
           for (unsigned byte = 0; byte < 4; byte++)
             if (strobes & (1u << byte))
@@ -153,6 +156,8 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   if (req.aw_valid && driven_.aw_ready) accept_write(req.aw, cycle);
   if (req.w_valid && driven_.w_ready) {
     early_beats_.push_back({req.w_data, req.w_strb, req.w_last});
+    if (!stats_.write_beats) stats_.first_write_beat = cycle;
+    stats_.last_write_beat = cycle;
     stats_.write_beats++;
   }
   absorb_beats(cycle);
@@ -194,6 +199,9 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
     }
     if (active_read_ >= 0 && percent(config_.r_valid_pct)) {
       const Read& read = reads_[static_cast<size_t>(active_read_)];
+      if (read.epoch != epoch_ && read.beats_sent == 0)
+        error(cycle, "read ID " + std::to_string(read.ax.id) + " of " + hex(read.ax.addr) +
+                         " from before the local reset answered after it");
       uint32_t base = read.ax.addr + read.beats_sent * kBeatBytes;
       next.r_valid = true;
       next.r_id = read.ax.id;
@@ -207,6 +215,8 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   // Write responses leave in order
   if (!next.b_valid && !writes_.empty() && writes_.front().complete && writes_.front().due <= cycle &&
       percent(config_.b_valid_pct)) {
+    if (writes_.front().epoch != epoch_)
+      error(cycle, "write to " + hex(writes_.front().ax.addr) + " from before the local reset answered after it");
     next.b_valid = true;
     next.b_id = writes_.front().ax.id;
     next.b_resp = writes_.front().resp;
@@ -224,6 +234,13 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   have_last_ = true;
   driven_ = next;
   return next;
+}
+
+void AxiL2::new_epoch(uint64_t cycle) {
+  if (!reads_.empty() || !writes_.empty() || !early_beats_.empty())
+    error(cycle, std::to_string(reads_.size()) + " reads, " + std::to_string(writes_.size()) + " writes and " +
+                     std::to_string(early_beats_.size()) + " W beats left open at the local reset");
+  epoch_++;
 }
 
 void AxiL2::reset() {

@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -36,6 +37,7 @@ struct L2Stats {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0, error_responses = 0;
   unsigned max_reads_outstanding = 0;
   unsigned max_writes_outstanding = 0;
+  uint64_t first_write_beat = 0, last_write_beat = 0;  // cycles of the first and last W transfer
 };
 
 class AxiL2 {
@@ -52,7 +54,17 @@ class AxiL2 {
   void clear_memory() {
     memory_.clear();
     regions_.clear();
+    forbidden_.clear();
   }
+
+  // A word that no W beat may carry a strobe for
+  void forbid_write(uint32_t addr) { forbidden_.insert(addr & ~3u); }
+
+  // Starts a new epoch of traffic, as when the core behind the link is reset
+  // alone. Every transaction still open is an orphan, and none of them may
+  // be answered later.
+  void new_epoch(uint64_t cycle);
+  unsigned epoch() const { return epoch_; }
 
   // Takes the request sampled before a clock edge and returns the response
   // driven after it
@@ -69,6 +81,7 @@ class AxiL2 {
  private:
   struct Read {
     AxiAx ax;
+    unsigned epoch;
     uint64_t due;
     unsigned resp;
     unsigned beats_sent = 0;
@@ -76,6 +89,7 @@ class AxiL2 {
   };
   struct Write {
     AxiAx ax;
+    unsigned epoch;
     unsigned beats = 0;
     bool complete = false;
     unsigned resp = 0;
@@ -101,6 +115,8 @@ class AxiL2 {
   std::mt19937_64 rng_;
   std::map<uint32_t, uint32_t> memory_;
   std::vector<L2ErrorRegion> regions_;
+  std::set<uint32_t> forbidden_;
+  unsigned epoch_ = 0;
   std::vector<std::string> errors_;
 
   std::vector<Read> reads_;       // accepted, data not yet fully accepted

@@ -4,10 +4,19 @@
 
 #include <stdexcept>
 
+extern "C" int gsc_tb_gang_flip(int entry, int bit_index);
+
 namespace gsc {
 
 namespace {
 Bench* g_bench = nullptr;
+svScope g_tb_scope = nullptr;
+}
+
+bool Bench::gang_table_flip(unsigned entry, unsigned bit) {
+  if (!g_tb_scope) return false;
+  svSetScope(g_tb_scope);
+  return gsc_tb_gang_flip(static_cast<int>(entry), static_cast<int>(bit)) != 0;
 }
 
 Bench* current_bench() { return g_bench; }
@@ -128,7 +137,9 @@ void Bench::on_issue(unsigned slice, const uint32_t* issue) {
 
 void Bench::on_write(unsigned slice, unsigned bank, const uint32_t* write) {
   if (in_reset_) return;
-  monitor.reg_write(slice, bank, decode_reg_write(write), cycle_);
+  RegWrite decoded = decode_reg_write(write);
+  monitor.reg_write(slice, bank, decoded, cycle_);
+  if (write_hook) write_hook(slice, decoded, cycle_);
 }
 
 void Bench::on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t* done_bits,
@@ -136,11 +147,14 @@ void Bench::on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t*
                     uint32_t* desc_bits, bool* done_ready, uint32_t* axi_rsp_bits, uint32_t* apb_req_bits) {
   cycle_++;
   irq_ = irq;
+  if (rst_n && irq && !irq_seen_) irq_rise_ = cycle_;
   if (rst_n && irq) irq_seen_ = true;
   Done done = decode_done(done_bits);
   AxiReq axi_req = decode_axi_req(axi_req_bits);
   ApbRsp apb_rsp = decode_apb_rsp(apb_rsp_bits);
   AxiRsp axi_rsp;
+  ports_ = PortSample{rst_n,          cta_ready,        cta_valid_,      done_valid,     axi_req.ar_valid,
+                      axi_req.aw_valid, axi_req.w_valid, axi_req.r_ready, axi_req.b_ready};
 
   if (!rst_n) {
     if (!in_reset_) {
@@ -157,12 +171,23 @@ void Bench::on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t*
       if (cta_ready) error("cta_ready_o high during reset");
       if (done_valid) error("done_valid_o high during reset");
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) error("AXI valid driven during reset");
+      if (strict_reset_ports && (axi_req.r_ready || axi_req.b_ready)) error("RREADY or BREADY high during reset");
     }
     if (prime_) {
       distributor.step(false, false, done, cycle_);
       apb.step(ApbRsp{}, cycle_);
     }
   } else {
+    // The first cycle after reset still belongs to it at the ports, and the
+    // launch port stays closed for two cycles behind the synchronizer
+    if (in_reset_) release_cycle_ = cycle_;
+    if (strict_reset_ports && cycle_ == release_cycle_) {
+      if (done_valid) error("done_valid_o high in the first cycle after reset");
+      if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
+        error("AXI valid driven in the first cycle after reset");
+      if (axi_req.r_ready || axi_req.b_ready) error("RREADY or BREADY high in the first cycle after reset");
+    }
+    if (cycle_ - release_cycle_ < 2 && cta_ready) error("cta_ready_o high in the first two cycles after reset");
     in_reset_ = false;
     monitor.end_cycle(cycle_);
     axi_rsp = l2.step(axi_req, cycle_);
@@ -174,6 +199,7 @@ void Bench::on_step(bool rst_n, bool cta_ready, bool done_valid, const uint32_t*
 
   bool launch = distributor.cta_valid() && (rst_n || prime_);
   *cta_valid = launch;
+  cta_valid_ = launch;
   encode_desc(launch ? distributor.desc() : DescBits{}, desc_bits);
   *done_ready = rst_n && distributor.done_ready();
   encode_axi_rsp(axi_rsp, axi_rsp_bits);
@@ -188,6 +214,7 @@ extern "C" void gsc_tb_init(int num_slices, int warps_per_slice, int desc_bits, 
                             int axi_rsp_bits, int apb_req_bits, int apb_rsp_bits, int issue_bits, int wb_bits,
                             int warp_init_bits, int cta_info_bits) {
   gsc::Bench* bench = gsc::current_bench();
+  gsc::g_tb_scope = svGetScope();
   if (!bench) return;
   bench->on_init(static_cast<unsigned>(num_slices), static_cast<unsigned>(warps_per_slice),
                  {static_cast<unsigned>(desc_bits), static_cast<unsigned>(done_bits),

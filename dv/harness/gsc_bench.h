@@ -15,6 +15,12 @@
 
 namespace gsc {
 
+// Port values as they stood before the last clock edge
+struct PortSample {
+  bool rst_n = false, cta_ready = false, cta_valid = false, done_valid = false;
+  bool ar_valid = false, aw_valid = false, w_valid = false, r_ready = false, b_ready = false;
+};
+
 class Bench {
  public:
   struct Driver {
@@ -37,7 +43,15 @@ class Bench {
   bool initialized() const { return initialized_; }
   bool irq() const { return irq_; }
   bool irq_seen() const { return irq_seen_; }
-  void clear_irq_seen() { irq_seen_ = false; }
+  uint64_t irq_rise() const { return irq_rise_; }  // first cycle irq_o was seen high
+  void clear_irq_seen() {
+    irq_seen_ = false;
+    irq_rise_ = 0;
+  }
+  uint64_t release_cycle() const { return release_cycle_; }  // first cycle after rst_ni rose
+
+  // Also checks RREADY and BREADY in reset and every port in the first cycle after it
+  bool strict_reset_ports = false;
 
   // rst_ni low for the given cycles. With prime set, the distributor and the
   // APB driver already present their next transfer at the last reset edge,
@@ -46,12 +60,17 @@ class Bench {
   void run(unsigned cycles);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
 
+  // Flips one bit of a gang table entry; false when the testbench was built without the hook
+  bool gang_table_flip(unsigned entry, unsigned bit);
+
   ApbResult apb_read(unsigned addr);
   void apb_write(unsigned addr, uint32_t data);
   uint64_t read_counter(unsigned addr);
 
   std::function<void(uint64_t)> every_cycle;  // runs between cycles, outside eval
   std::function<void(unsigned, const Issue&, uint64_t)> issue_hook;
+  std::function<void(unsigned, const RegWrite&, uint64_t)> write_hook;
+  const PortSample& ports() const { return ports_; }
   std::vector<std::string> errors() const;
   void error(const std::string& text);
 
@@ -78,8 +97,12 @@ class Bench {
   bool prime_ = false;
   bool irq_ = false;
   bool irq_seen_ = false;
+  uint64_t irq_rise_ = 0;
+  uint64_t release_cycle_ = 0;
   bool apb_timeout_ = false;
   std::vector<std::string> errors_;
+  PortSample ports_;
+  bool cta_valid_ = false;
 };
 
 Bench* current_bench();

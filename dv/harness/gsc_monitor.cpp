@@ -48,6 +48,7 @@ void Monitor::warp_init(const WarpInit& init, const CtaInfo& info, uint64_t cycl
     cta.threads = info.threads;
     cta.thread.assign(info.threads, ThreadTrace{});
     cta.first_init = cycle;
+    cta.smem_base = info.smem_base;
   } else if (cta.reported) {
     error(cycle, "warp placed for CTA " + std::to_string(info.cta_id) + " after its completion report");
   }
@@ -69,6 +70,7 @@ void Monitor::warp_init(const WarpInit& init, const CtaInfo& info, uint64_t cycl
   if (entry.valid) resident_[slice]--;  // previous CTA freed before its report was taken
   entry.valid = true;
   entry.cta_id = info.cta_id;
+  entry.cta_slot = init.cta;
   entry.tid_base = init.tid_base;
   entry.live = init.live;
   entry.gang = init.gang;
@@ -145,6 +147,10 @@ void Monitor::reg_write(unsigned slice, unsigned bank, const RegWrite& write, ui
                      ", which holds no warp");
     return;
   }
+  if (check_write_cta && write.cta != entry.cta_slot && wrong_cta_writes_++ < 2)
+    error(cycle, "r" + std::to_string(write.rd) + " of slot " + std::to_string(write.slot) + " of slice " +
+                     std::to_string(slice) + " written by CTA slot " + std::to_string(write.cta) +
+                     ", the row belongs to CTA slot " + std::to_string(entry.cta_slot));
   CtaTrace& cta = ctas_[entry.cta_id];
   if (verbose)
     std::printf("%8llu write slice %u bank %u slot %u r%u mask 0x%x lane0 0x%x\n",

@@ -30,6 +30,7 @@ struct CtaTrace {
   std::array<unsigned, kMaxSlices> warps_per_slice{};
   std::map<unsigned, unsigned> tid_base;  // warp_t to thread index of lane 0
   unsigned warps = 0;
+  unsigned smem_base = 0;  // first 1 KB granule
   uint64_t first_init = 0;
   bool reported = false;
 };
@@ -37,6 +38,7 @@ struct CtaTrace {
 struct WarpSlot {
   bool valid = false;
   uint32_t cta_id = 0;
+  unsigned cta_slot = 0;
   unsigned tid_base = 0;
   unsigned live = 0;
   unsigned gang = 0;
@@ -62,6 +64,7 @@ class Monitor {
     for (auto& count : max_resident_) count = 0;
   }
   bool verbose = false;
+  bool check_write_cta = false;  // a write's CTA slot must be that of the row's warp
 
   const CtaTrace* trace(uint32_t cta_id) const;
   const std::map<uint32_t, CtaTrace>& traces() const { return ctas_; }
@@ -88,6 +91,7 @@ class Monitor {
   uint64_t slice_issues_ = 0;
   uint64_t lane_issues_ = 0;
   uint64_t last_issue_ = 0;
+  unsigned wrong_cta_writes_ = 0;
   std::vector<std::string> errors_;
 };
 

@@ -70,6 +70,19 @@ module gsc_tb_top (
     output bit [ApbReqBits-1:0] apb_req
   );
 
+  // Gang table parity flip. The table's flop is named with
+  // +define+GSC_GANG_TABLE_Q=<path>; without it the flip reports that it
+  // was not built, so the test fails instead of passing unchecked.
+  export "DPI-C" function gsc_tb_gang_flip;
+  function automatic int gsc_tb_gang_flip(input int entry, input int bit_index);
+`ifdef GSC_GANG_TABLE_Q
+    `GSC_GANG_TABLE_Q[entry][bit_index] = ~`GSC_GANG_TABLE_Q[entry][bit_index];
+    return 1;
+`else
+    return 0;
+`endif
+  endfunction
+
   // Core inputs, updated by the harness after every edge
   bit cta_valid;
   bit [DescBits-1:0] cta_desc;

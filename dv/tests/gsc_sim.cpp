@@ -18,7 +18,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: gsc_sim --test NAME [--seed N] [--reduced] [--cases DIR] [--verbose] [--trace] [--list]\n");
+  std::printf("usage: gsc_sim --test NAME [--seed N] [--reduced] [--cases DIR] [--verbose] [--trace] [--list] [--rams]\n");
 }
 
 }  // namespace
@@ -27,6 +27,7 @@ int main(int argc, char** argv) {
   gsc::SimOptions options;
   options.cases_dir = GSC_CASES_DIR;
   bool list = false;
+  bool rams = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "--test" && i + 1 < argc) options.test = argv[++i];
@@ -36,6 +37,7 @@ int main(int argc, char** argv) {
     else if (arg == "--verbose") options.verbose = true;
     else if (arg == "--trace") options.trace = true;
     else if (arg == "--list") list = true;
+    else if (arg == "--rams") rams = true;
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       usage();
@@ -46,6 +48,7 @@ int main(int argc, char** argv) {
     for (const auto& name : gsc::test_names(options)) std::printf("%s\n", name.c_str());
     return 0;
   }
+  if (rams && options.test.empty()) options.test = "launch_error";
   if (options.test.empty()) {
     usage();
     return 2;
@@ -105,6 +108,10 @@ int main(int argc, char** argv) {
       std::printf("FAIL %s: --reduced %s but the model was built with %u slices\n", options.test.c_str(),
                   options.reduced ? "given" : "not given", bench.num_slices());
       return 1;
+    }
+    if (rams) {
+      for (const auto& ram : gsc::ram_instances()) std::printf("%s %d x %d\n", ram.path.c_str(), ram.depth, ram.width);
+      return 0;
     }
     code = gsc::run_test(bench, options);
     top->final();

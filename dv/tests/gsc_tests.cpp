@@ -44,6 +44,7 @@ constexpr unsigned kErrRfUncorrected = 2;
 constexpr unsigned kErrSmemCorrected = 3;
 constexpr unsigned kErrIcacheParity = 5;
 constexpr unsigned kErrL1Parity = 6;
+constexpr unsigned kErrTableParity = 7;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
 
@@ -89,7 +90,13 @@ struct Scenario {
   bool merge = true;
   uint64_t timeout = kDefaultTimeout;
   std::set<uint32_t> not_modelled;  // CTAs hit by an injected fault
+  std::vector<Poison> poisons;      // planted errors the model follows
+  std::set<uint32_t> status_only;   // killed CTAs: status and first error only
+  std::map<uint32_t, uint32_t> error_addr;  // first-error address the model cannot know (a RAM row)
+  std::set<uint32_t> skip_error_addr;       // first-error address not given by the interface
+  bool check_write_cta = false;             // register writes must carry their row's CTA slot
   bool corrected_allowed = false;
+  std::set<unsigned> allowed_classes;  // further record classes the run may log
   bool compare_all_memory = true;
   std::function<void()> after_launch;  // runs once the CTAs are queued
 };
@@ -116,6 +123,10 @@ class Test {
   }
   void note(const std::string& text) { notes_.push_back(text); }
   bool failed() const { return failed_; }
+
+  // The interface has no class for a corrected split or merge table error,
+  // so a TABLE_PARITY record without the interrupt is taken as one
+  bool quiet_table_records = false;
 
   int finish() {
     for (const auto& text : bench_.errors()) fail("-", "no harness error", text);
@@ -212,7 +223,8 @@ class Test {
       record.addr = bench_.apb_read(kRegRecWord + 8).data;
       uint32_t word3 = bench_.apb_read(kRegRecWord + 12).data;
       bool raised = (word3 >> 31) & 1;
-      if (raised != raises_interrupt(record.cls))
+      bool quiet_table = record.cls == kErrTableParity && !raised && quiet_table_records;
+      if (raised != raises_interrupt(record.cls) && !quiet_table)
         fail(kernel, "REC_WORD3 bit 31 " + std::string(raised ? "clear" : "set") + " for class " +
                          std::to_string(record.cls), hex(word3));
       if (word3 & 0x7fff0000u) fail(kernel, "REC_WORD3 [30:16] zero", hex(word3));
@@ -274,6 +286,7 @@ class Test {
     Model model(model_config(scenario.merge));
     model.memory().load64(kCaseCodeBase, scenario.code);
     for (const auto& region : scenario.regions) model.add_error_region(region);
+    for (const auto& poison : scenario.poisons) model.add_poison(poison);
     uint64_t expected_lanes = 0;
     for (const auto& desc : scenario.ctas) {
       CtaResult expected = model.run_cta(desc);
@@ -286,6 +299,7 @@ class Test {
     load_memory(scenario);
     bench_.distributor.clear_history();
     bench_.monitor.clear_traces();
+    bench_.monitor.check_write_cta = scenario.check_write_cta;
     bench_.reset(10);
     setup(scenario.kernel, scenario.merge);
     result.before = read_counters();
@@ -307,7 +321,8 @@ class Test {
     result.records = drain_records(scenario.kernel);
 
     for (const auto& desc : scenario.ctas)
-      if (!scenario.not_modelled.count(desc.cta_id)) compare_cta(scenario, desc, result.model[desc.cta_id]);
+      if (!scenario.not_modelled.count(desc.cta_id) || scenario.status_only.count(desc.cta_id))
+        compare_cta(scenario, desc, result.model[desc.cta_id]);
     if (result.completed) compare_memory(scenario, model);
     check_records(scenario, result);
     check_counters(scenario, result);
@@ -339,9 +354,17 @@ class Test {
     if (expected.status == Status::Ok && done.first_error.cls != 0)
       fail(kernel, cta + " first error all zero with OK", "class " + std::to_string(done.first_error.cls));
     if (expected.has_error && expected.status != Status::Ok) {
-      const ErrorRecord& want = expected.first_error;
+      ErrorRecord want = expected.first_error;
       const ErrRec& got = done.first_error;
-      if (got.cls != want.cls || got.pc != want.pc || got.addr != want.addr || got.resp != want.resp)
+      uint32_t got_addr = got.addr;
+      auto addr = scenario.error_addr.find(desc.cta_id);
+      if (addr != scenario.error_addr.end()) {
+        // The interface names the RAM row but not how the bank is encoded above it
+        want.addr = addr->second;
+        got_addr &= 0xffu;
+      }
+      if (scenario.skip_error_addr.count(desc.cta_id)) want.addr = got_addr;
+      if (got.cls != want.cls || got.pc != want.pc || got_addr != want.addr || got.resp != want.resp)
         fail(kernel,
              cta + " first error class " + std::to_string(want.cls) + " pc " + hex(want.pc) + " addr " +
                  hex(want.addr) + " resp " + std::to_string(want.resp),
@@ -360,6 +383,7 @@ class Test {
       fail(kernel, cta + " placed", "no warp_init seen");
       return;
     }
+    if (scenario.status_only.count(desc.cta_id)) return;
 
     unsigned mismatches = 0;
     for (uint32_t t = 0; t < desc.threads && t < trace->thread.size() && mismatches < 6; t++) {
@@ -423,7 +447,7 @@ class Test {
         return record.cls == entry.second.first_error.cls &&
                (record.cls == kErrLaunch || record.pc == entry.second.first_error.pc);
       });
-      if (!present && !scenario.not_modelled.count(entry.first))
+      if (!present && (!scenario.not_modelled.count(entry.first) || scenario.status_only.count(entry.first)))
         fail(scenario.kernel,
              "a record of class " + std::to_string(entry.second.first_error.cls) + " at " +
                  hex(entry.second.first_error.pc) + " for CTA " + std::to_string(entry.first),
@@ -434,6 +458,8 @@ class Test {
       allowed.insert(kErrRfUncorrected);
       allowed.insert(kErrRfUnconsumed);
     }
+    if (!scenario.poisons.empty()) allowed.insert(kErrRfUnconsumed);
+    allowed.insert(scenario.allowed_classes.begin(), scenario.allowed_classes.end());
     if (scenario.corrected_allowed)
       for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity}) allowed.insert(cls);
     for (const auto& record : result.records)
@@ -1062,6 +1088,698 @@ int run_mixed(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Containment: planted double-bit errors, the kill and the drain behind it
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kErrSmemUncorrected = 4;
+constexpr unsigned kKillLimit = 200;
+constexpr uint32_t kCtrlPolicy = 0x7;
+constexpr uint32_t kCtrlQuiesce = 1u << 4;
+constexpr uint32_t kStatusQuiesced = 1u << 0;
+constexpr unsigned kSmemBanks = 32;
+constexpr unsigned kSmemWordBits = 39;
+constexpr unsigned kFlipDelay = 16;  // cycles from an observed register write to its flip
+constexpr unsigned kOpFfma = 0x20;
+constexpr unsigned kOpFadd = 0x21;
+constexpr unsigned kOpMovi = 0x19;
+constexpr unsigned kOpRcp = 0x40;
+constexpr unsigned kOpLds = 0x52;
+constexpr unsigned kOpBra = 0x60;
+constexpr unsigned kOpExit = 0x62;
+
+// PC of the nth instruction with this opcode, 0 when there is none
+uint32_t pc_of(const Kernel& kernel, unsigned opcode, unsigned nth = 0) {
+  for (size_t i = 0; i < kernel.code.size(); i++) {
+    if (((kernel.code[i] >> 56) & 0x7f) != opcode) continue;
+    if (nth == 0) return kCaseCodeBase + 8 * static_cast<uint32_t>(i);
+    nth--;
+  }
+  return 0;
+}
+
+// RAM models by the parts of their instance path
+int find_ram(std::initializer_list<std::string> parts) {
+  const auto& rams = ram_instances();
+  for (unsigned i = 0; i < rams.size(); i++) {
+    bool all = true;
+    for (const auto& part : parts) all = all && rams[i].path.find(part) != std::string::npos;
+    if (all) return static_cast<int>(i);
+  }
+  return -1;
+}
+
+std::string indexed(const std::string& name, unsigned index) { return name + "[" + std::to_string(index) + "]"; }
+
+int regfile_ram(unsigned slice, unsigned bank) {
+  return find_ram({"u_regfile", indexed("g_slice", slice), indexed("g_bank", bank)});
+}
+
+int smem_ram(unsigned bank) { return find_ram({"u_smem", indexed("g_bank", bank)}); }
+
+// The split and merge table RAM of a slice, one row per warp slot
+int table_ram(unsigned slice, unsigned num_slices) {
+  const auto& rams = ram_instances();
+  std::vector<int> found;
+  for (unsigned i = 0; i < rams.size(); i++)
+    if (rams[i].path.find("diverge") != std::string::npos) found.push_back(static_cast<int>(i));
+  for (int ram : found)
+    if (rams[static_cast<size_t>(ram)].path.find(indexed("g_slice", slice)) != std::string::npos) return ram;
+  if (found.size() == num_slices) return found[slice];
+  return -1;
+}
+
+// An error planted in one thread of one CTA, and the instruction that reads it
+struct Plant {
+  uint32_t cta = 0;
+  uint32_t thread = 0;
+  bool shared = false;
+  unsigned reg = 0;
+  uint32_t smem_addr = 0;
+  uint32_t consumer_pc = 0;
+  std::vector<uint32_t> never_pcs;  // the victim warp never issues these once the error is in place
+};
+
+// Plants the error through the fault injector and watches the victim. A
+// register error goes in kFlipDelay cycles after the register's write is
+// seen, a shared error that long after the CTA's first issue, because its
+// granules are zeroed before any warp starts.
+class Planter {
+ public:
+  Planter(Test& test, Bench& bench, const std::string& kernel, const Plant& plant)
+      : test_(test), bench_(bench), kernel_(kernel), plant_(plant) {}
+
+  std::function<void(uint32_t)> on_row;  // RAM row of a register error, once known
+
+  void arm() {
+    bench_.write_hook = [this](unsigned slice, const RegWrite& write, uint64_t cycle) {
+      if (plant_.shared || due_ || flipped) return;
+      const WarpSlot& warp = bench_.monitor.warp(slice, write.slot);
+      if (!is_victim(warp) || write.rd != plant_.reg || !((write.mask >> lane()) & 1u)) return;
+      slice_ = slice;
+      slot_ = write.slot;
+      row = static_cast<int>(warp.row_base + plant_.reg / 4);
+      due_ = cycle + kFlipDelay;
+    };
+    bench_.issue_hook = [this](unsigned slice, const Issue& issue, uint64_t cycle) { watch(slice, issue, cycle); };
+    bench_.every_cycle = [this](uint64_t cycle) {
+      if (due_ && !flipped && cycle >= due_) flip(cycle);
+    };
+  }
+
+  void disarm() {
+    bench_.write_hook = nullptr;
+    bench_.issue_hook = nullptr;
+    bench_.every_cycle = nullptr;
+  }
+
+  // The victim CTA reported KILLED with its record and interrupt in time
+  void check_kill(const RunResult& result, unsigned cls) {
+    if (!flipped) {
+      test_.fail(kernel_, "the planted double-bit error", "never placed");
+      return;
+    }
+    if (!read_cycle) {
+      test_.fail(kernel_, "an issue of " + hex(plant_.consumer_pc) + " reading the error", "none");
+      return;
+    }
+    uint64_t rise = bench_.irq_rise();
+    if (!rise || rise < read_cycle || rise - read_cycle > kKillLimit)
+      test_.fail(kernel_, "irq_o within " + std::to_string(kKillLimit) + " cycles of the read at cycle " +
+                              std::to_string(read_cycle),
+                 rise ? "raised at cycle " + std::to_string(rise) : std::string("never raised"));
+    else
+      test_.note("kill reported " + std::to_string(rise - read_cycle) + " cycles after the read at cycle " +
+                 std::to_string(read_cycle));
+    if (last_cta_issue > read_cycle + kKillLimit)
+      test_.fail(kernel_, "no issue of CTA " + std::to_string(plant_.cta) + " later than " +
+                              std::to_string(kKillLimit) + " cycles after the read",
+                 "an issue at cycle " + std::to_string(last_cta_issue));
+    const CtaTrace* trace = bench_.monitor.trace(plant_.cta);
+    bool recorded = trace && std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
+                      return record.cls == cls && record.cta == trace->cta_slot && record.pc == plant_.consumer_pc;
+                    });
+    if (!recorded)
+      test_.fail(kernel_, "a record of class " + std::to_string(cls) + " for CTA slot " +
+                              (trace ? std::to_string(trace->cta_slot) : std::string("?")) + " at " +
+                              hex(plant_.consumer_pc),
+                 std::to_string(result.records.size()) + " records");
+  }
+
+  bool flipped = false;
+  uint64_t flip_cycle = 0;
+  uint64_t read_cycle = 0;
+  uint64_t last_cta_issue = 0;
+  unsigned reads_at_read = 0;
+  int row = -1;
+  std::vector<std::pair<uint64_t, unsigned>> cta_issues;  // cycle and opcode of every victim CTA issue
+
+ private:
+  unsigned lane() const { return plant_.thread % kLanes; }
+  bool is_victim(const WarpSlot& warp) const {
+    return warp.valid && warp.cta_id == plant_.cta && warp.tid_base == plant_.thread - lane();
+  }
+
+  void watch(unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench_.monitor.warp(slice, issue.slot);
+    if (!warp.valid || warp.cta_id != plant_.cta) return;
+    last_cta_issue = cycle;
+    cta_issues.push_back({cycle, issue.op});
+    if (plant_.shared && !due_) due_ = cycle + kFlipDelay;
+    if (!is_victim(warp) || !flipped || !((issue.mask >> lane()) & 1u)) return;
+    if (issue.pc == plant_.consumer_pc && !read_cycle) {
+      read_cycle = cycle;
+      reads_at_read = bench_.l2.reads_outstanding();
+    }
+    if (std::find(plant_.never_pcs.begin(), plant_.never_pcs.end(), issue.pc) != plant_.never_pcs.end())
+      test_.fail(kernel_, "no issue of " + hex(issue.pc) + " by the warp holding the error",
+                 "issued at cycle " + std::to_string(cycle));
+  }
+
+  void flip(uint64_t cycle) {
+    int ram = -1;
+    int bit = 0;
+    if (plant_.shared) {
+      const CtaTrace* trace = bench_.monitor.trace(plant_.cta);
+      if (!trace) return;
+      unsigned word = trace->smem_base * 256 + plant_.smem_addr / 4;
+      ram = smem_ram(word % kSmemBanks);
+      row = static_cast<int>(word / kSmemBanks);
+    } else {
+      ram = regfile_ram(slice_, (plant_.reg + slot_) % kBanks);
+      bit = static_cast<int>(lane() * kCodewordBits);
+    }
+    flipped = true;
+    flip_cycle = cycle;
+    if (ram < 0) {
+      test_.fail(kernel_, plant_.shared ? "the shared-memory bank RAM" : "the register bank RAM", "none found");
+      return;
+    }
+    bench_.faults.flip(static_cast<unsigned>(ram), row, bit + 3, cycle);
+    bench_.faults.flip(static_cast<unsigned>(ram), row, bit + 7, cycle);
+    if (!plant_.shared && on_row) on_row(static_cast<uint32_t>(row));
+  }
+
+  Test& test_;
+  Bench& bench_;
+  std::string kernel_;
+  Plant plant_;
+  uint64_t due_ = 0;
+  unsigned slice_ = 0;
+  unsigned slot_ = 0;
+};
+
+// A double-bit error in a source of an FADD (or in the shared word of an
+// LDS) whose result is stored next and tested by the branch after that
+int run_poison(Bench& bench, const SimOptions& options, const std::string& kernel_name, unsigned gang,
+               uint32_t thread) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel(kernel_name, kernel)) return test.finish();
+  if (gang > bench.num_slices()) {
+    test.fail(kernel.name, "a build with " + std::to_string(gang) + " slices", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Variant variant;
+  variant.gang = static_cast<int>(gang);
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 0;
+
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = thread;
+  plant.shared = kernel_name == "poison_lds";
+  plant.reg = 5;
+  plant.smem_addr = 0x100 + 4 * thread;
+  plant.consumer_pc = pc_of(kernel, plant.shared ? kOpLds : kOpFadd);
+  plant.never_pcs = {plant.consumer_pc + 8, plant.consumer_pc + 16};
+  scenario.poisons = {Poison{victim, plant.shared, thread, plant.reg, pc_of(kernel, kOpMovi), plant.smem_addr}};
+  scenario.status_only = {victim};
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+  if (plant.shared) scenario.skip_error_addr.insert(victim);
+
+  // The victim's group never reaches its stores
+  const CtaDesc& desc = scenario.ctas[victim];
+  unsigned group = kLanes * gang;
+  for (uint32_t t = thread / group * group; t < (thread / group + 1) * group && t < desc.threads; t++) {
+    bench.l2.forbid_write(desc.param_addr + 4 * t);
+    bench.l2.forbid_write(desc.param_addr + 0x800 + 4 * t);
+  }
+
+  Planter planter(test, bench, kernel.name, plant);
+  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.arm();
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, plant.shared ? kErrSmemUncorrected : kErrRfUncorrected);
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Kill drain: CTA 1 waits for the rows and shared memory of CTA 0, which is
+// killed with loads, FMAs and reciprocals in flight
+// ---------------------------------------------------------------------------
+
+int run_kill_drain(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("kill_drain", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 0;
+
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = 3;
+  plant.reg = 5;
+  plant.consumer_pc = pc_of(kernel, kOpFfma, 1);
+  scenario.poisons = {Poison{victim, false, plant.thread, plant.reg, pc_of(kernel, kOpMovi, 1), 0}};
+  scenario.status_only = {victim};
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+
+  Planter planter(test, bench, kernel.name, plant);
+  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.arm();
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, kErrRfUncorrected);
+  if (!planter.read_cycle) return test.finish();
+
+  // What was in flight when the error was read
+  unsigned fma = 0, sfu = 0;
+  for (const auto& issue : planter.cta_issues) {
+    if (issue.first + 6 < planter.read_cycle || issue.first > planter.read_cycle + 6) continue;
+    fma += issue.second == kOpFfma;
+    sfu += issue.second == kOpRcp;
+  }
+  test.note("at the read: " + std::to_string(planter.reads_at_read) + " reads outstanding, " + std::to_string(fma) +
+            " FMA and " + std::to_string(sfu) + " SFU issues of CTA 0 within 6 cycles");
+  if (!planter.reads_at_read || !fma || !sfu)
+    test.fail(kernel.name, "loads, FMAs and SFU operations of CTA 0 in flight at the read",
+              std::to_string(planter.reads_at_read) + " reads, " + std::to_string(fma) + " FMA and " +
+                  std::to_string(sfu) + " SFU issues");
+
+  const CtaTrace* waiting = bench.monitor.trace(1);
+  if (waiting && waiting->first_init <= planter.read_cycle)
+    test.fail(kernel.name, "CTA 1 placed after CTA 0 was killed", "placed at cycle " + std::to_string(waiting->first_init));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Split and merge table rows (fault injector) and the gang table (flop hook)
+// ---------------------------------------------------------------------------
+
+int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bool double_bit) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("table_flip", kernel)) return test.finish();
+  Variant variant;
+  if (gang_table) variant.gang = static_cast<int>(std::min(4u, bench.num_slices()));
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 1;
+  const uint32_t thread = gang_table ? 0 : 8;
+  if (double_bit) {
+    scenario.not_modelled = {victim};
+    scenario.allowed_classes = {kErrTableParity};
+  } else {
+    scenario.corrected_allowed = true;
+    scenario.allowed_classes = {kErrTableParity};
+    test.quiet_table_records = true;
+  }
+
+  unsigned slice = 0, slot = 0;
+  bool found = false, flipped = false;
+  uint64_t flip_cycle = 0, read_cycle = 0;
+  bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t cycle) {
+    if (!flipped || read_cycle || issue_slice != slice || issue.slot != slot) return;
+    if (gang_table || issue.op == kOpBra || issue.op == kOpExit) read_cycle = cycle;
+  };
+
+  scenario.after_launch = [&] {
+    unsigned warps = narrow_warps(scenario.ctas);
+    if (!bench.run_until([&] { return placed_warps(bench.monitor) == warps; }, 100000)) return;
+    bench.run(300);
+    for (unsigned s = 0; s < bench.num_slices() && !found; s++)
+      for (unsigned w = 0; w < kMaxSlots && !found; w++) {
+        const WarpSlot& warp = bench.monitor.warp(s, w);
+        if (warp.valid && warp.cta_id == victim && warp.tid_base == thread) {
+          slice = s;
+          slot = w;
+          found = true;
+        }
+      }
+    if (!found) {
+      test.fail(kernel.name, "the warp of thread " + std::to_string(thread) + " of CTA 1 resident", "gone");
+      return;
+    }
+    if (gang_table) {
+      flipped = bench.gang_table_flip(slot, 0);
+      if (!flipped) test.fail(kernel.name, "the gang table hook (GSC_GANG_TABLE_Q)", "not built into the testbench");
+    } else {
+      int ram = table_ram(slice, bench.num_slices());
+      if (ram < 0) {
+        test.fail(kernel.name, "a split and merge table RAM for slice " + std::to_string(slice), "none in this build");
+        return;
+      }
+      bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 0, bench.cycle());
+      if (double_bit) bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 1, bench.cycle());
+      flipped = true;
+    }
+    flip_cycle = bench.cycle();
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  if (!flipped || !double_bit) return test.finish();
+  test.note("table error planted at cycle " + std::to_string(flip_cycle) + " in slot " + std::to_string(slot) +
+            " of slice " + std::to_string(slice));
+
+  auto report = bench.distributor.reports().find(victim);
+  if (report == bench.distributor.reports().end()) {
+    test.fail(kernel.name, "a report for CTA 1", "none");
+    return test.finish();
+  }
+  const Done& done = report->second.done;
+  if (done.status != static_cast<unsigned>(Status::Killed) || done.first_error.cls != kErrTableParity)
+    test.fail(kernel.name, "CTA 1 KILLED with first error TABLE_PARITY",
+              "status " + std::to_string(done.status) + ", class " + std::to_string(done.first_error.cls));
+  const CtaTrace* trace = bench.monitor.trace(victim);
+  bool recorded = trace && std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
+                    return record.cls == kErrTableParity && record.cta == trace->cta_slot;
+                  });
+  if (!recorded) test.fail(kernel.name, "a TABLE_PARITY record for the CTA slot of CTA 1", "none");
+  if (!read_cycle) {
+    test.fail(kernel.name, "an issue of the victim warp after the flip", "none");
+    return test.finish();
+  }
+  uint64_t rise = bench.irq_rise();
+  if (!rise || rise < flip_cycle || rise - read_cycle > kKillLimit && rise > read_cycle)
+    test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of the table read at cycle " +
+                               std::to_string(read_cycle),
+              rise ? "raised at cycle " + std::to_string(rise) : std::string("never raised"));
+  else
+    test.note("kill reported " + std::to_string(rise > read_cycle ? rise - read_cycle : 0) +
+              " cycles after the table read");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Local reset with the next CTA offered from the first ABORTED report on,
+// so it is on the launch port in the first cycle after the core reset
+// ---------------------------------------------------------------------------
+
+struct LocalReset {
+  bool done = false;
+  uint64_t first_report = 0;
+  uint64_t last_report = 0;
+  uint64_t accepted = 0;
+};
+
+LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& kernel, const CtaDesc& after,
+                                   uint64_t limit) {
+  LocalReset reset;
+  bench.distributor.clear_queue();
+  bench.distributor.set_max_gap(0);
+  std::set<uint32_t> resident;
+  for (const auto& entry : bench.distributor.accepted())
+    if (!bench.distributor.reports().count(entry.first)) resident.insert(entry.first);
+
+  size_t reports_seen = bench.distributor.reports().size();
+  unsigned busy_reports = 0, stray_axi = 0, late_reports = 0;
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (bench.distributor.reports().size() != reports_seen) {
+      reports_seen = bench.distributor.reports().size();
+      for (const auto& report : bench.distributor.reports()) {
+        if (report.second.cycle != cycle) continue;
+        bool aborted = report.second.done.status == static_cast<unsigned>(Status::Aborted);
+        if (!aborted) {
+          late_reports += reset.first_report != 0;
+          continue;
+        }
+        if (!reset.first_report) {
+          reset.first_report = cycle;
+          bench.l2.new_epoch(cycle);
+          bench.distributor.push(Test::to_bits(after));
+        }
+        reset.last_report = cycle;
+        busy_reports += !bench.l2.idle();
+      }
+    }
+    if (reset.first_report && !bench.distributor.accepted().count(after.cta_id)) {
+      const PortSample& ports = bench.ports();
+      stray_axi += ports.ar_valid || ports.aw_valid || ports.w_valid;
+    }
+  };
+
+  // APB is read back to back throughout, so it is also used in the first
+  // cycles after the core reset ends
+  bench.apb_write(kRegCtrl, kCtrlLocalReset | kCtrlPolicy);
+  uint64_t start = bench.cycle();
+  bool busy = true;
+  while (busy && bench.cycle() - start < limit) busy = (bench.apb_read(kRegStatus).data & kStatusResetBusy) != 0;
+  if (!busy) bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
+  bench.every_cycle = nullptr;
+
+  if (busy) {
+    test.fail(kernel, "STATUS local reset busy clear within " + std::to_string(limit) + " cycles",
+              "still busy, " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
+    return reset;
+  }
+  reset.done = true;
+  if (!reset.first_report) test.fail(kernel, "ABORTED reports for the resident CTAs", "none");
+  if (busy_reports) test.fail(kernel, "the L2 idle at every ABORTED report", std::to_string(busy_reports) + " reports");
+  if (late_reports) test.fail(kernel, "only ABORTED reports once the first was sent", std::to_string(late_reports));
+  if (stray_axi)
+    test.fail(kernel, "no AXI valid from the first ABORTED report until the next launch",
+              std::to_string(stray_axi) + " cycles");
+  for (uint32_t id : resident) {
+    auto report = bench.distributor.reports().find(id);
+    if (report == bench.distributor.reports().end())
+      test.fail(kernel, "a report for resident CTA " + std::to_string(id), "none");
+  }
+
+  auto accepted = bench.distributor.accepted().find(after.cta_id);
+  if (accepted == bench.distributor.accepted().end()) {
+    test.fail(kernel, "CTA " + std::to_string(after.cta_id) + " accepted once the local reset ended", "never");
+    return reset;
+  }
+  reset.accepted = accepted->second;
+  // 16 reset cycles follow the last report, and the first cycle after them still refuses a launch
+  if (reset.last_report && reset.accepted <= reset.last_report + 17)
+    test.fail(kernel, "the launch held until at least 18 cycles after the last ABORTED report at cycle " +
+                          std::to_string(reset.last_report),
+              "accepted at cycle " + std::to_string(reset.accepted));
+  test.note("local reset: ABORTED reports from cycle " + std::to_string(reset.first_report) + " to " +
+            std::to_string(reset.last_report) + ", next launch accepted at cycle " + std::to_string(reset.accepted));
+  return reset;
+}
+
+// One CTA after a reset, compared with the model
+void run_after_reset(Test& test, Bench& bench, const Kernel& kernel, const CtaDesc& after) {
+  if (!test.run_to_completion(kDefaultTimeout)) test.fail(kernel.name, "CTA " + std::to_string(after.cta_id) + " reported", "no report");
+  Scenario second;
+  second.kernel = kernel.name;
+  second.code = kernel.code;
+  second.regions = kernel.header.errors;
+  second.ctas = {after};
+  second.compare_all_memory = false;
+  Model model(test.model_config(true));
+  model.memory().load64(kCaseCodeBase, kernel.code);
+  for (const auto& region : kernel.header.errors) model.add_error_region(region);
+  CtaResult expected = model.run_cta(after);
+  test.compare_cta(second, after, expected);
+  test.compare_memory(second, model);
+}
+
+bool wait_for_reads(Test& test, Bench& bench, const std::string& kernel, unsigned reads) {
+  if (bench.run_until([&] { return bench.l2.reads_outstanding() >= reads; }, 50000)) return true;
+  test.fail(kernel, std::to_string(reads) + " reads outstanding", std::to_string(bench.l2.stats().max_reads_outstanding) + " at most");
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// Local reset with 64 reads outstanding
+// ---------------------------------------------------------------------------
+
+int run_local_reset_64(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "slow");
+  Variant variant;
+  Scenario first = case_scenario(kernel, variant, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
+  test.note("local reset with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
+
+  CtaDesc after = case_desc(kernel.header, 100);
+  LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
+  if (!reset.accepted) return test.finish();
+  run_after_reset(test, bench, kernel, after);
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// rst_ni with 64 reads outstanding, APB and a launch in the first cycle after
+// ---------------------------------------------------------------------------
+
+int run_reset_64(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "slow");
+  Variant variant;
+  Scenario first = case_scenario(kernel, variant, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
+  test.note("rst_ni with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
+
+  bench.strict_reset_ports = true;
+  bench.distributor.clear_queue();
+  bench.distributor.set_max_gap(0);
+  CtaDesc after = case_desc(kernel.header, 100);
+  bench.distributor.push(Test::to_bits(after));
+  ApbResult id{0, true};
+  bool id_done = false;
+  bench.apb.read(kRegId, [&](const ApbResult& value) {
+    id = value;
+    id_done = true;
+  });
+  bench.reset(6, true);
+  uint64_t release = bench.cycle() + 1;
+
+  // Nothing of the old traffic may come back to the L2
+  uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
+  unsigned stray = 0;
+  bench.every_cycle = [&](uint64_t) {
+    if (bench.distributor.accepted().count(after.cta_id)) return;
+    stray += bench.l2.stats().reads + bench.l2.stats().writes != requests;
+  };
+  bench.run_until([&] { return id_done; }, 50);
+  if (!id_done || id.data != kIdValue || id.error)
+    test.fail(kernel.name, "ID " + hex(kIdValue) + " from the access offered in the first cycle after reset",
+              id_done ? hex(id.data) : std::string("no completion"));
+  else if (bench.cycle() + 1 - release > 2)
+    test.fail(kernel.name, "the first APB access done in its access phase", std::to_string(bench.cycle() + 1 - release) + " cycles");
+  bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
+  bench.every_cycle = nullptr;
+  bench.strict_reset_ports = false;
+  if (stray) test.fail(kernel.name, "no AXI request before the new CTA was accepted", std::to_string(stray) + " cycles");
+  auto accepted = bench.distributor.accepted().find(after.cta_id);
+  if (accepted == bench.distributor.accepted().end()) {
+    test.fail(kernel.name, "the CTA offered in the first cycle after reset accepted", "never");
+    return test.finish();
+  }
+  if (accepted->second < release + 2)
+    test.fail(kernel.name, "the launch held in the first two cycles after reset (from cycle " + std::to_string(release) + ")",
+              "accepted at cycle " + std::to_string(accepted->second));
+  test.note("launch offered at cycle " + std::to_string(release) + " accepted at cycle " + std::to_string(accepted->second));
+  run_after_reset(test, bench, kernel, after);
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// A warp halted by SLVERR, quiesce, local reset, then a new CTA
+// ---------------------------------------------------------------------------
+
+int run_halt_quiesce(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("halt_quiesce", kernel)) return test.finish();
+  Variant variant;
+  Scenario first = case_scenario(kernel, variant, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+
+  if (!bench.run_until([&] { return bench.irq(); }, 20000)) {
+    test.fail(kernel.name, "irq_o from the SLVERR halt", "never");
+    return test.finish();
+  }
+  bench.run(100);
+  if (!bench.distributor.reports().empty()) {
+    test.fail(kernel.name, "CTA 0 still running when quiesce starts", "already reported");
+    return test.finish();
+  }
+
+  const uint64_t quiesce_limit = 5000;
+  bench.apb_write(kRegCtrl, kCtrlPolicy | kCtrlQuiesce);
+  uint64_t start = bench.cycle();
+  uint32_t status = 0;
+  while (!(status & kStatusQuiesced) && bench.cycle() - start < quiesce_limit) status = bench.apb_read(kRegStatus).data;
+  if (!(status & kStatusQuiesced)) {
+    test.fail(kernel.name, "STATUS.quiesced within " + std::to_string(quiesce_limit) + " cycles of quiesce",
+              "STATUS " + hex(status) + ", " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
+  } else {
+    test.note("quiesced " + std::to_string(bench.cycle() - start) + " cycles after the request");
+    if (!bench.l2.idle())
+      test.fail(kernel.name, "nothing outstanding on AXI with STATUS.quiesced",
+                std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                    std::to_string(bench.l2.writes_outstanding()) + " writes");
+    uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
+    uint64_t issues = bench.monitor.slice_issues();
+    bench.run(200);
+    if (bench.l2.stats().reads + bench.l2.stats().writes != requests || bench.monitor.slice_issues() != issues)
+      test.fail(kernel.name, "no issue and no AXI request while quiesced", "activity");
+  }
+
+  CtaDesc after = case_desc(kernel.header, 100);
+  LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
+  auto report = bench.distributor.reports().find(0);
+  if (report == bench.distributor.reports().end() ||
+      report->second.done.status != static_cast<unsigned>(Status::Aborted))
+    test.fail(kernel.name, "CTA 0 reported ABORTED",
+              report == bench.distributor.reports().end() ? std::string("no report")
+                                                          : "status " + std::to_string(report->second.done.status));
+  if (!reset.accepted) return test.finish();
+  run_after_reset(test, bench, kernel, after);
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Scattered single-word stores: W-channel beats per cycle
+// ---------------------------------------------------------------------------
+
+int run_store_scatter(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("store_scatter", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  RunResult result;
+  test.run(scenario, result);
+
+  // Every lane's store is one line piece, so one AW and four beats
+  uint64_t stores = 0;
+  for (const auto& desc : scenario.ctas) stores += 8ull * desc.threads;
+  const L2Stats& stats = bench.l2.stats();
+  if (stats.writes != stores)
+    test.fail(kernel.name, std::to_string(stores) + " write bursts", std::to_string(stats.writes));
+  uint64_t window = stats.last_write_beat - stats.first_write_beat + 1;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "scattered-store W beats %.3f per cycle over %llu cycles (%llu beats, %u writes outstanding at most)",
+                stats.write_beats ? static_cast<double>(stats.write_beats) / static_cast<double>(window) : 0.0,
+                static_cast<unsigned long long>(window), static_cast<unsigned long long>(stats.write_beats),
+                stats.max_writes_outstanding);
+  test.note(text);
+  return test.finish();
+}
+
 using Runner = std::function<int(Bench&, const SimOptions&)>;
 
 const std::map<std::string, Runner>& registry() {
@@ -1075,6 +1793,20 @@ const std::map<std::string, Runner>& registry() {
       {"local_reset", run_local_reset},
       {"random_errors", run_random_errors},
       {"mixed_ctas", run_mixed},
+      {"kill_drain", run_kill_drain},
+      {"poison_fadd", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 1, 3); }},
+      {"poison_fadd_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 4, 3); }},
+      {"poison_lds", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_lds", 1, 3); }},
+      {"poison_lds_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_lds", 4, 3); }},
+      {"gang_member_dbe_2", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 2, 13); }},
+      {"gang_member_dbe_4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 4, 29); }},
+      {"halt_quiesce", run_halt_quiesce},
+      {"table_dbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, true); }},
+      {"table_sbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, false); }},
+      {"gang_table_parity", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, true, true); }},
+      {"reset_mid_64", run_reset_64},
+      {"local_reset_64", run_local_reset_64},
+      {"store_scatter", run_store_scatter},
   };
   return tests;
 }
