@@ -24,6 +24,33 @@ Failing tests
   gives collector stalls in 29.2% of issue cycles against the 5% target, and
   a watchdog record.
 
+* kill_drain, poison_fadd, poison_fadd_gang4, poison_exit and the other
+  kill tests: register writebacks carry CTA slot 0 instead of the slot of
+  the warp whose row they write, so the register file cannot drop the writes
+  of a dead CTA by its slot.
+* kill_drain: nine cycles after the kill, another warp of the killed CTA
+  issues the FFMA after an RCP that never issues, so the kill drops one
+  instruction buffer entry and lets the next one go.
+* gang_member_dbe_2, gang_member_dbe_4, gang_dbe_store, gang_dbe_branch and
+  gang_dbe_shfl: the RF_UNCORRECTED record of a ganged member names the
+  member's own narrow warp together with the lane in the group (8m + l), so it
+  points at the wrong thread.
+* gang_dbe_branch: after a ganged branch with a double-bit error in one
+  member kills its CTA, the next CTA placed on the same slots never
+  completes.
+* poison_lds and poison_lds_gang4: a double-bit error in a shared word read
+  by a load is recorded with the interrupt, but the CTA is not killed, keeps
+  issuing and is never reported.
+* halt_quiesce: after an AXI error halts a warp, STATUS.quiesced never rises,
+  so a local reset never gets past quiesce and the CTA gets no ABORTED report.
+* table_dbe and table_sbe: the split and merge tables are still flops, so the
+  fault injector has no table RAM to flip.
+* gang_table_parity: the gang table flop is not named for the testbench yet,
+  so the test runs without its flip hook and fails.
+* case:table_flip@gang=4: in a branch-split gang of four, the odd lanes of
+  one member issue the instruction after a MULLO ahead of the ADD that
+  follows it. The same kernel in lone warps passes.
+
 Missed targets
 --------------
 
@@ -69,5 +96,19 @@ Design weaknesses
   pending writes until its slot is placed again, so STATUS.quiesced and the
   core idle bit stay low until then. gsc_cta ignores the busy bit of halted
   warps, so completion is not affected.
+* The interface gives the address of a register-file error record as the
+  RAM row, but not how the bank is numbered above it. The design reports
+  {bank, row} (0x101 for row 1 of bank 1), and the tests check the low eight
+  bits only. The address of a SMEM_UNCORRECTED record is not specified at
+  all, so the tests do not check it.
+* No error class is given for a corrected split or merge table error. The
+  tests accept a TABLE_PARITY record without the interrupt for it.
+* case:store_scatter@ctas=16: scattered single-word stores from 128 warps
+  raise WATCHDOG records in a fault-free run. Warps whose next ALU
+  instruction is ready (the ADD at the top of the loop, after their store has
+  completed) go unissued for more than 4,096 cycles, perhaps because the
+  slice's collectors are all held by stores waiting behind the 32
+  outstanding writes. The store_scatter figure is measured with 32 warps,
+  which stay under the limit.
 * The reduced build is linted and elaborated, but its top-level tests run
   only in make test-top-long, which was not run.

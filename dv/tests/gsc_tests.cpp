@@ -1102,9 +1102,13 @@ constexpr unsigned kSmemWordBits = 39;
 constexpr unsigned kFlipDelay = 16;  // cycles from an observed register write to its flip
 constexpr unsigned kOpFfma = 0x20;
 constexpr unsigned kOpFadd = 0x21;
+constexpr unsigned kOpAdd = 0x01;
+constexpr unsigned kOpAnd = 0x03;
 constexpr unsigned kOpMovi = 0x19;
 constexpr unsigned kOpRcp = 0x40;
 constexpr unsigned kOpLds = 0x52;
+constexpr unsigned kOpStg = 0x51;
+constexpr unsigned kOpShflXor = 0x57;
 constexpr unsigned kOpBra = 0x60;
 constexpr unsigned kOpExit = 0x62;
 
@@ -1289,13 +1293,25 @@ class Planter {
   unsigned slot_ = 0;
 };
 
-// A double-bit error in a source of an FADD (or in the shared word of an
-// LDS) whose result is stored next and tested by the branch after that
-int run_poison(Bench& bench, const SimOptions& options, const std::string& kernel_name, unsigned gang,
-               uint32_t thread) {
+// A planted double-bit error and the instruction that consumes it
+struct PoisonCase {
+  std::string kernel;
+  unsigned gang = 1;
+  uint32_t thread = 3;
+  bool shared = false;
+  unsigned writer_op = kOpMovi;  // the last write of r5 before the error goes in
+  unsigned writer_nth = 0;
+  unsigned consumer_op = kOpFadd;
+  unsigned consumer_nth = 0;
+  unsigned never = 0;                 // instructions after the consumer that the victim warp never issues
+  std::vector<uint32_t> stores;       // store offsets from param + 4 * tid that the victim group never writes
+};
+
+int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison_case) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel(kernel_name, kernel)) return test.finish();
+  if (!test.load_kernel(poison_case.kernel, kernel)) return test.finish();
+  unsigned gang = poison_case.gang;
   if (gang > bench.num_slices()) {
     test.fail(kernel.name, "a build with " + std::to_string(gang) + " slices", std::to_string(bench.num_slices()));
     return test.finish();
@@ -1304,28 +1320,28 @@ int run_poison(Bench& bench, const SimOptions& options, const std::string& kerne
   variant.gang = static_cast<int>(gang);
   Scenario scenario = case_scenario(kernel, variant, true);
   const uint32_t victim = 0;
+  uint32_t thread = poison_case.thread;
 
   Plant plant;
   plant.cta = victim;
   plant.thread = thread;
-  plant.shared = kernel_name == "poison_lds";
+  plant.shared = poison_case.shared;
   plant.reg = 5;
   plant.smem_addr = 0x100 + 4 * thread;
-  plant.consumer_pc = pc_of(kernel, plant.shared ? kOpLds : kOpFadd);
-  plant.never_pcs = {plant.consumer_pc + 8, plant.consumer_pc + 16};
-  scenario.poisons = {Poison{victim, plant.shared, thread, plant.reg, pc_of(kernel, kOpMovi), plant.smem_addr}};
+  plant.consumer_pc = pc_of(kernel, poison_case.consumer_op, poison_case.consumer_nth);
+  for (unsigned next = 1; next <= poison_case.never; next++) plant.never_pcs.push_back(plant.consumer_pc + 8 * next);
+  uint32_t writer_pc = pc_of(kernel, poison_case.writer_op, poison_case.writer_nth);
+  scenario.poisons = {Poison{victim, plant.shared, thread, plant.reg, writer_pc, plant.smem_addr}};
   scenario.status_only = {victim};
   scenario.not_modelled = {victim};
   scenario.check_write_cta = true;
   if (plant.shared) scenario.skip_error_addr.insert(victim);
 
-  // The victim's group never reaches its stores
+  // The victim's group never reaches these stores
   const CtaDesc& desc = scenario.ctas[victim];
   unsigned group = kLanes * gang;
-  for (uint32_t t = thread / group * group; t < (thread / group + 1) * group && t < desc.threads; t++) {
-    bench.l2.forbid_write(desc.param_addr + 4 * t);
-    bench.l2.forbid_write(desc.param_addr + 0x800 + 4 * t);
-  }
+  for (uint32_t t = thread / group * group; t < (thread / group + 1) * group && t < desc.threads; t++)
+    for (uint32_t offset : poison_case.stores) bench.l2.forbid_write(desc.param_addr + offset + 4 * t);
 
   Planter planter(test, bench, kernel.name, plant);
   planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
@@ -1334,6 +1350,96 @@ int run_poison(Bench& bench, const SimOptions& options, const std::string& kerne
   test.run(scenario, result);
   planter.disarm();
   planter.check_kill(result, plant.shared ? kErrSmemUncorrected : kErrRfUncorrected);
+  return test.finish();
+}
+
+PoisonCase fadd_case(unsigned gang, uint32_t thread) {
+  PoisonCase poison_case;
+  poison_case.kernel = "poison_fadd";
+  poison_case.gang = gang;
+  poison_case.thread = thread;
+  poison_case.never = 2;
+  poison_case.stores = {0, 0x800};
+  return poison_case;
+}
+
+PoisonCase lds_case(unsigned gang) {
+  PoisonCase poison_case = fadd_case(gang, 3);
+  poison_case.kernel = "poison_lds";
+  poison_case.shared = true;
+  poison_case.consumer_op = kOpLds;
+  return poison_case;
+}
+
+// r5 read directly by a store, a branch or a shuffle of a member of a gang of four
+PoisonCase ordered_case(const std::string& kernel, unsigned consumer_op, unsigned never,
+                        std::vector<uint32_t> stores) {
+  PoisonCase poison_case;
+  poison_case.kernel = kernel;
+  poison_case.gang = 4;
+  poison_case.thread = 20;
+  poison_case.writer_op = consumer_op == kOpBra ? kOpAnd : kOpAdd;
+  poison_case.writer_nth = consumer_op == kOpBra ? 0 : 1;
+  poison_case.consumer_op = consumer_op;
+  poison_case.never = never;
+  poison_case.stores = std::move(stores);
+  return poison_case;
+}
+
+// The last ALU instruction before the exit consumes the error, and CTA 1 waits for the shared memory
+PoisonCase exit_case() {
+  PoisonCase poison_case;
+  poison_case.kernel = "poison_exit";
+  poison_case.writer_op = kOpAdd;
+  poison_case.writer_nth = 1;
+  poison_case.consumer_op = kOpAdd;
+  poison_case.consumer_nth = 2;
+  return poison_case;
+}
+
+// ---------------------------------------------------------------------------
+// A kill, then quiesce with the killed CTA's destination left pending, then
+// resume: the other CTAs finish exactly
+// ---------------------------------------------------------------------------
+
+int run_kill_quiesce(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("poison_fadd", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 0;
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = 3;
+  plant.reg = 5;
+  plant.consumer_pc = pc_of(kernel, kOpFadd);
+  scenario.poisons = {Poison{victim, false, plant.thread, plant.reg, pc_of(kernel, kOpMovi), 0}};
+  scenario.status_only = {victim};
+  scenario.not_modelled = {victim};
+  Planter planter(test, bench, kernel.name, plant);
+  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+
+  const uint64_t quiesce_limit = 5000;
+  scenario.after_launch = [&] {
+    if (!bench.run_until([&] { return bench.irq(); }, 20000)) return;
+    bench.apb_write(kRegCtrl, kCtrlPolicy | kCtrlQuiesce);
+    uint64_t start = bench.cycle();
+    uint32_t status = 0;
+    while (!(status & kStatusQuiesced) && bench.cycle() - start < quiesce_limit)
+      status = bench.apb_read(kRegStatus).data;
+    if (!(status & kStatusQuiesced))
+      test.fail(kernel.name, "STATUS.quiesced within " + std::to_string(quiesce_limit) + " cycles after the kill",
+                "STATUS " + hex(status));
+    else if (!bench.l2.idle())
+      test.fail(kernel.name, "nothing outstanding on AXI with STATUS.quiesced", "transactions open");
+    bench.apb_write(kRegCtrl, kCtrlPolicy);
+  };
+  planter.arm();
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, kErrRfUncorrected);
   return test.finish();
 }
 
@@ -1536,12 +1642,20 @@ LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& 
     }
   };
 
-  // APB is read back to back throughout, so it is also used in the first
-  // cycles after the core reset ends
+  // APB is written and read back to back throughout, so it is also used in
+  // the first cycles after the core reset ends
   bench.apb_write(kRegCtrl, kCtrlLocalReset | kCtrlPolicy);
   uint64_t start = bench.cycle();
   bool busy = true;
-  while (busy && bench.cycle() - start < limit) busy = (bench.apb_read(kRegStatus).data & kStatusResetBusy) != 0;
+  unsigned lost_writes = 0;
+  for (uint32_t round = 0; busy && bench.cycle() - start < limit; round++) {
+    uint32_t enable = round % 2 ? kIrqAll : 0x15;
+    bench.apb_write(kRegIrqEnable, enable);
+    lost_writes += bench.apb_read(kRegIrqEnable).data != enable;
+    busy = (bench.apb_read(kRegStatus).data & kStatusResetBusy) != 0;
+  }
+  bench.apb_write(kRegIrqEnable, kIrqAll);
+  if (lost_writes) test.fail(kernel, "every IRQ_ENABLE write read back during the local reset", std::to_string(lost_writes) + " lost");
   if (!busy) bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
   bench.every_cycle = nullptr;
 
@@ -1651,8 +1765,14 @@ int run_reset_64(Bench& bench, const SimOptions& options) {
   bench.distributor.set_max_gap(0);
   CtaDesc after = case_desc(kernel.header, 100);
   bench.distributor.push(Test::to_bits(after));
+  // A write in the first cycle, read back, then the ID
+  const uint32_t enable = 0x15;
+  uint64_t write_done = 0;
+  ApbResult readback{0, true};
   ApbResult id{0, true};
   bool id_done = false;
+  bench.apb.write(kRegIrqEnable, enable, [&](const ApbResult&) { write_done = bench.cycle(); });
+  bench.apb.read(kRegIrqEnable, [&](const ApbResult& value) { readback = value; });
   bench.apb.read(kRegId, [&](const ApbResult& value) {
     id = value;
     id_done = true;
@@ -1668,11 +1788,14 @@ int run_reset_64(Bench& bench, const SimOptions& options) {
     stray += bench.l2.stats().reads + bench.l2.stats().writes != requests;
   };
   bench.run_until([&] { return id_done; }, 50);
+  if (!write_done || write_done + 1 - release > 2)
+    test.fail(kernel.name, "the APB write offered in the first cycle after reset done in its access phase",
+              write_done ? "done at cycle " + std::to_string(write_done) : std::string("never done"));
+  if (readback.error || readback.data != enable)
+    test.fail(kernel.name, "IRQ_ENABLE " + hex(enable) + " read back after the first write", hex(readback.data));
   if (!id_done || id.data != kIdValue || id.error)
-    test.fail(kernel.name, "ID " + hex(kIdValue) + " from the access offered in the first cycle after reset",
-              id_done ? hex(id.data) : std::string("no completion"));
-  else if (bench.cycle() + 1 - release > 2)
-    test.fail(kernel.name, "the first APB access done in its access phase", std::to_string(bench.cycle() + 1 - release) + " cycles");
+    test.fail(kernel.name, "ID " + hex(kIdValue) + " after the first accesses", id_done ? hex(id.data) : "no completion");
+  bench.apb_write(kRegIrqEnable, kIrqAll);
   bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
   bench.every_cycle = nullptr;
   bench.strict_reset_ports = false;
@@ -1794,12 +1917,26 @@ const std::map<std::string, Runner>& registry() {
       {"random_errors", run_random_errors},
       {"mixed_ctas", run_mixed},
       {"kill_drain", run_kill_drain},
-      {"poison_fadd", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 1, 3); }},
-      {"poison_fadd_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 4, 3); }},
-      {"poison_lds", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_lds", 1, 3); }},
-      {"poison_lds_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_lds", 4, 3); }},
-      {"gang_member_dbe_2", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 2, 13); }},
-      {"gang_member_dbe_4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, "poison_fadd", 4, 29); }},
+      {"poison_fadd", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(1, 3)); }},
+      {"poison_fadd_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(4, 3)); }},
+      {"poison_lds", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, lds_case(1)); }},
+      {"poison_lds_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, lds_case(4)); }},
+      {"gang_member_dbe_2", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(2, 13)); }},
+      {"gang_member_dbe_4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(4, 29)); }},
+      {"gang_dbe_store",
+       [](Bench& bench, const SimOptions& options) {
+         return run_poison(bench, options, ordered_case("poison_store", kOpStg, 0, {0, 0x800}));
+       }},
+      {"gang_dbe_branch",
+       [](Bench& bench, const SimOptions& options) {
+         return run_poison(bench, options, ordered_case("poison_branch", kOpBra, 1, {0}));
+       }},
+      {"gang_dbe_shfl",
+       [](Bench& bench, const SimOptions& options) {
+         return run_poison(bench, options, ordered_case("poison_shfl", kOpShflXor, 2, {0}));
+       }},
+      {"poison_exit", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, exit_case()); }},
+      {"kill_quiesce", run_kill_quiesce},
       {"halt_quiesce", run_halt_quiesce},
       {"table_dbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, true); }},
       {"table_sbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, false); }},

@@ -34,7 +34,7 @@ while read -r bin flag test seed; do
   if grep -q '^rc=0$' "$log" && grep -q '^PASS ' "$log"; then
     pass=$((pass + 1))
     echo "PASS $name"
-    grep -E '^(lane|collector|kill reported)' "$log" | sed 's/^/     /'
+    grep -E '^(lane|collector|kill reported|scattered)' "$log" | sed 's/^/     /'
   elif sed 's/#.*//' "$known" 2>/dev/null | awk '{print $1}' | grep -qxF "$test"; then
     known_fail=$((known_fail + 1))
     echo "KNOWN FAIL $name"
