@@ -24,8 +24,8 @@ Failing tests
   gives collector stalls in 29.2% of issue cycles against the 5% target, and
   a watchdog record.
 
-* kill_drain, poison_fadd, poison_fadd_gang4, poison_exit and the other
-  kill tests: register writebacks carry CTA slot 0 instead of the slot of
+* kill_drain, poison_fadd, poison_fadd_gang4, poison_exit, kill_held_store,
+  kill_store_error and the other kill tests: register writebacks carry CTA slot 0 instead of the slot of
   the warp whose row they write, so the register file cannot drop the writes
   of a dead CTA by its slot.
 * kill_drain: nine cycles after the kill, another warp of the killed CTA

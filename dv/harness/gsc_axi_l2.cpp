@@ -75,6 +75,8 @@ void AxiL2::accept_read(const AxiAx& ax, uint64_t cycle) {
   read.fetch = ax.id >= kFillIdBase;
   read.resp = pick_resp(ax.addr, false, read.fetch);
   latency_roll(cycle, read.due);
+  auto slow = slow_lines_.find(line_of(ax.addr));
+  if (slow != slow_lines_.end()) read.due += slow->second;
   reads_.push_back(read);
   stats_.reads++;
   stats_.max_reads_outstanding = std::max(stats_.max_reads_outstanding, static_cast<unsigned>(reads_.size()));
@@ -131,6 +133,8 @@ void AxiL2::absorb_beats(uint64_t cycle) {
       if (final_beat) {
         write.complete = true;
         latency_roll(cycle, write.due);
+        auto slow = slow_lines_.find(line_of(write.ax.addr));
+        if (slow != slow_lines_.end()) write.due += slow->second;
       }
     }
   }

@@ -55,7 +55,11 @@ class AxiL2 {
     memory_.clear();
     regions_.clear();
     forbidden_.clear();
+    slow_lines_.clear();
   }
+
+  // Reads and writes of this line take the given cycles on top of the latency
+  void slow_line(uint32_t addr, unsigned cycles) { slow_lines_[addr / 128] = cycles; }
 
   // A word that no W beat may carry a strobe for
   void forbid_write(uint32_t addr) { forbidden_.insert(addr & ~3u); }
@@ -75,6 +79,16 @@ class AxiL2 {
 
   bool idle() const;
   unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
+  bool write_open(uint32_t addr) const {
+    for (const auto& write : writes_)
+      if (write.ax.addr / 128 == addr / 128) return true;
+    return false;
+  }
+  bool read_open(uint32_t addr) const {
+    for (const auto& read : reads_)
+      if (read.ax.addr / 128 == addr / 128) return true;
+    return false;
+  }
   unsigned writes_outstanding() const;
   const std::vector<std::string>& errors() const { return errors_; }
 
@@ -116,6 +130,7 @@ class AxiL2 {
   std::map<uint32_t, uint32_t> memory_;
   std::vector<L2ErrorRegion> regions_;
   std::set<uint32_t> forbidden_;
+  std::map<uint32_t, unsigned> slow_lines_;
   unsigned epoch_ = 0;
   std::vector<std::string> errors_;
 

@@ -45,6 +45,7 @@ constexpr unsigned kErrSmemCorrected = 3;
 constexpr unsigned kErrIcacheParity = 5;
 constexpr unsigned kErrL1Parity = 6;
 constexpr unsigned kErrTableParity = 7;
+constexpr unsigned kErrAxiWrite = 9;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
 
@@ -1444,6 +1445,125 @@ int run_kill_quiesce(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// A store held behind an older read of its line when its CTA is killed, with
+// a younger load of the line from another CTA waiting behind the store
+// ---------------------------------------------------------------------------
+
+int run_kill_held_store(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("kill_held_store", kernel)) return test.finish();
+  bench.distributor.set_max_gap(0);
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.compare_all_memory = false;
+  const uint32_t victim = 0;
+  const uint32_t line = 0x100100;
+
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = 16;
+  plant.reg = 9;
+  plant.consumer_pc = pc_of(kernel, kOpFadd);
+  scenario.poisons = {Poison{victim, false, plant.thread, plant.reg, pc_of(kernel, kOpMovi, 1), 0}};
+  scenario.status_only = {victim};
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+  // The test loads the kernel's memory, which clears this, so it goes in after launch
+  scenario.after_launch = [&] {
+    bench.l2.forbid_write(line + 4);
+    bench.l2.slow_line(line, 3000);
+  };
+
+  // The order the test needs: CTA 0's store held, CTA 1's load issued, then the kill
+  uint64_t store_issue = 0, load_issue = 0;
+  bool read_open = false;
+  Planter planter(test, bench, kernel.name, plant);
+  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.arm();
+  auto planter_hook = bench.issue_hook;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    planter_hook(slice, issue, cycle);
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (issue.op == kOpStg && warp.cta_id == victim && !store_issue) store_issue = cycle;
+    if (issue.op == 0x50 && warp.cta_id == 1 && !load_issue) load_issue = cycle;
+    if (issue.pc == plant.consumer_pc && warp.cta_id == victim) read_open = bench.l2.read_open(line);
+  };
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, kErrRfUncorrected);
+  test.note("store issued at cycle " + std::to_string(store_issue) + ", younger load at " + std::to_string(load_issue) +
+            ", kill read at " + std::to_string(planter.read_cycle));
+  if (!store_issue || !load_issue || load_issue <= store_issue || load_issue >= planter.read_cycle || !read_open)
+    test.fail(kernel.name, "the store held behind an open read, then the younger load, then the kill",
+              read_open ? "another order" : "the older read already answered at the kill");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// A kill while the CTA's store is open on AXI and answered SLVERR later: the
+// CTA reports KILLED, after the write is answered
+// ---------------------------------------------------------------------------
+
+int run_kill_store_error(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("kill_store_error", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.compare_all_memory = false;
+  const uint32_t victim = 0;
+  const uint32_t line = 0x100100;
+
+  // The model halts warp 0 at the store before it reaches the kill, because
+  // it has no time, so CTA 0 is checked here and not against the model
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = 8;
+  plant.reg = 9;
+  plant.consumer_pc = pc_of(kernel, kOpFadd);
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+  scenario.allowed_classes = {kErrRfUncorrected, kErrAxiWrite};
+  scenario.after_launch = [&] { bench.l2.slow_line(line, 1000); };
+
+  bool write_open = false;
+  uint64_t write_answered = 0;
+  Planter planter(test, bench, kernel.name, plant);
+  planter.arm();
+  auto planter_hook = bench.issue_hook;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    planter_hook(slice, issue, cycle);
+    if (issue.pc == plant.consumer_pc && bench.monitor.warp(slice, issue.slot).cta_id == victim)
+      write_open = bench.l2.write_open(line);
+  };
+  auto planter_cycle = bench.every_cycle;
+  bench.every_cycle = [&](uint64_t cycle) {
+    planter_cycle(cycle);
+    if (planter.read_cycle && !write_answered && !bench.l2.write_open(line)) write_answered = cycle;
+  };
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, kErrRfUncorrected);
+  if (!write_open) test.fail(kernel.name, "the store's write open on AXI at the kill", "not open");
+
+  auto report = bench.distributor.reports().find(victim);
+  if (report == bench.distributor.reports().end()) return test.finish();
+  const Done& done = report->second.done;
+  if (done.status != static_cast<unsigned>(Status::Killed) || done.first_error.cls != kErrRfUncorrected ||
+      done.first_error.pc != plant.consumer_pc)
+    test.fail(kernel.name, "CTA 0 KILLED with first error RF_UNCORRECTED at " + hex(plant.consumer_pc),
+              "status " + std::to_string(done.status) + ", class " + std::to_string(done.first_error.cls) + " at " +
+                  hex(done.first_error.pc));
+  if (!write_answered || report->second.cycle < write_answered)
+    test.fail(kernel.name, "CTA 0 reported after its write was answered (cycle " + std::to_string(write_answered) + ")",
+              "reported at cycle " + std::to_string(report->second.cycle));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // Kill drain: CTA 1 waits for the rows and shared memory of CTA 0, which is
 // killed with loads, FMAs and reciprocals in flight
 // ---------------------------------------------------------------------------
@@ -1937,6 +2057,8 @@ const std::map<std::string, Runner>& registry() {
        }},
       {"poison_exit", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, exit_case()); }},
       {"kill_quiesce", run_kill_quiesce},
+      {"kill_held_store", run_kill_held_store},
+      {"kill_store_error", run_kill_store_error},
       {"halt_quiesce", run_halt_quiesce},
       {"table_dbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, true); }},
       {"table_sbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, false); }},
