@@ -43,6 +43,13 @@ Failing tests
   issuing and is never reported.
 * halt_quiesce: after an AXI error halts a warp, STATUS.quiesced never rises,
   so a local reset never gets past quiesce and the CTA gets no ABORTED report.
+* poison_early: 20 cycles after a kill in gang 0 of a 1,024-thread CTA, the
+  registers of warp slot 8 are written in every slice, although no warp was
+  ever initialized in that slot.
+* case:gang_partial: in a gang of four that has only three narrow warps (20
+  threads), a shuffle after the gang re-joins returns the reader's own value
+  for every source lane in the third warp, as if that warp were not part of
+  the gang.
 * table_dbe and table_sbe: the split and merge tables are still flops, so the
   fault injector has no table RAM to flip.
 * gang_table_parity: the gang table flop is not named for the testbench yet,

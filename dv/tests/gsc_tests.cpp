@@ -1163,6 +1163,7 @@ struct Plant {
   uint32_t smem_addr = 0;
   uint32_t consumer_pc = 0;
   std::vector<uint32_t> never_pcs;  // the victim warp never issues these once the error is in place
+  unsigned flip_delay = kFlipDelay;
 };
 
 // Plants the error through the fault injector and watches the victim. A
@@ -1184,7 +1185,7 @@ class Planter {
       slice_ = slice;
       slot_ = write.slot;
       row = static_cast<int>(warp.row_base + plant_.reg / 4);
-      due_ = cycle + kFlipDelay;
+      due_ = cycle + plant_.flip_delay;
     };
     bench_.issue_hook = [this](unsigned slice, const Issue& issue, uint64_t cycle) { watch(slice, issue, cycle); };
     bench_.every_cycle = [this](uint64_t cycle) {
@@ -1305,6 +1306,7 @@ struct PoisonCase {
   unsigned consumer_op = kOpFadd;
   unsigned consumer_nth = 0;
   unsigned never = 0;                 // instructions after the consumer that the victim warp never issues
+  unsigned flip_delay = kFlipDelay;
   std::vector<uint32_t> stores;       // store offsets from param + 4 * tid that the victim group never writes
 };
 
@@ -1330,6 +1332,7 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   plant.reg = 5;
   plant.smem_addr = 0x100 + 4 * thread;
   plant.consumer_pc = pc_of(kernel, poison_case.consumer_op, poison_case.consumer_nth);
+  plant.flip_delay = poison_case.flip_delay;
   for (unsigned next = 1; next <= poison_case.never; next++) plant.never_pcs.push_back(plant.consumer_pc + 8 * next);
   uint32_t writer_pc = pc_of(kernel, poison_case.writer_op, poison_case.writer_nth);
   scenario.poisons = {Poison{victim, plant.shared, thread, plant.reg, writer_pc, plant.smem_addr}};
@@ -1395,6 +1398,16 @@ PoisonCase exit_case() {
   poison_case.writer_nth = 1;
   poison_case.consumer_op = kOpAdd;
   poison_case.consumer_nth = 2;
+  return poison_case;
+}
+
+// The error is read a few instructions in, while gangs of CTA 0 are still being placed
+PoisonCase early_case() {
+  PoisonCase poison_case = fadd_case(4, 3);
+  poison_case.kernel = "poison_early";
+  poison_case.never = 1;
+  poison_case.stores = {0};
+  poison_case.flip_delay = 2;
   return poison_case;
 }
 
@@ -2057,6 +2070,7 @@ const std::map<std::string, Runner>& registry() {
        }},
       {"poison_exit", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, exit_case()); }},
       {"kill_quiesce", run_kill_quiesce},
+      {"poison_early", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, early_case()); }},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
       {"halt_quiesce", run_halt_quiesce},
