@@ -25,12 +25,15 @@ Failing tests
   a watchdog record.
 
 * kill_drain, poison_fadd, poison_fadd_gang4, poison_exit, kill_held_store,
-  kill_store_error and the other kill tests: register writebacks carry CTA slot 0 instead of the slot of
+  kill_store_error, kill_fill and the other kill tests: register writebacks carry CTA slot 0 instead of the slot of
   the warp whose row they write, so the register file cannot drop the writes
   of a dead CTA by its slot.
 * kill_drain: nine cycles after the kill, another warp of the killed CTA
   issues the FFMA after an RCP that never issues, so the kill drops one
   instruction buffer entry and lets the next one go.
+* kill_fill: eight cycles after the kill, the collector assertion that a
+  granted slot holds an ordered instruction fires in slice 3, because the
+  ordered path still grants a warp of the killed CTA.
 * gang_member_dbe_2, gang_member_dbe_4, gang_dbe_store, gang_dbe_branch and
   gang_dbe_shfl: the RF_UNCORRECTED record of a ganged member names the
   member's own narrow warp together with the lane in the group (8m + l), so it

@@ -46,6 +46,7 @@ constexpr unsigned kErrIcacheParity = 5;
 constexpr unsigned kErrL1Parity = 6;
 constexpr unsigned kErrTableParity = 7;
 constexpr unsigned kErrAxiWrite = 9;
+constexpr unsigned kErrAxiFill = 10;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
 
@@ -1577,6 +1578,74 @@ int run_kill_store_error(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// A kill while one of the CTA's warps waits for a slow instruction fill that
+// later fails: the next CTA placed in that warp's slot must not see the fill
+// ---------------------------------------------------------------------------
+
+int run_kill_fill(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("kill_fill", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.compare_all_memory = false;
+  const uint32_t victim = 0;
+  const uint32_t far_line = kCaseCodeBase + 0x80;
+
+  // The model fails warp 0's fetch before it reaches the kill, because it
+  // has no time, so CTA 0 is checked here and not against the model
+  Plant plant;
+  plant.cta = victim;
+  plant.thread = 8;
+  plant.reg = 9;
+  plant.consumer_pc = pc_of(kernel, kOpFadd);
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+  scenario.allowed_classes = {kErrRfUncorrected, kErrAxiFill};
+  scenario.after_launch = [&] { bench.l2.slow_line(far_line, 3000); };
+
+  bool fill_seen = false;
+  uint64_t fill_answered = 0;
+  int waiting_warp = -1;
+  Planter planter(test, bench, kernel.name, plant);
+  planter.arm();
+  auto planter_hook = bench.issue_hook;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    planter_hook(slice, issue, cycle);
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (warp.cta_id == victim && warp.tid_base == 0 && issue.op == kOpBra && waiting_warp < 0)
+      waiting_warp = static_cast<int>(slice * kMaxSlots + issue.slot);
+  };
+  auto planter_cycle = bench.every_cycle;
+  bench.every_cycle = [&](uint64_t cycle) {
+    planter_cycle(cycle);
+    bool open = bench.l2.read_open(far_line);
+    if (open) fill_seen = true;
+    if (fill_seen && !open && !fill_answered) fill_answered = cycle;
+  };
+  RunResult result;
+  test.run(scenario, result);
+  planter.disarm();
+  planter.check_kill(result, kErrRfUncorrected);
+
+  auto report = bench.distributor.reports().find(victim);
+  if (report != bench.distributor.reports().end() &&
+      (report->second.done.status != static_cast<unsigned>(Status::Killed) ||
+       report->second.done.first_error.cls != kErrRfUncorrected))
+    test.fail(kernel.name, "CTA 0 KILLED with first error RF_UNCORRECTED",
+              "status " + std::to_string(report->second.done.status) + ", class " +
+                  std::to_string(report->second.done.first_error.cls));
+  const CtaTrace* next = bench.monitor.trace(1);
+  if (!next || waiting_warp < 0 || !next->tid_base.count(static_cast<unsigned>(waiting_warp)))
+    test.fail(kernel.name, "a warp of CTA 1 placed in the slot of the warp waiting for the fill", "none");
+  if (!fill_answered || !next || next->first_init >= fill_answered)
+    test.fail(kernel.name, "CTA 1 placed before the failing fill was answered",
+              "fill answered at cycle " + std::to_string(fill_answered) + ", CTA 1 placed at cycle " +
+                  (next ? std::to_string(next->first_init) : std::string("never")));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // Kill drain: CTA 1 waits for the rows and shared memory of CTA 0, which is
 // killed with loads, FMAs and reciprocals in flight
 // ---------------------------------------------------------------------------
@@ -2073,6 +2142,7 @@ const std::map<std::string, Runner>& registry() {
       {"poison_early", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, early_case()); }},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
+      {"kill_fill", run_kill_fill},
       {"halt_quiesce", run_halt_quiesce},
       {"table_dbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, true); }},
       {"table_sbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, false); }},
