@@ -1168,7 +1168,7 @@ struct Plant {
 };
 
 // Plants the error through the fault injector and watches the victim. A
-// register error goes in kFlipDelay cycles after the register's write is
+// register error goes in flip_delay cycles after the register's write is
 // seen, a shared error that long after the CTA's first issue, because its
 // granules are zeroed before any warp starts.
 class Planter {
@@ -1252,7 +1252,7 @@ class Planter {
     if (!warp.valid || warp.cta_id != plant_.cta) return;
     last_cta_issue = cycle;
     cta_issues.push_back({cycle, issue.op});
-    if (plant_.shared && !due_) due_ = cycle + kFlipDelay;
+    if (plant_.shared && !due_) due_ = cycle + plant_.flip_delay;
     if (!is_victim(warp) || !flipped || !((issue.mask >> lane()) & 1u)) return;
     if (issue.pc == plant_.consumer_pc && !read_cycle) {
       read_cycle = cycle;
@@ -1785,8 +1785,10 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
     test.fail(kernel.name, "an issue of the victim warp after the flip", "none");
     return test.finish();
   }
+  // Another read of the row may find the error before the warp's next control instruction
   uint64_t rise = bench.irq_rise();
-  if (!rise || rise < flip_cycle || rise - read_cycle > kKillLimit && rise > read_cycle)
+  bool late = rise > read_cycle && rise - read_cycle > kKillLimit;
+  if (!rise || rise < flip_cycle || late)
     test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of the table read at cycle " +
                                std::to_string(read_cycle),
               rise ? "raised at cycle " + std::to_string(rise) : std::string("never raised"));

@@ -1,5 +1,5 @@
-# threads=512 regs=16 gang=1 smem=0 ctas=2
-# One line per thread, so 64 warps keep far more than 64 line reads in flight, with divergent branches between the loads.
+# threads=256 regs=16 gang=1 smem=0 ctas=4
+# One line per thread, so 32 warps per CTA keep far more than 64 line reads in flight, with divergent branches between the loads.
     s2r r1, tid
     s2r r2, param
     shl r3, r1, 7
