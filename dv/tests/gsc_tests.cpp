@@ -1523,7 +1523,7 @@ int run_kill_held_store(Bench& bench, const SimOptions& options) {
 int run_kill_store_error(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("kill_store_error", kernel)) return test.finish();
+  if (!test.load_kernel("sys_kill_store_error", kernel)) return test.finish();
   Variant variant;
   Scenario scenario = case_scenario(kernel, variant, true);
   scenario.compare_all_memory = false;
@@ -1585,7 +1585,7 @@ int run_kill_store_error(Bench& bench, const SimOptions& options) {
 int run_kill_fill(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("kill_fill", kernel)) return test.finish();
+  if (!test.load_kernel("sys_kill_fill", kernel)) return test.finish();
   Variant variant;
   Scenario scenario = case_scenario(kernel, variant, true);
   scenario.compare_all_memory = false;
