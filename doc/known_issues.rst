@@ -57,9 +57,10 @@ Failing tests
   fault injector has no table RAM to flip.
 * gang_table_parity: the gang table flop is not named for the testbench yet,
   so the test runs without its flip hook and fails.
-* case:table_flip@gang=4: in a branch-split gang of four, the odd lanes of
-  one member issue the instruction after a MULLO ahead of the ADD that
-  follows it. The same kernel in lone warps passes.
+* case:table_flip@gang=4 (and case:table_flip@gang=2@l2=stall in the long
+  list): in a branch-split gang, the odd lanes of one member issue the
+  instruction after a MULLO ahead of the ADD that follows it. The same kernel
+  in lone warps passes.
 
 Missed targets
 --------------
