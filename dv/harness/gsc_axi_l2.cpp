@@ -116,12 +116,14 @@ void AxiL2::absorb_beats(uint64_t cycle) {
       if (beat.last != final_beat) error(cycle, "WLAST on beat " + std::to_string(write.beats) + " of a burst of " +
                                                     std::to_string(write.ax.len + 1));
       if (write.beats == 0) write.resp = pick_resp(write.ax.addr, true, false);
+      for (unsigned word = 0; word < 8; word++)
+        if (((beat.strb >> (4 * word)) & 0xfu) && forbidden_.count(base + 4 * word))
+          error(cycle, "store to " + hex(base + 4 * word) + ", which must never reach the L2");
       if (write.resp == 0) {
         for (unsigned word = 0; word < 8; word++) {
           unsigned strobes = (beat.strb >> (4 * word)) & 0xfu;
           if (!strobes) continue;
           uint32_t addr = base + 4 * word;
-          if (forbidden_.count(addr)) error(cycle, "store to " + hex(addr) + ", which must never reach the L2");
           uint32_t value = read32(addr);
           for (unsigned byte = 0; byte < 4; byte++)
             if (strobes & (1u << byte))

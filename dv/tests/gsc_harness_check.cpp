@@ -254,6 +254,35 @@ void check_l2_violations() {
   read.ar_valid = true;
   order.step(read, 2);
   check(!order.errors().empty(), "L2: read of a line with a write outstanding is reported");
+
+  // One beat with the strobes of a forbidden word
+  gsc::AxiL2 forbidden(9);
+  forbidden.config().aw_ready_pct = 100;
+  forbidden.config().w_ready_pct = 100;
+  forbidden.forbid_write(0x208);
+  forbidden.step(gsc::AxiReq{}, 0);
+  forbidden.step(aw, 1);
+  gsc::AxiReq beat;
+  beat.w_valid = true;
+  beat.w_strb = 0xf00;
+  forbidden.step(beat, 2);
+  check(!forbidden.errors().empty(), "L2: store to a forbidden word is reported");
+
+  // A read accepted before a new epoch and still open at it
+  gsc::AxiL2 epoch(10);
+  epoch.config().ar_ready_pct = 100;
+  gsc::AxiReq line_read = read;
+  line_read.ar.addr = 0x400;
+  line_read.r_ready = true;
+  epoch.step(gsc::AxiReq{}, 0);
+  epoch.step(line_read, 1);
+  epoch.new_epoch(2);
+  bool open_reported = !epoch.errors().empty();
+  gsc::AxiReq idle;
+  idle.r_ready = true;
+  for (uint64_t cycle = 3; cycle < 400; cycle++) epoch.step(idle, cycle);
+  check(open_reported && epoch.errors().size() >= 2, "L2: a read left open at a new epoch and answered after it is reported",
+        std::to_string(epoch.errors().size()) + " errors");
 }
 
 // A register file behind APB with random wait states
