@@ -4,7 +4,7 @@
 
 #include <stdexcept>
 
-extern "C" int gsc_tb_gang_flip(int entry, int bit_index);
+extern "C" int gsc_tb_gang_flip(int pair, int slot, int bit_index);
 
 namespace gsc {
 
@@ -13,10 +13,10 @@ Bench* g_bench = nullptr;
 svScope g_tb_scope = nullptr;
 }
 
-bool Bench::gang_table_flip(unsigned entry, unsigned bit) {
+bool Bench::gang_table_flip(unsigned pair, unsigned slot, unsigned bit) {
   if (!g_tb_scope) return false;
   svSetScope(g_tb_scope);
-  return gsc_tb_gang_flip(static_cast<int>(entry), static_cast<int>(bit)) != 0;
+  return gsc_tb_gang_flip(static_cast<int>(pair), static_cast<int>(slot), static_cast<int>(bit)) != 0;
 }
 
 Bench* current_bench() { return g_bench; }

@@ -60,8 +60,9 @@ class Bench {
   void run(unsigned cycles);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
 
-  // Flips one bit of a gang table entry; false when the testbench was built without the hook
-  bool gang_table_flip(unsigned entry, unsigned bit);
+  // Flips one bit of the gang table entry of a slice pair and warp slot;
+  // false when the testbench was built without the hook
+  bool gang_table_flip(unsigned pair, unsigned slot, unsigned bit);
 
   ApbResult apb_read(unsigned addr);
   void apb_write(unsigned addr, uint32_t data);

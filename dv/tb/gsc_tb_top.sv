@@ -70,18 +70,50 @@ module gsc_tb_top (
     output bit [ApbReqBits-1:0] apb_req
   );
 
-  // Gang table parity flip. The table's flop is named with
-  // +define+GSC_GANG_TABLE_Q=<path>; without it the flip reports that it
-  // was not built, so the test fails instead of passing unchecked.
+  // Gang table parity flip. The harness names an entry and a bit, and the
+  // entry is forced to its value with that bit inverted from one falling
+  // edge to the next. Builds whose gang manager has no entry_q flops leave
+  // GSC_GANG_TABLE_HOOK undefined, and the flip then reports that it was not
+  // built, so the test fails instead of passing unchecked.
+  int gang_flip_pair = -1;
+  int gang_flip_slot = -1;
+  int gang_flip_bit = 0;
+
   export "DPI-C" function gsc_tb_gang_flip;
-  function automatic int gsc_tb_gang_flip(input int entry, input int bit_index);
-`ifdef GSC_GANG_TABLE_Q
-    `GSC_GANG_TABLE_Q[entry][bit_index] = ~`GSC_GANG_TABLE_Q[entry][bit_index];
+  function automatic int gsc_tb_gang_flip(input int pair, input int slot, input int bit_index);
+`ifdef GSC_GANG_TABLE_HOOK
+    gang_flip_pair = pair;
+    gang_flip_slot = slot;
+    gang_flip_bit  = bit_index;
     return 1;
 `else
     return 0;
 `endif
   endfunction
+
+`ifdef GSC_GANG_TABLE_HOOK
+  for (genvar pair = 0; pair < NumSlices / 2; pair++) begin : g_gang_pair
+    for (genvar slot = 0; slot < Cfg.warps_per_slice; slot++) begin : g_gang_slot
+      localparam int unsigned EntryBits = $bits(dut.u_gang.g_pair[pair].g_slot[slot].entry_q);
+      logic [EntryBits-1:0] flipped;
+      bit forced = 1'b0;
+
+      always @(negedge clk) begin
+        if (forced) begin
+          release dut.u_gang.g_pair[pair].g_slot[slot].entry_q;
+          forced = 1'b0;
+        end
+        if (gang_flip_pair == pair && gang_flip_slot == slot) begin
+          flipped = dut.u_gang.g_pair[pair].g_slot[slot].entry_q ^ (EntryBits'(1) << gang_flip_bit);
+          force dut.u_gang.g_pair[pair].g_slot[slot].entry_q = flipped;
+          forced = 1'b1;
+          gang_flip_pair = -1;
+          gang_flip_slot = -1;
+        end
+      end
+    end
+  end
+`endif
 
   // Core inputs, updated by the harness after every edge
   bit cta_valid;

@@ -1704,7 +1704,9 @@ int run_kill_drain(Bench& bench, const SimOptions& options) {
 int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bool double_bit) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("table_flip", kernel)) return test.finish();
+  // The gang table case runs a convergent ganged kernel, whose gangs wait
+  // about one L2 round trip at their load
+  if (!test.load_kernel(gang_table ? "poison_fadd" : "table_flip", kernel)) return test.finish();
   Variant variant;
   if (gang_table) variant.gang = static_cast<int>(std::min(4u, bench.num_slices()));
   Scenario scenario = case_scenario(kernel, variant, true);
@@ -1730,7 +1732,7 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   scenario.after_launch = [&] {
     unsigned warps = narrow_warps(scenario.ctas);
     if (!bench.run_until([&] { return placed_warps(bench.monitor) == warps; }, 100000)) return;
-    bench.run(300);
+    bench.run(gang_table ? 50 : 300);
     for (unsigned s = 0; s < bench.num_slices() && !found; s++)
       for (unsigned w = 0; w < kMaxSlots && !found; w++) {
         const WarpSlot& warp = bench.monitor.warp(s, w);
@@ -1745,8 +1747,9 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
       return;
     }
     if (gang_table) {
-      flipped = bench.gang_table_flip(slot, 0);
-      if (!flipped) test.fail(kernel.name, "the gang table hook (GSC_GANG_TABLE_Q)", "not built into the testbench");
+      // The parity bit of the entry of the gang's slot in slice pair 0
+      flipped = bench.gang_table_flip(0, slot, 0);
+      if (!flipped) test.fail(kernel.name, "the gang table hook (GSC_GANG_TABLE_HOOK)", "not built into the testbench");
     } else {
       int ram = table_ram(slice, bench.num_slices());
       if (ram < 0) {
@@ -1781,20 +1784,16 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
                     return record.cls == kErrTableParity && record.cta == trace->cta_slot;
                   });
   if (!recorded) test.fail(kernel.name, "a TABLE_PARITY record for the CTA slot of CTA 1", "none");
-  if (!read_cycle) {
-    test.fail(kernel.name, "an issue of the victim warp after the flip", "none");
-    return test.finish();
-  }
-  // Another read of the row may find the error before the warp's next control instruction
+  // The gang table is checked in every cycle, a table row at the warp's next
+  // event, which its next branch or exit brings unless another event comes first
   uint64_t rise = bench.irq_rise();
-  bool late = rise > read_cycle && rise - read_cycle > kKillLimit;
-  if (!rise || rise < flip_cycle || late)
-    test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of the table read at cycle " +
-                               std::to_string(read_cycle),
+  uint64_t reference = gang_table || !read_cycle ? flip_cycle : read_cycle;
+  if (!rise || rise < flip_cycle || (rise > reference && rise - reference > kKillLimit))
+    test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of cycle " + std::to_string(reference),
               rise ? "raised at cycle " + std::to_string(rise) : std::string("never raised"));
   else
-    test.note("kill reported " + std::to_string(rise > read_cycle ? rise - read_cycle : 0) +
-              " cycles after the table read");
+    test.note("kill reported " + std::to_string(rise > reference ? rise - reference : 0) + " cycles after " +
+              (reference == flip_cycle ? "the flip" : "the table read"));
   return test.finish();
 }
 
