@@ -24,7 +24,7 @@ module gsc_tb_top (
   localparam int unsigned WarpInitBits = $bits(warp_init_t);
   localparam int unsigned CtaInfoBits = $bits(cta_info_t);
 
-  import "DPI-C" function void gsc_tb_init(
+  import "DPI-C" context function void gsc_tb_init(
     input int num_slices,
     input int warps_per_slice,
     input int desc_bits,
@@ -94,8 +94,8 @@ module gsc_tb_top (
 `ifdef GSC_GANG_TABLE_HOOK
   for (genvar pair = 0; pair < NumSlices / 2; pair++) begin : g_gang_pair
     for (genvar slot = 0; slot < Cfg.warps_per_slice; slot++) begin : g_gang_slot
-      localparam int unsigned EntryBits = $bits(dut.u_gang.g_pair[pair].g_slot[slot].entry_q);
-      logic [EntryBits-1:0] flipped;
+      // Wide enough for any entry; the force truncates it to the entry's width
+      logic [63:0] flipped;
       bit forced = 1'b0;
 
       always @(negedge clk) begin
@@ -104,7 +104,7 @@ module gsc_tb_top (
           forced = 1'b0;
         end
         if (gang_flip_pair == pair && gang_flip_slot == slot) begin
-          flipped = dut.u_gang.g_pair[pair].g_slot[slot].entry_q ^ (EntryBits'(1) << gang_flip_bit);
+          flipped = 64'(dut.u_gang.g_pair[pair].g_slot[slot].entry_q) ^ (64'(1) << gang_flip_bit);
           force dut.u_gang.g_pair[pair].g_slot[slot].entry_q = flipped;
           forced = 1'b1;
           gang_flip_pair = -1;
