@@ -55,8 +55,9 @@ Failing tests
   the gang.
 * table_dbe and table_sbe: the split and merge tables are still flops, so the
   fault injector has no table RAM to flip.
-* gang_table_parity: the gang table flop is not named for the testbench yet,
-  so the test runs without its flip hook and fails.
+* gang_table_parity: the testbench force on the gang table entry is built
+  only with GSC_GANG_TABLE_HOOK defined, which needs a gang manager with
+  per-entry entry_q flops. This build has neither, so the test fails.
 * case:table_flip@gang=4 (and case:table_flip@gang=2@l2=stall in the long
   list): in a branch-split gang, the odd lanes of one member issue the
   instruction after a MULLO ahead of the ADD that follows it. The same kernel
