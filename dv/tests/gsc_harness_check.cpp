@@ -281,7 +281,8 @@ void check_l2_violations() {
   gsc::AxiReq idle;
   idle.r_ready = true;
   for (uint64_t cycle = 3; cycle < 400; cycle++) epoch.step(idle, cycle);
-  check(open_reported && epoch.errors().size() >= 2, "L2: a read left open at a new epoch and answered after it is reported",
+  check(open_reported && epoch.errors().size() >= 2,
+        "L2: a read left open at a new epoch and answered after it is reported",
         std::to_string(epoch.errors().size()) + " errors");
 }
 

@@ -1693,7 +1693,8 @@ int run_kill_drain(Bench& bench, const SimOptions& options) {
 
   const CtaTrace* waiting = bench.monitor.trace(1);
   if (waiting && waiting->first_init <= planter.read_cycle)
-    test.fail(kernel.name, "CTA 1 placed after CTA 0 was killed", "placed at cycle " + std::to_string(waiting->first_init));
+    test.fail(kernel.name, "CTA 1 placed after CTA 0 was killed",
+              "placed at cycle " + std::to_string(waiting->first_init));
   return test.finish();
 }
 
@@ -1789,7 +1790,8 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   uint64_t rise = bench.irq_rise();
   uint64_t reference = gang_table || !read_cycle ? flip_cycle : read_cycle;
   if (!rise || rise < flip_cycle || (rise > reference && rise - reference > kKillLimit))
-    test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of cycle " + std::to_string(reference),
+    test.fail(kernel.name,
+              "irq_o within " + std::to_string(kKillLimit) + " cycles of cycle " + std::to_string(reference),
               rise ? "raised at cycle " + std::to_string(rise) : std::string("never raised"));
   else
     test.note("kill reported " + std::to_string(rise > reference ? rise - reference : 0) + " cycles after " +
@@ -1858,7 +1860,8 @@ LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& 
     busy = (bench.apb_read(kRegStatus).data & kStatusResetBusy) != 0;
   }
   bench.apb_write(kRegIrqEnable, kIrqAll);
-  if (lost_writes) test.fail(kernel, "every IRQ_ENABLE write read back during the local reset", std::to_string(lost_writes) + " lost");
+  if (lost_writes)
+    test.fail(kernel, "every IRQ_ENABLE write read back during the local reset", std::to_string(lost_writes) + " lost");
   if (!busy) bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
   bench.every_cycle = nullptr;
 
@@ -1899,7 +1902,8 @@ LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& 
 
 // One CTA after a reset, compared with the model
 void run_after_reset(Test& test, Bench& bench, const Kernel& kernel, const CtaDesc& after) {
-  if (!test.run_to_completion(kDefaultTimeout)) test.fail(kernel.name, "CTA " + std::to_string(after.cta_id) + " reported", "no report");
+  if (!test.run_to_completion(kDefaultTimeout))
+    test.fail(kernel.name, "CTA " + std::to_string(after.cta_id) + " reported", "no report");
   Scenario second;
   second.kernel = kernel.name;
   second.code = kernel.code;
@@ -1916,7 +1920,8 @@ void run_after_reset(Test& test, Bench& bench, const Kernel& kernel, const CtaDe
 
 bool wait_for_reads(Test& test, Bench& bench, const std::string& kernel, unsigned reads) {
   if (bench.run_until([&] { return bench.l2.reads_outstanding() >= reads; }, 50000)) return true;
-  test.fail(kernel, std::to_string(reads) + " reads outstanding", std::to_string(bench.l2.stats().max_reads_outstanding) + " at most");
+  test.fail(kernel, std::to_string(reads) + " reads outstanding",
+            std::to_string(bench.l2.stats().max_reads_outstanding) + " at most");
   return false;
 }
 
@@ -1997,21 +2002,25 @@ int run_reset_64(Bench& bench, const SimOptions& options) {
   if (readback.error || readback.data != enable)
     test.fail(kernel.name, "IRQ_ENABLE " + hex(enable) + " read back after the first write", hex(readback.data));
   if (!id_done || id.data != kIdValue || id.error)
-    test.fail(kernel.name, "ID " + hex(kIdValue) + " after the first accesses", id_done ? hex(id.data) : "no completion");
+    test.fail(kernel.name, "ID " + hex(kIdValue) + " after the first accesses",
+              id_done ? hex(id.data) : "no completion");
   bench.apb_write(kRegIrqEnable, kIrqAll);
   bench.run_until([&] { return bench.distributor.accepted().count(after.cta_id) != 0; }, 200);
   bench.every_cycle = nullptr;
   bench.strict_reset_ports = false;
-  if (stray) test.fail(kernel.name, "no AXI request before the new CTA was accepted", std::to_string(stray) + " cycles");
+  if (stray)
+    test.fail(kernel.name, "no AXI request before the new CTA was accepted", std::to_string(stray) + " cycles");
   auto accepted = bench.distributor.accepted().find(after.cta_id);
   if (accepted == bench.distributor.accepted().end()) {
     test.fail(kernel.name, "the CTA offered in the first cycle after reset accepted", "never");
     return test.finish();
   }
   if (accepted->second < release + 2)
-    test.fail(kernel.name, "the launch held in the first two cycles after reset (from cycle " + std::to_string(release) + ")",
+    test.fail(kernel.name,
+              "the launch held in the first two cycles after reset (from cycle " + std::to_string(release) + ")",
               "accepted at cycle " + std::to_string(accepted->second));
-  test.note("launch offered at cycle " + std::to_string(release) + " accepted at cycle " + std::to_string(accepted->second));
+  test.note("launch offered at cycle " + std::to_string(release) + " accepted at cycle " +
+            std::to_string(accepted->second));
   run_after_reset(test, bench, kernel, after);
   return test.finish();
 }
@@ -2108,6 +2117,16 @@ int run_store_scatter(Bench& bench, const SimOptions& options) {
 
 using Runner = std::function<int(Bench&, const SimOptions&)>;
 
+Runner poison_runner(PoisonCase poison_case) {
+  return [poison_case](Bench& bench, const SimOptions& options) { return run_poison(bench, options, poison_case); };
+}
+
+Runner table_runner(bool gang_table, bool double_bit) {
+  return [gang_table, double_bit](Bench& bench, const SimOptions& options) {
+    return run_table_error(bench, options, gang_table, double_bit);
+  };
+}
+
 const std::map<std::string, Runner>& registry() {
   static const std::map<std::string, Runner> tests = {
       {"launch_error", run_launch_error},
@@ -2120,34 +2139,25 @@ const std::map<std::string, Runner>& registry() {
       {"random_errors", run_random_errors},
       {"mixed_ctas", run_mixed},
       {"kill_drain", run_kill_drain},
-      {"poison_fadd", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(1, 3)); }},
-      {"poison_fadd_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(4, 3)); }},
-      {"poison_lds", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, lds_case(1)); }},
-      {"poison_lds_gang4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, lds_case(4)); }},
-      {"gang_member_dbe_2", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(2, 13)); }},
-      {"gang_member_dbe_4", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, fadd_case(4, 29)); }},
-      {"gang_dbe_store",
-       [](Bench& bench, const SimOptions& options) {
-         return run_poison(bench, options, ordered_case("poison_store", kOpStg, 0, {0, 0x800}));
-       }},
-      {"gang_dbe_branch",
-       [](Bench& bench, const SimOptions& options) {
-         return run_poison(bench, options, ordered_case("poison_branch", kOpBra, 1, {0}));
-       }},
-      {"gang_dbe_shfl",
-       [](Bench& bench, const SimOptions& options) {
-         return run_poison(bench, options, ordered_case("poison_shfl", kOpShflXor, 2, {0}));
-       }},
-      {"poison_exit", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, exit_case()); }},
+      {"poison_fadd", poison_runner(fadd_case(1, 3))},
+      {"poison_fadd_gang4", poison_runner(fadd_case(4, 3))},
+      {"poison_lds", poison_runner(lds_case(1))},
+      {"poison_lds_gang4", poison_runner(lds_case(4))},
+      {"gang_member_dbe_2", poison_runner(fadd_case(2, 13))},
+      {"gang_member_dbe_4", poison_runner(fadd_case(4, 29))},
+      {"gang_dbe_store", poison_runner(ordered_case("poison_store", kOpStg, 0, {0, 0x800}))},
+      {"gang_dbe_branch", poison_runner(ordered_case("poison_branch", kOpBra, 1, {0}))},
+      {"gang_dbe_shfl", poison_runner(ordered_case("poison_shfl", kOpShflXor, 2, {0}))},
+      {"poison_exit", poison_runner(exit_case())},
+      {"poison_early", poison_runner(early_case())},
       {"kill_quiesce", run_kill_quiesce},
-      {"poison_early", [](Bench& bench, const SimOptions& options) { return run_poison(bench, options, early_case()); }},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
       {"kill_fill", run_kill_fill},
       {"halt_quiesce", run_halt_quiesce},
-      {"table_dbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, true); }},
-      {"table_sbe", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, false, false); }},
-      {"gang_table_parity", [](Bench& bench, const SimOptions& options) { return run_table_error(bench, options, true, true); }},
+      {"table_dbe", table_runner(false, true)},
+      {"table_sbe", table_runner(false, false)},
+      {"gang_table_parity", table_runner(true, true)},
       {"reset_mid_64", run_reset_64},
       {"local_reset_64", run_local_reset_64},
       {"store_scatter", run_store_scatter},
