@@ -113,8 +113,6 @@ Design weaknesses
   {bank, row} (0x101 for row 1 of bank 1), and the tests check the low eight
   bits only. The address of a SMEM_UNCORRECTED record is not specified at
   all, so the tests do not check it.
-* No error class is given for a corrected split or merge table error. The
-  tests accept a TABLE_PARITY record without the interrupt for it.
 * case:store_scatter@ctas=16: scattered single-word stores from 128 warps
   raise WATCHDOG records in a fault-free run. Warps whose next ALU
   instruction is ready (the ADD at the top of the loop, after their store has

@@ -49,6 +49,7 @@ constexpr unsigned kErrAxiWrite = 9;
 constexpr unsigned kErrAxiFill = 10;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
+constexpr unsigned kErrTableCorrected = 18;
 
 constexpr unsigned kCodewordBits = 39;
 constexpr uint64_t kDefaultTimeout = 1500000;
@@ -75,7 +76,7 @@ struct Record {
 // Corrected, parity and unconsumed errors are logged without an interrupt
 bool raises_interrupt(unsigned cls) {
   return cls != kErrRfCorrected && cls != kErrSmemCorrected && cls != kErrIcacheParity && cls != kErrL1Parity &&
-         cls != kErrRfUnconsumed && cls != 0;
+         cls != kErrRfUnconsumed && cls != kErrTableCorrected && cls != 0;
 }
 
 struct Kernel {
@@ -125,10 +126,6 @@ class Test {
   }
   void note(const std::string& text) { notes_.push_back(text); }
   bool failed() const { return failed_; }
-
-  // The interface has no class for a corrected split or merge table error,
-  // so a TABLE_PARITY record without the interrupt is taken as one
-  bool quiet_table_records = false;
 
   int finish() {
     for (const auto& text : bench_.errors()) fail("-", "no harness error", text);
@@ -225,8 +222,7 @@ class Test {
       record.addr = bench_.apb_read(kRegRecWord + 8).data;
       uint32_t word3 = bench_.apb_read(kRegRecWord + 12).data;
       bool raised = (word3 >> 31) & 1;
-      bool quiet_table = record.cls == kErrTableParity && !raised && quiet_table_records;
-      if (raised != raises_interrupt(record.cls) && !quiet_table)
+      if (raised != raises_interrupt(record.cls))
         fail(kernel, "REC_WORD3 bit 31 " + std::string(raised ? "clear" : "set") + " for class " +
                          std::to_string(record.cls), hex(word3));
       if (word3 & 0x7fff0000u) fail(kernel, "REC_WORD3 [30:16] zero", hex(word3));
@@ -463,7 +459,8 @@ class Test {
     if (!scenario.poisons.empty()) allowed.insert(kErrRfUnconsumed);
     allowed.insert(scenario.allowed_classes.begin(), scenario.allowed_classes.end());
     if (scenario.corrected_allowed)
-      for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity}) allowed.insert(cls);
+      for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected})
+        allowed.insert(cls);
     for (const auto& record : result.records)
       if (!allowed.count(record.cls))
         fail(scenario.kernel, "no record of class " + std::to_string(record.cls),
@@ -1718,8 +1715,6 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
     scenario.allowed_classes = {kErrTableParity};
   } else {
     scenario.corrected_allowed = true;
-    scenario.allowed_classes = {kErrTableParity};
-    test.quiet_table_records = true;
   }
 
   unsigned slice = 0, slot = 0;
@@ -1767,7 +1762,13 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   RunResult result;
   test.run(scenario, result);
   bench.issue_hook = nullptr;
-  if (!flipped || !double_bit) return test.finish();
+  if (!flipped) return test.finish();
+  if (!double_bit) {
+    bool corrected = std::any_of(result.records.begin(), result.records.end(),
+                                 [](const Record& record) { return record.cls == kErrTableCorrected; });
+    if (!corrected) test.fail(kernel.name, "a TABLE_CORRECTED record", std::to_string(result.records.size()) + " records");
+    return test.finish();
+  }
   test.note("table error planted at cycle " + std::to_string(flip_cycle) + " in slot " + std::to_string(slot) +
             " of slice " + std::to_string(slice));
 
