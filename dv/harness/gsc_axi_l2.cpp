@@ -71,9 +71,12 @@ void AxiL2::accept_read(const AxiAx& ax, uint64_t cycle) {
   if (config_.trace) std::printf("%8llu AR id %u addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.id, ax.addr);
   Read read;
   read.ax = ax;
+  read.epoch = epoch_;
   read.fetch = ax.id >= kFillIdBase;
   read.resp = pick_resp(ax.addr, false, read.fetch);
   latency_roll(cycle, read.due);
+  auto slow = slow_lines_.find(line_of(ax.addr));
+  if (slow != slow_lines_.end()) read.due += slow->second;
   reads_.push_back(read);
   stats_.reads++;
   stats_.max_reads_outstanding = std::max(stats_.max_reads_outstanding, static_cast<unsigned>(reads_.size()));
@@ -93,6 +96,7 @@ void AxiL2::accept_write(const AxiAx& ax, uint64_t cycle) {
   if (config_.trace) std::printf("%8llu AW addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.addr);
   Write write;
   write.ax = ax;
+  write.epoch = epoch_;
   writes_.push_back(write);
   stats_.writes++;
   stats_.max_writes_outstanding = std::max(stats_.max_writes_outstanding, writes_outstanding());
@@ -112,6 +116,9 @@ void AxiL2::absorb_beats(uint64_t cycle) {
       if (beat.last != final_beat) error(cycle, "WLAST on beat " + std::to_string(write.beats) + " of a burst of " +
                                                     std::to_string(write.ax.len + 1));
       if (write.beats == 0) write.resp = pick_resp(write.ax.addr, true, false);
+      for (unsigned word = 0; word < 8; word++)
+        if (((beat.strb >> (4 * word)) & 0xfu) && forbidden_.count(base + 4 * word))
+          error(cycle, "store to " + hex(base + 4 * word) + ", which must never reach the L2");
       if (write.resp == 0) {
         for (unsigned word = 0; word < 8; word++) {
           unsigned strobes = (beat.strb >> (4 * word)) & 0xfu;
@@ -128,6 +135,8 @@ void AxiL2::absorb_beats(uint64_t cycle) {
       if (final_beat) {
         write.complete = true;
         latency_roll(cycle, write.due);
+        auto slow = slow_lines_.find(line_of(write.ax.addr));
+        if (slow != slow_lines_.end()) write.due += slow->second;
       }
     }
   }
@@ -153,6 +162,8 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   if (req.aw_valid && driven_.aw_ready) accept_write(req.aw, cycle);
   if (req.w_valid && driven_.w_ready) {
     early_beats_.push_back({req.w_data, req.w_strb, req.w_last});
+    if (!stats_.write_beats) stats_.first_write_beat = cycle;
+    stats_.last_write_beat = cycle;
     stats_.write_beats++;
   }
   absorb_beats(cycle);
@@ -194,6 +205,9 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
     }
     if (active_read_ >= 0 && percent(config_.r_valid_pct)) {
       const Read& read = reads_[static_cast<size_t>(active_read_)];
+      if (read.epoch != epoch_ && read.beats_sent == 0)
+        error(cycle, "read ID " + std::to_string(read.ax.id) + " of " + hex(read.ax.addr) +
+                         " from before the local reset answered after it");
       uint32_t base = read.ax.addr + read.beats_sent * kBeatBytes;
       next.r_valid = true;
       next.r_id = read.ax.id;
@@ -207,6 +221,8 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   // Write responses leave in order
   if (!next.b_valid && !writes_.empty() && writes_.front().complete && writes_.front().due <= cycle &&
       percent(config_.b_valid_pct)) {
+    if (writes_.front().epoch != epoch_)
+      error(cycle, "write to " + hex(writes_.front().ax.addr) + " from before the local reset answered after it");
     next.b_valid = true;
     next.b_id = writes_.front().ax.id;
     next.b_resp = writes_.front().resp;
@@ -224,6 +240,13 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   have_last_ = true;
   driven_ = next;
   return next;
+}
+
+void AxiL2::new_epoch(uint64_t cycle) {
+  if (!reads_.empty() || !writes_.empty() || !early_beats_.empty())
+    error(cycle, std::to_string(reads_.size()) + " reads, " + std::to_string(writes_.size()) + " writes and " +
+                     std::to_string(early_beats_.size()) + " W beats left open at the local reset");
+  epoch_++;
 }
 
 void AxiL2::reset() {

@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -36,6 +37,7 @@ struct L2Stats {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0, error_responses = 0;
   unsigned max_reads_outstanding = 0;
   unsigned max_writes_outstanding = 0;
+  uint64_t first_write_beat = 0, last_write_beat = 0;  // cycles of the first and last W transfer
 };
 
 class AxiL2 {
@@ -52,7 +54,21 @@ class AxiL2 {
   void clear_memory() {
     memory_.clear();
     regions_.clear();
+    forbidden_.clear();
+    slow_lines_.clear();
   }
+
+  // Reads and writes of this line take the given cycles on top of the latency
+  void slow_line(uint32_t addr, unsigned cycles) { slow_lines_[addr / 128] = cycles; }
+
+  // A word that no W beat may carry a strobe for
+  void forbid_write(uint32_t addr) { forbidden_.insert(addr & ~3u); }
+
+  // Starts a new epoch of traffic, as when the core behind the link is reset
+  // alone. Every transaction still open is an orphan, and none of them may
+  // be answered later.
+  void new_epoch(uint64_t cycle);
+  unsigned epoch() const { return epoch_; }
 
   // Takes the request sampled before a clock edge and returns the response
   // driven after it
@@ -63,12 +79,23 @@ class AxiL2 {
 
   bool idle() const;
   unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
+  bool write_open(uint32_t addr) const {
+    for (const auto& write : writes_)
+      if (write.ax.addr / 128 == addr / 128) return true;
+    return false;
+  }
+  bool read_open(uint32_t addr) const {
+    for (const auto& read : reads_)
+      if (read.ax.addr / 128 == addr / 128) return true;
+    return false;
+  }
   unsigned writes_outstanding() const;
   const std::vector<std::string>& errors() const { return errors_; }
 
  private:
   struct Read {
     AxiAx ax;
+    unsigned epoch;
     uint64_t due;
     unsigned resp;
     unsigned beats_sent = 0;
@@ -76,6 +103,7 @@ class AxiL2 {
   };
   struct Write {
     AxiAx ax;
+    unsigned epoch;
     unsigned beats = 0;
     bool complete = false;
     unsigned resp = 0;
@@ -101,6 +129,9 @@ class AxiL2 {
   std::mt19937_64 rng_;
   std::map<uint32_t, uint32_t> memory_;
   std::vector<L2ErrorRegion> regions_;
+  std::set<uint32_t> forbidden_;
+  std::map<uint32_t, unsigned> slow_lines_;
+  unsigned epoch_ = 0;
   std::vector<std::string> errors_;
 
   std::vector<Read> reads_;       // accepted, data not yet fully accepted
