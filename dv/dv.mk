@@ -19,7 +19,7 @@ TOP_SPEED_FLAGS ?= --unroll-count 4 --output-split 5000 --output-split-cfuncs 50
   -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 TOP_VFLAGS := --cc --exe --build -j $(JOBS) $(TOP_SPEED_FLAGS) --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique +define+GSC_FAULT_INJECT --top-module gsc_tb_top \
+  --x-assign unique --x-initial unique +define+GSC_FAULT_INJECT +define+GSC_GANG_TABLE_HOOK --top-module gsc_tb_top \
   -CFLAGS "-std=c++17 -I$(DV_DIR) -I$(DV_DIR)/harness -I$(DV_DIR)/tests" \
   -CFLAGS '-DGSC_CASES_DIR=\"$(DV_DIR)/tests/cases\"'
 TOP_VFLAGS += dv/tb/gsc_coll_probe.sv dv/tb/gsc_sched_probe.sv dv/tb/gsc_ord_probe.sv
