@@ -22,6 +22,12 @@ package gsc_asap7_pkg;
   // Arrays up to this size stay in flops
   localparam int unsigned FlopLimitBits = 4096;
 
+  // A smaller array still takes a macro when it fills at least this many
+  // quarters of one macro's bits. Such an array is usually one of a set (one
+  // RAM per lane, say) whose total is over the flop limit, and one macro of
+  // that size is cheaper than its flops.
+  localparam int unsigned FillQuarters = 3;
+
   typedef struct packed {
     macro_e      main;
     int unsigned main_columns;
@@ -114,6 +120,32 @@ package gsc_asap7_pkg;
       end
     end
     return best;
+  endfunction
+
+  // True where one macro of the wrapper's kind holds the array and the array
+  // fills at least FillQuarters of it
+  function automatic bit fills_macro(bit regfile, int unsigned depth, int unsigned width);
+    int unsigned first;
+    int unsigned last;
+    bit fits;
+
+    first = regfile ? FirstRegfile : 0;
+    last = regfile ? NumMacros : FirstRegfile;
+    fits = 1'b0;
+    for (int unsigned macro = first; macro < last; macro++) begin
+      int unsigned bits;
+      bits = macro_rows(macro_e'(macro)) * macro_bits(macro_e'(macro));
+      if (depth <= macro_rows(macro_e'(macro)) && width <= macro_bits(macro_e'(macro)) &&
+          4 * depth * width >= FillQuarters * bits) begin
+        fits = 1'b1;
+      end
+    end
+    return fits;
+  endfunction
+
+  // Arrays built from flops rather than macros
+  function automatic bit use_flops(bit regfile, int unsigned depth, int unsigned width);
+    return depth * width <= FlopLimitBits && !fills_macro(regfile, depth, width);
   endfunction
 
   function automatic int unsigned plan_bits(plan_t plan);

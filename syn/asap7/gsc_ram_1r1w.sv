@@ -1,6 +1,7 @@
 // One-read one-write RAM wrapper for ASAP7 synthesis, one-cycle read latency
 //
-// Arrays of up to 4,096 bits are built from flops as in the behavioral model.
+// Arrays of up to 4,096 bits are built from flops as in the behavioral model,
+// unless they fill most of one macro.
 // Larger ones are tiled from the platform's fakeregfile macros, which have a
 // read and a write port, in columns stacked in depth. A read and a write of
 // the same row in one cycle return the old contents.
@@ -20,7 +21,7 @@ module gsc_ram_1r1w
     input  logic [   Width-1:0] wdata_i
 );
 
-  if (Depth * Width <= FlopLimitBits) begin : g_flops
+  if (use_flops(1'b1, Depth, Width)) begin : g_flops
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin

@@ -1,6 +1,7 @@
 // Single-port RAM wrapper for ASAP7 synthesis, one-cycle read latency
 //
-// Arrays of up to 4,096 bits are built from flops as in the behavioral model.
+// Arrays of up to 4,096 bits are built from flops as in the behavioral model,
+// unless they fill most of one macro.
 // Larger ones are tiled from the platform's single-port fakeram macros in
 // columns, each column stacked in depth, and the cheapest tiling by placed area
 // is chosen at elaboration. Unlike the behavioral model, rdata_o is not held
@@ -20,7 +21,7 @@ module gsc_ram_sp
     output logic [   Width-1:0] rdata_o
 );
 
-  if (Depth * Width <= FlopLimitBits) begin : g_flops
+  if (use_flops(1'b0, Depth, Width)) begin : g_flops
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin
