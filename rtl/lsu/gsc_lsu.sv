@@ -37,6 +37,7 @@ module gsc_lsu
     output axi_req_t                    axi_req_o,
     input  axi_rsp_t                    axi_rsp_i,
     output logic        [  MaxCtas-1:0] cta_busy_o,
+    output logic        [  MaxCtas-1:0] kill_req_o,
     output err_evt_t                    err_o,
     output logic                        idle_o
 );
@@ -114,6 +115,7 @@ module gsc_lsu
       .instr_ready_o    (shared_ready),
       .instr_i          (instr),
       .cta_info_i       (cta_info_i),
+      .killed_i         (killed),
       .smem_clear_i     (smem_clear_i),
       .smem_clear_done_o(smem_clear_done_o),
       .wb_valid_o       (smem_wb_valid),
@@ -280,6 +282,9 @@ module gsc_lsu
   fault_t                  return_fault;
   logic                    return_idle;
   logic      [MaxCtas-1:0] return_busy;
+  err_evt_t                return_err;
+  logic                    return_err_ready;
+  logic      [MaxCtas-1:0] return_kill_req;
 
   gsc_lsu_return u_return (
       .clk          (clk),
@@ -301,6 +306,9 @@ module gsc_lsu
       .fault_valid_o(return_fault_valid),
       .fault_ready_i(return_fault_ready),
       .fault_o      (return_fault),
+      .err_o        (return_err),
+      .err_ready_i  (return_err_ready),
+      .kill_req_o   (return_kill_req),
       .idle_o       (return_idle),
       .cta_busy_o   (return_busy)
   );
@@ -367,13 +375,19 @@ module gsc_lsu
     end
   end
 
-  // Error events, the shared-memory one first
+  // Error events, shared memory first, then L1, then the load return
   err_evt_t err_held;
+  err_evt_t return_err_q;
+  logic     return_err_take;
+
+  assign return_err_ready = !return_err_q.valid;
+  assign return_err_take  = !smem_err.valid && !err_held.valid && !l1_err.valid;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
       err_held <= '0;
+      return_err_q <= '0;
     end else begin
       if (smem_err.valid) begin
         err_o <= smem_err;
@@ -381,9 +395,22 @@ module gsc_lsu
       end else if (err_held.valid) begin
         err_o <= err_held;
         err_held <= l1_err;
-      end else begin
+      end else if (l1_err.valid) begin
         err_o <= l1_err;
+      end else begin
+        err_o <= return_err_q;
       end
+      if (return_err_take || !return_err_q.valid) return_err_q <= return_err;
+    end
+  end
+
+  // Uncorrectable data kills the CTA of the consuming instruction
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_req_o <= '0;
+    end else begin
+      kill_req_o <= return_kill_req;
+      if (smem_err.valid && smem_err.irq) kill_req_o[smem_err.rec.cta] <= 1'b1;
     end
   end
 

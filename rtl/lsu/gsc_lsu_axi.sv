@@ -151,11 +151,16 @@ module gsc_lsu_axi
   write_req_t                      write;
   logic                            aw_done;
   logic                            w_done;
+  logic                            write_finish;
   logic       [WriteCountBits-1:0] writes_outstanding;
 
-  assign write_req_ready_o = !write_active;
+  // The next write is taken in the cycle that the last beat leaves, so
+  // back-to-back writes keep W busy in every cycle
   assign aw_done = aw_pending && axi_rsp_i.aw_ready;
   assign w_done = w_pending && axi_rsp_i.w_ready;
+  assign write_finish = (!aw_pending || aw_done) &&
+      (!w_pending || (w_done && w_beat == 2'(BeatsPerLine - 1)));
+  assign write_req_ready_o = !write_active || write_finish;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,10 +181,7 @@ module gsc_lsu_axi
           w_beat <= w_beat + 1'b1;
           if (w_beat == 2'(BeatsPerLine - 1)) w_pending <= 1'b0;
         end
-        if ((!aw_pending || aw_done) && (!w_pending || (w_done && w_beat == 2'(BeatsPerLine - 1))))
-        begin
-          write_active <= 1'b0;
-        end
+        if (write_finish) write_active <= 1'b0;
       end
       writes_outstanding <= writes_outstanding + WriteCountBits'(aw_done) -
           WriteCountBits'(axi_rsp_i.b_valid && b_ready_i);

@@ -1,10 +1,11 @@
 // LSU input: group buffer, address generation and check, dispatch
 //
-// Groups from the ordered path wait in a three-entry buffer, then one per
-// cycle gets its lane addresses and the alignment and shared-range checks.
-// The checked instruction is dispatched in order to the global path, shared
-// memory or the shuffle network, or raised as a precise fault with no effect.
-// A barrier leaves only once the shared and global paths report clear.
+// Groups from the ordered path wait in a two-entry skid buffer, or pass
+// straight to address generation when it is empty. One group per cycle gets
+// its lane addresses and the alignment and shared-range checks, and is
+// dispatched in order to the global path, shared memory or the shuffle
+// network, or raised as a precise fault with no effect. A barrier leaves only
+// once the shared and global paths report clear.
 module gsc_lsu_input
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -33,23 +34,37 @@ module gsc_lsu_input
     output logic                      empty_o
 );
 
-  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned BufferDepth = 2;
   localparam int unsigned CountBits = $clog2(BufferDepth + 1);
+  localparam int unsigned CreditBits = CountBits + 1;
 
   // Group buffer
   logic                       push;
+  logic                       bypass;
+  logic                       buffer_push;
   logic                       buffer_ready;
-  logic                       head_valid;
-  logic                       head_pop;
+  logic                       buffer_valid;
+  logic                       buffer_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // The group's own valid bit is implied by the buffer
+  ord_group_t                 buffer_head;
   ord_group_t                 head;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       head_valid;
+  logic                       head_pop;
   logic       [CountBits-1:0] count;
   logic       [CountBits-1:0] count_next;
   logic                       ready_q;
+  logic                       ready_prev;
 
   assign push = ord_i.valid && !ord_pipe_ctrl(ord_i);
+
+  // An arriving group skips the buffer when nothing waits ahead of it
+  assign bypass = push && !buffer_valid && head_pop;
+  assign buffer_push = push && !bypass;
+  assign buffer_pop = buffer_valid && head_pop;
+  assign head_valid = buffer_valid || push;
+  assign head = buffer_valid ? buffer_head : ord_i;
 
   gsc_fifo #(
       .T    (ord_group_t),
@@ -58,23 +73,31 @@ module gsc_lsu_input
       .clk         (clk),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(push),
+      .push_valid_i(buffer_push),
       .push_ready_o(buffer_ready),
       .push_data_i (ord_i),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
+      .pop_valid_o (buffer_valid),
+      .pop_ready_i (buffer_pop),
+      .pop_data_o  (buffer_head),
       .count_o     (count)
   );
 
   // The arbiter samples ready_o, registers its grant, and the collectors
-  // present the lanes a cycle later, so up to two granted groups are still on
-  // their way when ready_o is read. ready_o therefore promises room for three.
-  assign count_next = count + CountBits'(push && buffer_ready) - CountBits'(head_valid && head_pop);
+  // present the lanes a cycle later, so a group may arrive up to two cycles
+  // after a cycle with ready_o high. ready_o is raised only when the buffer has
+  // room for every group that the last two ready cycles may still bring, plus
+  // one, which caps the input at two groups in three cycles.
+  assign count_next = count + CountBits'(buffer_push) - CountBits'(buffer_pop);
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) ready_q <= 1'b0;
-    else ready_q <= (count_next <= CountBits'(BufferDepth - 3));
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      ready_prev <= 1'b0;
+    end else begin
+      ready_q <= CreditBits'(count_next) + CreditBits'(ready_q) + CreditBits'(ready_prev) <
+          CreditBits'(BufferDepth);
+      ready_prev <= ready_q;
+    end
   end
 
   assign ready_o = ready_q;
@@ -329,12 +352,17 @@ module gsc_lsu_input
 
   // Groups held in the buffer, per CTA
   cta_t arriving_cta;
+  cta_t buffer_leader_cta;
   logic [MaxCtas-1:0][CountBits-1:0] buffered;
 
   always_comb begin
     arriving_cta = ord_i.lane[0].cta;
     for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
       if (ord_i.group[slice]) arriving_cta = ord_i.lane[slice].cta;
+    end
+    buffer_leader_cta = buffer_head.lane[0].cta;
+    for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
+      if (buffer_head.group[slice]) buffer_leader_cta = buffer_head.lane[slice].cta;
     end
   end
 
@@ -344,8 +372,8 @@ module gsc_lsu_input
     end else begin
       for (int c = 0; c < MaxCtas; c++) begin
         buffered[c] <= buffered[c] +
-            CountBits'(push && buffer_ready && arriving_cta == cta_t'(c)) -
-            CountBits'(head_valid && head_pop && leader.cta == cta_t'(c));
+            CountBits'(buffer_push && arriving_cta == cta_t'(c)) -
+            CountBits'(buffer_pop && buffer_leader_cta == cta_t'(c));
       end
     end
   end
@@ -363,12 +391,13 @@ module gsc_lsu_input
     if (shuffle_busy) cta_busy_o[shuffle_q.cta] = 1'b1;
   end
 
-  assign empty_o = !head_valid && !dispatch_valid && !shuffle_busy;
+  assign empty_o = !buffer_valid && !dispatch_valid && !shuffle_busy;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_ni) push |-> buffer_ready)
+  assert property (@(posedge clk) disable iff (!rst_ni) buffer_push |-> buffer_ready)
   else $error("gsc_lsu_input: group arrived while the buffer was full");
-  assert property (@(posedge clk) disable iff (!rst_ni) head_valid |-> buffered[leader.cta] != '0)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      buffer_valid |-> buffered[buffer_leader_cta] != '0)
   else $error("gsc_lsu_input: buffered group missing from its CTA count");
   assert property (@(posedge clk) disable iff (!rst_ni) ord_i.valid |-> ord_i.group != '0)
   else $error("gsc_lsu_input: group with no member");

@@ -229,7 +229,14 @@ module gsc_lsu_l1
 
   assign decide_set = line_set(decide.line);
   assign decide_tag = line_tag(decide.line);
-  assign is_load = decide_live && !decide.store;
+  // A load piece of a killed CTA returns at once with no data, so it opens
+  // no MSHR and sends no read after the kill
+  logic decide_dead;
+  logic dead_load;
+
+  assign decide_dead = killed_i[decide.cta];
+  assign dead_load = decide_live && !decide.store && decide_dead;
+  assign is_load = decide_live && !decide.store && !decide_dead;
   assign is_store = decide_live && decide.store;
 
   always_comb begin
@@ -397,7 +404,7 @@ module gsc_lsu_l1
 
   assign drain_pop = drain_state == DrainIdle && drain_pending;
   assign drain_send = drain_state == DrainSend;
-  assign drain_accept = drain_send && !(is_load && hit);
+  assign drain_accept = drain_send && !(is_load && hit) && !dead_load;
   assign drain_last = drain_target + 1'b1 == mshr_targets[drain_mshr];
   assign linebuf_re = drain_pop;
   assign linebuf_raddr = drain_head;
@@ -434,7 +441,7 @@ module gsc_lsu_l1
   // Delivery to the load return
   always_comb begin
     delivery_o = '0;
-    if (is_load && hit) begin
+    if ((is_load && hit) || dead_load) begin
       delivery_o.valid = 1'b1;
       delivery_o.islot = decide.islot;
       delivery_o.lanes = decide.lanes;

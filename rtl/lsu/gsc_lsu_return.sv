@@ -1,10 +1,11 @@
 // Global instruction slots and load return
 //
 // Every global load or store holds a slot from dispatch until its last piece
-// has returned. Load pieces are written into per-lane buffers as they come
-// back, and the destination register is written once, when every piece has
-// returned without error. An AXI error instead raises the fault, and a store
-// slot ends on its last write response.
+// has returned. Load pieces are written into one SECDED RAM per lane as they
+// come back, and the destination register is written once, when every piece
+// has returned without error. An AXI error instead raises the fault, an
+// uncorrectable lane drops the result and asks for a kill of the CTA, and a
+// store slot ends on its last write response.
 module gsc_lsu_return
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -31,6 +32,9 @@ module gsc_lsu_return
     output logic                      fault_valid_o,
     input  logic                      fault_ready_i,
     output fault_t                    fault_o,
+    output err_evt_t                  err_o,
+    input  logic                      err_ready_i,
+    output logic        [MaxCtas-1:0] kill_req_o,
     output logic                      idle_o,
     output logic        [MaxCtas-1:0] cta_busy_o
 );
@@ -111,26 +115,58 @@ module gsc_lsu_return
   end
 
   // Per-lane load buffers
-  glanes_t lane_rdata;
   logic    lane_read;
+  code_t   [GroupLanes-1:0] lane_code;
+  glanes_t lane_data;
+  gmask_t  lane_single;
+  gmask_t  lane_double;
+  logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
   assign lane_read = finish_state == FinishIdle && done_any && !killed_i[slot_cta[done_slot]] &&
       !slot_error[done_slot] && !slot_store[done_slot];
 
   for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
+    code_t lane_wcode;
+
+    gsc_secded_enc u_enc (
+        .data_i(delivery_i.data[delivery_i.offsets[lane]*WordBits+:WordBits]),
+        .code_o(lane_wcode)
+    );
+
     gsc_ram_1r1w #(
         .Depth(InstrSlots),
-        .Width(WordBits)
+        .Width(CodeBits)
     ) u_buffer (
         .clk    (clk),
         .re_i   (lane_read),
         .raddr_i(done_slot),
-        .rdata_o(lane_rdata[lane]),
+        .rdata_o(lane_code[lane]),
         .we_i   (delivery_i.valid && delivery_i.lanes[lane]),
         .waddr_i(delivery_i.islot),
-        .wdata_i(delivery_i.data[delivery_i.offsets[lane]*WordBits+:WordBits])
+        .wdata_i(lane_wcode)
+    );
+
+    gsc_secded_dec u_dec (
+        .code_i    (lane_code[lane]),
+        .data_o    (lane_data[lane]),
+        .single_o  (lane_single[lane]),
+        .double_o  (lane_double[lane]),
+        .syndrome_o(lane_syndrome[lane])
     );
   end
+
+  // Lanes outside the mask were never written, so only consumed lanes count
+  gmask_t read_single;
+  gmask_t read_double;
+  logic   finish_single;
+  logic   finish_double;
+  lane_t  error_lane;
+
+  assign read_single = lane_single & slot_mask[finish_slot];
+  assign read_double = lane_double & slot_mask[finish_slot];
+  assign finish_double = finish_state == FinishWriteback && read_double != '0;
+  assign finish_single = finish_state == FinishWriteback && read_single != '0 && !finish_double;
+  assign error_lane = first_lane(finish_double ? read_double : read_single);
 
   // Finish sequencing
   logic pass_now;
@@ -147,8 +183,14 @@ module gsc_lsu_return
         end
       end
       FinishWriteback: begin
-        finish_free = wb_ready_i || killed_i[slot_cta[finish_slot]];
-        pass_now = wb_ready_i && slot_precise[finish_slot];
+        if (killed_i[slot_cta[finish_slot]]) begin
+          finish_free = 1'b1;
+        end else if (finish_double) begin
+          finish_free = err_ready_i;
+        end else begin
+          finish_free = wb_valid_o && wb_ready_i;
+          pass_now = finish_free && slot_precise[finish_slot];
+        end
       end
       default: begin
         finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
@@ -243,15 +285,41 @@ module gsc_lsu_return
     end
   end
 
+  // Error record and kill request
+  always_comb begin
+    err_o = '0;
+    err_o.valid = (finish_double || finish_single) && !killed_i[slot_cta[finish_slot]] &&
+        err_ready_i;
+    err_o.irq = finish_double;
+    err_o.rec.cls = finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
+    err_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
+    err_o.rec.cta = slot_cta[finish_slot];
+    err_o.rec.lane = group_lane(slot_group[finish_slot], error_lane);
+    err_o.rec.syndrome = lane_syndrome[error_lane];
+    err_o.rec.pc = slot_pc[finish_slot];
+    err_o.rec.addr = addr_t'(finish_slot);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_req_o <= '0;
+    end else begin
+      kill_req_o <= '0;
+      if (err_o.valid && finish_double) kill_req_o[slot_cta[finish_slot]] <= 1'b1;
+    end
+  end
+
   // Outputs
-  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]];
+  // A corrected result waits for its record, so the two leave together
+  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
+      !finish_double && (!finish_single || err_ready_i);
   assign wb_o = '{
           slot: slot_warp[finish_slot],
           group: slot_group[finish_slot],
           cta: slot_cta[finish_slot],
           rd: slot_rd[finish_slot],
           mask: slot_mask[finish_slot],
-          data: lane_rdata
+          data: lane_data
       };
 
   assign fault_valid_o = finish_state == FinishFault && !killed_i[slot_cta[finish_slot]];

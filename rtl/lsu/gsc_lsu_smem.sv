@@ -17,6 +17,7 @@ module gsc_lsu_smem
     output logic                      instr_ready_o,
     input  lsu_instr_t                instr_i,
     input  cta_info_t   [MaxCtas-1:0] cta_info_i,
+    input  logic        [MaxCtas-1:0] killed_i,
     input  smem_clear_t               smem_clear_i,
     output logic                      smem_clear_done_o,
     output logic                      wb_valid_o,
@@ -174,6 +175,11 @@ module gsc_lsu_smem
     end
   end
 
+  // A killed CTA's instruction stops at once, even between conflict passes
+  logic instr_killed;
+
+  assign instr_killed = killed_i[instr.cta];
+
   // Conflict resolution
   always_comb begin
     for (int lane = 0; lane < GroupLanes; lane++) begin
@@ -185,7 +191,7 @@ module gsc_lsu_smem
           conflict = 1'b1;
         end
       end
-      served[lane] = pending[lane] && !conflict && state == StateAccess;
+      served[lane] = pending[lane] && !conflict && state == StateAccess && !instr_killed;
     end
   end
 
@@ -310,10 +316,11 @@ module gsc_lsu_smem
           pending <= pending & ~served;
           read_active <= !store && served != '0;
           read_lanes <= store ? '0 : served;
-          if ((pending & ~served) == '0) state <= StateWriteback;
+          if ((pending & ~served) == '0 || instr_killed) state <= StateWriteback;
         end
         default: begin
-          if (!read_active && (store || uncorrected || read_double || wb_ready_i)) begin
+          if (!read_active && (store || uncorrected || read_double || instr_killed || wb_ready_i))
+          begin
             state <= StateIdle;
           end
         end
@@ -334,7 +341,8 @@ module gsc_lsu_smem
 
   // A load with an uncorrectable lane writes nothing and leaves its
   // destination pending, so the CTA kill that follows the record finds it.
-  assign wb_valid_o = state == StateWriteback && !read_active && !store && !uncorrected;
+  assign wb_valid_o = state == StateWriteback && !read_active && !store && !uncorrected &&
+      !instr_killed;
   assign wb_o = '{
           slot: instr.slot,
           group: instr.group,
@@ -401,12 +409,13 @@ module gsc_lsu_smem
   else $error("gsc_lsu_smem: clear of no granule");
   assert property (@(posedge clk) disable iff (!rst_ni) state == StateAccess |-> pending != '0)
   else $error("gsc_lsu_smem: access with no pending lane");
-  assert property (@(posedge clk) disable iff (!rst_ni) state == StateAccess |-> served != '0)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      state == StateAccess && !instr_killed |-> served != '0)
   else $error("gsc_lsu_smem: access pass served no lane");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(
+      wb_valid_o && !wb_ready_i && !instr_killed |=> wb_valid_o && $stable(
       wb_o
-  ))
+  ) || instr_killed)
   else $error("gsc_lsu_smem: writeback withdrawn");
 `endif
 

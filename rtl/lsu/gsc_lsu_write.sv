@@ -1,9 +1,10 @@
 // Write table: held and outstanding line writes in entry order
 //
 // Store pieces enter in LSU order with the set of older reads of their line
-// that have not returned data. The head is sent once that set is empty, and
-// entries complete in order on their write responses, since every write uses
-// one AXI ID. A write of a killed CTA is dropped until its handshake.
+// that have not returned data. The head's data is read once that set is
+// empty, and it is sent a cycle later while the next head is read. Entries
+// complete in order on their write responses, since every write uses one AXI
+// ID. A write of a killed CTA is dropped until its handshake.
 module gsc_lsu_write
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -41,35 +42,29 @@ module gsc_lsu_write
 
   typedef logic [WriteBits-1:0] wentry_t;
 
-  typedef enum logic [1:0] {
-    WriteIdle,
-    WriteLoad,
-    WriteSend
-  } write_state_e;
-
   // Entries
-  logic         [WriteEntries-1:0]      write_valid;
-  line_t        [WriteEntries-1:0]      write_line;
-  islot_t       [WriteEntries-1:0]      write_islot;
-  cta_t         [WriteEntries-1:0]      write_cta;
-  lane_t        [WriteEntries-1:0]      write_lane;
-  logic         [WriteEntries-1:0][4:0] write_offset;
-  logic         [WriteEntries-1:0]      write_issued;
-  logic         [WriteEntries-1:0]      write_skipped;
-  mmask_t       [WriteEntries-1:0]      write_read_wait;
-  wentry_t                              write_alloc_ptr;
-  wentry_t                              write_issue_ptr;
-  wentry_t                              write_done_ptr;
-  logic         [     WriteBits:0]      write_count;
-  logic         [     WriteBits:0]      write_unissued;
-  logic         [     WriteBits:0]      write_outstanding;
-  write_state_e                         write_state;
-  logic                                 write_complete;
+  logic   [WriteEntries-1:0]      write_valid;
+  line_t  [WriteEntries-1:0]      write_line;
+  islot_t [WriteEntries-1:0]      write_islot;
+  cta_t   [WriteEntries-1:0]      write_cta;
+  lane_t  [WriteEntries-1:0]      write_lane;
+  logic   [WriteEntries-1:0][4:0] write_offset;
+  logic   [WriteEntries-1:0]      write_issued;
+  logic   [WriteEntries-1:0]      write_skipped;
+  mmask_t [WriteEntries-1:0]      write_read_wait;
+  wmask_t                         write_clear;
+  wentry_t                        write_alloc_ptr;
+  wentry_t                        write_issue_ptr;
+  wentry_t                        write_done_ptr;
+  logic   [     WriteBits:0]      write_count;
+  logic   [     WriteBits:0]      write_unissued;
+  logic   [     WriteBits:0]      write_outstanding;
+  logic                           write_complete;
+  logic                           write_complete_skipped;
 
   function automatic wentry_t next_entry(wentry_t entry);
     return (entry == wentry_t'(WriteEntries - 1)) ? '0 : entry + 1'b1;
   endfunction
-
 
   // Line lookup for the read ordering
   always_comb begin
@@ -83,26 +78,38 @@ module gsc_lsu_write
   assign full_o  = write_count == (WriteBits + 1)'(WriteEntries);
   assign empty_o = write_count == '0;
 
-  // Issue
-  logic    write_head_ready;
-  logic    write_skip;
-  logic    write_killed;
-  logic    write_start;
-  logic    write_sent;
-  logic    write_complete_skipped;
+  // Issue, two stages: the head's data is read while the entry before it
+  // is on the request port, so back-to-back writes leave one per cycle.
+  // Every entry keeps a registered flag that its older reads have all
+  // returned, so picking the head never reduces its whole read set.
+  logic                             head_ready;
+  logic                             head_killed;
+  logic                             head_skip;
+  logic                             head_read;
+  logic                             send_valid;
+  wentry_t                          send_entry;
+  logic                             send_killed;
+  logic                             send_drop;
+  logic                             write_sent;
   logic [LineBits+LineStrbBits-1:0] write_rdata;
+  logic [     WriteBits:0]          write_committed;
 
-  // A write of a killed CTA is dropped up to the handshake with the AXI master
-  assign write_killed = killed_i[write_cta[write_issue_ptr]];
-  assign write_head_ready = write_unissued != '0 && write_read_wait[write_issue_ptr] == '0 &&
-      write_state == WriteIdle;
-  assign write_skip = (write_head_ready || write_state == WriteSend) && write_killed;
-  assign write_start = write_head_ready && !write_killed &&
-      write_outstanding < (WriteBits + 1)'(Cfg.max_writes);
-  assign write_sent = write_state == WriteSend && !write_killed && write_req_ready_i;
-  assign write_req_valid_o = write_state == WriteSend && !write_killed;
+  assign head_killed = killed_i[write_cta[write_issue_ptr]];
+  assign head_ready = write_unissued != '0 && write_clear[write_issue_ptr];
+  assign write_committed = write_outstanding + (WriteBits + 1)'(send_valid);
+
+  // A write of a killed CTA is dropped at the head, whatever reads it waits
+  // for, or on the request port until its handshake with the AXI master
+  assign head_skip = write_unissued != '0 && head_killed;
+  assign head_read = head_ready && !head_killed && (!send_valid || write_sent || send_drop) &&
+      write_committed - (WriteBits + 1)'(write_sent) < (WriteBits + 1)'(Cfg.max_writes);
+
+  assign send_killed = killed_i[write_cta[send_entry]];
+  assign send_drop = send_valid && send_killed;
+  assign write_sent = send_valid && !send_killed && write_req_ready_i;
+  assign write_req_valid_o = send_valid && !send_killed;
   assign write_req_o = '{
-          line: write_line[write_issue_ptr],
+          line: write_line[send_entry],
           data: write_rdata[LineBits-1:0],
           strb: write_rdata[LineBits+:LineStrbBits]
       };
@@ -112,7 +119,7 @@ module gsc_lsu_write
       .Width(LineBits + LineStrbBits)
   ) u_write_data (
       .clk    (clk),
-      .re_i   (write_start),
+      .re_i   (head_read),
       .raddr_i(write_issue_ptr),
       .rdata_o(write_rdata),
       .we_i   (enqueue_i),
@@ -122,13 +129,15 @@ module gsc_lsu_write
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_state <= WriteIdle;
+      send_valid <= 1'b0;
+      send_entry <= '0;
     end else begin
-      unique case (write_state)
-        WriteIdle: if (write_start) write_state <= WriteLoad;
-        WriteLoad: write_state <= WriteSend;
-        default:   if (write_sent || write_skip) write_state <= WriteIdle;
-      endcase
+      if (head_read) begin
+        send_valid <= 1'b1;
+        send_entry <= write_issue_ptr;
+      end else if (write_sent || send_drop) begin
+        send_valid <= 1'b0;
+      end
     end
   end
 
@@ -196,10 +205,12 @@ module gsc_lsu_write
       write_count <= '0;
       write_unissued <= '0;
       write_outstanding <= '0;
+      write_clear <= '0;
       for (int entry = 0; entry < WriteEntries; entry++) write_read_wait[entry] <= '0;
     end else begin
       for (int entry = 0; entry < WriteEntries; entry++) begin
         write_read_wait[entry] <= write_read_wait[entry] & ~fill_done_i;
+        write_clear[entry] <= (write_read_wait[entry] & ~fill_done_i) == '0;
       end
 
       if (write_complete) begin
@@ -207,10 +218,14 @@ module gsc_lsu_write
         write_done_ptr <= next_entry(write_done_ptr);
       end
 
-      if (write_skip || write_sent) begin
-        write_issued[write_issue_ptr] <= 1'b1;
-        write_skipped[write_issue_ptr] <= write_skip;
-        write_issue_ptr <= next_entry(write_issue_ptr);
+      if (head_skip) begin
+        write_issued[write_issue_ptr]  <= 1'b1;
+        write_skipped[write_issue_ptr] <= 1'b1;
+      end
+      if (head_skip || head_read) write_issue_ptr <= next_entry(write_issue_ptr);
+      if (write_sent || send_drop) begin
+        write_issued[send_entry]  <= 1'b1;
+        write_skipped[send_entry] <= send_drop;
       end
 
       if (enqueue_i) begin
@@ -218,12 +233,13 @@ module gsc_lsu_write
         write_issued[write_alloc_ptr] <= 1'b0;
         write_skipped[write_alloc_ptr] <= 1'b0;
         write_read_wait[write_alloc_ptr] <= read_wait_i & ~fill_done_i;
+        write_clear[write_alloc_ptr] <= (read_wait_i & ~fill_done_i) == '0;
         write_alloc_ptr <= next_entry(write_alloc_ptr);
       end
 
       write_count <= write_count + (WriteBits + 1)'(enqueue_i) - (WriteBits + 1)'(write_complete);
       write_unissued <= write_unissued + (WriteBits + 1)'(enqueue_i) -
-          (WriteBits + 1)'(write_skip || write_sent);
+          (WriteBits + 1)'(head_skip || head_read);
       write_outstanding <= write_outstanding + (WriteBits + 1)'(write_sent) -
           (WriteBits + 1)'(b_take);
     end
@@ -251,8 +267,16 @@ module gsc_lsu_write
   assert property (@(posedge clk) disable iff (!rst_ni)
       write_req_valid_o && !write_req_ready_i |=> write_req_valid_o && $stable(
       write_req_o
-  ) || write_killed)
+  ) || send_killed)
   else $error("gsc_lsu_write: write request withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni) !(head_skip && head_read))
+  else $error("gsc_lsu_write: head both read and dropped");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      head_read |-> write_read_wait[write_issue_ptr] == '0)
+  else $error("gsc_lsu_write: write sent ahead of an older read of its line");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      send_valid |-> write_valid[send_entry] && !write_issued[send_entry])
+  else $error("gsc_lsu_write: request port holds a closed entry");
 `endif
 
 endmodule

@@ -37,6 +37,7 @@ module tb_gsc_lsu;
   axi_req_t                    axi_req;
   axi_rsp_t                    axi_rsp;
   logic        [  MaxCtas-1:0] cta_busy;
+  logic        [  MaxCtas-1:0] kill_req;
   err_evt_t                    err;
   logic                        idle;
 
@@ -67,6 +68,7 @@ module tb_gsc_lsu;
       .axi_req_o        (axi_req),
       .axi_rsp_i        (axi_rsp),
       .cta_busy_o       (cta_busy),
+      .kill_req_o       (kill_req),
       .err_o            (err),
       .idle_o           (idle)
   );
@@ -99,6 +101,7 @@ module tb_gsc_lsu;
   int          b_pct = 70;
   int          latency_min = 10;
   int          latency_max = 120;
+  int          wb_ready_pct = 80;
 
   typedef struct {
     int unsigned id;
@@ -131,6 +134,10 @@ module tb_gsc_lsu;
   int                       b_count = 0;
   bit                       r_pending = 0;
   int                       r_index;
+  int                       ar_per_line                [logic [31:0]];
+  int                       w_beat_count = 0;
+  longint                   first_aw_cycle = -1;
+  longint                   last_w_cycle = 0;
 
   function automatic logic [31:0] l2_read(logic [31:0] addr);
     if (l2_mem.exists(addr)) return l2_mem[addr];
@@ -155,6 +162,8 @@ module tb_gsc_lsu;
       reads.push_back(request);
       reads_outstanding++;
       ar_count++;
+      if (ar_per_line.exists(axi_req.ar.addr)) ar_per_line[axi_req.ar.addr]++;
+      else ar_per_line[axi_req.ar.addr] = 1;
       if (axi_req.ar.id < 64) data_reads_outstanding++;
       if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
       if (data_reads_outstanding > max_data_reads) max_data_reads = data_reads_outstanding;
@@ -202,12 +211,15 @@ module tb_gsc_lsu;
           "write burst shape");
       aw_queue.push_back(axi_req.aw.addr);
       aw_count++;
+      if (first_aw_cycle < 0) first_aw_cycle = cycle;
       writes_outstanding++;
       if (writes_outstanding > max_writes_outstanding) max_writes_outstanding = writes_outstanding;
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       w_data.push_back(axi_req.w.data);
       w_strb.push_back(axi_req.w.strb);
+      w_beat_count++;
+      last_w_cycle = cycle;
       check(axi_req.w.last == (w_data.size() % 4 == 0), "write last beat");
     end
     if (aw_queue.size() != 0 && w_data.size() >= 4) begin
@@ -378,6 +390,22 @@ module tb_gsc_lsu;
   int            clear_done_count = 0;
   int            clears_before;
   bit            quiesce_before = 0;
+
+  int     busy_samples = 0;
+  logic [31:0] shared_before[8];
+  int     same_cycle_marks = 0;
+  int     back_to_back_merges = 0;
+  bit     allocated_last = 0;
+  int     kill_req_count[MaxCtas];
+  logic [31:0] aw_at_kill = '1;
+  bit     aw_at_kill_used = 0;
+  int     late_killed_writes = 0;
+  int     late_killed_smem = 0;
+
+  function automatic int cta_of_addr(logic [31:0] addr);
+    if (addr < GlobalBase || addr >= GlobalBase + Warps * RegionBytes) return -1;
+    return int'(warps[(addr-GlobalBase)/RegionBytes].cta);
+  endfunction
 
   function automatic bit killed_region(logic [31:0] addr);
     if (killed_cta < 0 || addr < GlobalBase) return 0;
@@ -724,6 +752,38 @@ module tb_gsc_lsu;
         void'(expected_errors.pop_front());
       end
     end
+    if (rst_ni) begin
+      bit in_flight[MaxCtas];
+      foreach (reads[index]) if (cta_of_addr(reads[index].addr) >= 0) in_flight[cta_of_addr(
+          reads[index].addr)] = 1;
+      foreach (aw_queue[index]) if (cta_of_addr(aw_queue[index]) >= 0) in_flight[cta_of_addr(
+          aw_queue[index])] = 1;
+      foreach (b_queue[index]) if (cta_of_addr(b_queue[index].addr) >= 0) in_flight[cta_of_addr(
+          b_queue[index].addr)] = 1;
+      for (int cta = 0; cta < MaxCtas; cta++) begin
+        if (in_flight[cta]) begin
+          busy_samples++;
+          if (!cta_busy[cta]) check(0, $sformatf("CTA %0d idle with AXI traffic outstanding", cta));
+        end
+        if (kill_req[cta]) kill_req_count[cta]++;
+      end
+      if (killed_cta >= 0 && axi_req.aw_valid && axi_rsp.aw_ready && killed_region(axi_req.aw.addr))
+      begin
+        if (axi_req.aw.addr == aw_at_kill && !aw_at_kill_used) aw_at_kill_used = 1;
+        else late_killed_writes++;
+      end
+      if (killed_cta >= 0 && dut.killed[killed_cta] && dut.u_smem.state == 2'd1 &&
+          dut.u_smem.instr.cta == cta_t'(killed_cta) && (dut.u_smem.bank_req & dut.u_smem.bank_we) != '0)
+      begin
+        late_killed_smem++;
+      end
+    end
+    if (dut.u_l1.drain_accept && dut.u_l1.drain_target == 0 && dut.u_l1.mshr_has_way[
+        dut.u_l1.drain_mshr] && dut.u_l1.store_marks[dut.u_l1.drain_mshr]) begin
+      same_cycle_marks++;
+    end
+    if (dut.u_l1.merge && allocated_last) back_to_back_merges++;
+    allocated_last = dut.u_l1.allocate;
     if (inv_done) inv_done_count++;
     if (smem_clear_done) clear_done_count++;
     if (rst_ni) begin
@@ -794,7 +854,7 @@ module tb_gsc_lsu;
       monitor_step();
       l2_step();
       fill_step(fills_allowed);
-      for (int slice = 0; slice < 4; slice++) wb_ready[slice] <= $urandom_range(99) < 80;
+      for (int slice = 0; slice < 4; slice++) wb_ready[slice] <= $urandom_range(99) < wb_ready_pct;
     end
   end
 
@@ -887,6 +947,87 @@ module tb_gsc_lsu;
     dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index];
     dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index];
   endtask
+
+  // Streams groups as the ordered path does: a group granted in a cycle
+  // with ready high arrives two cycles later
+  int         stream_warps [$];
+  instr_tb_t  stream_instrs[$];
+
+  task automatic stream(output real groups_per_cycle);
+    ord_group_t stage;
+    bit stage_valid;
+    longint first;
+    longint last;
+    int count;
+    stage_valid = 0;
+    count = stream_warps.size();
+    first = -1;
+    last = 0;
+    while (stream_warps.size() != 0 || stage_valid) begin
+      @(posedge clk);
+      ord <= stage_valid ? stage : '0;
+      if (stage_valid) last = cycle;
+      stage_valid = 0;
+      if (ready && stream_warps.size() != 0 && warp_ready(stream_warps[0])) begin
+        issue(stream_warps.pop_front(), stream_instrs.pop_front());
+        stage = next_ord;
+        stage_valid = 1;
+        next_ord_valid = 0;
+        if (first < 0) first = cycle;
+      end
+    end
+    @(posedge clk);
+    ord <= '0;
+    groups_per_cycle = real'(count) / real'(last - first + 1);
+  endtask
+
+  // Drops every expectation of a killed CTA, whose results are never written
+  function automatic void forget_cta(int cta);
+    for (int warp_index = 0; warp_index < Warps; warp_index++) begin
+      if (warps[warp_index].cta == cta_t'(cta)) begin
+        warps[warp_index].waiting = 0;
+        for (int rd = 0; rd < 64; rd++) begin
+          expected_wb.delete(
+              wb_key(base_slice(warps[warp_index].group), warps[warp_index].slot, reg_t'(rd)));
+        end
+        foreach (model_global[addr]) begin
+          if (addr >= global_region(warp_index) && addr < global_region(warp_index) + RegionBytes)
+            model_global.delete(addr);
+        end
+      end
+    end
+  endfunction
+
+  task automatic kill_cta(int cta);
+    @(posedge clk);
+    kill.valid <= 1'b1;
+    kill.cta   <= cta_t'(cta);
+    @(posedge clk);
+    kill <= '0;
+    killed_cta = cta;
+    // A write whose AWVALID is already up must complete, AXI allows no withdrawal
+    #1 aw_at_kill = axi_req.aw_valid ? axi_req.aw.addr : '1;
+    aw_at_kill_used = 0;
+    @(posedge clk);
+    forget_cta(cta);
+  endtask
+
+  task automatic revive_cta(int cta);
+    cta_info[cta].valid = 1'b0;
+    @(posedge clk);
+    cta_info[cta].valid = 1'b1;
+    killed_cta = -1;
+  endtask
+
+  function automatic instr_tb_t shuffle_instr(int warp);
+    instr_tb_t instr;
+    instr = global_instr(warp, OpShfXor, 0, 0, 32'hff);
+    for (int lane = 0; lane < 32; lane++) begin
+      instr.a[lane] = $urandom();
+      instr.b[lane] = 1;
+    end
+    return instr;
+  endfunction
 
   // Test sequence
   initial begin
@@ -1016,6 +1157,78 @@ module tb_gsc_lsu;
     latency_min   = 10;
     latency_max   = 120;
 
+    // Throughput of the LSU input with a fast L2 and no backpressure: streams
+    // of shuffles, L1 hits and single-line stores from the lone warps of CTA 2
+    latency_min  = 10;
+    latency_max  = 20;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct  = 100;
+    r_pct        = 100;
+    b_pct        = 100;
+    wb_ready_pct = 100;
+    for (int warp_index = 12; warp_index < 28; warp_index++) begin
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 3968, 0, 32'hff));
+    end
+    drain(5000);
+    for (int kind = 0; kind < 3; kind++) begin
+      real rate;
+      for (int count = 0; count < 192; count++) begin
+        int warp_index;
+        warp_index = 12 + count % 16;
+        stream_warps.push_back(warp_index);
+        if (kind == 0) begin
+          stream_instrs.push_back(shuffle_instr(warp_index));
+        end else if (kind == 1) begin
+          stream_instrs.push_back(global_instr(warp_index, OpLdg, global_region(warp_index) + 3968,
+                                               0, 32'hff));
+        end else begin
+          stream_instrs.push_back(global_instr(warp_index, OpStg, global_region(warp_index) + 3840,
+                                               32'h1357_0000 + count * 16, 32'hff));
+        end
+      end
+      stream(rate);
+      drain(5000);
+      $display("input throughput, %s: %0.3f groups per cycle",
+               kind == 0 ? "shuffles" : kind == 1 ? "L1 hits" : "stores", rate);
+      // The skid buffer takes two groups in three cycles, a load return
+      // takes two cycles, and a store's four W beats take four
+      check(rate > (kind == 0 ? 0.65 : kind == 1 ? 0.5 : 0.27), $sformatf(
+            "input throughput %0.3f", rate));
+    end
+
+    // Store bandwidth: four 32-lane stores with every lane in a line of its
+    // own give 128 writes of one word each
+    w_beat_count   = 0;
+    first_aw_cycle = -1;
+    for (int warp_index = 0; warp_index < 4; warp_index++) begin
+      instr = global_instr(warp_index, OpStg, 0, 32'h2468_0000 + warp_index * 64, '1);
+      for (int lane = 0; lane < 32; lane++) begin
+        instr.a[lane] = global_region(warp_index) + 128 * lane + 4 * (lane % 8);
+      end
+      stream_warps.push_back(warp_index);
+      stream_instrs.push_back(instr);
+    end
+    begin
+      real rate;
+      stream(rate);
+    end
+    drain(5000);
+    check(w_beat_count == 512, $sformatf("store beats %0d of 512", w_beat_count));
+    $display("store bandwidth: %0d W beats in %0d cycles, %0.3f beats per cycle", w_beat_count,
+             last_w_cycle - first_aw_cycle + 1,
+             real'(w_beat_count) / real'(last_w_cycle - first_aw_cycle + 1));
+    check(real'(w_beat_count) / real'(last_w_cycle - first_aw_cycle + 1) > 0.95,
+          "W channel busy in nearly every cycle of a store burst");
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct  = 70;
+    r_pct        = 80;
+    b_pct        = 70;
+    wb_ready_pct = 80;
+    latency_min  = 10;
+    latency_max  = 120;
+
     // Random traffic
     fills_allowed = 1;
     for (int count = 0; count < RandomInstrs; count++) begin
@@ -1086,8 +1299,54 @@ module tb_gsc_lsu;
     expected_wb.delete(wb_key(base_slice(warps[warp].group), warps[warp].slot, instr.rd));
     drain(2000);
     check(expected_errors.size() == 0, "shared-memory errors reported");
+    check(kill_req_count[warps[warp].cta] == 1, "kill requested for the uncorrectable shared load");
     check(smem_code(shared_word) != {secded_check(32'h0bad_0000), 32'h0bad_0000},
           "no scrub of an uncorrectable word");
+
+    // Load return buffer: lane 0 of a load hits and waits in its buffer row
+    // while lanes 4 to 7 miss. A single-bit flip there is corrected and
+    // recorded, a double-bit flip drops the result, records the error with
+    // the interrupt and asks for a kill of the CTA.
+    warp = 28;
+    send(warp, global_instr(warp, OpLdg, global_region(warp) + 2048, 0, 32'hff));
+    drain(5000);
+    latency_min = 200;
+    latency_max = 250;
+    for (int flips = 1; flips <= 2; flips++) begin
+      int slot;
+      int kills_before;
+      kills_before = kill_req_count[warps[warp].cta];
+      instr = global_instr(warp, OpLdg, global_region(warp) + 2048, 0, 32'hff);
+      for (int lane = 4; lane < 8; lane++) begin
+        instr.a[lane] = global_region(warp) + 2048 + flips * 256 + 4 * lane;
+      end
+      send(warp, instr);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(dut.delivery.valid && dut.delivery.lanes[0]));
+      slot = int'(dut.delivery.islot);
+      @(posedge clk);
+      #1;
+      dut.u_return.g_lane[0].u_buffer.mem[slot][5] = ~dut.u_return.g_lane[0].u_buffer.mem[slot][5];
+      if (flips == 2) begin
+        dut.u_return.g_lane[0].u_buffer.mem[slot][33] =
+            ~dut.u_return.g_lane[0].u_buffer.mem[slot][33];
+        expected_wb.delete(wb_key(base_slice(warps[warp].group), warps[warp].slot, instr.rd));
+        expected_errors.push_back(ErrSmemUncorrected);
+      end else begin
+        expected_errors.push_back(ErrSmemCorrected);
+      end
+      while (dut.u_return.slot_valid[slot]) @(posedge clk);
+      if (flips == 2) warps[warp].waiting = 0;
+      drain(2000);
+      check(expected_errors.size() == 0, $sformatf("load buffer error with %0d flips reported",
+                                                   flips));
+      check(kill_req_count[warps[warp].cta] == kills_before + flips - 1, $sformatf(
+            "kill requests after %0d flips", flips));
+    end
+    latency_min = 10;
+    latency_max = 120;
 
     // Under quiesce the instructions already inside drain, and only fills wait
     latency_min = 100;
@@ -1114,35 +1373,169 @@ module tb_gsc_lsu;
       send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 2560, 0, 32'hff
            ));
     end
-    @(posedge clk);
-    kill.valid <= 1'b1;
-    kill.cta   <= 2;
-    @(posedge clk);
-    kill <= '0;
-    killed_cta = 2;
-    @(posedge clk);
-    for (int warp_index = 0; warp_index < Warps; warp_index++) begin
-      if (warps[warp_index].cta == 2) begin
-        warps[warp_index].waiting = 0;
-        for (int rd = 0; rd < 64; rd++) begin
-          expected_wb.delete(
-              wb_key(base_slice(warps[warp_index].group), warps[warp_index].slot, reg_t'(rd)));
-        end
-        foreach (model_global[addr]) begin
-          if (addr >= global_region(warp_index) && addr < global_region(warp_index) + RegionBytes)
-            model_global.delete(addr);
-        end
-      end
-    end
+    kill_cta(2);
     wait_cycles(50);
     aw_ready_pct = 70;
     drain(20000);
     check(writes_after_kill <= 1, $sformatf("%0d killed stores reached AXI", writes_after_kill));
     check(cta_busy[2] == 1'b0, "killed CTA drained");
-    cta_info[2].valid = 1'b0;
+    revive_cta(2);
+
+    // Kill with loads of the CTA in MSHRs. The reads already sent complete and
+    // are answered once, no writeback of the CTA appears, and the CTA stays
+    // busy until its last read has returned.
+    latency_min = 300;
+    latency_max = 400;
+    ar_count = 0;
+    r_last_count = 0;
+    busy_samples = 0;
+    for (int warp_index = 12; warp_index < 28; warp_index++) begin
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 1152, 0, 32'hff
+           ));
+    end
+    while (ar_count < 16) @(posedge clk);
+    kill_cta(2);
+    for (int warp_index = 12; warp_index < 28; warp_index++) begin
+      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 1280, 0, 32'hff
+           ));
+    end
+    forget_cta(2);
+    drain(5000);
+    check(ar_count == 16 && r_last_count == 16, $sformatf(
+          "reads of the killed CTA: %0d sent, %0d answered, none after the kill", ar_count,
+          r_last_count));
+    check(busy_samples >= 300, "busy checked while the killed CTA's reads were out");
+    check(cta_busy[2] == 1'b0, "killed CTA drained after its reads");
+    revive_cta(2);
+
+    // Kill with stores of the CTA held behind AW and W backpressure. Only a
+    // write whose AWVALID was already up may still reach the L2.
+    latency_min = 10;
+    latency_max = 120;
+    aw_ready_pct = 5;
+    w_ready_pct = 5;
+    late_killed_writes = 0;
+    ar_count = 0;
+    r_last_count = 0;
+    aw_count = 0;
+    b_count = 0;
+    for (int warp_index = 12; warp_index < 28; warp_index++) begin
+      instr = global_instr(warp_index, OpStg, 0, 32'h5a5a_0000, 32'hff);
+      for (int lane = 0; lane < 8; lane++) begin
+        instr.a[lane] = global_region(warp_index) + 1408 + 128 * lane;
+      end
+      send(warp_index, instr);
+    end
+    while (aw_count < 2) @(posedge clk);
+    kill_cta(2);
+    wait_cycles(20);
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    drain(20000);
+    check(late_killed_writes == 0, $sformatf("%0d writes of the killed CTA sent after the kill",
+                                            late_killed_writes));
+    check(aw_count < 128, $sformatf("held writes dropped, %0d of 128 sent", aw_count));
+    check(aw_count == b_count && ar_count == r_last_count, "every AXI request answered once");
+    check(cta_busy[2] == 1'b0, "killed CTA drained after its writes");
+    revive_cta(2);
+
+    // Kill during the conflict passes of a shared store: the lanes not yet
+    // written stay as they were, and no bank write of the CTA follows
+    warp = 12;
+    late_killed_smem = 0;
+    instr = global_instr(warp, OpSts, 0, 32'h7e7e_0000, 32'hff);
+    // Every lane is in bank 1, so the store takes eight passes
+    for (int lane = 0; lane < 8; lane++) instr.a[lane] = smem_region(warp) + 4 + 128 * lane;
+    for (int lane = 0; lane < 8; lane++) begin
+      shared_before[lane] = model_shared_read(2, smem_region(warp) + 4 + 128 * lane);
+    end
+    send(warp, instr);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(dut.u_smem.state == 2'd1 && dut.u_smem.instr.cta == 2));
     @(posedge clk);
-    cta_info[2].valid = 1'b1;
-    killed_cta = -1;
+    @(posedge clk);
+    kill_cta(2);
+    drain(2000);
+    begin
+      int written;
+      written = 0;
+      for (int lane = 0; lane < 8; lane++) begin
+        int word;
+        logic [31:0] stored;
+        word = (int'(cta_info[2].smem_base) * 1024 + smem_region(warp) + 4 + 128 * lane) / 4;
+        stored = dut.u_smem.g_bank[1].u_ram.mem[word/32][31:0];
+        if (stored == 32'h7e7e_0000 + lane) written++;
+        else check(stored == shared_before[lane], $sformatf(
+                   "shared word of lane %0d kept its value", lane));
+      end
+      check(written > 0 && written < 8, $sformatf("kill landed between passes, %0d of 8 written",
+                                                  written));
+    end
+    check(late_killed_smem == 0, $sformatf("%0d shared writes after the kill", late_killed_smem));
+    check(cta_busy[2] == 1'b0, "killed CTA drained after its shared store");
+    model_shared.delete(2);
+    revive_cta(2);
+
+    // Fill install against a store of the line. A load misses and its fill
+    // is held, then the data is released at every offset around the store's
+    // arrival. The install in F2 must look at the MSHR mark as it stands in
+    // that cycle: if it used the mark of the cycle before, a store deciding
+    // in the install cycle would leave the old line valid, and the load after
+    // the store would hit it and return the old word.
+    latency_min = 0;
+    latency_max = 0;
+    same_cycle_marks = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      logic [31:0] line;
+      line = global_region(32) + 128 * offset;
+      r_pct = 0;
+      send(32, global_instr(32, OpLdg, line, 0, 32'hff));
+      while (!ar_per_line.exists(line)) @(posedge clk);
+      wait_cycles(4);
+      fork
+        begin
+          wait_cycles(offset);
+          r_pct = 100;
+        end
+        begin
+          wait_cycles(6);
+          send(33, global_instr(33, OpStg, line, 32'hc0de_0000 + offset * 256, 32'hff));
+        end
+      join
+      r_pct = 100;
+      drain(2000);
+      send(34, global_instr(34, OpLdg, line, 0, 32'hff));
+      drain(2000);
+    end
+    check(same_cycle_marks > 0, "a store met a fill install in the same cycle");
+    r_pct = 80;
+    latency_min = 10;
+    latency_max = 120;
+
+    // A second miss right behind the first. Two loads of one missing line
+    // decide in consecutive cycles; the second must see the MSHR that the
+    // first allocated a cycle before and merge. If it used the MSHR state
+    // read with its tags, it would open a second MSHR and the line would be
+    // read twice.
+    ar_per_line.delete();
+    back_to_back_merges = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int warp_index = 36; warp_index < 40; warp_index++) begin
+        stream_warps.push_back(warp_index);
+        stream_instrs.push_back(global_instr(warp_index, OpLdg, global_region(36) + 3072 + 128 *
+                                             round, 0, 32'hff));
+      end
+      begin
+        real rate;
+        stream(rate);
+      end
+      drain(5000);
+      check(ar_per_line[global_region(36)+3072+128*round] == 1, $sformatf(
+            "line read %0d times by four loads", ar_per_line[global_region(36)+3072+128*round]));
+    end
+    check(back_to_back_merges > 0, "a miss merged in the cycle after its line's allocation");
 
     // Reset in mid-traffic, then an access in the first cycle the input allows
     latency_min = 10;
