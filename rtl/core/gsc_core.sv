@@ -122,6 +122,7 @@ module gsc_core
   logic [MaxSlices-1:0] lsu_wb_ready;
   logic [MaxSlices-1:0] coll_busy;
   logic [MaxCtas-1:0] lsu_cta_busy;
+  logic [MaxCtas-1:0] lsu_kill_req;
   logic lsu_idle;
 
   // Error sources
@@ -172,7 +173,7 @@ module gsc_core
   // ---------------------------------------------------------------------------
 
   assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
-      | coll_kill_req[2] | coll_kill_req[3];
+      | coll_kill_req[2] | coll_kill_req[3] | lsu_kill_req;
   // Each cache may answer at its own time; hold each answer until the
   // request drops
   logic icache_inv_seen;
@@ -543,6 +544,7 @@ module gsc_core
       .axi_req_o        (axi_req_o),
       .axi_rsp_i        (axi_rsp_i),
       .cta_busy_o       (lsu_cta_busy),
+      .kill_req_o       (lsu_kill_req),
       .err_o            (err[4]),
       .idle_o           (lsu_idle)
   );
