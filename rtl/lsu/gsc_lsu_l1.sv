@@ -164,20 +164,51 @@ module gsc_lsu_l1
   way_t                                                      install_way;
   line_data_t                                                install_data;
 
-  for (genvar way = 0; way < Ways; way++) begin : g_way
-    gsc_ram_1r1w #(
-        .Depth(Sets),
-        .Width(TagBits + 1)
-    ) u_tag (
-        .clk    (clk),
-        .re_i   (1'b1),
-        .raddr_i(read_set),
-        .rdata_o(tag_rdata[way]),
-        .we_i   (tag_we && tag_wway == way_t'(way)),
-        .waddr_i(tag_wset),
-        .wdata_i(tag_wdata)
-    );
+  // The tags of all ways share one RAM row, so an allocation writes back the
+  // whole row with the other ways as the lookup read them. The row written
+  // in the cycle of that read is not in the read data, so it is forwarded.
+  logic [Ways-1:0][TagBits:0] tag_row;
+  logic [Ways-1:0][TagBits:0] tag_row_read;
+  logic [Ways-1:0][TagBits:0] tag_wrow;
+  logic                       tag_last_we;
+  set_t                       tag_last_set;
+  logic [Ways-1:0][TagBits:0] tag_last_row;
 
+  gsc_ram_1r1w #(
+      .Depth(Sets),
+      .Width(Ways * (TagBits + 1))
+  ) u_tags (
+      .clk    (clk),
+      .re_i   (1'b1),
+      .raddr_i(read_set),
+      .rdata_o(tag_row_read),
+      .we_i   (tag_we),
+      .waddr_i(tag_wset),
+      .wdata_i(tag_wrow)
+  );
+
+  assign tag_row = (tag_last_we && tag_last_set == line_set(decide.line)) ? tag_last_row :
+      tag_row_read;
+  assign tag_rdata = tag_row;
+
+  always_comb begin
+    tag_wrow = tag_row;
+    tag_wrow[tag_wway] = tag_wdata;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) tag_last_we <= 1'b0;
+    else tag_last_we <= tag_we;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_we) begin
+      tag_last_set <= tag_wset;
+      tag_last_row <= tag_wrow;
+    end
+  end
+
+  for (genvar way = 0; way < Ways; way++) begin : g_way
     for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_beat
       gsc_ram_1r1w #(
           .Depth(Sets),

@@ -288,8 +288,8 @@ module gsc_lsu_return
   // Error record and kill request
   always_comb begin
     err_o = '0;
-    err_o.valid = (finish_double || finish_single) && !killed_i[slot_cta[finish_slot]] &&
-        err_ready_i;
+    err_o.valid = !killed_i[slot_cta[finish_slot]] && err_ready_i &&
+        (finish_double || (finish_single && wb_ready_i));
     err_o.irq = finish_double;
     err_o.rec.cls = finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
     err_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
@@ -364,6 +364,8 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       wb_valid_o && !wb_ready_i |=> finish_state == FinishWriteback)
   else $error("gsc_lsu_return: writeback withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni) err_o.valid |-> finish_free)
+  else $error("gsc_lsu_return: error record of a slot that stays");
 `endif
 
 endmodule

@@ -9,6 +9,8 @@ module tb_gsc_lsu;
   localparam logic [31:0] RegionBytes = 32'h1000;
   localparam logic [31:0] FillBase = 32'h8000_0000;
   localparam int unsigned SmemWarpBytes = 512;
+  // Lines above every warp's region, which random traffic never touches
+  localparam logic [31:0] FreshBase = GlobalBase + Warps * RegionBytes;
 
   logic   clk = 1'b0;
   logic   rst_ni = 1'b1;
@@ -396,6 +398,9 @@ module tb_gsc_lsu;
   int     same_cycle_marks = 0;
   int     back_to_back_merges = 0;
   bit     allocated_last = 0;
+  logic [24:0] watch_line = '1;
+  longint watch_store = -1;
+  longint watch_drain = -1;
   int     kill_req_count[MaxCtas];
   logic [31:0] aw_at_kill = '1;
   bit     aw_at_kill_used = 0;
@@ -783,6 +788,13 @@ module tb_gsc_lsu;
       same_cycle_marks++;
     end
     if (dut.u_l1.merge && allocated_last) back_to_back_merges++;
+    if (dut.u_l1.enqueue_write && dut.u_l1.decide.line == watch_line && watch_store < 0) begin
+      watch_store = cycle;
+    end
+    if (dut.u_l1.drain_accept && dut.u_l1.drain_target == 0 &&
+        dut.u_l1.mshr_line[dut.u_l1.drain_mshr] == watch_line && watch_drain < 0) begin
+      watch_drain = cycle;
+    end
     allocated_last = dut.u_l1.allocate;
     if (inv_done) inv_done_count++;
     if (smem_clear_done) clear_done_count++;
@@ -1004,10 +1016,11 @@ module tb_gsc_lsu;
     kill.cta   <= cta_t'(cta);
     @(posedge clk);
     kill <= '0;
-    killed_cta = cta;
-    // A write whose AWVALID is already up must complete, AXI allows no withdrawal
+    // The kill takes effect in this cycle. A write whose AWVALID is already up
+    // must complete, because AXI allows no withdrawal.
     #1 aw_at_kill = axi_req.aw_valid ? axi_req.aw.addr : '1;
     aw_at_kill_used = 0;
+    killed_cta = cta;
     @(posedge clk);
     forget_cta(cta);
   endtask
@@ -1312,6 +1325,7 @@ module tb_gsc_lsu;
     drain(5000);
     latency_min = 200;
     latency_max = 250;
+    wb_ready_pct = 30;
     for (int flips = 1; flips <= 2; flips++) begin
       int slot;
       int kills_before;
@@ -1345,6 +1359,7 @@ module tb_gsc_lsu;
       check(kill_req_count[warps[warp].cta] == kills_before + flips - 1, $sformatf(
             "kill requests after %0d flips", flips));
     end
+    wb_ready_pct = 80;
     latency_min = 10;
     latency_max = 120;
 
@@ -1479,35 +1494,48 @@ module tb_gsc_lsu;
     revive_cta(2);
 
     // Fill install against a store of the line. A load misses and its fill
-    // is held, then the data is released at every offset around the store's
-    // arrival. The install in F2 must look at the MSHR mark as it stands in
-    // that cycle: if it used the mark of the cycle before, a store deciding
-    // in the install cycle would leave the old line valid, and the load after
-    // the store would hit it and return the old word.
+    // is held, then the data is released so that the fill's first drain
+    // cycle meets the store's decision. Each round moves the release by the
+    // gap seen in the round before, and then one cycle either side. The
+    // install in F2 must look at the MSHR mark as it stands in that cycle: if
+    // it used the mark of the cycle before, a store deciding in the install
+    // cycle would leave the old line valid, and the load after the store
+    // would hit it and return the old word.
     latency_min = 0;
     latency_max = 0;
     same_cycle_marks = 0;
-    for (int offset = 0; offset < 12; offset++) begin
-      logic [31:0] line;
-      line = global_region(32) + 128 * offset;
-      r_pct = 0;
-      send(32, global_instr(32, OpLdg, line, 0, 32'hff));
-      while (!ar_per_line.exists(line)) @(posedge clk);
-      wait_cycles(4);
-      fork
-        begin
-          wait_cycles(offset);
-          r_pct = 100;
-        end
-        begin
-          wait_cycles(6);
-          send(33, global_instr(33, OpStg, line, 32'hc0de_0000 + offset * 256, 32'hff));
-        end
-      join
-      r_pct = 100;
-      drain(2000);
-      send(34, global_instr(34, OpLdg, line, 0, 32'hff));
-      drain(2000);
+    begin
+      int release_at;
+      release_at = 10;
+      for (int round = 0; round < 12; round++) begin
+        logic [31:0] line;
+        line = FreshBase + 128 * round;
+        watch_line = line[31:7];
+        watch_store = -1;
+        watch_drain = -1;
+        r_pct = 0;
+        send(32, global_instr(32, OpLdg, line, 0, 32'hff));
+        while (!ar_per_line.exists(line)) @(posedge clk);
+        wait_cycles(4);
+        fork
+          begin
+            wait_cycles(release_at);
+            r_pct = 100;
+          end
+          begin
+            wait_cycles(10);
+            send(33, global_instr(33, OpStg, line, 32'hc0de_0000 + round * 256, 32'hff));
+          end
+        join
+        r_pct = 100;
+        drain(2000);
+        send(34, global_instr(34, OpLdg, line, 0, 32'hff));
+        drain(2000);
+        release_at = release_at - int'(watch_drain - watch_store) + (round % 3 == 1 ? -1 :
+            round % 3 == 2 ? 1 : 0);
+        if (release_at < 0) release_at = 0;
+        if (release_at > 40) release_at = 40;
+      end
     end
     check(same_cycle_marks > 0, "a store met a fill install in the same cycle");
     r_pct = 80;
@@ -1524,16 +1552,16 @@ module tb_gsc_lsu;
     for (int round = 0; round < 4; round++) begin
       for (int warp_index = 36; warp_index < 40; warp_index++) begin
         stream_warps.push_back(warp_index);
-        stream_instrs.push_back(global_instr(warp_index, OpLdg, global_region(36) + 3072 + 128 *
-                                             round, 0, 32'hff));
+        stream_instrs.push_back(global_instr(warp_index, OpLdg, FreshBase + 4096 + 128 * round, 0,
+                                             32'hff));
       end
       begin
         real rate;
         stream(rate);
       end
       drain(5000);
-      check(ar_per_line[global_region(36)+3072+128*round] == 1, $sformatf(
-            "line read %0d times by four loads", ar_per_line[global_region(36)+3072+128*round]));
+      check(ar_per_line[FreshBase+4096+128*round] == 1, $sformatf(
+            "line read %0d times by four loads", ar_per_line[FreshBase+4096+128*round]));
     end
     check(back_to_back_merges > 0, "a miss merged in the cycle after its line's allocation");
 
