@@ -51,14 +51,25 @@ Design weaknesses
 
 * The full build misses 400 MHz in synthesis (make synth): the worst setup
   slack at the slow corner is -777 ps on the path report (-234 ps on the
-  tool's layout estimate). The worst paths are the LSU write tracker, which
-  scans 48 entries in one cycle, the operand latch into the first INT stage,
-  and the divergence unit's resolution into the stop PC.
+  tool's layout estimate). The worst paths are the operand latch into the
+  first INT stage and the divergence unit's resolution into the stop PC.
 * The divergence unit keeps every split and merge table in flops, about
   119,000 flops and a third of the core's cells (make synth).
-* The LSU input buffer (four ordered groups, about 10,000 bits) and the load
-  return buffers (36,864 bits) are flops, above the 4,096-bit limit for flop
-  arrays, so make synth refuses the design unless SYNTH_MEMORY_BITS is raised.
+* The LSU input takes at most two groups in three cycles, because its buffer
+  has two entries and a granted group arrives up to two cycles after ready_o.
+  A stream of shuffles reaches 0.667 groups per cycle, against 0.995 with the
+  former four entries.
+* The load return completes one instruction per two cycles (read the lane
+  RAMs, then write back), so a stream of L1-hit loads reaches about 0.54
+  groups per cycle.
+* The load return buffers report their SECDED errors with the shared-memory
+  classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
+  their own, and a CTA killed on an LSU request gets no first error in its
+  completion report, because gsc_cta takes the kill records of the
+  collectors, the gang manager and the divergence unit only. The record
+  itself reaches the FIFO and the interrupt.
+* A killed CTA's fills that are already in MSHRs still send their reads when
+  older writes of the line have completed, possibly after the kill.
 * gsc_gang closes a forming gang on the first cycle without a new member,
   because warp_init_t carries no member count. This relies on gsc_cta placing
   the members of a gang in consecutive cycles, which it does.

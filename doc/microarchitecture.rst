@@ -200,7 +200,12 @@ CTA is killed with a BARRIER record.
 Load-store unit
 ---------------
 
-The LSU takes one ordered group per cycle, up to 32 lanes. Address check
+Groups arrive from the ordered path into a two-entry skid buffer, or go
+straight to address generation when the buffer is empty. The gang manager
+samples ready_o and its group arrives up to two cycles later, so the LSU
+raises ready_o only when the buffer has room for every group that the last
+two ready cycles may still bring, plus one. The input therefore takes at most
+two groups in three cycles. Address check
 comes first: a misaligned address or a shared address outside the CTA's
 allocation faults the group before any lane takes effect. Global accesses
 are coalesced into 128-byte line pieces, one piece per cycle into the L1.
@@ -211,8 +216,21 @@ access. Load data of each member warp is collected and written to the
 destination register once, after all its pieces returned without error, so a
 faulting load leaves its registers untouched.
 
+Every global load or store holds one of 32 instruction slots until its last
+piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
+(row = slot), each word with its own SECDED code. A piece writes only the
+lanes it serves, and every write is a whole row of one lane RAM. When the
+slot completes, all lanes are read in one cycle and decoded on their way to
+the writeback register. A single-bit error in a lane of the mask is corrected
+and recorded. A double-bit error drops the whole result, so the destination
+stays pending, and the LSU records it with the interrupt and raises a kill
+request for the CTA, as an uncorrectable shared-memory word does. Both use the
+shared-memory error classes, and the record's address then holds the slot.
+
 The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
-write-through with no write allocate, and tags and data carry parity. Misses
+write-through with no write allocate, and tags and data carry parity. The
+tags of a set's four ways share one RAM row, so an allocation writes the whole
+row back, with the row written in the cycle before forwarded to it. Misses
 allocate one of 64 MSHRs, each owning one AXI read ID, and a later miss to the
 line merges into an open MSHR.
 
@@ -228,6 +246,16 @@ Requests are ordered by their age at LSU entry.
   returned its data.
 * A younger request never holds an older one.
 * Writes use one AXI ID, so they complete in order.
+
+The write table holds up to 64 store pieces in entry order and sends the head
+once every older read of its line has returned. Each entry keeps a registered
+flag that its read set is empty, so picking the head is one bit of a 64-entry
+mux rather than a reduction of the head's whole read set. Sending is a
+two-stage pipeline. The head's line data and strobes are read from the table
+RAM while the entry before it sits on the request port, and the AXI master
+takes the next write in the cycle that the last beat of the current one
+leaves. Stores that each touch a line of their own therefore keep the W
+channel busy in every cycle.
 
 Together these rules make every load return exactly the newest older write of
 its line, and keep every valid line equal to the L2's copy. Two Murphi models
@@ -251,7 +279,47 @@ plan leaves open:
 
 The models leave out the data of other lines, partial-line stores, L1
 parity replay and quiesce, and they treat the ordering queue as ideal. Each
-counterexample is a directed test of the LSU testbench.
+counterexample is a directed test of the LSU testbench. For the first, a load
+misses, its fill is held in the L2 model, and the data is released so that
+the fill's first drain cycle meets the decision of a store to the line. Each
+round moves the release by the gap seen in the round before and then one
+cycle either side, and the test requires that some round puts the store's
+decision into the install cycle. A load after the store must return the
+stored word, which a stale installed line would not.
+For the second, four loads of one missing line are streamed so that two
+decide in consecutive cycles, and the L2 model must see exactly one read of
+the line.
+
+We measured the LSU in its unit testbench with a fast L2 (10 to 20 cycles)
+and no backpressure. The stream models the gang manager's grant latency, and
+every figure is for 192 instructions of eight lanes from 16 warps, except the
+store bandwidth, which is four 32-lane stores with every lane in a line of its
+own (128 writes of one word).
+
+============================== ================ ================
+Measure                        Four-entry input Two-entry input,
+                               buffer, old      pipelined writes
+                               write table
+============================== ================ ================
+Shuffles, groups per cycle     0.995            0.667
+L1-hit loads, groups per cycle 0.555            0.536
+Stores, groups per cycle       0.236            0.290
+W beats per cycle              0.801            1.000
+============================== ================ ================
+
+Shuffles show the input cap of two groups in three cycles. Loads are bound
+by the load return, which takes two cycles per instruction, and stores by
+the four W beats of each line write, so the smaller buffer costs them little.
+
+When a CTA is killed, the LSU drops its work as soon as the kill has taken
+effect (the cycle after kill_i). Its groups are dropped at dispatch, shared
+accesses stop between conflict passes, load pieces still ahead of the L1
+return at once without opening an MSHR, held stores are dropped at the head
+of the write table or on its request port, and results are dropped at the
+writeback register. A store whose AWVALID is already up completes its
+beats, because AXI allows no withdrawal, and fills already in MSHRs complete
+on AXI and are answered. cta_busy_o stays high for the CTA until none of its
+requests, slots, held writes, AXI transactions or writebacks remain.
 
 Errors and recovery
 -------------------
