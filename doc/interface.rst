@@ -114,8 +114,10 @@ Class Name                    Raised by
 ===== ======================= ===========================================
 1     RF_CORRECTED            single-bit error in the register file
 2     RF_UNCORRECTED          double-bit error in a consumed lane
-3     SMEM_CORRECTED          single-bit error in shared memory
-4     SMEM_UNCORRECTED        double-bit error in shared memory
+3     SMEM_CORRECTED          single-bit error in shared memory or in a
+                              load return buffer
+4     SMEM_UNCORRECTED        double-bit error in shared memory or in a
+                              load return buffer (consumed lane)
 5     ICACHE_PARITY           I-cache tag or instruction parity
 6     L1_PARITY               L1 tag or data parity
 7     TABLE_PARITY            gang, split or merge table parity
@@ -130,6 +132,10 @@ Class Name                    Raised by
 16    LAUNCH                  descriptor that can never fit
 17    RF_UNCONSUMED           double-bit error in a lane not consumed
 ===== ======================= ===========================================
+
+A load return buffer error names the instruction slot (0 to 31) in addr and
+the lane in lane. SMEM_UNCORRECTED of either source kills the CTA of the
+consuming instruction, whose destination register is not written.
 
 AXI4 master
 -----------

@@ -38,16 +38,17 @@ module gsc_lsu_input
   localparam int unsigned CountBits = $clog2(BufferDepth + 1);
   localparam int unsigned CreditBits = CountBits + 1;
 
-  // Group buffer
+  // Group buffer, two named registers so that synthesis sees no array
   logic                       push;
   logic                       bypass;
   logic                       buffer_push;
-  logic                       buffer_ready;
   logic                       buffer_valid;
   logic                       buffer_pop;
+  logic                       second_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The group's own valid bit is implied by the buffer
   ord_group_t                 buffer_head;
+  ord_group_t                 buffer_second;
   ord_group_t                 head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       head_valid;
@@ -65,22 +66,27 @@ module gsc_lsu_input
   assign buffer_pop = buffer_valid && head_pop;
   assign head_valid = buffer_valid || push;
   assign head = buffer_valid ? buffer_head : ord_i;
+  assign count = CountBits'(buffer_valid) + CountBits'(second_valid);
 
-  gsc_fifo #(
-      .T    (ord_group_t),
-      .Depth(BufferDepth)
-  ) u_buffer (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(buffer_push),
-      .push_ready_o(buffer_ready),
-      .push_data_i (ord_i),
-      .pop_valid_o (buffer_valid),
-      .pop_ready_i (buffer_pop),
-      .pop_data_o  (buffer_head),
-      .count_o     (count)
-  );
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid <= 1'b0;
+      second_valid <= 1'b0;
+    end else begin
+      buffer_valid <= (buffer_valid && !buffer_pop) || second_valid || buffer_push;
+      second_valid <= (second_valid && !buffer_pop) ||
+          (buffer_push && buffer_valid && (second_valid || !buffer_pop));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_pop) begin
+      buffer_head <= second_valid ? buffer_second : ord_i;
+    end else if (!buffer_valid) begin
+      buffer_head <= ord_i;
+    end
+    if (buffer_push && buffer_valid && !(buffer_pop && !second_valid)) buffer_second <= ord_i;
+  end
 
   // The arbiter samples ready_o, registers its grant, and the collectors
   // present the lanes a cycle later, so a group may arrive up to two cycles
@@ -394,7 +400,8 @@ module gsc_lsu_input
   assign empty_o = !buffer_valid && !dispatch_valid && !shuffle_busy;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_ni) buffer_push |-> buffer_ready)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      buffer_push |-> !second_valid || buffer_pop)
   else $error("gsc_lsu_input: group arrived while the buffer was full");
   assert property (@(posedge clk) disable iff (!rst_ni)
       buffer_valid |-> buffered[buffer_leader_cta] != '0)
