@@ -122,8 +122,9 @@ module gsc_lsu_return
   gmask_t  lane_double;
   logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
-  assign lane_read = finish_state == FinishIdle && done_any && !killed_i[slot_cta[done_slot]] &&
-      !slot_error[done_slot] && !slot_store[done_slot];
+  // Every completing slot reads its row, stores and killed slots included,
+  // which keeps the slot's CTA and kind off the read enable of 32 macros
+  assign lane_read = finish_state == FinishIdle && done_any;
 
   for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
     code_t lane_wcode;
