@@ -205,13 +205,14 @@ straight to address generation when the buffer is empty. The gang manager
 samples ready_o and its group arrives up to two cycles later, so the LSU
 raises ready_o only when the buffer has room for every group that the last
 two ready cycles may still bring, plus one. The input therefore takes at most
-two groups in three cycles. Address check
-comes first: a misaligned address or a shared address outside the CTA's
-allocation faults the group before any lane takes effect. Global accesses
-are coalesced into 128-byte line pieces, one piece per cycle into the L1.
-Shared accesses go to 32 banks of 512 SECDED words, one word per bank per
-cycle, with a broadcast for equal addresses, and conflicting lanes replay in
-later cycles. Shuffle uses the shared-memory crossbar without an array
+two groups in three cycles.
+
+Address check comes first: a misaligned address or a shared address outside
+the CTA's allocation faults the group before any lane takes effect. Global
+accesses are coalesced into 128-byte line pieces, one piece per cycle into
+the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
+per cycle, with a broadcast for equal addresses, and conflicting lanes replay
+in later cycles. Shuffle uses the shared-memory crossbar without an array
 access. Load data of each member warp is collected and written to the
 destination register once, after all its pieces returned without error, so a
 faulting load leaves its registers untouched.
@@ -285,8 +286,8 @@ the fill's first drain cycle meets the decision of a store to the line. Each
 round moves the release by the gap seen in the round before and then one
 cycle either side, and the test requires that some round puts the store's
 decision into the install cycle. A load after the store must return the
-stored word, which a stale installed line would not.
-For the second, four loads of one missing line are streamed so that two
+stored word, which a stale installed line would not. For the second, four
+loads of one missing line are streamed so that two
 decide in consecutive cycles, and the L2 model must see exactly one read of
 the line.
 
