@@ -80,31 +80,67 @@ module gsc_lsu_write
 
   // Issue, two stages: the head's data is read while the entry before it
   // is on the request port, so back-to-back writes leave one per cycle.
-  // Every entry keeps a registered flag that its older reads have all
-  // returned, so picking the head never reduces its whole read set.
+  // The head's flags (older reads all returned, CTA killed) are registered
+  // a cycle ahead for both the current and the next entry, so no cycle
+  // selects among the entries after deciding to advance.
   logic                             head_ready;
   logic                             head_killed;
   logic                             head_skip;
   logic                             head_read;
+  logic                             head_advance;
+  wentry_t                          head_next;
+  logic                             head_clear_q;
+  logic                             head_killed_q;
   logic                             send_valid;
   wentry_t                          send_entry;
+  cta_t                             send_cta;
   logic                             send_killed;
   logic                             send_drop;
   logic                             write_sent;
   logic [LineBits+LineStrbBits-1:0] write_rdata;
   logic [     WriteBits:0]          write_committed;
 
-  assign head_killed = killed_i[write_cta[write_issue_ptr]];
-  assign head_ready = write_unissued != '0 && write_clear[write_issue_ptr];
+  assign head_killed = write_unissued != '0 && head_killed_q;
+  assign head_ready = write_unissued != '0 && head_clear_q;
   assign write_committed = write_outstanding + (WriteBits + 1)'(send_valid);
 
   // A write of a killed CTA is dropped at the head, whatever reads it waits
   // for, or on the request port until its handshake with the AXI master
-  assign head_skip = write_unissued != '0 && head_killed;
+  assign head_skip = head_killed;
   assign head_read = head_ready && !head_killed && (!send_valid || write_sent || send_drop) &&
-      write_committed - (WriteBits + 1)'(write_sent) < (WriteBits + 1)'(Cfg.max_writes);
+      write_committed < (WriteBits + 1)'(Cfg.max_writes);
+  assign head_advance = head_skip || head_read;
+  assign head_next = head_advance ? next_entry(write_issue_ptr) : write_issue_ptr;
 
-  assign send_killed = killed_i[write_cta[send_entry]];
+  // The flags lag the entry by a cycle. A read set only shrinks and a kill
+  // only holds, so a late flag delays a write but never sends one early. An
+  // entry written in this cycle reads as not ready, since its flags are not
+  // in the table yet, and a killed write missed here is dropped on the
+  // request port, where the kill is checked live.
+  logic head_clear_now;
+  logic head_clear_after;
+  logic head_killed_now;
+  logic head_killed_after;
+
+  assign head_clear_now = write_clear[write_issue_ptr];
+  assign head_clear_after = write_clear[next_entry(write_issue_ptr)];
+  assign head_killed_now = killed_i[write_cta[write_issue_ptr]];
+  assign head_killed_after = killed_i[write_cta[next_entry(write_issue_ptr)]];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_clear_q  <= 1'b0;
+      head_killed_q <= 1'b0;
+    end else if (enqueue_i && write_alloc_ptr == head_next) begin
+      head_clear_q  <= 1'b0;
+      head_killed_q <= 1'b0;
+    end else begin
+      head_clear_q  <= head_advance ? head_clear_after : head_clear_now;
+      head_killed_q <= head_advance ? head_killed_after : head_killed_now;
+    end
+  end
+
+  assign send_killed = killed_i[send_cta];
   assign send_drop = send_valid && send_killed;
   assign write_sent = send_valid && !send_killed && write_req_ready_i;
   assign write_req_valid_o = send_valid && !send_killed;
@@ -131,10 +167,12 @@ module gsc_lsu_write
     if (!rst_ni) begin
       send_valid <= 1'b0;
       send_entry <= '0;
+      send_cta   <= '0;
     end else begin
       if (head_read) begin
         send_valid <= 1'b1;
         send_entry <= write_issue_ptr;
+        send_cta   <= write_cta[write_issue_ptr];
       end else if (write_sent || send_drop) begin
         send_valid <= 1'b0;
       end
@@ -222,7 +260,7 @@ module gsc_lsu_write
         write_issued[write_issue_ptr]  <= 1'b1;
         write_skipped[write_issue_ptr] <= 1'b1;
       end
-      if (head_skip || head_read) write_issue_ptr <= next_entry(write_issue_ptr);
+      if (head_advance) write_issue_ptr <= head_next;
       if (write_sent || send_drop) begin
         write_issued[send_entry]  <= 1'b1;
         write_skipped[send_entry] <= send_drop;
@@ -239,7 +277,7 @@ module gsc_lsu_write
 
       write_count <= write_count + (WriteBits + 1)'(enqueue_i) - (WriteBits + 1)'(write_complete);
       write_unissued <= write_unissued + (WriteBits + 1)'(enqueue_i) -
-          (WriteBits + 1)'(head_skip || head_read);
+          (WriteBits + 1)'(head_advance);
       write_outstanding <= write_outstanding + (WriteBits + 1)'(write_sent) -
           (WriteBits + 1)'(b_take);
     end
