@@ -1233,6 +1233,28 @@ module tb_gsc_lsu;
              real'(w_beat_count) / real'(last_w_cycle - first_aw_cycle + 1));
     check(real'(w_beat_count) / real'(last_w_cycle - first_aw_cycle + 1) > 0.95,
           "W channel busy in nearly every cycle of a store burst");
+
+    // Write limit: with every write response held, exactly 32 writes go out
+    b_pct = 0;
+    max_writes_outstanding = 0;
+    for (int warp_index = 0; warp_index < 2; warp_index++) begin
+      instr = global_instr(warp_index, OpStg, 0, 32'h3579_0000 + warp_index * 64, '1);
+      for (int lane = 0; lane < 32; lane++) begin
+        instr.a[lane] = global_region(warp_index) + 128 * lane + 4 * (lane % 8) + 8;
+      end
+      stream_warps.push_back(warp_index);
+      stream_instrs.push_back(instr);
+    end
+    begin
+      real rate;
+      stream(rate);
+    end
+    wait_cycles(400);
+    check(writes_outstanding == 32 && max_writes_outstanding == 32, $sformatf(
+          "writes outstanding with responses held: %0d, at most %0d", writes_outstanding,
+          max_writes_outstanding));
+    b_pct = 100;
+    drain(5000);
     ar_ready_pct = 70;
     aw_ready_pct = 70;
     w_ready_pct  = 70;
