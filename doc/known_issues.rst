@@ -62,6 +62,11 @@ Design weaknesses
 * The load return completes one instruction per two cycles (read the lane
   RAMs, then write back), so a stream of L1-hit loads reaches about 0.54
   groups per cycle.
+* The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
+  the tool's layout estimate with 49 ps to spare, but its path report shows
+  -1,175 ps before repair on the load return, where the lane RAM read, the
+  SECDED decode of 32 lanes and the slot release share one cycle. A check
+  stage between the read and the writeback would remove the path.
 * The load return buffers report their SECDED errors with the shared-memory
   classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
   their own, and a CTA killed on an LSU request gets no first error in its
