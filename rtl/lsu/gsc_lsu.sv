@@ -276,6 +276,7 @@ module gsc_lsu
   logic                    return_wb_valid;
   logic                    return_wb_ready;
   group_wb_t               return_wb;
+  logic                    return_wb_drop;
   warp_vec_t               return_pass;
   logic                    return_fault_valid;
   logic                    return_fault_ready;
@@ -302,6 +303,7 @@ module gsc_lsu
       .wb_valid_o   (return_wb_valid),
       .wb_ready_i   (return_wb_ready),
       .wb_o         (return_wb),
+      .wb_drop_o    (return_wb_drop),
       .mem_pass_o   (return_pass),
       .fault_valid_o(return_fault_valid),
       .fault_ready_i(return_fault_ready),
@@ -333,13 +335,18 @@ module gsc_lsu
   assign wb_take = wb_free && (return_wb_valid || smem_wb_valid || shuffle_valid);
   assign wb_next = return_wb_valid ? return_wb : smem_wb_valid ? smem_wb : shuffle_result;
 
+  // A load result with an uncorrectable lane is taken and thrown away here
+  logic wb_next_drop;
+
+  assign wb_next_drop = return_wb_valid && return_wb_drop;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_busy <= 1'b0;
       wb_pending <= '0;
     end else if (wb_free) begin
-      wb_busy <= wb_take && !killed[wb_next.cta];
-      wb_pending <= (wb_take && !killed[wb_next.cta]) ? wb_next.group : '0;
+      wb_busy <= wb_take && !killed[wb_next.cta] && !wb_next_drop;
+      wb_pending <= (wb_take && !killed[wb_next.cta] && !wb_next_drop) ? wb_next.group : '0;
     end else begin
       wb_pending <= wb_pending & ~wb_ready_i;
     end
@@ -400,7 +407,8 @@ module gsc_lsu
       end else begin
         err_o <= return_err_q;
       end
-      if (return_err_take || !return_err_q.valid) return_err_q <= return_err;
+      if (!return_err_q.valid) return_err_q <= return_err;
+      else if (return_err_take) return_err_q <= '0;
     end
   end
 

@@ -28,6 +28,7 @@ module gsc_lsu_return
     output logic                      wb_valid_o,
     input  logic                      wb_ready_i,
     output group_wb_t                 wb_o,
+    output logic                      wb_drop_o,
     output warp_vec_t                 mem_pass_o,
     output logic                      fault_valid_o,
     input  logic                      fault_ready_i,
@@ -170,11 +171,20 @@ module gsc_lsu_return
   assign error_lane = first_lane(finish_double ? read_double : read_single);
 
   // Finish sequencing
-  logic pass_now;
+  // A finishing load does not wait for its SECDED check. An uncorrectable
+  // result goes to the writeback register marked as dropped, its record and
+  // kill request leave from registers a cycle later, and its memory pass,
+  // which is delayed by that cycle, is withdrawn.
+  logic      pass_now;
+  logic      load_pass_now;
+  warp_vec_t load_pass_q;
+  logic      load_pass_drop_q;
+  err_evt_t  record_q;
 
   always_comb begin
     finish_free = 1'b0;
     pass_now = 1'b0;
+    load_pass_now = 1'b0;
     unique case (finish_state)
       FinishIdle: begin
         if (done_any && (killed_i[slot_cta[done_slot]] ||
@@ -186,11 +196,9 @@ module gsc_lsu_return
       FinishWriteback: begin
         if (killed_i[slot_cta[finish_slot]]) begin
           finish_free = 1'b1;
-        end else if (finish_double) begin
-          finish_free = err_ready_i;
         end else begin
           finish_free = wb_valid_o && wb_ready_i;
-          pass_now = finish_free && slot_precise[finish_slot];
+          load_pass_now = finish_free && slot_precise[finish_slot];
         end
       end
       default: begin
@@ -202,10 +210,11 @@ module gsc_lsu_return
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       finish_state <= FinishIdle;
-      finish_slot  <= '0;
-      mem_pass_o   <= '0;
-    end else begin
+      finish_slot <= '0;
       mem_pass_o <= '0;
+      load_pass_q <= '0;
+      load_pass_drop_q <= 1'b0;
+    end else begin
       unique case (finish_state)
         FinishIdle: begin
           if (done_any) begin
@@ -217,11 +226,22 @@ module gsc_lsu_return
         end
         default: if (finish_free) finish_state <= FinishIdle;
       endcase
+
+      mem_pass_o <= load_pass_drop_q ? '0 : load_pass_q;
       if (pass_now) begin
         for (int slice = 0; slice < MaxSlices; slice++) begin
-          if (slot_group[finish_state==FinishIdle?done_slot : finish_slot][slice]) begin
-            mem_pass_o[warp_id(slice_t'(slice), slot_warp[
-                               finish_state==FinishIdle?done_slot : finish_slot])] <= 1'b1;
+          if (slot_group[done_slot][slice]) begin
+            mem_pass_o[warp_id(slice_t'(slice), slot_warp[done_slot])] <= 1'b1;
+          end
+        end
+      end
+
+      load_pass_q <= '0;
+      load_pass_drop_q <= finish_double;
+      if (load_pass_now) begin
+        for (int slice = 0; slice < MaxSlices; slice++) begin
+          if (slot_group[finish_slot][slice]) begin
+            load_pass_q[warp_id(slice_t'(slice), slot_warp[finish_slot])] <= 1'b1;
           end
         end
       end
@@ -287,33 +307,43 @@ module gsc_lsu_return
   end
 
   // Error record and kill request
-  always_comb begin
-    err_o = '0;
-    err_o.valid = !killed_i[slot_cta[finish_slot]] && err_ready_i &&
-        (finish_double || (finish_single && wb_ready_i));
-    err_o.irq = finish_double;
-    err_o.rec.cls = finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
-    err_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
-    err_o.rec.cta = slot_cta[finish_slot];
-    err_o.rec.lane = group_lane(slot_group[finish_slot], error_lane);
-    err_o.rec.syndrome = lane_syndrome[error_lane];
-    err_o.rec.pc = slot_pc[finish_slot];
-    err_o.rec.addr = addr_t'(finish_slot);
-  end
+  logic record_take;
+
+  assign record_take = finish_state == FinishWriteback && finish_free &&
+      !killed_i[slot_cta[finish_slot]] && (finish_double || finish_single);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      record_q   <= '0;
       kill_req_o <= '0;
     end else begin
       kill_req_o <= '0;
-      if (err_o.valid && finish_double) kill_req_o[slot_cta[finish_slot]] <= 1'b1;
+      if (record_take) begin
+        record_q.valid <= 1'b1;
+        record_q.irq <= finish_double;
+        record_q.rec <= '0;
+        record_q.rec.cls <= finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
+        record_q.rec.warp <= warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
+        record_q.rec.cta <= slot_cta[finish_slot];
+        record_q.rec.lane <= group_lane(slot_group[finish_slot], error_lane);
+        record_q.rec.syndrome <= lane_syndrome[error_lane];
+        record_q.rec.pc <= slot_pc[finish_slot];
+        record_q.rec.addr <= addr_t'(finish_slot);
+        if (finish_double) kill_req_o[slot_cta[finish_slot]] <= 1'b1;
+      end else if (err_ready_i) begin
+        record_q.valid <= 1'b0;
+      end
     end
   end
 
+  assign err_o = record_q;
+
   // Outputs
-  // A corrected result waits for its record, so the two leave together
+  // A load waits while the record of the one before is still held, so a
+  // finishing load always has room for its own record
   assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
-      !finish_double && (!finish_single || err_ready_i);
+      !record_q.valid;
+  assign wb_drop_o = finish_double;
   assign wb_o = '{
           slot: slot_warp[finish_slot],
           group: slot_group[finish_slot],
@@ -365,8 +395,11 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       wb_valid_o && !wb_ready_i |=> finish_state == FinishWriteback)
   else $error("gsc_lsu_return: writeback withdrawn");
-  assert property (@(posedge clk) disable iff (!rst_ni) err_o.valid |-> finish_free)
-  else $error("gsc_lsu_return: error record of a slot that stays");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      err_o.valid && !err_ready_i |=> err_o.valid && $stable(
+      err_o
+  ))
+  else $error("gsc_lsu_return: error record withdrawn");
 `endif
 
 endmodule
