@@ -63,10 +63,11 @@ Design weaknesses
   RAMs, then write back), so a stream of L1-hit loads reaches about 0.54
   groups per cycle.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the tool's layout estimate with 49 ps to spare, but its path report shows
-  -1,175 ps before repair on the load return, where the lane RAM read, the
-  SECDED decode of 32 lanes and the slot release share one cycle. A check
-  stage between the read and the writeback would remove the path.
+  the tool's layout estimate with 36 ps to spare, but its path report shows
+  -1,097 ps before repair in the load return. The completing slot is picked
+  by a priority encoder over all 32 slots, and the pick drives the memory
+  pass of 128 warps and the slot release in the same cycle. Registering the
+  pick would remove the path.
 * The load return buffers report their SECDED errors with the shared-memory
   classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
   their own, and a CTA killed on an LSU request gets no first error in its

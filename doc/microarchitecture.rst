@@ -227,6 +227,11 @@ and recorded. A double-bit error drops the whole result, so the destination
 stays pending, and the LSU records it with the interrupt and raises a kill
 request for the CTA, as an uncorrectable shared-memory word does. Both use the
 shared-memory error classes, and the record's address then holds the slot.
+The slot is released without waiting for the check. The writeback register
+throws a dropped result away, and the record and the kill request leave a
+cycle later from registers. For the same reason the memory pass of a load in
+precise mode leaves a cycle after its writeback, so that it can be withheld
+from a dropped result.
 
 The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
 write-through with no write allocate, and tags and data carry parity. The
