@@ -57,7 +57,7 @@ Design weaknesses
   119,000 flops and a third of the core's cells (make synth).
 * The LSU input takes at most two groups in three cycles, because its buffer
   has two entries and a granted group arrives up to two cycles after ready_o.
-  A stream of shuffles reaches 0.667 groups per cycle, against 0.995 with the
+  A stream of shuffles reaches 0.664 groups per cycle, against 0.995 with the
   former four entries.
 * The load return completes one instruction per two cycles (read the lane
   RAMs, then write back), so a stream of L1-hit loads reaches about 0.54

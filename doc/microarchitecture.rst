@@ -307,9 +307,9 @@ Measure                        Four-entry input Two-entry input,
                                buffer, old      pipelined writes
                                write table
 ============================== ================ ================
-Shuffles, groups per cycle     0.995            0.667
+Shuffles, groups per cycle     0.995            0.664
 L1-hit loads, groups per cycle 0.555            0.536
-Stores, groups per cycle       0.236            0.290
+Stores, groups per cycle       0.236            0.288
 W beats per cycle              0.801            1.000
 ============================== ================ ================
 
