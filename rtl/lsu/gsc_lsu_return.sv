@@ -99,19 +99,36 @@ module gsc_lsu_return
   end
 
   // Completion
+  // The next slot to finish is picked a cycle ahead and registered, so the
+  // priority encoder over the 32 slots never drives the memory pass or the
+  // slot release directly. The pick leaves out the slot in the finish stage
+  // and the one that this cycle's pick hands over.
   smask_slots_t done_slots;
+  smask_slots_t pick_slots;
   logic         done_any;
   islot_t       done_slot;
+  islot_t       pick_slot;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
       done_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
           !(finish_state != FinishIdle && finish_slot == islot_t'(index));
     end
-    done_any  = done_slots != '0;
-    done_slot = '0;
+    pick_slots = done_slots;
+    if (finish_state == FinishIdle && done_any) pick_slots[done_slot] = 1'b0;
+    pick_slot = '0;
     for (int index = InstrSlots - 1; index >= 0; index--) begin
-      if (done_slots[index]) done_slot = islot_t'(index);
+      if (pick_slots[index]) pick_slot = islot_t'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_any  <= 1'b0;
+      done_slot <= '0;
+    end else begin
+      done_any  <= pick_slots != '0;
+      done_slot <= pick_slot;
     end
   end
 
@@ -380,6 +397,10 @@ module gsc_lsu_return
   assign idle_o = slot_valid == '0;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && slot_issued[done_slot]
+      && slot_pending[done_slot] == '0)
+  else $error("gsc_lsu_return: picked slot is not done");
   assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("gsc_lsu_return: allocation with no free slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
