@@ -60,14 +60,13 @@ Design weaknesses
   A stream of shuffles reaches 0.664 groups per cycle, against 0.995 with the
   former four entries.
 * The load return completes one instruction per two cycles (read the lane
-  RAMs, then write back), so a stream of L1-hit loads reaches about 0.54
+  RAMs, then write back), so a stream of L1-hit loads reaches about 0.53
   groups per cycle.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the tool's layout estimate with 36 ps to spare, but its path report shows
-  -1,097 ps before repair in the load return. The completing slot is picked
-  by a priority encoder over all 32 slots, and the pick drives the memory
-  pass of 128 warps and the slot release in the same cycle. Registering the
-  pick would remove the path.
+  the tool's layout estimate with 77 ps to spare, but its path report shows
+  -915 ps before repair. The worst paths are in the load return: the lane RAM
+  read, SECDED decode and first failing lane into the error record, and the
+  first lane of a failed piece into its fault address.
 * The load return buffers report their SECDED errors with the shared-memory
   classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
   their own, and a CTA killed on an LSU request gets no first error in its

@@ -308,8 +308,8 @@ Measure                        Four-entry input Two-entry input,
                                write table
 ============================== ================ ================
 Shuffles, groups per cycle     0.995            0.664
-L1-hit loads, groups per cycle 0.555            0.536
-Stores, groups per cycle       0.236            0.288
+L1-hit loads, groups per cycle 0.555            0.533
+Stores, groups per cycle       0.236            0.290
 W beats per cycle              0.801            1.000
 ============================== ================ ================
 
