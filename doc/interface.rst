@@ -114,8 +114,10 @@ Class Name                    Raised by
 ===== ======================= ===========================================
 1     RF_CORRECTED            single-bit error in the register file
 2     RF_UNCORRECTED          double-bit error in a consumed lane
-3     SMEM_CORRECTED          single-bit error in shared memory
-4     SMEM_UNCORRECTED        double-bit error in shared memory
+3     SMEM_CORRECTED          single-bit error in shared memory or in a
+                              load return buffer
+4     SMEM_UNCORRECTED        double-bit error in shared memory or in a
+                              load return buffer (consumed lane)
 5     ICACHE_PARITY           I-cache tag or instruction parity
 6     L1_PARITY               L1 tag or data parity
 7     TABLE_PARITY            gang table parity, or a double-bit error in a
@@ -143,6 +145,10 @@ narrow warp k. For example, if threads 13 and 14 (narrow warp 1) and 20 to 23
 (narrow warp 2) wait, the record names lane 5 of narrow warp 1. A
 TABLE_PARITY record of the gang table names the gang's leader in warp and the
 entry in addr ({pair, slot}, where a gang of four uses pair 0).
+
+A load return buffer error names the instruction slot (0 to 31) in addr and
+the lane in lane. SMEM_UNCORRECTED of either source kills the CTA of the
+consuming instruction, whose destination register is not written.
 
 AXI4 master
 -----------

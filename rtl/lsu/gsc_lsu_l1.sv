@@ -164,20 +164,51 @@ module gsc_lsu_l1
   way_t                                                      install_way;
   line_data_t                                                install_data;
 
-  for (genvar way = 0; way < Ways; way++) begin : g_way
-    gsc_ram_1r1w #(
-        .Depth(Sets),
-        .Width(TagBits + 1)
-    ) u_tag (
-        .clk    (clk),
-        .re_i   (1'b1),
-        .raddr_i(read_set),
-        .rdata_o(tag_rdata[way]),
-        .we_i   (tag_we && tag_wway == way_t'(way)),
-        .waddr_i(tag_wset),
-        .wdata_i(tag_wdata)
-    );
+  // The tags of all ways share one RAM row, so an allocation writes back the
+  // whole row with the other ways as the lookup read them. The row written
+  // in the cycle of that read is not in the read data, so it is forwarded.
+  logic [Ways-1:0][TagBits:0] tag_row;
+  logic [Ways-1:0][TagBits:0] tag_row_read;
+  logic [Ways-1:0][TagBits:0] tag_wrow;
+  logic                       tag_last_we;
+  set_t                       tag_last_set;
+  logic [Ways-1:0][TagBits:0] tag_last_row;
 
+  gsc_ram_1r1w #(
+      .Depth(Sets),
+      .Width(Ways * (TagBits + 1))
+  ) u_tags (
+      .clk    (clk),
+      .re_i   (1'b1),
+      .raddr_i(read_set),
+      .rdata_o(tag_row_read),
+      .we_i   (tag_we),
+      .waddr_i(tag_wset),
+      .wdata_i(tag_wrow)
+  );
+
+  assign tag_row = (tag_last_we && tag_last_set == line_set(decide.line)) ? tag_last_row :
+      tag_row_read;
+  assign tag_rdata = tag_row;
+
+  always_comb begin
+    tag_wrow = tag_row;
+    tag_wrow[tag_wway] = tag_wdata;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) tag_last_we <= 1'b0;
+    else tag_last_we <= tag_we;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_we) begin
+      tag_last_set <= tag_wset;
+      tag_last_row <= tag_wrow;
+    end
+  end
+
+  for (genvar way = 0; way < Ways; way++) begin : g_way
     for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_beat
       gsc_ram_1r1w #(
           .Depth(Sets),
@@ -229,7 +260,14 @@ module gsc_lsu_l1
 
   assign decide_set = line_set(decide.line);
   assign decide_tag = line_tag(decide.line);
-  assign is_load = decide_live && !decide.store;
+  // A load piece of a killed CTA returns at once with no data, so it opens
+  // no MSHR and sends no read after the kill
+  logic decide_dead;
+  logic dead_load;
+
+  assign decide_dead = killed_i[decide.cta];
+  assign dead_load = decide_live && !decide.store && decide_dead;
+  assign is_load = decide_live && !decide.store && !decide_dead;
   assign is_store = decide_live && decide.store;
 
   always_comb begin
@@ -397,7 +435,7 @@ module gsc_lsu_l1
 
   assign drain_pop = drain_state == DrainIdle && drain_pending;
   assign drain_send = drain_state == DrainSend;
-  assign drain_accept = drain_send && !(is_load && hit);
+  assign drain_accept = drain_send && !(is_load && hit) && !dead_load;
   assign drain_last = drain_target + 1'b1 == mshr_targets[drain_mshr];
   assign linebuf_re = drain_pop;
   assign linebuf_raddr = drain_head;
@@ -434,7 +472,7 @@ module gsc_lsu_l1
   // Delivery to the load return
   always_comb begin
     delivery_o = '0;
-    if (is_load && hit) begin
+    if ((is_load && hit) || dead_load) begin
       delivery_o.valid = 1'b1;
       delivery_o.islot = decide.islot;
       delivery_o.lanes = decide.lanes;

@@ -1,10 +1,11 @@
 // Global instruction slots and load return
 //
 // Every global load or store holds a slot from dispatch until its last piece
-// has returned. Load pieces are written into per-lane buffers as they come
-// back, and the destination register is written once, when every piece has
-// returned without error. An AXI error instead raises the fault, and a store
-// slot ends on its last write response.
+// has returned. Load pieces are written into one SECDED RAM per lane as they
+// come back, and the destination register is written once, when every piece
+// has returned without error. An AXI error instead raises the fault, an
+// uncorrectable lane drops the result and asks for a kill of the CTA, and a
+// store slot ends on its last write response.
 module gsc_lsu_return
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -27,10 +28,14 @@ module gsc_lsu_return
     output logic                      wb_valid_o,
     input  logic                      wb_ready_i,
     output group_wb_t                 wb_o,
+    output logic                      wb_drop_o,
     output warp_vec_t                 mem_pass_o,
     output logic                      fault_valid_o,
     input  logic                      fault_ready_i,
     output fault_t                    fault_o,
+    output err_evt_t                  err_o,
+    input  logic                      err_ready_i,
+    output logic        [MaxCtas-1:0] kill_req_o,
     output logic                      idle_o,
     output logic        [MaxCtas-1:0] cta_busy_o
 );
@@ -94,50 +99,109 @@ module gsc_lsu_return
   end
 
   // Completion
+  // The next slot to finish is picked a cycle ahead and registered, so the
+  // priority encoder over the 32 slots never drives the memory pass or the
+  // slot release directly. The pick leaves out the slot in the finish stage
+  // and the one that this cycle's pick hands over.
   smask_slots_t done_slots;
+  smask_slots_t pick_slots;
   logic         done_any;
   islot_t       done_slot;
+  islot_t       pick_slot;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
       done_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
           !(finish_state != FinishIdle && finish_slot == islot_t'(index));
     end
-    done_any  = done_slots != '0;
-    done_slot = '0;
+    pick_slots = done_slots;
+    if (finish_state == FinishIdle && done_any) pick_slots[done_slot] = 1'b0;
+    pick_slot = '0;
     for (int index = InstrSlots - 1; index >= 0; index--) begin
-      if (done_slots[index]) done_slot = islot_t'(index);
+      if (pick_slots[index]) pick_slot = islot_t'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_any  <= 1'b0;
+      done_slot <= '0;
+    end else begin
+      done_any  <= pick_slots != '0;
+      done_slot <= pick_slot;
     end
   end
 
   // Per-lane load buffers
-  glanes_t lane_rdata;
   logic    lane_read;
+  code_t   [GroupLanes-1:0] lane_code;
+  glanes_t lane_data;
+  gmask_t  lane_single;
+  gmask_t  lane_double;
+  logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
-  assign lane_read = finish_state == FinishIdle && done_any && !killed_i[slot_cta[done_slot]] &&
-      !slot_error[done_slot] && !slot_store[done_slot];
+  // Every completing slot reads its row, stores and killed slots included,
+  // which keeps the slot's CTA and kind off the read enable of 32 macros
+  assign lane_read = finish_state == FinishIdle && done_any;
 
   for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
+    code_t lane_wcode;
+
+    gsc_secded_enc u_enc (
+        .data_i(delivery_i.data[delivery_i.offsets[lane]*WordBits+:WordBits]),
+        .code_o(lane_wcode)
+    );
+
     gsc_ram_1r1w #(
         .Depth(InstrSlots),
-        .Width(WordBits)
+        .Width(CodeBits)
     ) u_buffer (
         .clk    (clk),
         .re_i   (lane_read),
         .raddr_i(done_slot),
-        .rdata_o(lane_rdata[lane]),
+        .rdata_o(lane_code[lane]),
         .we_i   (delivery_i.valid && delivery_i.lanes[lane]),
         .waddr_i(delivery_i.islot),
-        .wdata_i(delivery_i.data[delivery_i.offsets[lane]*WordBits+:WordBits])
+        .wdata_i(lane_wcode)
+    );
+
+    gsc_secded_dec u_dec (
+        .code_i    (lane_code[lane]),
+        .data_o    (lane_data[lane]),
+        .single_o  (lane_single[lane]),
+        .double_o  (lane_double[lane]),
+        .syndrome_o(lane_syndrome[lane])
     );
   end
 
+  // Lanes outside the mask were never written, so only consumed lanes count
+  gmask_t read_single;
+  gmask_t read_double;
+  logic   finish_single;
+  logic   finish_double;
+  lane_t  error_lane;
+
+  assign read_single = lane_single & slot_mask[finish_slot];
+  assign read_double = lane_double & slot_mask[finish_slot];
+  assign finish_double = finish_state == FinishWriteback && read_double != '0;
+  assign finish_single = finish_state == FinishWriteback && read_single != '0 && !finish_double;
+  assign error_lane = first_lane(finish_double ? read_double : read_single);
+
   // Finish sequencing
-  logic pass_now;
+  // A finishing load does not wait for its SECDED check. An uncorrectable
+  // result goes to the writeback register marked as dropped, its record and
+  // kill request leave from registers a cycle later, and its memory pass,
+  // which is delayed by that cycle, is withdrawn.
+  logic      pass_now;
+  logic      load_pass_now;
+  warp_vec_t load_pass_q;
+  logic      load_pass_drop_q;
+  err_evt_t  record_q;
 
   always_comb begin
     finish_free = 1'b0;
     pass_now = 1'b0;
+    load_pass_now = 1'b0;
     unique case (finish_state)
       FinishIdle: begin
         if (done_any && (killed_i[slot_cta[done_slot]] ||
@@ -147,8 +211,12 @@ module gsc_lsu_return
         end
       end
       FinishWriteback: begin
-        finish_free = wb_ready_i || killed_i[slot_cta[finish_slot]];
-        pass_now = wb_ready_i && slot_precise[finish_slot];
+        if (killed_i[slot_cta[finish_slot]]) begin
+          finish_free = 1'b1;
+        end else begin
+          finish_free = wb_valid_o && wb_ready_i;
+          load_pass_now = finish_free && slot_precise[finish_slot];
+        end
       end
       default: begin
         finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
@@ -159,10 +227,11 @@ module gsc_lsu_return
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       finish_state <= FinishIdle;
-      finish_slot  <= '0;
-      mem_pass_o   <= '0;
-    end else begin
+      finish_slot <= '0;
       mem_pass_o <= '0;
+      load_pass_q <= '0;
+      load_pass_drop_q <= 1'b0;
+    end else begin
       unique case (finish_state)
         FinishIdle: begin
           if (done_any) begin
@@ -174,11 +243,22 @@ module gsc_lsu_return
         end
         default: if (finish_free) finish_state <= FinishIdle;
       endcase
+
+      mem_pass_o <= load_pass_drop_q ? '0 : load_pass_q;
       if (pass_now) begin
         for (int slice = 0; slice < MaxSlices; slice++) begin
-          if (slot_group[finish_state==FinishIdle?done_slot : finish_slot][slice]) begin
-            mem_pass_o[warp_id(slice_t'(slice), slot_warp[
-                               finish_state==FinishIdle?done_slot : finish_slot])] <= 1'b1;
+          if (slot_group[done_slot][slice]) begin
+            mem_pass_o[warp_id(slice_t'(slice), slot_warp[done_slot])] <= 1'b1;
+          end
+        end
+      end
+
+      load_pass_q <= '0;
+      load_pass_drop_q <= finish_double;
+      if (load_pass_now) begin
+        for (int slice = 0; slice < MaxSlices; slice++) begin
+          if (slot_group[finish_slot][slice]) begin
+            load_pass_q[warp_id(slice_t'(slice), slot_warp[finish_slot])] <= 1'b1;
           end
         end
       end
@@ -243,15 +323,51 @@ module gsc_lsu_return
     end
   end
 
+  // Error record and kill request
+  logic record_take;
+
+  assign record_take = finish_state == FinishWriteback && finish_free &&
+      !killed_i[slot_cta[finish_slot]] && (finish_double || finish_single);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q   <= '0;
+      kill_req_o <= '0;
+    end else begin
+      kill_req_o <= '0;
+      if (record_take) begin
+        record_q.valid <= 1'b1;
+        record_q.irq <= finish_double;
+        record_q.rec <= '0;
+        record_q.rec.cls <= finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
+        record_q.rec.warp <= warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
+        record_q.rec.cta <= slot_cta[finish_slot];
+        record_q.rec.lane <= group_lane(slot_group[finish_slot], error_lane);
+        record_q.rec.syndrome <= lane_syndrome[error_lane];
+        record_q.rec.pc <= slot_pc[finish_slot];
+        record_q.rec.addr <= addr_t'(finish_slot);
+        if (finish_double) kill_req_o[slot_cta[finish_slot]] <= 1'b1;
+      end else if (err_ready_i) begin
+        record_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  assign err_o = record_q;
+
   // Outputs
-  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]];
+  // A load waits while the record of the one before is still held, so a
+  // finishing load always has room for its own record
+  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
+      !record_q.valid;
+  assign wb_drop_o = finish_double;
   assign wb_o = '{
           slot: slot_warp[finish_slot],
           group: slot_group[finish_slot],
           cta: slot_cta[finish_slot],
           rd: slot_rd[finish_slot],
           mask: slot_mask[finish_slot],
-          data: lane_rdata
+          data: lane_data
       };
 
   assign fault_valid_o = finish_state == FinishFault && !killed_i[slot_cta[finish_slot]];
@@ -281,6 +397,10 @@ module gsc_lsu_return
   assign idle_o = slot_valid == '0;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && slot_issued[done_slot]
+      && slot_pending[done_slot] == '0)
+  else $error("gsc_lsu_return: picked slot is not done");
   assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("gsc_lsu_return: allocation with no free slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -296,6 +416,11 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       wb_valid_o && !wb_ready_i |=> finish_state == FinishWriteback)
   else $error("gsc_lsu_return: writeback withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      err_o.valid && !err_ready_i |=> err_o.valid && $stable(
+      err_o
+  ))
+  else $error("gsc_lsu_return: error record withdrawn");
 `endif
 
 endmodule
