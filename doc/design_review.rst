@@ -5,7 +5,10 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and read only the requirements and the plan. They worked
 concrete cases through it and reported only faults they could show. A second
 reading of the plan added cases 14 to 16, and the review of the move of the
-split and merge tables into RAM added cases 17 to 21. Each fix below is part of the
+split and merge tables into RAM added cases 17 to 21. The review of the
+containment changes (tagged writebacks, freeing by presence, poison, the
+storage moves of the LSU and the resets) added cases 22 to 31, and the review
+of the ordered-path limit at issue added cases 32 to 37. Each fix below is part of the
 specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -176,3 +179,131 @@ fail today.
      - medium
      - initialization writes the whole row without reading it
      - top-level tests from a random initial state (case:sys_mixed@rand)
+   * - 22
+     - a gang of four issues st [r2], r3 with a double-bit error in member
+       1's r3; member 1 drops its copy, the other three wait for a grant
+       that never comes, their presence never drops and the CTA is never
+       freed
+     - high
+     - a dead CTA's collectors are freed with their reservations and
+       ordered requests, and the gang arbiter never grants a dead CTA's
+       group
+     - gang_dbe_store, gang_dbe_branch, gang_dbe_shfl (failing, see the
+       known issues); collector unit test (withheld grant freed by the
+       kill)
+   * - 23
+     - add r3 with a double-bit error in r1 then exit: the exit leaves
+       first, presence drops, and a late kill either misses the report or
+       sets the dead bit of the next CTA in the slot
+     - high
+     - the unit that found the error keeps the warp's presence up until the
+       CTA's dead bit is set, and gsc_cta takes a kill in every phase until
+       the CTA is freed
+     - poison_exit
+   * - 24
+     - a kill leaves the poisoned register pending, so quiesce never
+       reports quiesced, and a local reset waits for threads that never
+       exit
+     - high
+     - decode clears a warp's pending bits when its CTA dies or is freed,
+       the idle bit comes from presence, and ABORTED reports go out once
+       quiesced
+     - kill_quiesce, halt_quiesce, local_reset_64
+   * - 25
+     - CTA A's store is held behind its own older read when A is killed;
+       the dropped store never answers, so CTA B's younger read of the line
+       waits for ever
+     - high
+     - a dropped store retires from the write table as if answered, with no
+       record
+     - kill_held_store; LSU unit test (kill with stores held behind AW and
+       W backpressure). The Murphi message model does not yet contain the
+       drop
+   * - 26
+     - a warp waits on a fill when its CTA is killed; the slot is placed
+       again and the fill's SLVERR halts the new CTA's warp
+     - high
+     - a warp initialization clears the warp's fill wait, and a fill wakes
+       or fails only warps still waiting
+     - kill_fill (failing, see the known issues)
+   * - 27
+     - a double-bit error in gang 0 while later gangs of the CTA are still
+       placed: warps initialized after the kill run the dead CTA's code,
+       and a half-formed gang joins the next CTA
+     - medium
+     - placement stops at the kill, decode refuses issue to warps of a dead
+       CTA, and a gang closes on the member list of its initialization
+     - poison_early; case:gang_partial (failing, see the known issues);
+       gang unit test
+   * - 28
+     - two loads merged in one MSHR need two writes of one lane's return
+       RAM in the fill cycle
+     - medium
+     - each lane's return RAM takes at most one write per cycle, and
+       waiting pieces are written one per cycle
+     - LSU unit testbench (load traffic with merges and hits under misses)
+   * - 29
+     - return RAM rows left random by power-up are checked whole and kill
+       the first CTA; a double-bit error in the return RAM writes a bad
+       value with fresh check bits
+     - medium
+     - ECC is checked only on the lanes a load wrote, and an uncorrectable
+       lane writes nothing and kills the CTA
+     - case:partial_load@rand; LSU unit test (single and double flips in a
+       return row)
+   * - 30
+     - a killed CTA's store that has sent its AW returns SLVERR after the
+       kill and halts a warp already counted as killed, so the live count
+       wraps
+     - low
+     - gsc_cta ignores exits, halts and arrivals of a dead CTA, with an
+       assertion that the live count never wraps
+     - kill_store_error
+   * - 31
+     - with RAS behind its own synchronizer, an APB write in the first
+       cycle after rst_ni is either refused or lost
+     - low
+     - PREADY stays low while RAS is in reset, and the interface gives
+       cycle 4 as the first in which APB answers
+     - reset_mid, reset_mid_64
+   * - 32
+     - with the ordered-path limit, held heads counted as not eligible
+       would remove 4,800 stall cycles per slice from the figure without
+       saving a cycle
+     - high
+     - a held head stays eligible; cycles with free collectors but only
+       held heads are counted apart as holds, and both figures are given
+     - case:sys_collector (both counters printed)
+   * - 33
+     - held heads counted as not ready hide starvation from the watchdog
+       and the 64-cycle claim, and a young warp waits past the watchdog
+       limit
+     - high
+     - a held head counts as ready for the watchdog and the claim, and
+       starving warps take turns round robin
+     - case:sys_collector (no watchdog record); case:store_scatter@ctas=16
+       (failing, see the known issues)
+   * - 34
+     - ganged ordered instructions exempt from the limit fill every
+       collector, and lone warps of another CTA starve
+     - medium
+     - a gang's ordered instruction also needs every member slice below the
+       limit, with the same claim
+     - none at the top level yet
+   * - 35
+     - a looping warp's branch waits for an ordered slot behind stores, so
+       the freed collectors stay idle
+     - medium
+     - not built; branches still need the LSU input to be ready
+     - none
+   * - 36
+     - the throttle's budget assumed a four-entry LSU input
+     - low
+     - the specification restates the budget with the two-entry input
+     - not a test; doc/microarchitecture.rst
+   * - 37
+     - the stall figure's ratio and interval were not defined
+     - medium
+     - the figure is collector stalls over slice issues, both summed over
+       slices from the performance counters
+     - case:sys_collector reads both counters over APB
