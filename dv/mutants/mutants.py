@@ -349,18 +349,12 @@ def apply(row, tree):
 def copy_tree(source, destination):
     if destination.exists():
         shutil.rmtree(destination)
-    destination.mkdir(parents=True)
-    files = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
-                           cwd=source, capture_output=True, check=True).stdout.split(b"\0")
-    for name in files:
-        if not name:
-            continue
-        relative = name.decode()
-        if relative.startswith("build/") or not (source / relative).is_file():
-            continue
-        target = destination / relative
-        target.parent.mkdir(parents=True, exist_ok=True)
-        shutil.copy2(source / relative, target)
+    skipped = {source / "build", source / ".git", Path(os.path.abspath(destination)).parents[1]}
+
+    def ignore(folder, names):
+        return [name for name in names if Path(folder, name) in skipped]
+
+    shutil.copytree(source, destination, ignore=ignore, symlinks=True)
 
 
 def run_test(test, tree, build, timeout, log):
