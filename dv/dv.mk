@@ -34,19 +34,25 @@ $(TOP_BIN): $(DV_DEPS)
 	  || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 # The two-slice build, for gsc_sim --reduced
-build-top-reduced: $(DV_DEPS)
+TOP_REDUCED_BIN := $(TOP_BUILD)-reduced/gsc_sim
+
+build-top-reduced: $(TOP_REDUCED_BIN)
+
+$(TOP_REDUCED_BIN): $(DV_DEPS)
 	@mkdir -p $(TOP_BUILD)-reduced
 	$(VERILATOR) $(TOP_VFLAGS) +define+GSC_REDUCED -Mdir $(TOP_BUILD)-reduced/obj \
-	  -o $(abspath $(TOP_BUILD)-reduced/gsc_sim) -f $(RTL)/gsc_core.f dv/tb/gsc_tb_top.sv $(abspath $(DV_CXX)) \
+	  -o $(abspath $(TOP_REDUCED_BIN)) -f $(RTL)/gsc_core.f dv/tb/gsc_tb_top.sv $(abspath $(DV_CXX)) \
 	  > $(TOP_BUILD)-reduced/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)-reduced/build.log; exit 1; }
 
-test-top: $(TOP_BIN) test-harness
-	@sh dv/tests/run_tests.sh $(TOP_BIN) dv/tests/ci_tests.txt dv/tests/known_failing.txt \
-	  $(TOP_BUILD)/results $(TOP_JOBS) "$(TOP_SEEDS)"
+# The CI list and the two-slice list run as one batch, so one summary closes both
+test-top: $(TOP_BIN) $(TOP_REDUCED_BIN) test-harness
+	@cat dv/tests/ci_tests.txt dv/tests/reduced_tests.txt > $(TOP_BUILD)/test_list.txt
+	@sh dv/tests/run_tests.sh $(TOP_BIN) $(TOP_BUILD)/test_list.txt dv/tests/known_failing.txt \
+	  $(TOP_BUILD)/results $(TOP_JOBS) "$(TOP_SEEDS)" $(TOP_REDUCED_BIN)
 
-test-top-long: $(TOP_BIN) build-top-reduced
+test-top-long: $(TOP_BIN) $(TOP_REDUCED_BIN)
 	@sh dv/tests/run_tests.sh $(TOP_BIN) dv/tests/long_tests.txt dv/tests/known_failing.txt \
-	  $(TOP_BUILD)/results-long $(TOP_JOBS) "$(TOP_SEEDS) $(TOP_LONG_SEEDS)" $(TOP_BUILD)-reduced/gsc_sim
+	  $(TOP_BUILD)/results-long $(TOP_JOBS) "$(TOP_SEEDS) $(TOP_LONG_SEEDS)" $(TOP_REDUCED_BIN)
 
 # Harness pieces against their own small checks, without the core
 HARNESS_CHECK := $(TOP_BUILD)/gsc_harness_check
