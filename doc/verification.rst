@@ -1,0 +1,506 @@
+Verification
+============
+
+We check Greta-SC at two levels. The system tests run the whole core in a C++
+harness against an instruction-level reference model, and the unit
+testbenches drive the hardest units alone against their own models. Every
+expected value comes from a model or from host arithmetic, never from the
+design. The RTL carries concurrent assertions on its handshakes, FIFOs and
+invariants, and every simulation runs with them on.
+
+Testbench
+---------
+
+The reference model (``dv/model``) executes a CTA thread by thread from the
+instruction-set document, with FP32 from host IEEE arithmetic and
+``std::fma``. It returns every thread's final registers, retired count and
+halted flag, the completion status, the first error record and the final
+memory. The assembler (``dv/asm``) encodes the hand-written kernels of
+``dv/tests/cases``, and each kernel's header line sets up its launch.
+
+The harness (``dv/harness``) wraps the Verilated core, ``dv/tb/gsc_tb_top.sv``.
+It contains the AXI L2 model (random latency, reordering, interleaving,
+backpressure and error responses), the work distributor, the APB driver and
+the fault injector, which flips stored bits in the RAM models. Its monitor
+follows every issue and register write at the core's observation points and
+checks them as they happen:
+
+* every thread issues each instruction of its path once and in order, starts
+  at the entry PC and issues nothing after its exit,
+* an issue mask stays inside the warp's live lanes,
+* a gang group issues in all of its member slices in one cycle, for one CTA
+  and one PC,
+* register r of warp w is written in bank (r + w) mod 4,
+* the L2 model refuses a burst of the wrong shape, a request changed or
+  dropped before its ready, a read of a line while a write to it is
+  outstanding, and RREADY or BREADY low while a response is offered.
+
+At the end a ``case:`` test compares every CTA with the model: status, first
+error, registers, retired counts, halted threads and memory. The other system
+tests (``launch_error``, ``placement_R``, ``reset_mid``, ``double_bit``,
+``local_reset``, ``random_errors``, ``mixed_ctas``) add their own checks,
+listed in the system tests' README.
+
+Unit testbenches sit in ``dv/unit``, one folder per unit, each with its own
+model:
+
+============ ====================================================================
+Testbench    What it drives and checks
+============ ====================================================================
+cta          placement, barriers, drain, kill and abort against a placement and
+             barrier model, full and reduced builds
+collector    collectors, bank arbiter and register file under random traffic with
+             single-bit upsets, against a shadow register file and a scoreboard
+diverge      random structured programs, eight splits, barriers, gang split and
+             re-join, table parity, against a per-thread model
+exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
+             bounds
+fe           instruction decoding, the I-cache with fills, parity and
+             invalidate, and issue with the scoreboard and gangs
+gang         ordered-path arbiter and gang formation
+lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
+             L2 model and a memory model
+model        the reference model and the assembler against hand-computed cases
+ram_map      the ASAP7 macro mapping of the RAM wrappers
+ras          registers, records, counters, interrupt, quiesce and local reset
+============ ====================================================================
+
+Running
+-------
+
+=================== =============================================================
+Target              What runs
+=================== =============================================================
+make lint           Verilator and slang on the full and reduced builds
+make elab           synthesis reads both builds and refuses latches, loops and
+                    undriven or multiply driven nets
+make test           every unit testbench, the harness checks, the CI list on the
+                    full build and the reduced list on the two-slice build
+make test-top-long  the long list with six seeds, outside CI
+make mutants        the 30 one-line RTL faults of ``dv/mutants``
+=================== =============================================================
+
+CI runs lint, elab, test and mutants in that order. A test named in
+``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
+reported, and doc/known_issues.rst gives its reason. Coverage and formal
+proofs are not set up yet.
+
+Features
+--------
+
+The status column says whether the named checks pass today. "Known failing"
+means the test runs and is listed in the known-issues document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Feature
+     - Test or assertion
+     - Target
+     - Status
+   * - INT32 ALU operations
+     - unit exec random and edge operands; case:int_alu lone and in gangs of
+       two and four
+     - unit-exec, test-top
+     - passes
+   * - Byte-SIMD SAD and rounding average
+     - unit exec; case:sad_avg
+     - unit-exec, test-top
+     - passes
+   * - FP32 FMA with round-to-nearest-even
+     - unit exec against ``std::fma``; case:fp32_ops
+     - unit-exec, test-top
+     - passes
+   * - FP16x2
+     - unit exec; case:fp16x2
+     - unit-exec, test-top
+     - passes
+   * - RCP, RSQ, EX2 and LG2 within their ulp bounds
+     - unit exec (100,000 vectors in CI, four million SFU results in the long
+       run). The kernel case:sfu is in no system list yet.
+     - unit-exec, unit-exec-long
+     - passes at unit level only
+   * - Global and shared load and store
+     - unit lsu directed and random traffic; case:mem_global, case:mem_shared
+     - unit-lsu, test-top
+     - passes
+   * - Shuffle within a gang
+     - case:shfl_lone, case:shfl_gang2, case:shfl_gang4
+     - test-top
+     - passes
+   * - CTA barrier
+     - unit cta barrier tests; unit diverge barrier programs; case:barrier_exit,
+       case:sys_prodcons
+     - unit-cta, unit-diverge, test-top
+     - passes
+   * - Branches with their reconvergence PC
+     - unit diverge random programs; case:branch_uniform, case:branch_divergent,
+       case:nested_divergence, case:loops
+     - unit-diverge, test-top
+     - passes
+   * - Occupancy from the register count
+     - unit cta occupancy test; placement_33, placement_40, placement_64
+     - unit-cta, test-top
+     - passes
+   * - I-cache, 4-way, 128-byte lines, parity
+     - unit fe I-cache test with random fill latency, fill errors, parity
+       faults and invalidate
+     - unit-fe
+     - passes
+   * - Instruction buffer of two entries and per-warp scoreboard
+     - unit fe issue test against an issue model with hazard checks
+     - unit-fe
+     - passes
+   * - Gang formation, split on divergence and re-join
+     - unit gang formation; unit diverge gang phase; case:sys_gang_split,
+       case:gang_member_exit
+     - unit-gang, unit-diverge, test-top
+     - passes
+   * - Load split of a gang
+     - none, the load split is not built
+     - none
+     - not built
+   * - Gang and split table parity
+     - unit diverge parity phase
+     - unit-diverge
+     - passes at unit level only
+   * - Slice schedulers, greedy-then-oldest, ganged issue only with all
+       member slices free
+     - unit fe issue test; harness monitor (one group, one cycle)
+     - unit-fe, test-top
+     - passes
+   * - Split table of eight entries and merge table, interleaved splits
+     - unit diverge; case:eight_splits, case:eight_splits_exit
+     - unit-diverge, test-top
+     - passes
+   * - Register file banks and SECDED per word
+     - unit collector array checks; harness monitor (bank of every write)
+     - unit-collector, test-top
+     - passes
+   * - Operand collectors and bank arbiter, correction and scrub on read
+     - unit collector random traffic with upsets and directed races
+     - unit-collector
+     - passes
+   * - Fixed pipe latencies known to the scoreboard
+     - unit fe issue test; unit exec writeback timing
+     - unit-fe, unit-exec
+     - passes
+   * - Coalescing into 128-byte requests
+     - unit lsu; the L2 model's burst checks
+     - unit-lsu, test-top
+     - passes
+   * - Shared memory, 32 SECDED banks with conflict replay
+     - unit lsu bank-conflict and broadcast cases
+     - unit-lsu
+     - passes
+   * - L1, write-through, 64 MSHRs
+     - unit lsu (64 data reads in flight is checked)
+     - unit-lsu
+     - passes
+   * - AXI master, 64 reads outstanding
+     - unit lsu; the L2 model's protocol checks in every system test
+     - unit-lsu, test-top
+     - passes
+   * - CTA dispatch, allocation, exit tracking and completion reports
+     - unit cta; mixed_ctas; every case: test (one report per CTA)
+     - unit-cta, test-top
+     - passes
+   * - Launch error for a descriptor that never fits
+     - unit cta oversized test; launch_error
+     - unit-cta, test-top
+     - passes
+   * - APB registers, records and interrupt
+     - unit ras access, record, class and interrupt tests; record read-out in
+       every system test
+     - unit-ras, test-top
+     - passes
+   * - Performance counters
+     - unit ras counter test; every system run compares PERF_ISSUES and
+       PERF_LANES with the issues it saw
+     - unit-ras, test-top
+     - passes
+   * - Per-warp watchdog
+     - unit fe issue test (watchdog window); no system test expects a
+       WATCHDOG record
+     - unit-fe
+     - passes at unit level only
+   * - Quiesce and local reset
+     - unit ras local reset; unit lsu quiesce; local_reset
+     - unit-ras, unit-lsu, test-top
+     - passes
+   * - Correctable errors fixed inline and scrubbed
+     - unit collector upsets; unit lsu shared-memory upset;
+       case:sys_prodcons@sbe; case:sys_collector@sbe
+     - unit-collector, unit-lsu, test-top
+     - case:sys_collector@sbe known failing
+   * - I-cache and L1 parity: invalidate, refetch, replay
+     - unit fe parity faults; unit lsu L1 data parity
+     - unit-fe, unit-lsu
+     - passes at unit level only
+   * - Uncorrectable error kills only its CTA
+     - unit collector single and double in one row; unit cta fault and kill;
+       double_bit
+     - unit-collector, unit-cta, test-top
+     - double_bit known failing
+   * - SLVERR and DECERR give a precise fault
+     - case:fault_axi_read, case:fault_axi_write, case:sys_axi_piece,
+       fault_fetch; random_errors in the long run
+     - test-top, test-top-long
+     - passes
+   * - Stuck barrier reported
+     - unit cta deadlock test; case:barrier_deadlock
+     - unit-cta, test-top
+     - case:barrier_deadlock known failing
+   * - The two-slice build
+     - the tests of ``dv/tests/reduced_tests.txt``; unit cta reduced build
+     - test-top, unit-cta
+     - see the known-issues document
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 14 16
+
+   * - Target
+     - Test
+     - Target
+     - Status
+   * - 0.85 of peak lane issues, FMA and byte-SIMD, 96 narrow warps ganged
+     - case:sys_fma_simd
+     - test-top
+     - passes
+   * - Lane utilization with merge at least 1.3 times that without
+     - case:sys_divergence
+     - test-top
+     - passes
+   * - Collector stalls at most 5% of issue cycles
+     - case:sys_collector; the collector testbench's own stream
+     - test-top, unit-collector
+     - known failing at the top level
+   * - Bit-exact with a single-bit error every 1,000 cycles
+     - case:sys_prodcons@sbe, case:sys_collector@sbe
+     - test-top
+     - case:sys_collector@sbe known failing
+   * - A double-bit error killed and reported within 200 cycles, others exact
+     - double_bit
+     - test-top
+     - known failing
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Invariant
+     - Checked by
+     - Target
+   * - Every thread retires each instruction on its path once, in order
+     - harness monitor (path, order, nothing after exit); model comparison of
+       retired counts; unit diverge per-thread traces
+     - test-top, unit-diverge
+   * - A warp's split masks are disjoint and cover its live threads
+     - unit diverge model comparison of every presented split; issue mask
+       inside live lanes in the harness monitor
+     - unit-diverge, test-top
+   * - Gang members share one PC
+     - harness monitor (one group, one PC, one cycle); unit gang; unit diverge
+       gang phase
+     - test-top, unit-gang, unit-diverge
+   * - No operand is read before its producer writes back
+     - unit fe issue hazard checks; unit collector scoreboard model; register
+       comparison with the model
+     - unit-fe, unit-collector, test-top
+   * - Every AXI request is answered once
+     - unit lsu end-of-run count of requests against answers; L2 model
+       (ready held, no request dropped); local_reset (nothing outstanding
+       after it)
+     - test-top, unit-lsu
+
+Formal proofs of the split and merge tables, the gang manager and the bank
+arbiter's progress are not written yet. Each will also be a concurrent
+assertion run in simulation.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Case
+     - Test
+     - Target
+   * - A narrow warp in eight splits reconverging at exit
+     - case:eight_splits_exit; unit diverge eight-split programs
+     - test-top, unit-diverge
+   * - A ganged member taking a double-bit error
+     - double_bit (known failing)
+     - test-top
+   * - A barrier with exited threads
+     - case:barrier_exit; unit diverge exit-before-barrier programs
+     - test-top, unit-diverge
+   * - Three same-bank sources colliding with a scrub write
+     - unit collector directed case
+     - unit-collector
+   * - An AXI error on one piece of a coalesced load
+     - case:sys_axi_piece; unit lsu directed case
+     - test-top, unit-lsu
+   * - Local reset with 64 reads outstanding
+     - local_reset waits for at least four reads, not 64. Unit lsu reaches 64
+       reads but resets with rst_ni. No test resets with 64 outstanding yet.
+     - test-top, unit-lsu
+
+Design review
+-------------
+
+The cases are those of the design review document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 36 18
+
+   * - Case
+     - Failing case in short
+     - Test
+     - Target
+   * - 1
+     - barrier overtakes a shared store
+     - case:sys_prodcons; unit lsu barrier after conflicting stores
+     - test-top, unit-lsu
+   * - 2
+     - held store lets a younger load read first
+     - L1 ordering model; unit lsu store, load, store, load;
+       case:mem_global@l2=wbp
+     - model, unit-lsu, test-top
+   * - 3
+     - branch splits a gang before a load split decides
+     - none, the load split is not built
+     - none
+   * - 4
+     - report before the store is answered, late data in a new CTA
+     - unit cta drain; case:sys_exit_reuse (known failing);
+       case:sys_exit_store_err@l2=slow
+     - unit-cta, test-top
+   * - 5
+     - divergence target on the wrong figure
+     - case:sys_divergence reads both counters
+     - test-top
+   * - 6
+     - a halting warp leaves its arrivals behind
+     - unit cta barrier test (a halt takes its arrivals back)
+     - unit-cta
+   * - 7
+     - imprecise memory and address faults
+     - case:fault_axi_read, case:fault_axi_write, case:fault_smem_range,
+       case:fault_misaligned
+     - test-top
+   * - 8
+     - a queued scrub overwrites newer data
+     - unit collector partial write racing a scrub; unit lsu shared scrub
+     - unit-collector, unit-lsu
+   * - 9
+     - quiesce does not stop fetch
+     - unit ras local reset; unit lsu quiesce; unit fe quiesce window;
+       local_reset
+     - unit-ras, unit-lsu, unit-fe, test-top
+   * - 10
+     - a CTA that never fits blocks launch
+     - unit cta oversized; launch_error
+     - unit-cta, test-top
+   * - 11
+     - corrected records crowd out a kill record
+     - unit ras four-free rule
+     - unit-ras
+   * - 12
+     - a young gang starves behind older gangs
+     - case:sys_fma_simd (no watchdog record); unit fe issue test
+     - test-top, unit-fe
+   * - 13
+     - 16-register blocks waste the register file
+     - unit cta occupancy; placement_33, placement_40, placement_64
+     - unit-cta, test-top
+   * - 14
+     - stale L1 or I-cache lines after another agent writes
+     - unit fe and unit lsu invalidate cases; no system test yet
+     - unit-fe, unit-lsu
+   * - 15
+     - a held load installs a stale fill
+     - L1 ordering model; unit lsu held-load case
+     - model, unit-lsu
+   * - 16
+     - a faulting load already wrote its other pieces
+     - unit lsu error on one piece
+     - unit-lsu
+
+Resets
+------
+
+The core has two resets: rst_ni, which resets everything, and the local reset
+of CTRL.local_reset, which resets everything except RAS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Case
+     - Test
+     - Target
+   * - rst_ni alone, from a random initial state
+     - the cta, collector and ras testbenches start from random flop values;
+       case:sys_mixed@rand
+     - unit-cta, unit-collector, unit-ras, test-top
+   * - rst_ni in mid-traffic
+     - reset_mid; unit collector, lsu, exec and ras mid-traffic resets
+     - test-top, test-unit
+   * - An access in the first cycle after rst_ni
+     - reset_mid (APB read and launch); unit lsu access in the first cycle
+       the input allows; unit exec requests in the first cycle after reset
+     - test-top, unit-lsu, unit-exec
+   * - Local reset alone
+     - unit ras local reset sequence
+     - unit-ras
+   * - Local reset in mid-traffic
+     - local_reset with reads outstanding on a slow L2
+     - test-top
+   * - An access in the first cycle after the local reset
+     - local_reset launches a new CTA after the reset, but not in its first
+       cycle. No test yet.
+     - none
+
+Cover points
+------------
+
+The coverage run is not set up yet. When it is, it will measure these cover
+points, each as a concurrent cover property or a harness counter:
+
+* eight splits live in one narrow warp,
+* a gang of two and a gang of four split, then re-joined at the
+  reconvergence PC,
+* a gang member leaving the gang at its exit,
+* 64 data reads and 4 fills outstanding on AXI at once,
+* 32 writes outstanding,
+* every error class of the record table raised at least once,
+* the error FIFO full, and a record dropped with the overflow count moving,
+* a non-interrupting record held back by the four-free rule,
+* a full register-file write queue,
+* all eight collectors of a slice busy,
+* three same-bank sources and a scrub in one bank in one cycle,
+* a 32-way shared-memory bank conflict and a broadcast,
+* an MSHR merge and a full MSHR table,
+* all 16 barriers of the core in use,
+* a barrier completing with exited threads,
+* a descriptor waiting in the staging register,
+* a local reset and a quiesce with reads outstanding,
+* a WATCHDOG and a BARRIER record.
+
+Mutants
+-------
+
+The table in ``dv/mutants`` holds 30 one-line faults drawn across the units'
+RTL. Each names the test that must catch it, and its result column holds the
+outcome of the last recorded run of make mutants.
