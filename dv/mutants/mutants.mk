@@ -3,7 +3,7 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 1200
+MUTANT_TIMEOUT ?= 480
 MUTANT_IDS ?= $(shell python3 dv/mutants/mutants.py --table $(MUTANT_TABLE) ids)
 MUTANT_SCRIPT := python3 dv/mutants/mutants.py --table $(MUTANT_TABLE)
 

@@ -6,6 +6,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -375,13 +376,15 @@ def run_test(test, tree, build, timeout, log):
     status = 0
     for step in steps:
         remaining = deadline - time.monotonic()
+        process = subprocess.Popen(step, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=environment)
         try:
-            result = subprocess.run(step, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=max(remaining, 1), start_new_session=True,
-                                    env=environment)
+            status = process.wait(timeout=max(remaining, 1))
         except subprocess.TimeoutExpired:
+            # The simulator runs below make and the shell, so the whole group goes
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return "time-out"
-        status = result.returncode
         if status != 0:
             break
     if not all(path.exists() for path in binaries):
@@ -451,7 +454,7 @@ def main():
     run_parser = commands.add_parser("run", help="apply one mutant to a copy and run its test")
     run_parser.add_argument("id")
     run_parser.add_argument("--build", required=True)
-    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--timeout", type=int, default=480)
     run_parser.add_argument("--test", help="run another test than the row names")
     report_parser = commands.add_parser("report", help="sum up the outcomes of a run")
     report_parser.add_argument("--build", required=True)
