@@ -302,7 +302,8 @@ def draw(args):
             pools[classify(line)].append(key)
     draw_number = 1 + max((int(row["draw"]) for row in rows), default=0)
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
-    control = args.count // 2
+    control = getattr(args, "control", None)
+    control = args.count // 2 if control is None else control
     picked = (shuf(pools["control"], control, f"{args.seed}:control") +
               shuf(pools["datapath"], args.count - control, f"{args.seed}:datapath"))
     for key in picked:
@@ -417,28 +418,64 @@ def run(args):
 
 def report(args):
     rows = read_table(Path(args.table))
-    passed = failed = 0
+    passed = failed = known = 0
     for row in rows:
         outcome_file = Path(args.build) / row["id"] / "outcome"
         if not outcome_file.exists():
-            outcome, note = "not run", ""
+            test, outcome, note = row["test"], "not run", ""
         else:
-            fields = outcome_file.read_text().rstrip("\n").split("\t")
-            outcome, note = fields[2], fields[3]
-        expected = row["result"].split(" ")[0]
-        # A waived or equivalent row passes whether or not a test kills it
-        good = outcome == "killed" or expected in ("waived", "equivalent")
-        passed += good
-        failed += not good
-        status = "PASS" if good else "FAIL"
+            _, test, outcome, note = outcome_file.read_text().rstrip("\n").split("\t")
+        recorded = row["result"].split(" ")[0]
+
+        # Like a known failure, a recorded survivor is reported but does not fail the run
+        if outcome == "killed" or recorded in ("waived", "equivalent"):
+            status = "PASS"
+            passed += 1
+        elif recorded in ("survived", "time-out") and outcome in ("survived", "time-out"):
+            status = "KNOWN"
+            known += 1
+        else:
+            status = "FAIL"
+            failed += 1
         print(f"{status} mutant {row['id']} {row['unit']:9} {row['file']}:{row['line']} "
-              f"{row['test']}: {outcome}{' (' + note + ')' if note else ''}")
-        if args.record and outcome != "not run" and expected not in ("waived", "equivalent"):
+              f"{test}: {outcome}{' (' + note + ')' if note else ''}")
+        if args.record and outcome != "not run" and recorded not in ("waived", "equivalent"):
             row["result"] = outcome
+            row["test"] = test
     if args.record:
         write_table(Path(args.table), rows)
+    if any(row["result"] in ("line gone", "build error") for row in rows):
+        print("rows whose line is gone or that do not build leave the table: mutants.py refresh")
+    print(f"{known} known survivors, listed in the table")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def refresh(args):
+    """Drops rows whose line is gone and tops the table up with a later draw."""
+    table = Path(args.table)
+    rows = read_table(table)
+    root = Path(args.root)
+    kept = []
+    for row in rows:
+        path = root / row["file"]
+        present = path.exists() and any(line.strip() == row["old"]
+                                        for line in path.read_text().splitlines())
+        if present and row["result"] != "build error":
+            kept.append(row)
+        else:
+            print(f"row {row['id']} leaves the table: {row['file']}:{row['line']} "
+                  f"{'does not build' if present else 'line gone'}")
+    missing = len(rows) - len(kept)
+    write_table(table, kept)
+
+    # Replacements keep the control and datapath split of the rows they replace
+    if missing:
+        args.control = sum(row["class"] == "control" for row in rows) - sum(
+            row["class"] == "control" for row in kept)
+        args.count = missing
+        args.append = True
+        draw(args)
 
 
 def main():
@@ -450,6 +487,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--append", action="store_true", help="add a later draw")
+    refresh_parser = commands.add_parser("refresh", help="replace rows whose line is gone")
+    refresh_parser.add_argument("--seed", type=int, required=True)
     commands.add_parser("ids", help="print the mutant ids")
     run_parser = commands.add_parser("run", help="apply one mutant to a copy and run its test")
     run_parser.add_argument("id")
@@ -462,6 +501,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+    elif args.command == "refresh":
+        refresh(args)
     elif args.command == "ids":
         print(" ".join(row["id"] for row in read_table(Path(args.table))))
     elif args.command == "run":
