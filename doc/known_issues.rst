@@ -38,8 +38,8 @@ Features not built
 * The load split of joined gangs is not built. A ganged load that hits for
   some members and misses for others keeps the gang joined, which is correct
   but slower.
-* Formal proofs, line and branch coverage and the mutant runs are not set up
-  yet, so CI runs lint, test and elab only.
+* Formal proofs and line and branch coverage are not set up yet. CI runs
+  lint, elab, test and the mutants.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
@@ -69,5 +69,23 @@ Design weaknesses
   pending writes until its slot is placed again, so STATUS.quiesced and the
   core idle bit stay low until then. gsc_cta ignores the busy bit of halted
   warps, so completion is not affected.
-* The reduced build is linted and elaborated, but its top-level tests run
-  only in make test-top-long, which was not run.
+* The reduced build runs the short list of dv/tests/reduced_tests.txt in make
+  test. Its longer list in make test-top-long was not run.
+
+Mutant survivors
+----------------
+
+These rows of the mutant table are not killed by any test yet. make mutants
+reports them but does not fail on them.
+
+* Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
+  collector testbench, which does not check the busy output.
+* Rows 26 and 29 (a scrub write and a scoreboard clear stuck on in the
+  register-file bank) survive the collector testbench and the reset,
+  local-reset, random-state and single-bit system tests.
+* Row 28 (a split gang parks at its current PC instead of the reconvergence
+  PC) survives the divergence testbench and the gang system tests
+  (case:sys_gang_split, case:shfl_gang4, case:nested_divergence).
+* The LSU testbench has no cycle watchdog, so a write that never completes
+  hangs it until the wall-clock limit. Rows 01 and 06 are therefore run
+  against case:mem_global@l2=wbp instead.
