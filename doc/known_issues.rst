@@ -32,6 +32,24 @@ Missed targets
   testbench reaches 4.5% with its own stream (make unit-collector).
 * 400 MHz at the slow corner: see the first design weakness below.
 
+Mutant survivors
+----------------
+
+These rows of the mutant table are not killed by any test yet. make mutants
+reports them but does not fail on them.
+
+* Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
+  collector testbench, which does not check the busy output.
+* Rows 26 and 29 (a scrub write and a scoreboard clear stuck on in the
+  register-file bank) survive the collector testbench and the reset,
+  local-reset, random-state and single-bit system tests.
+* Row 28 (a split gang parks at its current PC instead of the reconvergence
+  PC) survives the divergence testbench and the gang system tests
+  (case:sys_gang_split, case:shfl_gang4, case:nested_divergence).
+* The LSU testbench has no cycle watchdog, so a write that never completes
+  hangs it until the wall-clock limit. Rows 01 and 06 are therefore run
+  against case:mem_global@l2=wbp instead.
+
 Features not built
 ------------------
 
@@ -69,23 +87,5 @@ Design weaknesses
   pending writes until its slot is placed again, so STATUS.quiesced and the
   core idle bit stay low until then. gsc_cta ignores the busy bit of halted
   warps, so completion is not affected.
-* The reduced build runs the short list of dv/tests/reduced_tests.txt in make
-  test. Its longer list in make test-top-long was not run.
-
-Mutant survivors
-----------------
-
-These rows of the mutant table are not killed by any test yet. make mutants
-reports them but does not fail on them.
-
-* Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
-  collector testbench, which does not check the busy output.
-* Rows 26 and 29 (a scrub write and a scoreboard clear stuck on in the
-  register-file bank) survive the collector testbench and the reset,
-  local-reset, random-state and single-bit system tests.
-* Row 28 (a split gang parks at its current PC instead of the reconvergence
-  PC) survives the divergence testbench and the gang system tests
-  (case:sys_gang_split, case:shfl_gang4, case:nested_divergence).
-* The LSU testbench has no cycle watchdog, so a write that never completes
-  hangs it until the wall-clock limit. Rows 01 and 06 are therefore run
-  against case:mem_global@l2=wbp instead.
+* The reduced build is linted and elaborated, but its top-level tests run
+  only in make test-top-long, which was not run.
