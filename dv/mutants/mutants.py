@@ -64,7 +64,8 @@ ENABLE_WORDS = re.compile(
 SKIP_LINE = re.compile(
     r"^\s*(//|/\*|\*|`|module\b|endmodule|import\b|package\b|endpackage|localparam\b|parameter\b|"
     r"typedef\b|input\b|output\b|inout\b|logic\b|wire\b|reg\b|bit\b|int\b|genvar\b|function\b|"
-    r"endfunction|task\b|endtask|end\s*(:\s*\w+)?\s*$|end\s+else\s*(begin)?\s*$|begin\b|else\s*$|else\s+begin|case\b|unique\b|"
+    r"endfunction|task\b|endtask|end\s*(:\s*\w+)?\s*$|end\s+else\s*(begin)?\s*$|begin\b|"
+    r"else\s*$|else\s+begin|case\b|unique\b|"
     r"endcase|always|generate|endgenerate|for\s*\(|\)|\.\w+\s*\(\s*\w*\s*\)\s*,?\s*$|"
     r"default\s*:\s*(begin)?\s*$|.*\brst_ni\b|.*\t|.*begin\s*:\s*g_)")
 SIMPLE = r"[!~]?[A-Za-z_][\w.]*(?:\[[^\[\]]*\])*"
