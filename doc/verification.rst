@@ -21,9 +21,9 @@ memory. The assembler (``dv/asm``) encodes the hand-written kernels of
 The harness (``dv/harness``) wraps the Verilated core, ``dv/tb/gsc_tb_top.sv``.
 It contains the AXI L2 model (random latency, reordering, interleaving,
 backpressure and error responses), the work distributor, the APB driver and
-the fault injector, which flips stored bits in the RAM models. Its monitor
-follows every issue and register write at the core's observation points and
-checks them as they happen:
+the fault injector, which flips stored bits in the RAM models. The monitor
+follows every issue and register write at the core's observation points, and
+together with the L2 model it checks these rules as they happen:
 
 * every thread issues each instruction of its path once and in order, starts
   at the entry PC and issues nothing after its exit,
@@ -39,7 +39,7 @@ At the end a ``case:`` test compares every CTA with the model: status, first
 error, registers, retired counts, halted threads and memory. The other system
 tests (``launch_error``, ``placement_R``, ``reset_mid``, ``double_bit``,
 ``local_reset``, ``random_errors``, ``mixed_ctas``) add their own checks,
-listed in the system tests' README.
+which the System tests document lists.
 
 Unit testbenches sit in ``dv/unit``, one folder per unit, each with its own
 model:
@@ -82,7 +82,7 @@ make mutants        the 30 one-line RTL faults of ``dv/mutants``
 
 CI runs lint, elab, test and mutants in that order. A test named in
 ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
-reported, and doc/known_issues.rst gives its reason. Coverage and formal
+reported, and the Known issues document gives its reason. Coverage and formal
 proofs are not set up yet.
 
 Features
@@ -255,7 +255,7 @@ means the test runs and is listed in the known-issues document.
    * - The two-slice build
      - the tests of ``dv/tests/reduced_tests.txt``; unit cta reduced build
      - test-top, unit-cta
-     - see the known-issues document
+     - passes
 
 Targets
 -------
