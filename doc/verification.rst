@@ -97,7 +97,7 @@ means the test runs and is listed in the known-issues document.
 
    * - Feature
      - Test or assertion
-     - Target
+     - Make target
      - Status
    * - INT32 ALU operations
      - unit exec random and edge operands; case:int_alu lone and in gangs of
@@ -264,9 +264,9 @@ Targets
    :header-rows: 1
    :widths: 40 30 14 16
 
-   * - Target
+   * - Figure
      - Test
-     - Target
+     - Make target
      - Status
    * - 0.85 of peak lane issues, FMA and byte-SIMD, 96 narrow warps ganged
      - case:sys_fma_simd
@@ -298,7 +298,7 @@ Invariants
 
    * - Invariant
      - Checked by
-     - Target
+     - Make target
    * - Every thread retires each instruction on its path once, in order
      - harness monitor (path, order, nothing after exit); model comparison of
        retired counts; unit diverge per-thread traces
@@ -334,7 +334,7 @@ Corner cases
 
    * - Case
      - Test
-     - Target
+     - Make target
    * - A narrow warp in eight splits reconverging at exit
      - case:eight_splits_exit; unit diverge eight-split programs
      - test-top, unit-diverge
@@ -367,7 +367,7 @@ The cases are those of the design review document.
    * - Case
      - Failing case in short
      - Test
-     - Target
+     - Make target
    * - 1
      - barrier overtakes a shared store
      - case:sys_prodcons; unit lsu barrier after conflicting stores
@@ -449,7 +449,7 @@ of CTRL.local_reset, which resets everything except RAS.
 
    * - Case
      - Test
-     - Target
+     - Make target
    * - rst_ni alone, from a random initial state
      - the cta, collector and ras testbenches start from random flop values;
        case:sys_mixed@rand
