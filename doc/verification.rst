@@ -80,7 +80,22 @@ make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
 =================== =============================================================
 
-CI runs lint, elab, test and mutants in that order. A test named in
+CI runs lint, elab, test and mutants in that order, and builds the full and
+two-slice simulators side by side before the tests. One such run took 22
+minutes on an eight-core machine shared with other jobs, with two compiler
+jobs per build and two mutants at a time:
+
+========================== ==========
+Step                       Wall time
+========================== ==========
+lint                       80 s
+elab                       5 s
+both simulator builds      261 s
+test                       374 s
+mutants                    602 s
+========================== ==========
+
+CI itself gives the mutants half the cores. A test named in
 ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
 reported, and the Known issues document gives its reason. Coverage and formal
 proofs are not set up yet.
