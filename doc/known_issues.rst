@@ -9,6 +9,13 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
+* case:sys_divergence@gang=2: the divergence kernel in gangs of two gives
+  wrong r5 values for threads of split gangs with merge on (thread 10 of CTA
+  0, seed 1, expects 0x1c226b36 and ends with 0x8bf6e763). It fails the same
+  way in gangs of four.
+* case:barrier_exit@gang=2: the barrier-with-exits kernel in gangs of two
+  fires the gsc_diverge assertion on a ganged branch of a warp outside a gang
+  (cycle 736 of seed 1). It fails the same way in gangs of four.
 * case:barrier_deadlock: the BARRIER record of a barrier that cannot complete
   names no PC and no waiting thread, because a barrier arrival carries no PC
   to gsc_cta. The CTA is killed and reported correctly.
