@@ -146,9 +146,9 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - CTA barrier
      - unit cta barrier tests; unit diverge barrier programs; case:barrier_exit,
-       case:sys_prodcons
+       case:barrier_exit@gang=2, case:sys_prodcons
      - unit-cta, unit-diverge, test-top
-     - passes
+     - case:barrier_exit@gang=2 known failing
    * - Branches with their reconvergence PC
      - unit diverge random programs; case:branch_uniform, case:branch_divergent,
        case:nested_divergence, case:loops
@@ -169,9 +169,9 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Gang formation, split on divergence and re-join
      - unit gang formation; unit diverge gang phase; case:sys_gang_split,
-       case:gang_member_exit
+       case:gang_member_exit, case:sys_divergence@gang=2
      - unit-gang, unit-diverge, test-top
-     - passes
+     - case:sys_divergence@gang=2 known failing
    * - Load split of a gang
      - none, the load split is not built
      - none
@@ -357,7 +357,8 @@ Corner cases
      - double_bit (known failing)
      - test-top
    * - A barrier with exited threads
-     - case:barrier_exit; unit diverge exit-before-barrier programs
+     - case:barrier_exit; case:barrier_exit@gang=2 (known failing); unit
+       diverge exit-before-barrier programs
      - test-top, unit-diverge
    * - Three same-bank sources colliding with a scrub write
      - unit collector directed case
