@@ -9,6 +9,13 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
+* case:sys_divergence@gang=2: the divergence kernel in gangs of two gives
+  wrong r5 values for threads of split gangs with merge on (thread 10 of CTA
+  0, seed 1, expects 0x1c226b36 and ends with 0x8bf6e763). It fails the same
+  way in gangs of four.
+* case:barrier_exit@gang=2: the barrier-with-exits kernel in gangs of two
+  fires the gsc_diverge assertion on a ganged branch of a warp outside a gang
+  (cycle 736 of seed 1). It fails the same way in gangs of four.
 * case:barrier_deadlock: the BARRIER record of a barrier that cannot complete
   names no PC and no waiting thread, because a barrier arrival carries no PC
   to gsc_cta. The CTA is killed and reported correctly.
@@ -72,14 +79,32 @@ Missed targets
 
 * 400 MHz at the slow corner: see the first design weakness below.
 
+Mutant survivors
+----------------
+
+These rows of the mutant table are not killed by any test yet. make mutants
+reports them but does not fail on them.
+
+* Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
+  collector testbench, which does not check the busy output.
+* Rows 26 and 29 (a scrub write and a scoreboard clear stuck on in the
+  register-file bank) survive the collector testbench and the reset,
+  local-reset, random-state and single-bit system tests.
+* Row 28 (a split gang parks at its current PC instead of the reconvergence
+  PC) survives the divergence testbench and the gang system tests
+  (case:sys_gang_split, case:shfl_gang4, case:nested_divergence).
+* The LSU testbench has no cycle watchdog, so a write that never completes
+  hangs it until the wall-clock limit. Rows 01 and 06 are therefore run
+  against case:mem_global@l2=wbp instead.
+
 Features not built
 ------------------
 
 * The load split of joined gangs is not built. A ganged load that hits for
   some members and misses for others keeps the gang joined, which is correct
   but slower.
-* Formal proofs, line and branch coverage and the mutant runs are not set up
-  yet, so CI runs lint, test and elab only.
+* Formal proofs and line and branch coverage are not set up yet. CI runs
+  lint, elab, test and the mutants.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * The pipes report which warp slots have work in flight (busy_slots_o of
