@@ -38,6 +38,7 @@ module gsc_coll_err
     lmask_t pick_lanes;
     logic [2:0] pick;
     logic [1:0] member;
+    slice_t leader;
 
     assign fatal_lanes   = double_i[bank] & consumed_i[bank];
     assign fatal_o[bank] = read_valid_i[bank] & (|fatal_lanes);
@@ -62,11 +63,16 @@ module gsc_coll_err
         if (pick_lanes[lane]) pick = 3'(lane);
       end
 
-      // Lane numbers count within the issuing group
+      // Lane numbers count within the issuing group, so a gang's record names
+      // its leader, the member in the lowest slice
       member = 2'($countones(group_i[bank] & smask_t'((1 << Slice) - 1)));
+      leader = slice_t'(Slice);
+      for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
+        if (group_i[bank][slice]) leader = slice_t'(slice);
+      end
 
       event_data[bank].valid = event_valid[bank];
-      event_data[bank].rec.warp = warp_id(slice_t'(Slice), slot_i[bank]);
+      event_data[bank].rec.warp = warp_id(leader, slot_i[bank]);
       event_data[bank].rec.cta = cta_i[bank];
       event_data[bank].rec.lane = {member, pick};
       event_data[bank].rec.syndrome = syndrome_i[bank][pick];

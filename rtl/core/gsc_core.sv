@@ -249,7 +249,7 @@ module gsc_core
       .exit_i           (exit_evt),
       .fault_i          (fault),
       .kill_req_i       (kill_req),
-      .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[3], err[2]}),
+      .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[4], err[3], err[2]}),
       .kill_o           (kill),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
