@@ -24,13 +24,6 @@ Failing tests
   list): in a branch-split gang, the odd lanes of one member issue the
   instruction after a MULLO ahead of the ADD that follows it. The same kernel
   in lone warps passes.
-* table_dbe and table_sbe: a double-bit or single-bit flip planted in the
-  split and merge table row of a warp of CTA 1 is never reported, so the CTA
-  is not killed (table_dbe) and no TABLE_CORRECTED record appears
-  (table_sbe). Both passed on the divergence unit before the LSU changes were
-  merged, so the timing of the flip against the warp's table events matters.
-  We have not yet found out whether the row write of an event in flight
-  overwrites the flip or the check misses it.
 * case:store_scatter@ctas=16: scattered single-word stores from 128 warps
   raise WATCHDOG records in a fault-free run. Warps whose next ALU
   instruction is ready (the ADD at the top of the loop, after their store has

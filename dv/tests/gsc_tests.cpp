@@ -1102,6 +1102,7 @@ constexpr unsigned kFlipDelay = 16;  // cycles from an observed register write t
 constexpr unsigned kOpFfma = 0x20;
 constexpr unsigned kOpFadd = 0x21;
 constexpr unsigned kOpAdd = 0x01;
+constexpr unsigned kOpSub = 0x02;
 constexpr unsigned kOpAnd = 0x03;
 constexpr unsigned kOpMovi = 0x19;
 constexpr unsigned kOpRcp = 0x40;
@@ -1718,11 +1719,26 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   }
 
   unsigned slice = 0, slot = 0;
-  bool found = false, flipped = false;
-  uint64_t flip_cycle = 0, read_cycle = 0;
+  bool found = false, flipped = false, armed = false, plant_due = false;
+  uint64_t arm_cycle = 0, flip_cycle = 0, read_cycle = 0;
+  const uint32_t join_pc = pc_of(kernel, kOpSub);
   bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t cycle) {
-    if (!flipped || read_cycle || issue_slice != slice || issue.slot != slot) return;
+    if (issue_slice != slice || issue.slot != slot) return;
+    if (armed && !flipped && issue.pc == join_pc) plant_due = true;
+    if (!flipped || read_cycle) return;
     if (gang_table || issue.op == kOpBra || issue.op == kOpExit) read_cycle = cycle;
+  };
+
+  // We flip the row in the cycle the warp issues the SUB at its join, when no
+  // event of the warp is in the table pipeline. An event already in flight
+  // writes its row back after the flip and erases it.
+  int ram = -1;
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (!plant_due || flipped) return;
+    bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 0, cycle);
+    if (double_bit) bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 1, cycle);
+    flipped = true;
+    flip_cycle = cycle;
   };
 
   scenario.after_launch = [&] {
@@ -1746,22 +1762,25 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
       // The parity bit of the entry of the gang's slot in slice pair 0
       flipped = bench.gang_table_flip(0, slot, 0);
       if (!flipped) test.fail(kernel.name, "the gang table hook (GSC_GANG_TABLE_HOOK)", "not built into the testbench");
+      flip_cycle = bench.cycle();
     } else {
-      int ram = table_ram(slice, bench.num_slices());
+      ram = table_ram(slice, bench.num_slices());
       if (ram < 0) {
         test.fail(kernel.name, "a split and merge table RAM for slice " + std::to_string(slice), "none in this build");
         return;
       }
-      bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 0, bench.cycle());
-      if (double_bit) bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 1, bench.cycle());
-      flipped = true;
+      armed = true;
+      arm_cycle = bench.cycle();
     }
-    flip_cycle = bench.cycle();
   };
 
   RunResult result;
   test.run(scenario, result);
   bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (armed && !flipped)
+    test.fail(kernel.name, "an issue of " + hex(join_pc) + " by the warp after cycle " + std::to_string(arm_cycle),
+              "none");
   if (!flipped) return test.finish();
   if (!double_bit) {
     bool corrected = std::any_of(result.records.begin(), result.records.end(),
