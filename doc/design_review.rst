@@ -233,7 +233,7 @@ fail today.
      - medium
      - placement stops at the kill, decode refuses issue to warps of a dead
        CTA, and a gang closes on the member list of its initialization
-     - poison_early; case:gang_partial (failing, see the known issues);
+     - poison_early; case:gang_partial;
        gang unit test
    * - 28
      - two loads merged in one MSHR need two writes of one lane's return

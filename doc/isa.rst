@@ -148,7 +148,10 @@ must be below the descriptor's shared-memory size. A misaligned or
 out-of-range access faults before any of its lanes takes effect.
 
 The shuffle group is the issuing group: a joined gang (16 or 32 lanes) or
-one narrow warp (8 lanes). Lane ``i`` of the group is lane ``l`` of member
+one narrow warp (8 lanes). The gangs are those that placement forms, so the
+warps left over after the CTA's last full gang shuffle in a gang of two or
+alone (three warps in gangs of four give a gang of warps 0 and 1 and a lone
+warp 2). Lane ``i`` of the group is lane ``l`` of member
 ``m`` with ``i = 8m + l``. A computed source lane that lies outside the
 group, or is not active in this instruction, returns the reading lane's own
 ``a``. For SHFL.UP a ``b`` larger than ``i`` is outside the group.

@@ -16,10 +16,6 @@ Failing tests
 * case:barrier_exit@gang=2: the barrier-with-exits kernel in gangs of two
   fires the gsc_diverge assertion on a ganged branch of a warp outside a gang
   (cycle 736 of seed 1). It fails the same way in gangs of four.
-* case:gang_partial: in a gang of four that has only three narrow warps (20
-  threads), a shuffle after the gang re-joins returns the reader's own value
-  for every source lane in the third warp, as if that warp were not part of
-  the gang.
 * case:table_flip@gang=4 (and case:table_flip@gang=2@l2=stall in the long
   list): in a branch-split gang, the odd lanes of one member issue the
   instruction after a MULLO ahead of the ADD that follows it. The same kernel

@@ -67,7 +67,12 @@ A warp is named {slice, slot}. Narrow warp k of a CTA holds threads 8k to
 8k + 7, and a partial last warp gets a partial live mask. Gang members take
 the same slot index in slices 0 to 3 (gangs of four) or in the pair 0 and 1
 or 2 and 3 (gangs of two). The leader is the member in the lowest slice.
-Lone warps go to the least loaded slice.
+Lone warps go to the least loaded slice. Placement only forms full gangs.
+When fewer warps are left than the gang size, they are placed as the widest
+full gang that fits, then as lone warps. For example, a CTA of three warps
+in gangs of four becomes a gang of two (warps 0 and 1) and a lone warp 2,
+and a CTA of seven warps a gang of four, a gang of two and a lone warp.
+Every gang, shuffle group and halting group follows this placement.
 
 Registers are allocated per slice in rows. A row holds four registers of one
 warp, one in each bank, so a warp with R registers takes ceil(R/4) contiguous

@@ -277,6 +277,7 @@ struct Warp {
 
 struct Gang {
   std::vector<unsigned> members;
+  unsigned width;
   bool joined;
   bool has_rpc;
   uint32_t rpc;
@@ -383,18 +384,25 @@ void CtaRun::setup() {
     if (poison.shared && poison.smem_addr / 4 < shared_bad_.size()) shared_bad_[poison.smem_addr / 4] = 1;
   warps_.resize(warp_count);
   bool ganged = desc_.gang_size > 1;
+  unsigned gang_base = 0;
+  unsigned gang_width = 1;
   for (unsigned w = 0; w < warp_count; w++) {
     Warp& warp = warps_[w];
-    warp.gang = ganged ? int(w / desc_.gang_size) : -1;
-    warp.position = ganged ? w % desc_.gang_size : 0;
+
+    // Leftover warps form the widest full gang that fits
+    if (ganged && (w == 0 || w == gang_base + gang_width)) {
+      unsigned left = warp_count - w;
+      gang_base = w;
+      gang_width = (desc_.gang_size == 4 && left >= 4) ? 4 : left >= 2 ? 2 : 1;
+      gangs_.push_back(Gang{{}, gang_width, true, false, 0});
+    }
+    warp.gang = ganged ? int(gangs_.size()) - 1 : -1;
+    warp.position = ganged ? w - gang_base : 0;
     uint8_t mask = 0;
     for (unsigned lane = 0; lane < kLanes; lane++)
       if (w * kLanes + lane < desc_.threads) mask |= uint8_t(1u << lane);
     warp.splits.push_back(Split{next_split_id_++, desc_.entry_pc, mask, -1, SplitState::Ready});
-    if (ganged) {
-      if (warp.position == 0) gangs_.push_back(Gang{{}, true, false, 0});
-      gangs_.back().members.push_back(w);
-    }
+    if (ganged) gangs_.back().members.push_back(w);
   }
 }
 
@@ -787,7 +795,7 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
     case kShflUp:
     case kShflDown:
     case kShflXor: {
-      unsigned group_size = ganged ? kLanes * desc_.gang_size : kLanes;
+      unsigned group_size = ganged ? kLanes * gangs_[warps_[parts[0].warp].gang].width : kLanes;
       std::vector<int> source_of(group_size, -1);
       for (size_t i = 0; i < count; i++) source_of[lanes[i].group_lane] = int(i);
       for (size_t i = 0; i < count; i++) {
