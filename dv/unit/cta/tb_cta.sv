@@ -874,11 +874,16 @@ module tb_cta
     int b;
     int c;
     int d;
+    int e;
     if (NS == 4) begin
       launch(make_desc(100, 12, 4, 0), a);
       wait_placed(a);
       launch(make_desc(56, 20, 4, 1024), c);
       wait_placed(c);
+
+      // Three warps in gangs of four: a gang of two and a lone warp
+      launch(make_desc(20, 12, 4, 0), e);
+      wait_placed(e);
     end
     launch(make_desc(40, 16, 2, 3000), b);
     wait_placed(b);
@@ -887,12 +892,14 @@ module tb_cta
     if (NS == 4) begin
       finish_cta(a);
       finish_cta(c);
+      finish_cta(e);
     end
     finish_cta(b);
     finish_cta(d);
     if (NS == 4) begin
       wait_report(a);
       wait_report(c);
+      wait_report(e);
     end
     wait_report(b);
     wait_report(d);
