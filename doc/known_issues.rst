@@ -141,3 +141,8 @@ Design weaknesses
   {bank, row} (0x101 for row 1 of bank 1), and the tests check the low eight
   bits only. The address of a SMEM_UNCORRECTED record is not specified, so
   the tests do not check it.
+* A CTA whose warps do not fill its last gang forms smaller gangs for the
+  rest (three warps in gangs of four give a gang of two and a lone warp), so
+  those threads shuffle within 16 or 8 lanes, not 32. The reference model's
+  launch capacity check still counts such warps as one whole gang, which no
+  test has compared against placement yet.
