@@ -891,6 +891,29 @@ module tb_collector;
     end
   end
 
+  // Scrub locks, as seen on the bank commands. A scrub reads its row in the
+  // cycle after the command and rewrites it in the next, and the arbiter
+  // holds the bank for the cycle between, so the collector must show busy
+  // there even when no other work is left.
+  logic [NumBanks-1:0] scrub_cmd_last;
+  logic [NumBanks-1:0] scrub_cmd_prior;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      scrub_cmd_last = '0;
+      scrub_cmd_prior = '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        check(!u_rf.bank_scrub[bank] || scrub_cmd_prior[bank],
+              $sformatf("bank %0d rewrote a row without a scrub command", bank));
+        check(!scrub_cmd_last[bank] || coll_busy,
+              $sformatf("collector idle while bank %0d is held for a scrub", bank));
+      end
+      scrub_cmd_prior = scrub_cmd_last;
+      for (int bank = 0; bank < NumBanks; bank++) scrub_cmd_last[bank] = rf_cmd[bank].op == RfScrub;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
@@ -989,6 +1012,14 @@ module tb_collector;
     end
     check(mismatches == 0, $sformatf("%0d array lanes differ from the shadow model", mismatches));
     check(dirty == 0, $sformatf("%0d codewords still hold an error after the sweep", dirty));
+  endtask
+
+  task automatic check_rows_invalid(string when);
+    int valid_rows = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int row = 0; row < Cfg.rf_rows; row++) valid_rows += int'(row_is_valid(bank, row));
+    end
+    check(valid_rows == 0, $sformatf("%0d rows valid %s without a write", valid_rows, when));
   endtask
 
   task automatic write_reg(int slot, int register_index, word_t value);
@@ -1392,6 +1423,10 @@ module tb_collector;
     for (int bank = 0; bank < NumBanks; bank++) bank_idle[bank] = 0;
     wait_cycles(3);
     rst_ni = 1'b1;
+
+    // Nothing was written since reset, so every row reads as invalid
+    wait_cycles(3);
+    check_rows_invalid("after reset");
     setup_warps();
 
     // Random traffic with single-bit upsets

@@ -1658,11 +1658,16 @@ module tb_gsc_lsu;
     $finish;
   end
 
-  initial begin
-    #50ms;
-    $display("timeout");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "timeout");
+  // Cycle watchdog. A normal run takes about 50,000 cycles, so a run past the
+  // limit has hung, for example on a write that never completes.
+  localparam longint CycleLimit = 400_000;
+
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) begin
+      $display("watchdog: no finish after %0d cycles", CycleLimit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
   end
 
 endmodule
