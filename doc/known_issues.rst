@@ -54,10 +54,9 @@ These rows of the mutant table are not killed by any test yet. make mutants
 reports them but does not fail on them.
 
 * Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
-  collector testbench, which does not check the busy output.
-* Rows 26 and 29 (a scrub write and a scoreboard clear stuck on in the
-  register-file bank) survive the collector testbench and the reset,
-  local-reset, random-state and single-bit system tests.
+  collector testbench. Its busy check after a scrub command never finds the
+  collector otherwise idle, because no test scrubs a row while the collector
+  is empty.
 * Row 33 (a gang-of-four ordered instruction not held at the ordered-path
   limit) survives, because no test runs a ganged store stream beside lone
   warps.
