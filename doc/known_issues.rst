@@ -61,9 +61,6 @@ reports them but does not fail on them.
   limit) survives, because no test runs a ganged store stream beside lone
   warps.
 * Row 31 is waived with the reason given in dv/mutants/mutants.rst.
-* The LSU testbench has no cycle watchdog, so a write that never completes
-  hangs it until the wall-clock limit. Rows 01 and 06 are therefore run
-  against case:mem_global@l2=wbp instead.
 
 Features not built
 ------------------
