@@ -142,3 +142,7 @@ Design weaknesses
   those threads shuffle within 16 or 8 lanes, not 32. The reference model's
   launch capacity check still counts such warps as one whole gang, which no
   test has compared against placement yet.
+* The collectors' busy output drops in the cycle in which a bank commits a
+  scrub rewrite, two cycles after the scrub command, so the core idle bit
+  can rise one cycle before that write lands. Whether a local reset can cut
+  such a write off has not been checked.

@@ -522,19 +522,4 @@ RTL, at least half of them in control logic. Each row names the test that
 must catch it, and its result column holds the outcome of the last recorded
 run of make mutants.
 
-======================== ====== ============================================
-Test                     Rows   Outcome
-======================== ====== ============================================
-unit-collector           6      10, 11, 16 killed; 05, 26, 29 survive
-unit-diverge             2      07 killed; 28 survives
-unit-exec                8      killed
-unit-fe                  2      killed
-unit-gang                2      killed
-unit-lsu                 4      killed
-unit-cta                 2      killed
-unit-ras                 1      killed
-case:mem_global@l2=wbp   2      01, 06 killed
-case:sys_fma_simd        1      17 killed
-======================== ====== ============================================
-
 The survivors are listed in the known-issues document.
