@@ -49,7 +49,7 @@ reports them but does not fail on them.
 * Row 33 (a gang-of-four ordered instruction not held at the ordered-path
   limit) survives, because no test runs a ganged store stream beside lone
   warps.
-* Row 31 is waived with the reason given in dv/mutants/mutants.rst.
+* Rows 29 and 31 are waived with the reasons given in dv/mutants/mutants.rst.
 
 Features not built
 ------------------
