@@ -233,7 +233,9 @@ module gsc_diverge
         assign adv_split = adv_own ? adv_i.split : ctx_split_w[s][t];
 
         assign res_hit = (res_q[s].slot == slot_t'(t)) && (res_q[s].cta == cta_q);
-        assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges;
+        // A member that has left still gets the gang's group with no lanes
+        assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges &&
+            gang_joined_i[Warp];
 
         // Re-join once every live member waits at the gang's PC
         always_comb begin
@@ -409,8 +411,9 @@ module gsc_diverge
         else $error("gsc_diverge: advance of a split that is not presented");
 
         assert property (@(posedge clk) disable iff (!rst_ni)
-                         (gang_split && !init && !kill) |-> gang_joined_i[Warp])
-        else $error("gsc_diverge: ganged branch of a warp outside a gang");
+                         (res_q[s].bra && res_q[s].ganged && res_hit && !gang_joined_i[Warp] &&
+                          !init && !kill) |-> (res_q[s].active == '0))
+        else $error("gsc_diverge: ganged branch with lanes of a warp outside a gang");
 
         assert property (@(posedge clk) disable iff (!rst_ni)
                          (res_q[s].bra && res_hit && !res_q[s].ganged && running_w[s][t])

@@ -1307,6 +1307,53 @@ module tb_diverge;
     gang_width  = '0;
   endtask
 
+  // A pair whose member has left (here it never had live lanes) still sends
+  // the member's slice in its ganged groups, with no lanes there. The branch
+  // splits the leader alone.
+  task automatic gang_left_phase();
+    warp_t leader = warp_id(slice_t'(0), slot_t'(SplitSlot));
+    warp_t member = warp_id(slice_t'(1), slot_t'(SplitSlot));
+    fetch_ctx_t c;
+
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = 4'd7;
+      warp_init.pc = BasePc;
+      warp_init.live = (m == 0) ? 8'hff : 8'h00;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = 1'b1;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_width[leader] = GangTwo;
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc, gmask_t'(8'hff), GangTwo), "gang left: leader not presented");
+
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    tick();
+    split_bra(4'b0011, c.split, BasePc, 3, 4, {8'h00, 8'hff}, {8'h00, 8'h0f});
+    tick();
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc + 24, gmask_t'(8'h0f), GangOne) ||
+          ctx_is(leader, BasePc + 8, gmask_t'(8'hf0), GangOne),
+          "gang left: leader not running alone after its branch split");
+
+    kill.valid = 1'b1;
+    kill.cta   = 4'd7;
+    tick();
+    tick();
+    wait_idle();
+    gang_joined = '0;
+    gang_width  = '0;
+  endtask
+
   // Flip stored bits of a warp's row through the RAM model's hook. Word 0 of
   // the row holds split 0, whose mask sits at row bits 12 to 5.
   localparam int EccWarp = 2;
@@ -1673,6 +1720,7 @@ module tb_diverge;
     gang_phase();
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
+    gang_left_phase();
     ecc_phase();
     drop_phase(1'b0);
     drop_phase(1'b1);
