@@ -34,7 +34,9 @@ module gsc_diverge
     input  warp_vec_t                  gang_joined_i,
     input  warp_vec_t                  gang_hold_i,
     input  gang_e      [ MaxWarps-1:0] gang_width_i,
-    output br_res_t    [MaxSlices-1:0] br_res_o
+    output br_res_t    [MaxSlices-1:0] br_res_o,
+    // gsc_decode
+    input  warp_vec_t                  ibuf_empty_i
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
@@ -237,7 +239,10 @@ module gsc_diverge
         assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges &&
             gang_joined_i[Warp];
 
-        // Re-join once every live member waits at the gang's PC
+        // Re-join once every live member waits at the gang's PC. A member's
+        // own instructions may still sit in decode behind a long-latency
+        // source after it parked, and the gang's next instruction must not
+        // pass them, so the re-join also waits for those entries to drain.
         always_comb begin
           logic   any_live;
           logic   all_parked;
@@ -252,7 +257,8 @@ module gsc_diverge
                     member, slot_t'(t)
                 )] && live_w[member][t] != '0) begin
               any_live   = 1'b1;
-              all_parked = all_parked && parked_w[member][t];
+              all_parked = all_parked && parked_w[member][t] &&
+                  ibuf_empty_i[warp_id(member, slot_t'(t))];
             end
           end
           gang_rejoin = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;

@@ -64,6 +64,7 @@ module tb_diverge;
   warp_vec_t                  gang_joined = '0;
   warp_vec_t                  gang_hold = '0;
   gang_e      [ MaxWarps-1:0] gang_width = '0;
+  warp_vec_t                  ibuf_empty = '1;
 
   // Unpacked views keep the testbench's variable indices off the wide buses
   fetch_ctx_t                 ctx_u            [ MaxWarps];
@@ -104,7 +105,8 @@ module tb_diverge;
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
-      .br_res_o      (br_res)
+      .br_res_o      (br_res),
+      .ibuf_empty_i  (ibuf_empty)
   );
 
   // Results
@@ -1242,6 +1244,8 @@ module tb_diverge;
     wait_idle();
     check(ctx_is(member, BasePc + 16, gmask_t'(member_live), GangOne), {
           tag, ": member stopped before the re-join PC"});
+    // The member parks with its last instruction still in decode
+    ibuf_empty[member] = !merge_en;
     split_adv(member, ctx_u[member].split, join_pc, 1'b0);
     tick();
     repeat (3) tick();
@@ -1259,6 +1263,12 @@ module tb_diverge;
       gang_width  = '0;
       return;
     end
+    wait_idle();
+    repeat (8) tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, {
+          tag, ": pair re-joined while the member's own instruction waits in decode"});
+    ibuf_empty[member] = 1'b1;
+    tick();
     wait_idle();
     check(ctx_is(leader, join_pc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not re-joined at the re-join PC"});
