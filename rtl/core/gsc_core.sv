@@ -348,7 +348,8 @@ module gsc_core
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
-      .br_res_o      (br_res)
+      .br_res_o      (br_res),
+      .ibuf_empty_i  (ibuf_empty)
   );
 
   gsc_gang #(
