@@ -9,21 +9,10 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* case:sys_divergence@gang=2: the divergence kernel in gangs of two gives
-  wrong r5 values for threads of split gangs with merge on (thread 10 of CTA
-  0, seed 1, expects 0x1c226b36 and ends with 0x8bf6e763). It fails the same
-  way in gangs of four.
-* case:barrier_exit@gang=2: the barrier-with-exits kernel in gangs of two
-  fires the gsc_diverge assertion on a ganged branch of a warp outside a gang
-  (cycle 736 of seed 1). It fails the same way in gangs of four.
 * case:gang_partial: in a gang of four that has only three narrow warps (20
   threads), a shuffle after the gang re-joins returns the reader's own value
   for every source lane in the third warp, as if that warp were not part of
   the gang.
-* case:table_flip@gang=4 (and case:table_flip@gang=2@l2=stall in the long
-  list): in a branch-split gang, the odd lanes of one member issue the
-  instruction after a MULLO ahead of the ADD that follows it. The same kernel
-  in lone warps passes.
 * table_dbe and table_sbe: a double-bit or single-bit flip planted in the
   split and merge table row of a warp of CTA 1 is never reported, so the CTA
   is not killed (table_dbe) and no TABLE_CORRECTED record appears

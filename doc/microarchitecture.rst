@@ -237,13 +237,18 @@ While a gang is joined, each member has exactly one split and all members
 share its PC. A ganged branch whose outcome is not uniform over the gang's
 active lanes splits the gang, each member continues alone with its own split
 table, and the gang re-joins at the branch's reconvergence PC once every live
-member has parked there. A ganged load whose pieces hit for some members and
+member has parked there and decode holds no instruction of any member. A
+member parks as soon as decode has fetched past its last instruction, which
+may still wait in decode for a source, and the gang's next instruction must
+not issue ahead of it. A ganged load whose pieces hit for some members and
 miss for others may split the gang (load split), and the members re-join at
 the next branch or shuffle, which then executes ganged, so a load split never
 changes a result. A joined gang issues no branch while an earlier load of the
 gang still has pieces waiting for their L1 lookup. A member whose threads
-have all exited or halted leaves the gang. The policy bits (merge enable,
-load-split enable, precise memory faults) are sampled per CTA at dispatch.
+have all exited or halted leaves the gang. Its slice still takes part in the
+gang's ordered groups, with no lanes, and a branch there leaves it alone. The
+policy bits (merge enable, load-split enable, precise memory faults) are
+sampled per CTA at dispatch.
 With merge disabled, splits never merge and branch-split gangs never re-join.
 
 The gang manager keeps one table entry per warp slot and slice pair (a gang
