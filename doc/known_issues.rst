@@ -9,17 +9,6 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* case:sys_divergence@gang=2: the divergence kernel in gangs of two gives
-  wrong r5 values for threads of split gangs with merge on (thread 10 of CTA
-  0, seed 1, expects 0x1c226b36 and ends with 0x8bf6e763). It fails the same
-  way in gangs of four.
-* case:barrier_exit@gang=2: the barrier-with-exits kernel in gangs of two
-  fires the gsc_diverge assertion on a ganged branch of a warp outside a gang
-  (cycle 736 of seed 1). It fails the same way in gangs of four.
-* case:table_flip@gang=4 (and case:table_flip@gang=2@l2=stall in the long
-  list): in a branch-split gang, the odd lanes of one member issue the
-  instruction after a MULLO ahead of the ADD that follows it. The same kernel
-  in lone warps passes.
 * case:store_scatter@ctas=16: scattered single-word stores from 128 warps
   raise WATCHDOG records in a fault-free run. Warps whose next ALU
   instruction is ready (the ADD at the top of the loop, after their store has
@@ -146,3 +135,6 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
+* A branch-split gang re-joins only once decode holds no instruction of any
+  of its live members, so each re-join can wait for a long-latency result.
+  The effect on performance has not been measured.

@@ -34,7 +34,9 @@ module gsc_diverge
     input  warp_vec_t                  gang_joined_i,
     input  warp_vec_t                  gang_hold_i,
     input  gang_e      [ MaxWarps-1:0] gang_width_i,
-    output br_res_t    [MaxSlices-1:0] br_res_o
+    output br_res_t    [MaxSlices-1:0] br_res_o,
+    // gsc_decode
+    input  warp_vec_t                  ibuf_empty_i
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
@@ -233,9 +235,14 @@ module gsc_diverge
         assign adv_split = adv_own ? adv_i.split : ctx_split_w[s][t];
 
         assign res_hit = (res_q[s].slot == slot_t'(t)) && (res_q[s].cta == cta_q);
-        assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges;
+        // A member that has left still gets the gang's group with no lanes
+        assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges &&
+            gang_joined_i[Warp];
 
-        // Re-join once every live member waits at the gang's PC
+        // Re-join once every live member waits at the gang's PC. A member's
+        // own instructions may still sit in decode behind a long-latency
+        // source after it parked, and the gang's next instruction must not
+        // pass them, so the re-join also waits for those entries to drain.
         always_comb begin
           logic   any_live;
           logic   all_parked;
@@ -250,7 +257,8 @@ module gsc_diverge
                     member, slot_t'(t)
                 )] && live_w[member][t] != '0) begin
               any_live   = 1'b1;
-              all_parked = all_parked && parked_w[member][t];
+              all_parked = all_parked && parked_w[member][t] &&
+                  ibuf_empty_i[warp_id(member, slot_t'(t))];
             end
           end
           gang_rejoin = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;
@@ -409,8 +417,9 @@ module gsc_diverge
         else $error("gsc_diverge: advance of a split that is not presented");
 
         assert property (@(posedge clk) disable iff (!rst_ni)
-                         (gang_split && !init && !kill) |-> gang_joined_i[Warp])
-        else $error("gsc_diverge: ganged branch of a warp outside a gang");
+                         (res_q[s].bra && res_q[s].ganged && res_hit && !gang_joined_i[Warp] &&
+                          !init && !kill) |-> (res_q[s].active == '0))
+        else $error("gsc_diverge: ganged branch with lanes of a warp outside a gang");
 
         assert property (@(posedge clk) disable iff (!rst_ni)
                          (res_q[s].bra && res_hit && !res_q[s].ganged && running_w[s][t])

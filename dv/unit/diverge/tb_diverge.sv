@@ -64,6 +64,7 @@ module tb_diverge;
   warp_vec_t                  gang_joined = '0;
   warp_vec_t                  gang_hold = '0;
   gang_e      [ MaxWarps-1:0] gang_width = '0;
+  warp_vec_t                  ibuf_empty = '1;
 
   // Unpacked views keep the testbench's variable indices off the wide buses
   fetch_ctx_t                 ctx_u            [ MaxWarps];
@@ -104,7 +105,8 @@ module tb_diverge;
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
-      .br_res_o      (br_res)
+      .br_res_o      (br_res),
+      .ibuf_empty_i  (ibuf_empty)
   );
 
   // Results
@@ -1242,6 +1244,8 @@ module tb_diverge;
     wait_idle();
     check(ctx_is(member, BasePc + 16, gmask_t'(member_live), GangOne), {
           tag, ": member stopped before the re-join PC"});
+    // The member parks with its last instruction still in decode
+    ibuf_empty[member] = !merge_en;
     split_adv(member, ctx_u[member].split, join_pc, 1'b0);
     tick();
     repeat (3) tick();
@@ -1259,6 +1263,12 @@ module tb_diverge;
       gang_width  = '0;
       return;
     end
+    wait_idle();
+    repeat (8) tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, {
+          tag, ": pair re-joined while the member's own instruction waits in decode"});
+    ibuf_empty[member] = 1'b1;
+    tick();
     wait_idle();
     check(ctx_is(leader, join_pc, {member_live, 8'hff}, GangTwo) && !ctx_u[member].valid, {
           tag, ": pair not re-joined at the re-join PC"});
@@ -1303,6 +1313,53 @@ module tb_diverge;
     wait_idle();
     check(exits_expected.size() == 0, {tag, ": exit reports missing"});
     check(!warp_live[leader] && !warp_live[member], {tag, ": pair still live after its exit"});
+    gang_joined = '0;
+    gang_width  = '0;
+  endtask
+
+  // A pair whose member has left (here it never had live lanes) still sends
+  // the member's slice in its ganged groups, with no lanes there. The branch
+  // splits the leader alone.
+  task automatic gang_left_phase();
+    warp_t leader = warp_id(slice_t'(0), slot_t'(SplitSlot));
+    warp_t member = warp_id(slice_t'(1), slot_t'(SplitSlot));
+    fetch_ctx_t c;
+
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = 4'd7;
+      warp_init.pc = BasePc;
+      warp_init.live = (m == 0) ? 8'hff : 8'h00;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = 1'b1;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_width[leader] = GangTwo;
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc, gmask_t'(8'hff), GangTwo), "gang left: leader not presented");
+
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    tick();
+    split_bra(4'b0011, c.split, BasePc, 3, 4, {8'h00, 8'hff}, {8'h00, 8'h0f});
+    tick();
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc + 24, gmask_t'(8'h0f), GangOne) ||
+          ctx_is(leader, BasePc + 8, gmask_t'(8'hf0), GangOne),
+          "gang left: leader not running alone after its branch split");
+
+    kill.valid = 1'b1;
+    kill.cta   = 4'd7;
+    tick();
+    tick();
+    wait_idle();
     gang_joined = '0;
     gang_width  = '0;
   endtask
@@ -1673,6 +1730,7 @@ module tb_diverge;
     gang_phase();
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
+    gang_left_phase();
     ecc_phase();
     drop_phase(1'b0);
     drop_phase(1'b1);
