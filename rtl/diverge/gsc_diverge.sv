@@ -19,7 +19,9 @@ module gsc_diverge
     input  warp_init_t                 warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  kill_t                      kill_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // park applies to load-split members only
     input  fetch_adv_t                 adv_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  ord_group_t                 ord_i,
     input  kill_t                      bar_release_i,
     input  fault_t     [          1:0] fault_i,

@@ -229,6 +229,7 @@ package gsc_pkg;
     logic imm_b;
     logic [31:0] imm;
     logic invalid;
+    logic lsplit;  // ganged global load whose L1 outcome may split the gang
   } dec_t;
 
   // ---------------------------------------------------------------------------
@@ -482,6 +483,7 @@ package gsc_pkg;
     pc_t    stop_pc;     // reconvergence PC of the split's innermost merge entry
     gmask_t mask;        // member m of a joined gang at bits [8m +: 8]
     gang_e  width;       // GangOne unless joined
+    logic   lsplit;      // member of a load-split gang: stop at the next BRA or SHFL
   } fetch_ctx_t;
 
   // Fetched instruction pair, gsc_ifetch to gsc_decode
@@ -498,6 +500,7 @@ package gsc_pkg;
     gang_e            width;
     logic             stop_valid;
     pc_t              stop_pc;
+    logic             lsplit;
   } fetch_pkt_t;
 
   // Instruction-buffer advance, gsc_decode to gsc_diverge
@@ -506,7 +509,8 @@ package gsc_pkg;
     warp_t  warp;
     split_t split;
     pc_t    next_pc;
-    logic   ctrl;     // a branch, barrier or exit was buffered; fetch waits
+    logic   ctrl;     // a branch, barrier, exit or split-check load was buffered; fetch waits
+    logic   park;     // load-split member stops at next_pc, a BRA or SHFL not buffered
   } fetch_adv_t;
 
   // I-cache line fill, gsc_ifetch to the AXI master in gsc_lsu
@@ -644,6 +648,16 @@ package gsc_pkg;
     cta_t cta;
     err_rec_t rec;
   } fault_t;
+
+  // L1 outcome of a split-check load, gsc_lsu to gsc_diverge. One per such
+  // load that passed address check; split when some members hit and some missed.
+  typedef struct packed {
+    logic   valid;
+    slot_t  slot;
+    smask_t group;
+    cta_t   cta;
+    logic   split;
+  } lsplit_res_t;
 
   // Branch resolution of one member warp, computed on the ordered path
   typedef struct packed {
