@@ -58,10 +58,9 @@ module gsc_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // A refused push leaves the count to the pop alone
   assert property (@(posedge clk) disable iff (!rst_ni) push_valid_i && !push_ready_o && !flush_i
-                   |=> $stable(
-      count
-  ) || flush_i)
+                   |=> count == $past(count) - CountBits'($past(pop)) || flush_i)
   else $error("gsc_fifo: count moved on a refused push");
   assert property (@(posedge clk) disable iff (!rst_ni) pop_ready_i && !pop_valid_o && !flush_i
                    && !push_valid_i |=> count == '0)
