@@ -757,9 +757,10 @@ module gsc_collector
   else $error("gsc_collector: slice %0d allocated a busy collector", Slice);
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(ord_take))
   else $error("gsc_collector: slice %0d two ordered instructions of one warp", Slice);
-  // A kill can drop a collector while its request is still visible
+  // A kill can drop a collector while its request is still visible, also in
+  // the grant cycle itself
   assert property (@(posedge clk) disable iff (!rst_ni) ord_gnt_i.valid && ord_gnt_i.group[Slice]
-                   && !$past(
+                   && !kill_i.valid && !$past(
       kill_i.valid
   ) && !$past(
       kill_i.valid, 2
