@@ -35,6 +35,12 @@ std::string parse_case_header(const std::string& source, CaseHeader& header) {
       else if (value == "0") header.merge = {false};
       else if (value == "both") header.merge = {true, false};
       else return "bad merge value '" + value + "'";
+    } else if (key == "lsplit") {
+      header.lsplit_count = true;
+      if (value == "1") header.loadsplit = {true};
+      else if (value == "0") header.loadsplit = {false};
+      else if (value == "both") header.loadsplit = {true, false};
+      else return "bad lsplit value '" + value + "'";
     } else if (key == "expect") {
       if (value == "ok") header.expect = Status::Ok;
       else if (value == "fault") header.expect = Status::Fault;

@@ -16,6 +16,8 @@ constexpr uint32_t kCaseParamStride = 0x00010000u;
 struct CaseHeader {
   unsigned threads = 0, regs = 0, gang = 1, smem = 0, ctas = 1;
   std::vector<bool> merge{true};  // one run per policy listed
+  std::vector<bool> loadsplit{true};
+  bool lsplit_count = false;      // PERF_LSPLITS checked against the model
   Status expect = Status::Ok;
   std::vector<ErrorRegion> errors;
   std::string perf;

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <set>
 
 #include "gsc_fp.h"
 #include "gsc_sfu.h"
@@ -37,6 +38,7 @@ namespace {
 constexpr unsigned kLanes = 8;
 constexpr unsigned kRegs = 64;
 constexpr uint64_t kStepLimit = 20000000;
+constexpr uint32_t kLineMask = 127;
 
 // err_class_e
 enum ErrClass : uint8_t {
@@ -358,8 +360,54 @@ class CtaRun {
   bool consume_poison(const Instr& in, const std::vector<Lane>& lanes, uint32_t pc);
   void arm_poison(const std::vector<Lane>& lanes, uint32_t pc);
   bool run_group(int gang, unsigned warp, uint64_t split_id);
+
+  struct LoadSplit {
+    bool split = false;
+    std::vector<bool> failing;     // per part, holds a lane of a failing line
+    std::vector<size_t> part_of;   // per lane
+  };
+  LoadSplit load_split(const std::vector<Part>& parts, bool ganged, const std::vector<Lane>& lanes,
+                       const std::vector<uint32_t>& addr, const std::vector<bool>& failed);
+  std::set<uint32_t> l1_lines_;
+  uint64_t load_splits_ = 0;
 };
 
+// The split decision of a joined gang's global load. A member hit when every
+// line holding one of its lanes was resident in the L1 before the load, and
+// the gang splits when at least one member with lanes hit and one missed.
+// Residency follows this CTA's own loads and stores only, so a kernel that
+// relies on it keeps its lines apart from other CTAs and within the L1's
+// four ways per set.
+CtaRun::LoadSplit CtaRun::load_split(const std::vector<Part>& parts, bool ganged,
+                                     const std::vector<Lane>& lanes, const std::vector<uint32_t>& addr,
+                                     const std::vector<bool>& failed) {
+  LoadSplit split;
+  split.failing.assign(parts.size(), false);
+  split.part_of.assign(lanes.size(), 0);
+  std::vector<bool> hit(parts.size(), true), has_lanes(parts.size(), false);
+  for (size_t i = 0; i < lanes.size(); i++) {
+    size_t p = 0;
+    while (p + 1 < parts.size() && lanes[i].thread / kLanes != parts[p].warp) p++;
+    split.part_of[i] = p;
+    has_lanes[p] = true;
+    if (!l1_lines_.count(addr[i] & ~kLineMask)) hit[p] = false;
+    if (failed[i]) split.failing[p] = true;
+  }
+  if (!ganged || !config_.loadsplit_en || parts.size() < 2) return split;
+  bool any_hit = false, any_miss = false;
+  for (size_t p = 0; p < parts.size(); p++) {
+    if (!has_lanes[p]) continue;
+    any_hit |= hit[p];
+    any_miss |= !hit[p];
+  }
+  split.split = any_hit && any_miss;
+  load_splits_ += split.split;
+  return split;
+}
+
+// Places the CTA in an empty core by the placement rule: a gang takes one
+// slot index in every member slice, the leftover warps form the widest full
+// gang that fits and then lone warps, which go to the least loaded slice
 bool CtaRun::launch_fits() const {
   const CtaDesc& d = desc_;
   if (d.threads < 1 || d.threads > 1024) return false;
@@ -369,9 +417,49 @@ bool CtaRun::launch_fits() const {
   if (d.smem_bytes > 65536) return false;
   unsigned warps = (d.threads + kLanes - 1) / kLanes;
   unsigned rows = (d.regs + 3) / 4;
-  unsigned per_slice = std::min(config_.warps_per_slice, 256u / rows);
-  unsigned groups = (warps + d.gang_size - 1) / d.gang_size;
-  return groups <= (config_.num_slices / d.gang_size) * per_slice;
+  unsigned slices = config_.num_slices, slots = config_.warps_per_slice;
+  unsigned per_slice = std::min(slots, 256u / rows);
+
+  std::vector<std::vector<bool>> taken(slices, std::vector<bool>(slots, false));
+  std::vector<unsigned> count(slices, 0);
+  auto place = [&](const std::vector<unsigned>& members) {
+    for (unsigned slice : members)
+      if (count[slice] >= per_slice) return false;
+    for (unsigned slot = 0; slot < slots; slot++) {
+      bool free = std::none_of(members.begin(), members.end(), [&](unsigned slice) { return taken[slice][slot]; });
+      if (!free) continue;
+      for (unsigned slice : members) {
+        taken[slice][slot] = true;
+        count[slice]++;
+      }
+      return true;
+    }
+    return false;
+  };
+  auto load = [&](const std::vector<unsigned>& members) {
+    unsigned most = 0;
+    for (unsigned slice : members) most = std::max(most, count[slice]);
+    return most;
+  };
+
+  for (unsigned w = 0; w < warps;) {
+    unsigned left = warps - w;
+    unsigned width = d.gang_size == 4 && left >= 4 ? 4 : d.gang_size >= 2 && left >= 2 ? 2 : 1;
+    std::vector<std::vector<unsigned>> choices;
+    if (width == 4) {
+      choices = {{0, 1, 2, 3}};
+    } else if (width == 2) {
+      for (unsigned pair = 0; pair + 1 < slices; pair += 2) choices.push_back({pair, pair + 1});
+    } else {
+      for (unsigned slice = 0; slice < slices; slice++) choices.push_back({slice});
+    }
+    std::stable_sort(choices.begin(), choices.end(),
+                     [&](const auto& a, const auto& b) { return load(a) < load(b); });
+    bool placed = std::any_of(choices.begin(), choices.end(), place);
+    if (!placed) return false;
+    w += width;
+  }
+  return true;
 }
 
 void CtaRun::setup() {
@@ -767,9 +855,11 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
       // each line piece is its own AXI write.
       int fault = -1;
       const ErrorRegion* fault_region = nullptr;
+      std::vector<bool> failed(count, false);
       for (size_t i = 0; i < count; i++) {
         const ErrorRegion* region = region_hit(addr[i], store ? 1 : 0);
         if (region) {
+          failed[i] = true;
           if (fault < 0 || lanes[i].thread < lanes[size_t(fault)].thread) {
             fault = int(i);
             fault_region = region;
@@ -780,6 +870,28 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
           memory_.write32(addr[i], threads_[lanes[i].thread].regs[in.rb]);
         else
           result[i] = memory_.read32(addr[i]);
+      }
+      if (store) {
+        for (size_t i = 0; i < count; i++) l1_lines_.erase(addr[i] & ~kLineMask);
+      } else {
+        LoadSplit split = load_split(parts, ganged, lanes, addr, failed);
+        for (size_t i = 0; i < count; i++)
+          if (!failed[i]) l1_lines_.insert(addr[i] & ~kLineMask);
+
+        // Members of a split load that hold no failing line complete on their own
+        if (fault >= 0 && split.split) {
+          std::vector<Part> faulting;
+          for (size_t p = 0; p < parts.size(); p++)
+            if (split.failing[p]) faulting.push_back(parts[p]);
+          for (size_t i = 0; i < count; i++) {
+            if (split.failing[split.part_of[i]]) continue;
+            threads_[lanes[i].thread].regs[in.rd] = result[i];
+            threads_[lanes[i].thread].poisoned &= ~(uint64_t{1} << in.rd);
+          }
+          size_t f = size_t(fault);
+          halt(faulting, kErrAxiRead, lanes[f].thread, pc, addr[f], fault_region->resp);
+          break;
+        }
       }
       if (fault >= 0) {
         size_t f = size_t(fault);
@@ -940,6 +1052,7 @@ CtaResult CtaRun::run() {
     result.status = Status::Fault;
   result.has_error = has_error_;
   result.first_error = first_error_;
+  result.load_splits = load_splits_;
   for (const Thread& thread : threads_) {
     result.regs.push_back(thread.regs);
     result.retired.push_back(thread.retired);

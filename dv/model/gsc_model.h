@@ -39,6 +39,7 @@ struct CtaResult {
   std::vector<std::array<uint32_t, 64>> regs;
   std::vector<uint64_t> retired;
   std::vector<uint8_t> halted;
+  uint64_t load_splits = 0;  // ganged loads that split by the L1 residency of their lines
 };
 
 class Memory {

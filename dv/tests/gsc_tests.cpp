@@ -32,6 +32,8 @@ constexpr unsigned kRegPerfIssues = 0x088;
 constexpr unsigned kRegPerfLanes = 0x090;
 constexpr unsigned kRegPerfGang = 0x098;
 constexpr unsigned kRegPerfStalls = 0x0a0;
+constexpr unsigned kRegPerfLsplits = 0x0a8;
+constexpr unsigned kRegPerfCtrl = 0x0b0;
 constexpr uint32_t kIdValue = 0x47534301;
 constexpr uint32_t kIrqAll = 0x3f;
 constexpr unsigned kIrqLaunch = 1u << 4;
@@ -91,6 +93,8 @@ struct Scenario {
   std::vector<CtaDesc> ctas;
   std::vector<ErrorRegion> regions;
   bool merge = true;
+  bool loadsplit = true;
+  bool check_lsplits = false;  // PERF_LSPLITS against the model's count
   uint64_t timeout = kDefaultTimeout;
   std::set<uint32_t> not_modelled;  // CTAs hit by an injected fault
   std::vector<Poison> poisons;      // planted errors the model follows
@@ -106,6 +110,7 @@ struct Scenario {
 
 struct RunResult {
   Counters before, after;
+  uint64_t lsplits_before = 0;
   std::vector<Record> records;
   std::map<uint32_t, CtaResult> model;
   bool completed = false;
@@ -233,22 +238,23 @@ class Test {
   }
 
   // Identification, build and policy, with every interrupt enabled
-  void setup(const std::string& kernel, bool merge) {
+  void setup(const std::string& kernel, bool merge, bool loadsplit = true) {
     uint32_t id = bench_.apb_read(kRegId).data;
     if (id != kIdValue) fail(kernel, "ID " + hex(kIdValue), hex(id));
     uint32_t config = bench_.apb_read(kRegConfig).data;
     uint32_t expected = bench_.num_slices() | (bench_.warps_per_slice() << 16);
     if (config != expected) fail(kernel, "CONFIG " + hex(expected), hex(config));
-    bench_.apb_write(kRegCtrl, (merge ? 1u : 0u) | 2u | 4u);
+    bench_.apb_write(kRegCtrl, (merge ? 1u : 0u) | (loadsplit ? 2u : 0u) | 4u);
     bench_.apb_write(kRegIrqEnable, kIrqAll);
     bench_.clear_irq_seen();
   }
 
-  ModelConfig model_config(bool merge) const {
+  ModelConfig model_config(bool merge, bool loadsplit = true) const {
     ModelConfig config;
     config.num_slices = bench_.num_slices();
     config.warps_per_slice = bench_.warps_per_slice();
     config.merge_en = merge;
+    config.loadsplit_en = loadsplit;
     return config;
   }
 
@@ -281,7 +287,7 @@ class Test {
   // with the reference model
   bool run(const Scenario& scenario, RunResult& result) {
     // The model runs first so its retired counts can bound a runaway core
-    Model model(model_config(scenario.merge));
+    Model model(model_config(scenario.merge, scenario.loadsplit));
     model.memory().load64(kCaseCodeBase, scenario.code);
     for (const auto& region : scenario.regions) model.add_error_region(region);
     for (const auto& poison : scenario.poisons) model.add_poison(poison);
@@ -299,8 +305,9 @@ class Test {
     bench_.monitor.clear_traces();
     bench_.monitor.check_write_cta = scenario.check_write_cta;
     bench_.reset(10);
-    setup(scenario.kernel, scenario.merge);
+    setup(scenario.kernel, scenario.merge, scenario.loadsplit);
     result.before = read_counters();
+    if (scenario.check_lsplits) result.lsplits_before = bench_.read_counter(kRegPerfLsplits);
 
     for (const auto& desc : scenario.ctas) bench_.distributor.push(to_bits(desc));
     if (scenario.after_launch) scenario.after_launch();
@@ -324,7 +331,41 @@ class Test {
     if (result.completed) compare_memory(scenario, model);
     check_records(scenario, result);
     check_counters(scenario, result);
+    if (scenario.check_lsplits) check_lsplits(scenario, result);
     return !failed_;
+  }
+
+  // PERF_LSPLITS must count exactly the splits the model makes from the L1
+  // residency of each member's lines, and PERF_CTRL must clear it. A killed
+  // CTA may split again before the kill lands, so with one the count is a floor.
+  void check_lsplits(const Scenario& scenario, const RunResult& result) {
+    ApbResult low = bench_.apb_read(kRegPerfLsplits);
+    ApbResult high = bench_.apb_read(kRegPerfLsplits + 4);
+    if (low.error || high.error) {
+      fail(scenario.kernel, "PERF_LSPLITS readable at " + hex(kRegPerfLsplits), "PSLVERR");
+      return;
+    }
+    uint64_t count = ((static_cast<uint64_t>(high.data) << 32) | low.data) - result.lsplits_before;
+    uint64_t expected = 0;
+    bool ganged = false;
+    for (const auto& desc : scenario.ctas) {
+      ganged |= desc.gang_size > 1;
+      if (!scenario.not_modelled.count(desc.cta_id)) expected += result.model.at(desc.cta_id).load_splits;
+    }
+    std::string policy = scenario.loadsplit ? "" : " with CTRL.loadsplit_en clear";
+    if (scenario.loadsplit && ganged && expected == 0)
+      fail(scenario.kernel, "a kernel that splits in the model", "no split in the model");
+    if (scenario.not_modelled.empty() ? count != expected : count < expected || (scenario.loadsplit && count == 0))
+      fail(scenario.kernel,
+           "PERF_LSPLITS " + std::string(scenario.not_modelled.empty() ? "" : "at least ") +
+               std::to_string(expected) + policy,
+           std::to_string(count));
+    else
+      note(scenario.kernel + ": " + std::to_string(count) + " load splits" + policy);
+
+    bench_.apb_write(kRegPerfCtrl, 1);
+    uint64_t cleared = bench_.read_counter(kRegPerfLsplits);
+    if (cleared != 0) fail(scenario.kernel, "PERF_LSPLITS 0 after PERF_CTRL", std::to_string(cleared));
   }
 
   void compare_cta(const Scenario& scenario, const CtaDesc& desc, const CtaResult& expected) {
@@ -508,6 +549,7 @@ struct Variant {
   bool random_init = false;
   unsigned gap = 8;
   unsigned ctas = 0;
+  int loadsplit = -1;
 };
 
 bool parse_variant(const std::string& test, Variant& variant) {
@@ -526,6 +568,7 @@ bool parse_variant(const std::string& test, Variant& variant) {
     if (key == "gang") variant.gang = std::stoi(value);
     else if (key == "l2") variant.l2 = value;
     else if (key == "merge") variant.merge = std::stoi(value);
+    else if (key == "lsplit") variant.loadsplit = std::stoi(value);
     else if (key == "sbe") variant.single_bit = true;
     else if (key == "rand") variant.random_init = true;
     else if (key == "gap") variant.gap = static_cast<unsigned>(std::stoul(value));
@@ -559,12 +602,14 @@ bool apply_l2_profile(L2Config& config, const std::string& profile) {
   return true;
 }
 
-Scenario case_scenario(const Kernel& kernel, const Variant& variant, bool merge) {
+Scenario case_scenario(const Kernel& kernel, const Variant& variant, bool merge, bool loadsplit = true) {
   Scenario scenario;
   scenario.kernel = kernel.name;
   scenario.code = kernel.code;
   scenario.regions = kernel.header.errors;
   scenario.merge = merge;
+  scenario.loadsplit = loadsplit;
+  scenario.check_lsplits = kernel.header.lsplit_count;
   CaseHeader header = kernel.header;
   if (variant.gang) header.gang = static_cast<unsigned>(variant.gang);
   if (variant.ctas) header.ctas = variant.ctas;
@@ -603,10 +648,16 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
 
   std::vector<bool> policies = kernel.header.merge;
   if (variant.merge >= 0) policies = {variant.merge != 0};
+  std::vector<bool> split_policies = kernel.header.loadsplit;
+  if (variant.loadsplit >= 0) split_policies = {variant.loadsplit != 0};
+  std::vector<std::pair<bool, bool>> runs;
+  for (bool merge : policies)
+    for (bool loadsplit : split_policies) runs.push_back({merge, loadsplit});
 
   std::map<bool, double> utilization;
-  for (bool merge : policies) {
-    Scenario scenario = case_scenario(kernel, variant, merge);
+  for (const auto& [merge, loadsplit] : runs) {
+    Scenario scenario = case_scenario(kernel, variant, merge, loadsplit);
+    if (!loadsplit) scenario.kernel += "@lsplit=0";
     if (variant.single_bit) {
       scenario.corrected_allowed = true;
       bench.every_cycle = [&bench](uint64_t cycle) {
@@ -634,7 +685,8 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
 
     Counters delta = result.after - result.before;
     char text[200];
-    std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "");
+    std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "") +
+                        (split_policies.size() > 1 ? (loadsplit ? " load split on" : " load split off") : "");
     std::snprintf(text, sizeof text,
                   "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls",
                   label.c_str(), static_cast<unsigned long long>(delta.cycles),
@@ -1234,6 +1286,7 @@ class Planter {
   bool flipped = false;
   uint64_t flip_cycle = 0;
   uint64_t read_cycle = 0;
+  unsigned read_group = 0;  // slices of the group that issued the consumer
   uint64_t last_cta_issue = 0;
   unsigned reads_at_read = 0;
   int row = -1;
@@ -1254,6 +1307,7 @@ class Planter {
     if (!is_victim(warp) || !flipped || !((issue.mask >> lane()) & 1u)) return;
     if (issue.pc == plant_.consumer_pc && !read_cycle) {
       read_cycle = cycle;
+      read_group = issue.group;
       reads_at_read = bench_.l2.reads_outstanding();
     }
     if (std::find(plant_.never_pcs.begin(), plant_.never_pcs.end(), issue.pc) != plant_.never_pcs.end())
@@ -1307,6 +1361,7 @@ struct PoisonCase {
   unsigned never = 0;                 // instructions after the consumer that the victim warp never issues
   unsigned flip_delay = kFlipDelay;
   std::vector<uint32_t> stores;       // store offsets from param + 4 * tid that the victim group never writes
+  bool split = false;                 // the consumer follows a split load and must issue alone
 };
 
 int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison_case) {
@@ -1346,6 +1401,8 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   for (uint32_t t = thread / group * group; t < (thread / group + 1) * group && t < desc.threads; t++)
     for (uint32_t offset : poison_case.stores) bench.l2.forbid_write(desc.param_addr + offset + 4 * t);
 
+  scenario.check_lsplits = poison_case.split;
+
   Planter planter(test, bench, kernel.name, plant);
   planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
   planter.arm();
@@ -1353,6 +1410,9 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   test.run(scenario, result);
   planter.disarm();
   planter.check_kill(result, plant.shared ? kErrSmemUncorrected : kErrRfUncorrected);
+  if (poison_case.split && planter.read_cycle && __builtin_popcount(planter.read_group) != 1)
+    test.fail(kernel.name, "the consumer issued by its member alone, after the load split the gang",
+              "issued by slice group " + hex(planter.read_group));
   return test.finish();
 }
 
@@ -1407,6 +1467,19 @@ PoisonCase early_case() {
   poison_case.never = 1;
   poison_case.stores = {0};
   poison_case.flip_delay = 2;
+  return poison_case;
+}
+
+// The error sits in a member that hit in a split load and is read while the
+// members that missed still wait for their lines
+PoisonCase split_case(unsigned gang) {
+  PoisonCase poison_case;
+  poison_case.kernel = "sys_lsplit_kill";
+  poison_case.gang = gang;
+  poison_case.thread = 11;
+  poison_case.never = 2;
+  poison_case.stores = {0, 0x100};
+  poison_case.split = true;
   return poison_case;
 }
 
@@ -2170,6 +2243,8 @@ const std::map<std::string, Runner>& registry() {
       {"gang_dbe_shfl", poison_runner(ordered_case("poison_shfl", kOpShflXor, 2, {0}))},
       {"poison_exit", poison_runner(exit_case())},
       {"poison_early", poison_runner(early_case())},
+      {"lsplit_kill_2", poison_runner(split_case(2))},
+      {"lsplit_kill_4", poison_runner(split_case(4))},
       {"kill_quiesce", run_kill_quiesce},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
@@ -2204,7 +2279,8 @@ bool test_random_init(const std::string& test) {
 std::vector<std::string> test_names(const SimOptions&) {
   std::vector<std::string> names;
   for (const auto& entry : registry()) names.push_back(entry.first);
-  names.push_back("case:KERNEL[@gang=N][@l2=fast|slow|wbp|stall][@merge=0|1][@sbe][@rand][@gap=N][@ctas=N]");
+  names.push_back(
+      "case:KERNEL[@gang=N][@l2=fast|slow|wbp|stall][@merge=0|1][@lsplit=0|1][@sbe][@rand][@gap=N][@ctas=N]");
   return names;
 }
 
