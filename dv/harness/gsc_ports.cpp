@@ -190,6 +190,7 @@ Issue decode_issue(const uint32_t* in) {
   issue.imm_b = reader.take(1);
   issue.imm = reader.take(32);
   issue.invalid = reader.take(1);
+  issue.lsplit = reader.take(1);
   issue.group = reader.take(4);
   check_end(reader.remaining(), "issue_t");
   return issue;

@@ -22,7 +22,7 @@ constexpr unsigned kAxReqBits = 422;
 constexpr unsigned kAxRspBits = 280;
 constexpr unsigned kApbReqBits = 47;
 constexpr unsigned kApbRspBits = 34;
-constexpr unsigned kIssueBits = 125;
+constexpr unsigned kIssueBits = 126;
 constexpr unsigned kWbBits = 281;
 constexpr unsigned kWarpInitBits = 84;
 constexpr unsigned kCtaInfoBits = 103;
@@ -91,6 +91,7 @@ struct Issue {
   unsigned mask = 0;
   unsigned op = 0, pipe = 0, rd = 0, ra = 0, rb = 0, rc = 0;
   bool wr_rd = false, imm_b = false, invalid = false;
+  bool lsplit = false;  // split-check load
   uint32_t imm = 0;
   unsigned group = 0;
 };

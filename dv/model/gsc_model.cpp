@@ -362,6 +362,7 @@ class CtaRun {
   bool run_group(int gang, unsigned warp, uint64_t split_id);
 
   struct LoadSplit {
+    bool check = false;  // a split-check load: joined, two members with lanes, loadsplit_en
     bool split = false;
     std::vector<bool> failing;     // per part, holds a lane of a failing line
     std::vector<size_t> part_of;   // per lane
@@ -372,9 +373,10 @@ class CtaRun {
   uint64_t load_splits_ = 0;
 };
 
-// The split decision of a joined gang's global load. A member hit when every
-// line holding one of its lanes was resident in the L1 before the load, and
-// the gang splits when at least one member with lanes hit and one missed.
+// The split decision of a joined gang's global load with lanes in at least
+// two members. A member hit when every line holding one of its lanes was
+// resident in the L1 before the load, and the gang splits when at least one
+// member with lanes hit and one missed.
 // Residency follows this CTA's own loads and stores only, so a kernel that
 // relies on it keeps its lines apart from other CTAs and within the L1's
 // four ways per set.
@@ -393,13 +395,16 @@ CtaRun::LoadSplit CtaRun::load_split(const std::vector<Part>& parts, bool ganged
     if (!l1_lines_.count(addr[i] & ~kLineMask)) hit[p] = false;
     if (failed[i]) split.failing[p] = true;
   }
-  if (!ganged || !config_.loadsplit_en || parts.size() < 2) return split;
+  unsigned members = 0;
   bool any_hit = false, any_miss = false;
   for (size_t p = 0; p < parts.size(); p++) {
     if (!has_lanes[p]) continue;
+    members++;
     any_hit |= hit[p];
     any_miss |= !hit[p];
   }
+  split.check = ganged && config_.loadsplit_en && members >= 2;
+  if (!split.check) return split;
   split.split = any_hit && any_miss;
   load_splits_ += split.split;
   return split;
@@ -878,8 +883,9 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
         for (size_t i = 0; i < count; i++)
           if (!failed[i]) l1_lines_.insert(addr[i] & ~kLineMask);
 
-        // Members of a split load that hold no failing line complete on their own
-        if (fault >= 0 && split.split) {
+        // A split-check load faults per member in precise mode, split or not:
+        // members with a lane in a failed line halt, the others complete
+        if (fault >= 0 && split.check && config_.precise) {
           std::vector<Part> faulting;
           for (size_t p = 0; p < parts.size(); p++)
             if (split.failing[p]) faulting.push_back(parts[p]);

@@ -1,11 +1,9 @@
 # threads=60 regs=16 gang=4 smem=0 ctas=3 lsplit=both
-# The members of a split load run alone to their exit, with a partial last narrow warp, and three CTAs side by side.
+# The members of a split load run ALU work alone up to the exit, where they re-join, with a partial last narrow warp and three CTAs side by side.
     s2r r1, tid
     s2r r2, param
     shl r3, r1, 4
     add r3, r3, r2
-    shl r4, r1, 2
-    add r4, r4, r2
     shr r6, r1, 3
     and r6, r6, 1
     mullo r5, r1, 0x9e3779b9
@@ -19,5 +17,6 @@
     ldg r11, [r3 + 0x400]
     add r12, r11, r1
     xor r12, r12, r10
-    stg [r4], r12
+    mullo r13, r12, 0x01000193
+    fadd r14, r13, r12
     exit

@@ -1,5 +1,5 @@
 # threads=32 regs=8 gang=2 smem=0 ctas=2 expect=fault error=0x100880:0x80:2:r
-# A 16-byte stride load whose first group spans two lines, the second of them answered with SLVERR. The group halts at the load with its registers untouched, the other group and CTA 1 finish.
+# A 16-byte stride load whose first group spans two lines, the second of them answered with SLVERR. The narrow warp holding that line halts at the load with its registers untouched, and its gang partner, the other group and CTA 1 finish.
     s2r r1, tid
     s2r r2, param
     shl r3, r1, 4

@@ -1,5 +1,5 @@
-# threads=32 regs=16 gang=4 smem=0 ctas=2 lsplit=both expect=fault error=0x100500:0x80:2:r error=0x110400:0x80:3:r
-# SLVERR and DECERR on the line of a member that missed in a split load. Only the members holding that line halt, with the load's destination unwritten, and the others run on.
+# threads=32 regs=16 gang=4 smem=0 ctas=4 lsplit=both expect=fault error=0x100500:0x80:2:r error=0x110400:0x80:3:r error=0x120580:0x80:2:r error=0x130480:0x80:3:r
+# SLVERR or DECERR on the line of one member of a ganged load, warm for the odd warps of CTAs 0 and 1 and cold for CTAs 2 and 3. Only the narrow warp holding that line halts, with the load's destination unwritten, and the rest run ALU work and a whole-gang shuffle.
     s2r r1, tid
     s2r r2, param
     shl r3, r1, 4
@@ -12,12 +12,16 @@
     movi r11, 0x55
     stg [r3 + 0x400], r5
 
+    # odd warps of CTAs 0 and 1 bring their data line into the L1, every other warp a line elsewhere
+    s2r r7, ctaid
+    setltu r7, r7, 2
+    and r6, r6, r7
     add r7, r3, 0x400
     add r8, r3, 0x1400
     sel r9, r6, r7, r8
     ldg r10, [r9]
 
-    # CTA 0 faults in narrow warp 2 and CTA 1 in narrow warp 0, both of which missed
+    # the failing line: narrow warp 2, 0, 3 and 1 of CTA 0 to 3
     ldg r11, [r3 + 0x400]
     add r12, r11, r1
     mullo r12, r12, 5
