@@ -835,19 +835,80 @@ int run_placement(Bench& bench, const SimOptions& options, unsigned regs) {
 }
 
 // ---------------------------------------------------------------------------
+// CTAs whose warps do not fill their last gang, up to the capacity limit: the
+// leftover warps are placed as smaller gangs, so one warp under the limit
+// fits and one over it is a launch error
+// ---------------------------------------------------------------------------
+
+int run_partial_gangs(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("sys_partial_gangs", kernel)) return test.finish();
+
+  const unsigned regs = 40;
+  unsigned occupancy = std::min(bench.warps_per_slice(), 256 / ((regs + 3) / 4));
+  unsigned capacity = occupancy * bench.num_slices();
+  Scenario scenario;
+  scenario.kernel = kernel.name;
+  scenario.code = kernel.code;
+  uint32_t id = 0;
+  auto add = [&](unsigned warps, unsigned gang, unsigned short_by) {
+    if (gang > bench.num_slices() || warps * 8 - short_by > 1024) return;
+    CtaDesc desc;
+    desc.entry_pc = kCaseCodeBase;
+    desc.cta_id = id;
+    desc.threads = warps * 8 - short_by;
+    desc.regs = regs;
+    desc.gang_size = gang;
+    desc.param_addr = kCaseParamBase + id * kCaseParamStride;
+    scenario.ctas.push_back(desc);
+    id++;
+  };
+  for (unsigned gang : {4u, 2u}) {
+    add(capacity - 1, gang, 2);  // a gang of two and a lone warp, or a lone warp, in the last slot row
+    add(capacity + 1, gang, 5);  // one warp over
+    add(capacity - 2, gang, 0);
+    add(capacity - 3, gang, 7);
+    add(capacity, gang, 0);
+  }
+  bench.distributor.set_done_ready_pct(100);
+
+  RunResult result;
+  test.run(scenario, result);
+  for (const auto& desc : scenario.ctas)
+    test.note(kernel.name + ": CTA " + std::to_string(desc.cta_id) + ", " + std::to_string(desc.threads) +
+              " threads in gangs of " + std::to_string(desc.gang_size) + ", model status " +
+              std::to_string(static_cast<unsigned>(result.model[desc.cta_id].status)));
+  for (unsigned slice = 0; slice < bench.num_slices(); slice++)
+    if (bench.monitor.max_resident(slice) > occupancy)
+      test.fail(kernel.name, "at most " + std::to_string(occupancy) + " resident warps in slice " + std::to_string(slice),
+                std::to_string(bench.monitor.max_resident(slice)));
+  return test.finish();
+}
+
+// Loads the kernel, resets the core and queues the kernel's own CTAs, for
+// the tests that reset the core again with this traffic in flight
+bool start_traffic(Test& test, Bench& bench, const std::string& name, bool slow_l2, Kernel& kernel,
+                   Scenario& first) {
+  if (!test.load_kernel(name, kernel)) return false;
+  if (slow_l2) apply_l2_profile(bench.l2.config(), "slow");
+  first = case_scenario(kernel, Variant{}, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  return true;
+}
+
+// ---------------------------------------------------------------------------
 // rst_ni in mid-traffic, then APB and a launch in the first cycle after it
 // ---------------------------------------------------------------------------
 
 int run_reset(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "sys_prodcons", false, kernel, first)) return test.finish();
 
   // Traffic in flight: reads outstanding and warps issuing
   bench.run_until([&] { return bench.l2.reads_outstanding() + bench.l2.writes_outstanding() >= 4; }, 20000);
@@ -1001,14 +1062,8 @@ int run_double_bit(Bench& bench, const SimOptions& options) {
 int run_local_reset(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "sys_prodcons", true, kernel, first)) return test.finish();
 
   if (!bench.run_until([&] { return bench.l2.reads_outstanding() >= 4; }, 50000)) {
     test.fail(kernel.name, "4 reads outstanding", std::to_string(bench.l2.reads_outstanding()));
@@ -1085,14 +1140,9 @@ int run_local_reset(Bench& bench, const SimOptions& options) {
 int run_random_errors(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
+  Scenario first;
   bench.l2.config().random_error_ppm = 20000;
-  Variant variant;
-  Scenario scenario = case_scenario(kernel, variant, true);
-  test.load_memory(scenario);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : scenario.ctas) bench.distributor.push(Test::to_bits(desc));
+  if (!start_traffic(test, bench, "sys_prodcons", false, kernel, first)) return test.finish();
   bool completed = test.run_to_completion(kDefaultTimeout);
   if (!completed) test.fail(kernel.name, "every CTA reported", std::to_string(bench.distributor.open_count()) + " open");
   unsigned faults = 0;
@@ -2025,14 +2075,8 @@ bool wait_for_reads(Test& test, Bench& bench, const std::string& kernel, unsigne
 int run_local_reset_64(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "reset_traffic", true, kernel, first)) return test.finish();
   if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
   test.note("local reset with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
 
@@ -2050,14 +2094,8 @@ int run_local_reset_64(Bench& bench, const SimOptions& options) {
 int run_reset_64(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "reset_traffic", true, kernel, first)) return test.finish();
   if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
   test.note("rst_ni with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
 
@@ -2125,13 +2163,8 @@ int run_reset_64(Bench& bench, const SimOptions& options) {
 int run_halt_quiesce(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("halt_quiesce", kernel)) return test.finish();
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "halt_quiesce", false, kernel, first)) return test.finish();
 
   if (!bench.run_until([&] { return bench.irq(); }, 20000)) {
     test.fail(kernel.name, "irq_o from the SLVERR halt", "never");
@@ -2208,6 +2241,78 @@ int run_store_scatter(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// A ganged store stream beside lone warps of other CTAs: a gang's store must
+// wait while any member slice has its share of ordered collectors full, or
+// the stores take every collector and the lone warps' ALU work stops
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kErrWatchdog = 14;
+
+// With at least four collectors of a slice left to ALU work, a ready lone
+// warp waits for the 64-cycle claim and a turn of each claimant ahead of it.
+// We measured at most 364 cycles over five seeds, and 2,184 cycles or more
+// with gangs of four exempt from the limit.
+constexpr uint64_t kAluWaitLimit = 1000;
+
+int run_store_stream(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("sys_store_stream", kernel)) return test.finish();
+  if (bench.num_slices() < 4) {
+    test.fail(kernel.name, "a build with 4 slices", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+
+  // CTA 0 stores in 16 gangs of four, CTAs 1 and 2 run 64 lone warps
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.ctas[0].threads = 512;
+  scenario.ctas[0].gang_size = 4;
+  uint32_t lone_entry = pc_of(kernel, kOpExit) + 8;
+  for (size_t cta = 1; cta < scenario.ctas.size(); cta++) scenario.ctas[cta].entry_pc = lone_entry;
+
+  // Waits of lone warps between two ALU issues, and the ALU issues that come
+  // while CTA 0 still runs
+  std::map<std::pair<unsigned, unsigned>, uint64_t> last_alu;
+  uint64_t longest = 0, beside = 0, lone_alu = 0;
+  uint32_t longest_pc = 0;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid || warp.cta_id == 0) return;
+    auto key = std::make_pair(slice, issue.slot);
+    if (issue.op == kOpStg || issue.op == kOpExit) {
+      last_alu.erase(key);
+      return;
+    }
+    lone_alu++;
+    beside += !bench.distributor.reports().count(0);
+    auto found = last_alu.find(key);
+    if (found != last_alu.end() && cycle - found->second > longest) {
+      longest = cycle - found->second;
+      longest_pc = issue.pc;
+    }
+    last_alu[key] = cycle;
+  };
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+
+  unsigned watchdogs = static_cast<unsigned>(std::count_if(
+      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrWatchdog; }));
+  if (watchdogs) test.fail(kernel.name, "no WATCHDOG record", std::to_string(watchdogs) + " records");
+  test.note(kernel.name + ": " + std::to_string(beside) + " of " + std::to_string(lone_alu) +
+            " lone ALU issues while the gangs ran, longest wait between two of a warp " + std::to_string(longest) +
+            " cycles (at " + hex(longest_pc) + ")");
+  if (beside * 2 < lone_alu)
+    test.fail(kernel.name, "most lone ALU issues while the gangs store",
+              std::to_string(beside) + " of " + std::to_string(lone_alu));
+  if (longest > kAluWaitLimit)
+    test.fail(kernel.name, "lone warps wait at most " + std::to_string(kAluWaitLimit) + " cycles between ALU issues",
+              std::to_string(longest) + " cycles before " + hex(longest_pc));
+  return test.finish();
+}
+
 using Runner = std::function<int(Bench&, const SimOptions&)>;
 
 Runner poison_runner(PoisonCase poison_case) {
@@ -2226,6 +2331,7 @@ const std::map<std::string, Runner>& registry() {
       {"placement_33", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 33); }},
       {"placement_40", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 40); }},
       {"placement_64", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 64); }},
+      {"launch_partial_gangs", run_partial_gangs},
       {"reset_mid", run_reset},
       {"double_bit", run_double_bit},
       {"local_reset", run_local_reset},
@@ -2256,6 +2362,7 @@ const std::map<std::string, Runner>& registry() {
       {"reset_mid_64", run_reset_64},
       {"local_reset_64", run_local_reset_64},
       {"store_scatter", run_store_scatter},
+      {"store_stream_gang4", run_store_stream},
   };
   return tests;
 }
