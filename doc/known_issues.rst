@@ -14,6 +14,20 @@ Failing tests
   instruction is ready (the ADD at the top of the loop, after their store has
   completed) go unissued for more than 4,096 cycles. The store_scatter figure
   is measured with 32 warps, which stay under the limit.
+* The load-split tests (case:lsplit_shfl, lsplit_branch, lsplit_barrier,
+  lsplit_exit and lsplit_loop in gangs of four and two, lsplit_kill_4 and
+  lsplit_kill_2) fail because the load split and PERF_LSPLITS are not built.
+  Their results already match the model, because a load split never changes
+  a result, but the register at 0x0a8 answers PSLVERR and the kill tests see
+  the FADD after the load issue ganged.
+* case:sys_lsplit_fault, sys_lsplit_fault_shfl and sys_lsplit_fault_bra (in
+  gangs of four and two) and case:sys_axi_piece (also @gang=4 and @l2=stall):
+  a ganged global load that fails on one member's line halts the whole gang.
+  In precise mode such a load must fault per member, so only the narrow
+  warps that hold the failing line halt and the others run on.
+* case:sys_branch_leader_fault (also @gang=2) hangs. A branch splits the
+  gang, the leader halts alone on its own load, and the other members,
+  parked at the reconvergence PC, never re-join, so the CTA never reports.
 
 Missed targets
 --------------
@@ -128,13 +142,18 @@ Design weaknesses
   the tests do not check it.
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
-  those threads shuffle within 16 or 8 lanes, not 32. The reference model's
-  launch capacity check still counts such warps as one whole gang, which no
-  test has compared against placement yet.
+  those threads shuffle within 16 or 8 lanes, not 32.
 * The collectors' busy output drops in the cycle in which a bank commits a
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
+* Lone warps' stores can wait past the watchdog limit behind a stream of
+  scattered gang stores. Twelve gangs of four that store eight words per
+  lane, each lane to a line of its own, beside 64 lone warps that store after
+  60 ALU instructions, raise WATCHDOG records at the lone warps' first store
+  (seed 1). Held ordered heads of lone warps then lose every turn to the
+  gangs' claims. store_stream_gang4 runs 16 gangs that store twice, and its
+  lone warps reach their stores as the stream ends.
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
   The effect on performance has not been measured.
