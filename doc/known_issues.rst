@@ -151,8 +151,8 @@ Design weaknesses
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after
   60 ALU instructions, raise WATCHDOG records at the lone warps' first store
-  (seed 1). Held ordered heads of lone warps then lose every turn to the
-  gangs' claims. store_stream_gang4 runs 16 gangs that store twice, and its
+  (seed 1), because the gang stores keep the ordered path busy for the
+  whole stream. store_stream_gang4 runs 16 gangs that store twice, and its
   lone warps reach their stores as the stream ends.
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
