@@ -17,7 +17,7 @@ Failing tests
 * The load-split tests (case:lsplit_shfl, lsplit_branch, lsplit_barrier,
   lsplit_exit and lsplit_loop in gangs of four and two, the sys_lsplit_misaligned,
   sys_lsplit_store_err, sys_lsplit_invalid and sys_lsplit_fill cases,
-  lsplit_kill_4 and lsplit_kill_2) fail because the load split and PERF_LSPLITS are not built.
+  lsplit_kill_4, lsplit_kill_2 and lsplit_kill_reuse) fail because the load split and PERF_LSPLITS are not built.
   Their results already match the model, because a load split never changes
   a result, but the register at 0x0a8 answers PSLVERR and the kill tests see
   the FADD after the load issue ganged.

@@ -1412,6 +1412,7 @@ struct PoisonCase {
   unsigned flip_delay = kFlipDelay;
   std::vector<uint32_t> stores;       // store offsets from param + 4 * tid that the victim group never writes
   bool split = false;                 // the consumer follows a split load and must issue alone
+  bool reuse = false;                 // CTA 1 can only be placed in the victim's freed slots
 };
 
 int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison_case) {
@@ -1463,6 +1464,10 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   if (poison_case.split && planter.read_cycle && __builtin_popcount(planter.read_group) != 1)
     test.fail(kernel.name, "the consumer issued by its member alone, after the load split the gang",
               "issued by slice group " + hex(planter.read_group));
+  const CtaTrace* waiting = bench.monitor.trace(1);
+  if (poison_case.reuse && (!waiting || waiting->first_init <= planter.read_cycle))
+    test.fail(kernel.name, "CTA 1 placed after CTA 0 was killed",
+              waiting ? "placed at cycle " + std::to_string(waiting->first_init) : std::string("never placed"));
   return test.finish();
 }
 
@@ -1530,6 +1535,15 @@ PoisonCase split_case(unsigned gang) {
   poison_case.never = 2;
   poison_case.stores = {0, 0x100};
   poison_case.split = true;
+  return poison_case;
+}
+
+// The same in a CTA that fills the core, so CTA 1 waits for its slots
+PoisonCase split_reuse_case() {
+  PoisonCase poison_case = split_case(4);
+  poison_case.kernel = "sys_lsplit_kill_reuse";
+  poison_case.stores = {0x8000, 0x9000};
+  poison_case.reuse = true;
   return poison_case;
 }
 
@@ -2351,6 +2365,7 @@ const std::map<std::string, Runner>& registry() {
       {"poison_early", poison_runner(early_case())},
       {"lsplit_kill_2", poison_runner(split_case(2))},
       {"lsplit_kill_4", poison_runner(split_case(4))},
+      {"lsplit_kill_reuse", poison_runner(split_reuse_case())},
       {"kill_quiesce", run_kill_quiesce},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
