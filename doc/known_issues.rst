@@ -148,6 +148,9 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
+* poison_lds fails with seeds 4 and 5 (CI runs seed 1). A few cycles after
+  the kill, the collector's assertion that a granted ordered slot holds an
+  ordered instruction fires in one slice.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after
