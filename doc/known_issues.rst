@@ -148,6 +148,9 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
+* case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
+  with IRQ_STATUS.overflow set, although only corrected errors were logged,
+  whose records are never dropped.
 * poison_lds fails with seeds 4 and 5 (CI runs seed 1). A few cycles after
   the kill, the collector's assertion that a granted ordered slot holds an
   ordered instruction fires in one slice.

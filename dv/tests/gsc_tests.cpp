@@ -507,7 +507,9 @@ class Test {
         fail(scenario.kernel, "no record of class " + std::to_string(record.cls),
              "a record at " + hex(record.pc) + " addr " + hex(record.addr));
     if (errors_expected && !bench_.irq_seen()) fail(scenario.kernel, "irq_o raised", "never");
-    if (!errors_expected && bench_.irq_seen()) fail(scenario.kernel, "irq_o low throughout", "raised");
+    if (!errors_expected && bench_.irq_seen())
+      fail(scenario.kernel, "irq_o low throughout",
+           "raised, IRQ_STATUS " + hex(bench_.apb_read(kRegIrqStatus).data) + " at the end");
   }
 
   // The counters must agree with what the observation points saw
