@@ -32,6 +32,8 @@ constexpr unsigned kRegPerfIssues = 0x088;
 constexpr unsigned kRegPerfLanes = 0x090;
 constexpr unsigned kRegPerfGang = 0x098;
 constexpr unsigned kRegPerfStalls = 0x0a0;
+constexpr unsigned kRegPerfLsplits = 0x0a8;
+constexpr unsigned kRegPerfCtrl = 0x0b0;
 constexpr uint32_t kIdValue = 0x47534301;
 constexpr uint32_t kIrqAll = 0x3f;
 constexpr unsigned kIrqLaunch = 1u << 4;
@@ -91,6 +93,8 @@ struct Scenario {
   std::vector<CtaDesc> ctas;
   std::vector<ErrorRegion> regions;
   bool merge = true;
+  bool loadsplit = true;
+  bool check_lsplits = false;  // PERF_LSPLITS against the model's count
   uint64_t timeout = kDefaultTimeout;
   std::set<uint32_t> not_modelled;  // CTAs hit by an injected fault
   std::vector<Poison> poisons;      // planted errors the model follows
@@ -106,6 +110,7 @@ struct Scenario {
 
 struct RunResult {
   Counters before, after;
+  uint64_t lsplits_before = 0;
   std::vector<Record> records;
   std::map<uint32_t, CtaResult> model;
   bool completed = false;
@@ -233,22 +238,23 @@ class Test {
   }
 
   // Identification, build and policy, with every interrupt enabled
-  void setup(const std::string& kernel, bool merge) {
+  void setup(const std::string& kernel, bool merge, bool loadsplit = true) {
     uint32_t id = bench_.apb_read(kRegId).data;
     if (id != kIdValue) fail(kernel, "ID " + hex(kIdValue), hex(id));
     uint32_t config = bench_.apb_read(kRegConfig).data;
     uint32_t expected = bench_.num_slices() | (bench_.warps_per_slice() << 16);
     if (config != expected) fail(kernel, "CONFIG " + hex(expected), hex(config));
-    bench_.apb_write(kRegCtrl, (merge ? 1u : 0u) | 2u | 4u);
+    bench_.apb_write(kRegCtrl, (merge ? 1u : 0u) | (loadsplit ? 2u : 0u) | 4u);
     bench_.apb_write(kRegIrqEnable, kIrqAll);
     bench_.clear_irq_seen();
   }
 
-  ModelConfig model_config(bool merge) const {
+  ModelConfig model_config(bool merge, bool loadsplit = true) const {
     ModelConfig config;
     config.num_slices = bench_.num_slices();
     config.warps_per_slice = bench_.warps_per_slice();
     config.merge_en = merge;
+    config.loadsplit_en = loadsplit;
     return config;
   }
 
@@ -281,7 +287,7 @@ class Test {
   // with the reference model
   bool run(const Scenario& scenario, RunResult& result) {
     // The model runs first so its retired counts can bound a runaway core
-    Model model(model_config(scenario.merge));
+    Model model(model_config(scenario.merge, scenario.loadsplit));
     model.memory().load64(kCaseCodeBase, scenario.code);
     for (const auto& region : scenario.regions) model.add_error_region(region);
     for (const auto& poison : scenario.poisons) model.add_poison(poison);
@@ -299,8 +305,9 @@ class Test {
     bench_.monitor.clear_traces();
     bench_.monitor.check_write_cta = scenario.check_write_cta;
     bench_.reset(10);
-    setup(scenario.kernel, scenario.merge);
+    setup(scenario.kernel, scenario.merge, scenario.loadsplit);
     result.before = read_counters();
+    if (scenario.check_lsplits) result.lsplits_before = bench_.read_counter(kRegPerfLsplits);
 
     for (const auto& desc : scenario.ctas) bench_.distributor.push(to_bits(desc));
     if (scenario.after_launch) scenario.after_launch();
@@ -324,7 +331,41 @@ class Test {
     if (result.completed) compare_memory(scenario, model);
     check_records(scenario, result);
     check_counters(scenario, result);
+    if (scenario.check_lsplits) check_lsplits(scenario, result);
     return !failed_;
+  }
+
+  // PERF_LSPLITS must count exactly the splits the model makes from the L1
+  // residency of each member's lines, and PERF_CTRL must clear it. A killed
+  // CTA may split again before the kill lands, so with one the count is a floor.
+  void check_lsplits(const Scenario& scenario, const RunResult& result) {
+    ApbResult low = bench_.apb_read(kRegPerfLsplits);
+    ApbResult high = bench_.apb_read(kRegPerfLsplits + 4);
+    if (low.error || high.error) {
+      fail(scenario.kernel, "PERF_LSPLITS readable at " + hex(kRegPerfLsplits), "PSLVERR");
+      return;
+    }
+    uint64_t count = ((static_cast<uint64_t>(high.data) << 32) | low.data) - result.lsplits_before;
+    uint64_t expected = 0;
+    bool ganged = false;
+    for (const auto& desc : scenario.ctas) {
+      ganged |= desc.gang_size > 1;
+      if (!scenario.not_modelled.count(desc.cta_id)) expected += result.model.at(desc.cta_id).load_splits;
+    }
+    std::string policy = scenario.loadsplit ? "" : " with CTRL.loadsplit_en clear";
+    if (scenario.loadsplit && ganged && expected == 0)
+      fail(scenario.kernel, "a kernel that splits in the model", "no split in the model");
+    if (scenario.not_modelled.empty() ? count != expected : count < expected || (scenario.loadsplit && count == 0))
+      fail(scenario.kernel,
+           "PERF_LSPLITS " + std::string(scenario.not_modelled.empty() ? "" : "at least ") +
+               std::to_string(expected) + policy,
+           std::to_string(count));
+    else
+      note(scenario.kernel + ": " + std::to_string(count) + " load splits" + policy);
+
+    bench_.apb_write(kRegPerfCtrl, 1);
+    uint64_t cleared = bench_.read_counter(kRegPerfLsplits);
+    if (cleared != 0) fail(scenario.kernel, "PERF_LSPLITS 0 after PERF_CTRL", std::to_string(cleared));
   }
 
   void compare_cta(const Scenario& scenario, const CtaDesc& desc, const CtaResult& expected) {
@@ -466,7 +507,9 @@ class Test {
         fail(scenario.kernel, "no record of class " + std::to_string(record.cls),
              "a record at " + hex(record.pc) + " addr " + hex(record.addr));
     if (errors_expected && !bench_.irq_seen()) fail(scenario.kernel, "irq_o raised", "never");
-    if (!errors_expected && bench_.irq_seen()) fail(scenario.kernel, "irq_o low throughout", "raised");
+    if (!errors_expected && bench_.irq_seen())
+      fail(scenario.kernel, "irq_o low throughout",
+           "raised, IRQ_STATUS " + hex(bench_.apb_read(kRegIrqStatus).data) + " at the end");
   }
 
   // The counters must agree with what the observation points saw
@@ -508,6 +551,7 @@ struct Variant {
   bool random_init = false;
   unsigned gap = 8;
   unsigned ctas = 0;
+  int loadsplit = -1;
 };
 
 bool parse_variant(const std::string& test, Variant& variant) {
@@ -526,6 +570,7 @@ bool parse_variant(const std::string& test, Variant& variant) {
     if (key == "gang") variant.gang = std::stoi(value);
     else if (key == "l2") variant.l2 = value;
     else if (key == "merge") variant.merge = std::stoi(value);
+    else if (key == "lsplit") variant.loadsplit = std::stoi(value);
     else if (key == "sbe") variant.single_bit = true;
     else if (key == "rand") variant.random_init = true;
     else if (key == "gap") variant.gap = static_cast<unsigned>(std::stoul(value));
@@ -559,12 +604,14 @@ bool apply_l2_profile(L2Config& config, const std::string& profile) {
   return true;
 }
 
-Scenario case_scenario(const Kernel& kernel, const Variant& variant, bool merge) {
+Scenario case_scenario(const Kernel& kernel, const Variant& variant, bool merge, bool loadsplit = true) {
   Scenario scenario;
   scenario.kernel = kernel.name;
   scenario.code = kernel.code;
   scenario.regions = kernel.header.errors;
   scenario.merge = merge;
+  scenario.loadsplit = loadsplit;
+  scenario.check_lsplits = kernel.header.lsplit_count;
   CaseHeader header = kernel.header;
   if (variant.gang) header.gang = static_cast<unsigned>(variant.gang);
   if (variant.ctas) header.ctas = variant.ctas;
@@ -603,10 +650,16 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
 
   std::vector<bool> policies = kernel.header.merge;
   if (variant.merge >= 0) policies = {variant.merge != 0};
+  std::vector<bool> split_policies = kernel.header.loadsplit;
+  if (variant.loadsplit >= 0) split_policies = {variant.loadsplit != 0};
+  std::vector<std::pair<bool, bool>> runs;
+  for (bool merge : policies)
+    for (bool loadsplit : split_policies) runs.push_back({merge, loadsplit});
 
   std::map<bool, double> utilization;
-  for (bool merge : policies) {
-    Scenario scenario = case_scenario(kernel, variant, merge);
+  for (const auto& [merge, loadsplit] : runs) {
+    Scenario scenario = case_scenario(kernel, variant, merge, loadsplit);
+    if (!loadsplit) scenario.kernel += "@lsplit=0";
     if (variant.single_bit) {
       scenario.corrected_allowed = true;
       bench.every_cycle = [&bench](uint64_t cycle) {
@@ -634,7 +687,8 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
 
     Counters delta = result.after - result.before;
     char text[200];
-    std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "");
+    std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "") +
+                        (split_policies.size() > 1 ? (loadsplit ? " load split on" : " load split off") : "");
     std::snprintf(text, sizeof text,
                   "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls",
                   label.c_str(), static_cast<unsigned long long>(delta.cycles),
@@ -783,19 +837,80 @@ int run_placement(Bench& bench, const SimOptions& options, unsigned regs) {
 }
 
 // ---------------------------------------------------------------------------
+// CTAs whose warps do not fill their last gang, up to the capacity limit: the
+// leftover warps are placed as smaller gangs, so one warp under the limit
+// fits and one over it is a launch error
+// ---------------------------------------------------------------------------
+
+int run_partial_gangs(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("sys_partial_gangs", kernel)) return test.finish();
+
+  const unsigned regs = 40;
+  unsigned occupancy = std::min(bench.warps_per_slice(), 256 / ((regs + 3) / 4));
+  unsigned capacity = occupancy * bench.num_slices();
+  Scenario scenario;
+  scenario.kernel = kernel.name;
+  scenario.code = kernel.code;
+  uint32_t id = 0;
+  auto add = [&](unsigned warps, unsigned gang, unsigned short_by) {
+    if (gang > bench.num_slices() || warps * 8 - short_by > 1024) return;
+    CtaDesc desc;
+    desc.entry_pc = kCaseCodeBase;
+    desc.cta_id = id;
+    desc.threads = warps * 8 - short_by;
+    desc.regs = regs;
+    desc.gang_size = gang;
+    desc.param_addr = kCaseParamBase + id * kCaseParamStride;
+    scenario.ctas.push_back(desc);
+    id++;
+  };
+  for (unsigned gang : {4u, 2u}) {
+    add(capacity - 1, gang, 2);  // a gang of two and a lone warp, or a lone warp, in the last slot row
+    add(capacity + 1, gang, 5);  // one warp over
+    add(capacity - 2, gang, 0);
+    add(capacity - 3, gang, 7);
+    add(capacity, gang, 0);
+  }
+  bench.distributor.set_done_ready_pct(100);
+
+  RunResult result;
+  test.run(scenario, result);
+  for (const auto& desc : scenario.ctas)
+    test.note(kernel.name + ": CTA " + std::to_string(desc.cta_id) + ", " + std::to_string(desc.threads) +
+              " threads in gangs of " + std::to_string(desc.gang_size) + ", model status " +
+              std::to_string(static_cast<unsigned>(result.model[desc.cta_id].status)));
+  for (unsigned slice = 0; slice < bench.num_slices(); slice++)
+    if (bench.monitor.max_resident(slice) > occupancy)
+      test.fail(kernel.name, "at most " + std::to_string(occupancy) + " resident warps in slice " + std::to_string(slice),
+                std::to_string(bench.monitor.max_resident(slice)));
+  return test.finish();
+}
+
+// Loads the kernel, resets the core and queues the kernel's own CTAs, for
+// the tests that reset the core again with this traffic in flight
+bool start_traffic(Test& test, Bench& bench, const std::string& name, bool slow_l2, Kernel& kernel,
+                   Scenario& first) {
+  if (!test.load_kernel(name, kernel)) return false;
+  if (slow_l2) apply_l2_profile(bench.l2.config(), "slow");
+  first = case_scenario(kernel, Variant{}, true);
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  return true;
+}
+
+// ---------------------------------------------------------------------------
 // rst_ni in mid-traffic, then APB and a launch in the first cycle after it
 // ---------------------------------------------------------------------------
 
 int run_reset(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "sys_prodcons", false, kernel, first)) return test.finish();
 
   // Traffic in flight: reads outstanding and warps issuing
   bench.run_until([&] { return bench.l2.reads_outstanding() + bench.l2.writes_outstanding() >= 4; }, 20000);
@@ -949,14 +1064,8 @@ int run_double_bit(Bench& bench, const SimOptions& options) {
 int run_local_reset(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "sys_prodcons", true, kernel, first)) return test.finish();
 
   if (!bench.run_until([&] { return bench.l2.reads_outstanding() >= 4; }, 50000)) {
     test.fail(kernel.name, "4 reads outstanding", std::to_string(bench.l2.reads_outstanding()));
@@ -1033,14 +1142,9 @@ int run_local_reset(Bench& bench, const SimOptions& options) {
 int run_random_errors(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("sys_prodcons", kernel)) return test.finish();
+  Scenario first;
   bench.l2.config().random_error_ppm = 20000;
-  Variant variant;
-  Scenario scenario = case_scenario(kernel, variant, true);
-  test.load_memory(scenario);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : scenario.ctas) bench.distributor.push(Test::to_bits(desc));
+  if (!start_traffic(test, bench, "sys_prodcons", false, kernel, first)) return test.finish();
   bool completed = test.run_to_completion(kDefaultTimeout);
   if (!completed) test.fail(kernel.name, "every CTA reported", std::to_string(bench.distributor.open_count()) + " open");
   unsigned faults = 0;
@@ -1234,6 +1338,7 @@ class Planter {
   bool flipped = false;
   uint64_t flip_cycle = 0;
   uint64_t read_cycle = 0;
+  unsigned read_group = 0;  // slices of the group that issued the consumer
   uint64_t last_cta_issue = 0;
   unsigned reads_at_read = 0;
   int row = -1;
@@ -1254,6 +1359,7 @@ class Planter {
     if (!is_victim(warp) || !flipped || !((issue.mask >> lane()) & 1u)) return;
     if (issue.pc == plant_.consumer_pc && !read_cycle) {
       read_cycle = cycle;
+      read_group = issue.group;
       reads_at_read = bench_.l2.reads_outstanding();
     }
     if (std::find(plant_.never_pcs.begin(), plant_.never_pcs.end(), issue.pc) != plant_.never_pcs.end())
@@ -1307,6 +1413,8 @@ struct PoisonCase {
   unsigned never = 0;                 // instructions after the consumer that the victim warp never issues
   unsigned flip_delay = kFlipDelay;
   std::vector<uint32_t> stores;       // store offsets from param + 4 * tid that the victim group never writes
+  bool split = false;                 // the consumer follows a split load and must issue alone
+  bool reuse = false;                 // CTA 1 can only be placed in the victim's freed slots
 };
 
 int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison_case) {
@@ -1346,6 +1454,8 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   for (uint32_t t = thread / group * group; t < (thread / group + 1) * group && t < desc.threads; t++)
     for (uint32_t offset : poison_case.stores) bench.l2.forbid_write(desc.param_addr + offset + 4 * t);
 
+  scenario.check_lsplits = poison_case.split;
+
   Planter planter(test, bench, kernel.name, plant);
   planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
   planter.arm();
@@ -1353,6 +1463,13 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   test.run(scenario, result);
   planter.disarm();
   planter.check_kill(result, plant.shared ? kErrSmemUncorrected : kErrRfUncorrected);
+  if (poison_case.split && planter.read_cycle && __builtin_popcount(planter.read_group) != 1)
+    test.fail(kernel.name, "the consumer issued by its member alone, after the load split the gang",
+              "issued by slice group " + hex(planter.read_group));
+  const CtaTrace* waiting = bench.monitor.trace(1);
+  if (poison_case.reuse && (!waiting || waiting->first_init <= planter.read_cycle))
+    test.fail(kernel.name, "CTA 1 placed after CTA 0 was killed",
+              waiting ? "placed at cycle " + std::to_string(waiting->first_init) : std::string("never placed"));
   return test.finish();
 }
 
@@ -1407,6 +1524,28 @@ PoisonCase early_case() {
   poison_case.never = 1;
   poison_case.stores = {0};
   poison_case.flip_delay = 2;
+  return poison_case;
+}
+
+// The error sits in a member that hit in a split load and is read while the
+// members that missed still wait for their lines
+PoisonCase split_case(unsigned gang) {
+  PoisonCase poison_case;
+  poison_case.kernel = "sys_lsplit_kill";
+  poison_case.gang = gang;
+  poison_case.thread = 11;
+  poison_case.never = 2;
+  poison_case.stores = {0, 0x100};
+  poison_case.split = true;
+  return poison_case;
+}
+
+// The same in a CTA that fills the core, so CTA 1 waits for its slots
+PoisonCase split_reuse_case() {
+  PoisonCase poison_case = split_case(4);
+  poison_case.kernel = "sys_lsplit_kill_reuse";
+  poison_case.stores = {0x8000, 0x9000};
+  poison_case.reuse = true;
   return poison_case;
 }
 
@@ -1952,14 +2091,8 @@ bool wait_for_reads(Test& test, Bench& bench, const std::string& kernel, unsigne
 int run_local_reset_64(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "reset_traffic", true, kernel, first)) return test.finish();
   if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
   test.note("local reset with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
 
@@ -1977,14 +2110,8 @@ int run_local_reset_64(Bench& bench, const SimOptions& options) {
 int run_reset_64(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("reset_traffic", kernel)) return test.finish();
-  apply_l2_profile(bench.l2.config(), "slow");
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "reset_traffic", true, kernel, first)) return test.finish();
   if (!wait_for_reads(test, bench, kernel.name, 64)) return test.finish();
   test.note("rst_ni with " + std::to_string(bench.l2.reads_outstanding()) + " reads outstanding");
 
@@ -2052,13 +2179,8 @@ int run_reset_64(Bench& bench, const SimOptions& options) {
 int run_halt_quiesce(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("halt_quiesce", kernel)) return test.finish();
-  Variant variant;
-  Scenario first = case_scenario(kernel, variant, true);
-  test.load_memory(first);
-  bench.reset(10);
-  test.setup(kernel.name, true);
-  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+  Scenario first;
+  if (!start_traffic(test, bench, "halt_quiesce", false, kernel, first)) return test.finish();
 
   if (!bench.run_until([&] { return bench.irq(); }, 20000)) {
     test.fail(kernel.name, "irq_o from the SLVERR halt", "never");
@@ -2135,6 +2257,78 @@ int run_store_scatter(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// A ganged store stream beside lone warps of other CTAs: a gang's store must
+// wait while any member slice has its share of ordered collectors full, or
+// the stores take every collector and the lone warps' ALU work stops
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kErrWatchdog = 14;
+
+// With at least four collectors of a slice left to ALU work, a ready lone
+// warp waits for the 64-cycle claim and a turn of each claimant ahead of it.
+// We measured at most 364 cycles over five seeds, and 2,184 cycles or more
+// with gangs of four exempt from the limit.
+constexpr uint64_t kAluWaitLimit = 1000;
+
+int run_store_stream(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("sys_store_stream", kernel)) return test.finish();
+  if (bench.num_slices() < 4) {
+    test.fail(kernel.name, "a build with 4 slices", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+
+  // CTA 0 stores in 16 gangs of four, CTAs 1 and 2 run 64 lone warps
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.ctas[0].threads = 512;
+  scenario.ctas[0].gang_size = 4;
+  uint32_t lone_entry = pc_of(kernel, kOpExit) + 8;
+  for (size_t cta = 1; cta < scenario.ctas.size(); cta++) scenario.ctas[cta].entry_pc = lone_entry;
+
+  // Waits of lone warps between two ALU issues, and the ALU issues that come
+  // while CTA 0 still runs
+  std::map<std::pair<unsigned, unsigned>, uint64_t> last_alu;
+  uint64_t longest = 0, beside = 0, lone_alu = 0;
+  uint32_t longest_pc = 0;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid || warp.cta_id == 0) return;
+    auto key = std::make_pair(slice, issue.slot);
+    if (issue.op == kOpStg || issue.op == kOpExit) {
+      last_alu.erase(key);
+      return;
+    }
+    lone_alu++;
+    beside += !bench.distributor.reports().count(0);
+    auto found = last_alu.find(key);
+    if (found != last_alu.end() && cycle - found->second > longest) {
+      longest = cycle - found->second;
+      longest_pc = issue.pc;
+    }
+    last_alu[key] = cycle;
+  };
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+
+  unsigned watchdogs = static_cast<unsigned>(std::count_if(
+      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrWatchdog; }));
+  if (watchdogs) test.fail(kernel.name, "no WATCHDOG record", std::to_string(watchdogs) + " records");
+  test.note(kernel.name + ": " + std::to_string(beside) + " of " + std::to_string(lone_alu) +
+            " lone ALU issues while the gangs ran, longest wait between two of a warp " + std::to_string(longest) +
+            " cycles (at " + hex(longest_pc) + ")");
+  if (beside * 2 < lone_alu)
+    test.fail(kernel.name, "most lone ALU issues while the gangs store",
+              std::to_string(beside) + " of " + std::to_string(lone_alu));
+  if (longest > kAluWaitLimit)
+    test.fail(kernel.name, "lone warps wait at most " + std::to_string(kAluWaitLimit) + " cycles between ALU issues",
+              std::to_string(longest) + " cycles before " + hex(longest_pc));
+  return test.finish();
+}
+
 using Runner = std::function<int(Bench&, const SimOptions&)>;
 
 Runner poison_runner(PoisonCase poison_case) {
@@ -2153,6 +2347,7 @@ const std::map<std::string, Runner>& registry() {
       {"placement_33", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 33); }},
       {"placement_40", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 40); }},
       {"placement_64", [](Bench& bench, const SimOptions& options) { return run_placement(bench, options, 64); }},
+      {"launch_partial_gangs", run_partial_gangs},
       {"reset_mid", run_reset},
       {"double_bit", run_double_bit},
       {"local_reset", run_local_reset},
@@ -2170,6 +2365,9 @@ const std::map<std::string, Runner>& registry() {
       {"gang_dbe_shfl", poison_runner(ordered_case("poison_shfl", kOpShflXor, 2, {0}))},
       {"poison_exit", poison_runner(exit_case())},
       {"poison_early", poison_runner(early_case())},
+      {"lsplit_kill_2", poison_runner(split_case(2))},
+      {"lsplit_kill_4", poison_runner(split_case(4))},
+      {"lsplit_kill_reuse", poison_runner(split_reuse_case())},
       {"kill_quiesce", run_kill_quiesce},
       {"kill_held_store", run_kill_held_store},
       {"kill_store_error", run_kill_store_error},
@@ -2181,6 +2379,7 @@ const std::map<std::string, Runner>& registry() {
       {"reset_mid_64", run_reset_64},
       {"local_reset_64", run_local_reset_64},
       {"store_scatter", run_store_scatter},
+      {"store_stream_gang4", run_store_stream},
   };
   return tests;
 }
@@ -2204,7 +2403,8 @@ bool test_random_init(const std::string& test) {
 std::vector<std::string> test_names(const SimOptions&) {
   std::vector<std::string> names;
   for (const auto& entry : registry()) names.push_back(entry.first);
-  names.push_back("case:KERNEL[@gang=N][@l2=fast|slow|wbp|stall][@merge=0|1][@sbe][@rand][@gap=N][@ctas=N]");
+  names.push_back(
+      "case:KERNEL[@gang=N][@l2=fast|slow|wbp|stall][@merge=0|1][@lsplit=0|1][@sbe][@rand][@gap=N][@ctas=N]");
   return names;
 }
 
