@@ -25,6 +25,7 @@ module gsc_lsu
     output wb_t         [MaxSlices-1:0] wb_o,
     input  logic        [MaxSlices-1:0] wb_ready_i,
     output warp_vec_t                   mem_pass_o,
+    output lsplit_res_t                 lsplit_o,
     output bar_arrive_t                 bar_arrive_o,
     output fault_t                      fault_o,
     input  smem_clear_t                 smem_clear_i,
@@ -168,6 +169,8 @@ module gsc_lsu
 
   // L1 and write table
   delivery_t                 l1_delivery;
+  lookup_t                   l1_lookup;
+  lookup_t                   lookup;
   store_done_t               l1_store_done;
   delivery_t                 delivery;
   store_done_t               store_done;
@@ -195,6 +198,7 @@ module gsc_lsu
       .piece_ready_o    (piece_ready),
       .piece_i          (piece),
       .delivery_o       (l1_delivery),
+      .lookup_o         (l1_lookup),
       .store_done_o     (l1_store_done),
       .read_req_valid_o (read_req_valid),
       .read_req_ready_i (read_req_ready),
@@ -215,7 +219,8 @@ module gsc_lsu
       .cta_busy_o       (l1_busy)
   );
 
-  // Returned pieces are registered on their way to the lane buffers
+  // Returned pieces and lookups are registered on their way to the load
+  // return. A hit's lookup and delivery arrive there in the same cycle.
   logic        delivery_valid;
   logic        store_done_valid;
   delivery_t   delivery_q;
@@ -225,9 +230,11 @@ module gsc_lsu
     if (!rst_ni) begin
       delivery_valid   <= 1'b0;
       store_done_valid <= 1'b0;
+      lookup           <= '0;
     end else begin
       delivery_valid   <= l1_delivery.valid;
       store_done_valid <= l1_store_done.valid;
+      lookup           <= l1_lookup;
     end
   end
 
@@ -297,6 +304,7 @@ module gsc_lsu
       .issue_i      (issue),
       .issue_islot_i(issue_islot),
       .issue_last_i (issue_last),
+      .lookup_i     (lookup),
       .delivery_i   (delivery),
       .store_done_i (store_done),
       .killed_i     (killed),
@@ -305,6 +313,7 @@ module gsc_lsu
       .wb_o         (return_wb),
       .wb_drop_o    (return_wb_drop),
       .mem_pass_o   (return_pass),
+      .lsplit_o     (lsplit_o),
       .fault_valid_o(return_fault_valid),
       .fault_ready_i(return_fault_ready),
       .fault_o      (return_fault),

@@ -71,6 +71,7 @@ module gsc_lsu_coalesce
   offsets_t                  split_offsets;
   glanes_t                   split_data;
   logic                      split_store;
+  logic                      split_last;
   islot_t                    split_islot;
   cta_t                      split_cta;
 
@@ -86,6 +87,7 @@ module gsc_lsu_coalesce
       split_lanes <= same_line;
       split_line  <= leader_line;
       split_store <= held.store;
+      split_last  <= issue_last_o;
       split_islot <= held.islot;
       split_cta   <= held.cta;
       split_data  <= held.data;
@@ -98,6 +100,7 @@ module gsc_lsu_coalesce
   // Piece data
   always_comb begin
     piece_o.store = split_store;
+    piece_o.last = split_last;
     piece_o.islot = split_islot;
     piece_o.cta = split_cta;
     piece_o.line = split_line;

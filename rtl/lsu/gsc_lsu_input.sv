@@ -155,6 +155,7 @@ module gsc_lsu_input
       OpBar:   checked.kind = KindBarrier;
       default: checked.kind = KindShuffle;
     endcase
+    checked.lsplit = leader.dec.lsplit && checked.kind == KindGlobalLoad;
     for (int slice = 0; slice < MaxSlices; slice++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         checked.mask[slice*Lanes+lane] = head.group[slice] && head.lane[slice].valid &&

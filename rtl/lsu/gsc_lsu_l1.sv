@@ -17,6 +17,7 @@ module gsc_lsu_l1
     output logic                      piece_ready_o,
     input  piece_t                    piece_i,
     output delivery_t                 delivery_o,
+    output lookup_t                   lookup_o,
     output store_done_t               store_done_o,
     output logic                      read_req_valid_o,
     input  logic                      read_req_ready_i,
@@ -490,6 +491,25 @@ module gsc_lsu_l1
       delivery_o.resp = mshr_resp[drain_mshr];
     end
   end
+
+  // First lookup of each load piece. A piece that stalls counts as a miss,
+  // and its later decisions are not reported. A killed CTA's piece counts as
+  // a hit.
+  logic decide_again;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) decide_again <= 1'b0;
+    else if (!hold) decide_again <= 1'b0;
+    else if (stall) decide_again <= 1'b1;
+  end
+
+  assign lookup_o = '{
+          valid: (is_load || dead_load) && !decide_again,
+          last: decide.last,
+          miss: is_load && (!hit || stall),
+          islot: decide.islot,
+          lanes: decide.lanes
+      };
 
   // Read requests
   mmask_t read_ready;

@@ -44,6 +44,7 @@ package gsc_lsu_pkg;
     pc_t     pc;
     reg_t    rd;
     logic    precise;
+    logic    lsplit;   // ganged load that reports its load-split decision
     gmask_t  mask;
     glanes_t addr;     // address, or shuffle value
     glanes_t data;     // store data, or shuffle lane operand
@@ -62,6 +63,7 @@ package gsc_lsu_pkg;
   // One 128-byte line piece of a global access
   typedef struct packed {
     logic       store;
+    logic       last;     // last piece of its instruction
     islot_t     islot;
     cta_t       cta;
     line_t      line;
@@ -82,6 +84,15 @@ package gsc_lsu_pkg;
     logic       error;
     logic [1:0] resp;
   } delivery_t;
+
+  // First L1 decision of a load piece, in piece order
+  typedef struct packed {
+    logic   valid;
+    logic   last;
+    logic   miss;
+    islot_t islot;
+    gmask_t lanes;
+  } lookup_t;
 
   // Store piece completion (write response, or dropped on kill)
   typedef struct packed {
@@ -146,6 +157,19 @@ package gsc_lsu_pkg;
     return group[0] ? 2'd0 : group[1] ? 2'd1 : group[2] ? 2'd2 : 2'd3;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Member slices that own lanes of a group mask
+  function automatic smask_t lane_members(gmask_t lanes);
+    smask_t members;
+    for (int slice = 0; slice < MaxSlices; slice++) members[slice] = lanes[slice*Lanes+:Lanes] != '0;
+    return members;
+  endfunction
+
+  function automatic gmask_t member_lanes(smask_t members);
+    gmask_t lanes;
+    for (int slice = 0; slice < MaxSlices; slice++) lanes[slice*Lanes+:Lanes] = {Lanes{members[slice]}};
+    return lanes;
+  endfunction
 
   // Lane index within the issuing group, members counted from the lowest slice
   function automatic lane_t group_lane(smask_t group, lane_t lane);

@@ -3,9 +3,12 @@
 // Every global load or store holds a slot from dispatch until its last piece
 // has returned. Load pieces are written into one SECDED RAM per lane as they
 // come back, and the destination register is written once, when every piece
-// has returned without error. An AXI error instead raises the fault, an
-// uncorrectable lane drops the result and asks for a kill of the CTA, and a
-// store slot ends on its last write response.
+// has returned without error. A split-check load sends its load-split
+// decision once every piece has had its first L1 lookup, and each of its
+// members is then written back as soon as that member's pieces are in. An
+// AXI error instead raises the fault, an uncorrectable lane drops the result
+// and asks for a kill of the CTA, and a store slot ends on its last write
+// response.
 module gsc_lsu_return
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -22,6 +25,7 @@ module gsc_lsu_return
     input  logic                      issue_i,
     input  islot_t                    issue_islot_i,
     input  logic                      issue_last_i,
+    input  lookup_t                   lookup_i,
     input  delivery_t                 delivery_i,
     input  store_done_t               store_done_i,
     input  logic        [MaxCtas-1:0] killed_i,
@@ -30,6 +34,7 @@ module gsc_lsu_return
     output group_wb_t                 wb_o,
     output logic                      wb_drop_o,
     output warp_vec_t                 mem_pass_o,
+    output lsplit_res_t               lsplit_o,
     output logic                      fault_valid_o,
     input  logic                      fault_ready_i,
     output fault_t                    fault_o,
@@ -41,6 +46,7 @@ module gsc_lsu_return
 );
 
   localparam int unsigned PendingBits = $clog2(GroupLanes + 1);
+  localparam int unsigned MemberBits = $clog2(Lanes + 1);
 
   typedef logic [InstrSlots-1:0] smask_slots_t;
 
@@ -56,6 +62,10 @@ module gsc_lsu_return
   smask_slots_t                                   slot_precise;
   smask_slots_t                                   slot_issued;
   smask_slots_t                                   slot_error;
+  smask_slots_t                                   slot_lsplit;
+  smask_slots_t                                   slot_owed;
+  smask_t       [InstrSlots-1:0]                  slot_finished;
+  smask_t       [InstrSlots-1:0]                  slot_failed;
   logic         [InstrSlots-1:0][PendingBits-1:0] slot_pending;
   cta_t         [InstrSlots-1:0]                  slot_cta;
   slot_t        [InstrSlots-1:0]                  slot_warp;
@@ -69,7 +79,11 @@ module gsc_lsu_return
 
   finish_e                                        finish_state;
   islot_t                                         finish_slot;
+  smask_t                                         finish_members;
+  gmask_t                                         finish_lanes;
+  logic                                           finish_last;
   logic                                           finish_free;
+  logic                                           release_now;
 
   // Allocation
   always_comb begin
@@ -79,15 +93,26 @@ module gsc_lsu_return
     end
   end
 
-  assign alloc_ready_o = slot_valid != '1;
+  // A marked load with no lane is decided at allocation, which must not meet
+  // the decision of a last piece in the same cycle
+  logic empty_decide;
+  logic lookup_decide;
+
+  assign empty_decide = instr_i.lsplit && instr_i.mask == '0;
+  assign lookup_decide = lookup_i.valid && lookup_i.last;
+  assign alloc_ready_o = slot_valid != '1 && !(empty_decide && lookup_decide);
 
   // Piece counting
   logic  [InstrSlots-1:0][PendingBits-1:0] pending_next;
   lane_t                                   delivery_lane;
   logic                                    delivery_error;
+  smask_t                                  delivery_members;
+  smask_t                                  lookup_members;
 
-  assign delivery_lane  = first_lane(delivery_i.lanes);
+  assign delivery_lane = first_lane(delivery_i.lanes);
   assign delivery_error = delivery_i.valid && delivery_i.error;
+  assign delivery_members = lane_members(delivery_i.lanes);
+  assign lookup_members = lane_members(lookup_i.lanes);
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
@@ -98,20 +123,97 @@ module gsc_lsu_return
     end
   end
 
+  // Pieces per member that were looked up and have not returned. The count
+  // is complete once the last piece has been looked up, which is when the
+  // decision is made.
+  logic [InstrSlots-1:0][MaxSlices-1:0][MemberBits-1:0] member_pending;
+  logic [InstrSlots-1:0][MaxSlices-1:0]                 member_clear;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_pending <= '0;
+    end else begin
+      for (int index = 0; index < InstrSlots; index++) begin
+        for (int slice = 0; slice < MaxSlices; slice++) begin
+          member_pending[index][slice] <= member_pending[index][slice] +
+              MemberBits'(lookup_i.valid && lookup_i.islot == islot_t'(index) &&
+                          lookup_members[slice]) -
+              MemberBits'(delivery_i.valid && delivery_i.islot == islot_t'(index) &&
+                          delivery_members[slice]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < InstrSlots; index++) begin
+      for (int slice = 0; slice < MaxSlices; slice++) begin
+        member_clear[index][slice] = member_pending[index][slice] == '0;
+      end
+    end
+  end
+
+  // Load-split decision
+  smask_t lookup_missed;
+  smask_t missed_members;
+  smask_t hit_members;
+  logic   lookup_split;
+
+  assign missed_members = lookup_missed | (lookup_i.miss ? lookup_members : '0);
+  assign hit_members = lane_members(slot_mask[lookup_i.islot]) & ~missed_members;
+  assign lookup_split = hit_members != '0 && missed_members != '0;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_missed <= '0;
+      lsplit_o <= '0;
+    end else begin
+      if (lookup_decide) lookup_missed <= '0;
+      else if (lookup_i.valid) lookup_missed <= missed_members;
+
+      lsplit_o <= '0;
+      if (lookup_decide) begin
+        lsplit_o.valid <= slot_lsplit[lookup_i.islot] && !killed_i[slot_cta[lookup_i.islot]];
+        lsplit_o.slot <= slot_warp[lookup_i.islot];
+        lsplit_o.group <= slot_group[lookup_i.islot];
+        lsplit_o.cta <= slot_cta[lookup_i.islot];
+        lsplit_o.split <= lookup_split;
+      end else if (alloc_i && empty_decide) begin
+        lsplit_o.valid <= !killed_i[instr_i.cta];
+        lsplit_o.slot <= instr_i.slot;
+        lsplit_o.group <= instr_i.group;
+        lsplit_o.cta <= instr_i.cta;
+      end
+    end
+  end
+
   // Completion
+  // Ordinary loads and stores finish once, when every piece is in. A
+  // split-check load finishes member by member after its decision has left:
+  // first every member whose pieces have all returned without error, and once
+  // the whole load is in, the members with a failed piece. Members that are
+  // ready together finish together.
+  //
   // The next slot to finish is picked a cycle ahead and registered, so the
   // priority encoder over the 32 slots never drives the memory pass or the
   // slot release directly. The pick leaves out the slot in the finish stage
   // and the one that this cycle's pick hands over.
-  smask_slots_t done_slots;
-  smask_slots_t pick_slots;
-  logic         done_any;
-  islot_t       done_slot;
-  islot_t       pick_slot;
+  smask_slots_t                  whole_slots;
+  smask_t       [InstrSlots-1:0] ready_members;
+  smask_slots_t                  done_slots;
+  smask_slots_t                  pick_slots;
+  logic                          done_any;
+  islot_t                        done_slot;
+  islot_t                        pick_slot;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
-      done_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
+      whole_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
+          !slot_owed[index];
+      ready_members[index] = slot_group[index] & ~slot_finished[index] & ~slot_failed[index] &
+          member_clear[index];
+      done_slots[index] = (whole_slots[index] || (slot_valid[index] && slot_lsplit[index] &&
+          !slot_owed[index] && !killed_i[slot_cta[index]] && ready_members[index] != '0)) &&
           !(finish_state != FinishIdle && finish_slot == islot_t'(index));
     end
     pick_slots = done_slots;
@@ -174,40 +276,64 @@ module gsc_lsu_return
     );
   end
 
-  // Lanes outside the mask were never written, so only consumed lanes count
+  // Lanes outside the finishing members were not written for this load, so
+  // only their own lanes count
   gmask_t read_single;
   gmask_t read_double;
   logic   finish_single;
   logic   finish_double;
   lane_t  error_lane;
+  smask_t drop_members;
 
-  assign read_single = lane_single & slot_mask[finish_slot];
-  assign read_double = lane_double & slot_mask[finish_slot];
+  assign read_single = lane_single & finish_lanes;
+  assign read_double = lane_double & finish_lanes;
   assign finish_double = finish_state == FinishWriteback && read_double != '0;
   assign finish_single = finish_state == FinishWriteback && read_single != '0 && !finish_double;
   assign error_lane = first_lane(finish_double ? read_double : read_single);
+
+  // An uncorrectable lane drops the result of its own member only when the
+  // load is split-check, and of the whole group otherwise
+  always_comb begin
+    drop_members = '0;
+    if (finish_double) begin
+      drop_members = slot_lsplit[finish_slot] ? lane_members(read_double) : finish_members;
+    end
+  end
 
   // Finish sequencing
   // A finishing load does not wait for its SECDED check. An uncorrectable
   // result goes to the writeback register marked as dropped, its record and
   // kill request leave from registers a cycle later, and its memory pass,
   // which is delayed by that cycle, is withdrawn.
-  logic      pass_now;
-  logic      load_pass_now;
-  warp_vec_t load_pass_q;
-  logic      load_pass_drop_q;
-  err_evt_t  record_q;
+  logic     pass_now;
+  logic     load_pass_now;
+  smask_t   load_pass_members;
+  slot_t    load_pass_slot;
+  smask_t   load_pass_drop;
+  err_evt_t record_q;
+  logic     done_killed;
+  logic     done_whole;
+  smask_t   done_members;
+  smask_t   done_rest;
+
+  // A killed slot is released only once all its pieces have returned
+  assign done_killed = killed_i[slot_cta[done_slot]];
+  assign done_whole = slot_issued[done_slot] && slot_pending[done_slot] == '0;
+  assign done_members = slot_lsplit[done_slot] ? ready_members[done_slot] : slot_group[done_slot];
+  assign done_rest = slot_group[done_slot] & ~slot_finished[done_slot] & ~done_members;
 
   always_comb begin
     finish_free = 1'b0;
+    release_now = 1'b0;
     pass_now = 1'b0;
     load_pass_now = 1'b0;
     unique case (finish_state)
       FinishIdle: begin
-        if (done_any && (killed_i[slot_cta[done_slot]] ||
-                         (slot_store[done_slot] && !slot_error[done_slot]))) begin
+        if (done_any && ((done_killed && done_whole) ||
+                         (!done_killed && slot_store[done_slot] && !slot_error[done_slot]))) begin
           finish_free = 1'b1;
-          pass_now = !killed_i[slot_cta[done_slot]] && slot_precise[done_slot];
+          release_now = 1'b1;
+          pass_now = !done_killed && slot_precise[done_slot];
         end
       end
       FinishWriteback: begin
@@ -217,9 +343,11 @@ module gsc_lsu_return
           finish_free = wb_valid_o && wb_ready_i;
           load_pass_now = finish_free && slot_precise[finish_slot];
         end
+        release_now = finish_free && finish_last;
       end
       default: begin
         finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
+        release_now = finish_free;
       end
     endcase
   end
@@ -228,23 +356,50 @@ module gsc_lsu_return
     if (!rst_ni) begin
       finish_state <= FinishIdle;
       finish_slot <= '0;
+      finish_members <= '0;
+      finish_lanes <= '0;
+      finish_last <= 1'b0;
       mem_pass_o <= '0;
-      load_pass_q <= '0;
-      load_pass_drop_q <= 1'b0;
+      load_pass_members <= '0;
+      load_pass_slot <= '0;
+      load_pass_drop <= '0;
     end else begin
       unique case (finish_state)
         FinishIdle: begin
           if (done_any) begin
             finish_slot <= done_slot;
-            if (killed_i[slot_cta[done_slot]]) finish_state <= FinishIdle;
-            else if (slot_error[done_slot]) finish_state <= FinishFault;
-            else if (!slot_store[done_slot]) finish_state <= FinishWriteback;
+            finish_members <= done_members;
+            finish_lanes <= slot_mask[done_slot] & member_lanes(done_members);
+            finish_last <= done_rest == '0;
+            if (done_killed) begin
+              finish_state <= FinishIdle;
+            end else if (slot_lsplit[done_slot]) begin
+              if (done_members != '0) begin
+                finish_state <= FinishWriteback;
+              end else begin
+                // Only failed members are left. With precise mode off the
+                // whole issuing group halts, as for any other load.
+                finish_state <= FinishFault;
+                finish_last <= 1'b1;
+                finish_members <= slot_precise[done_slot] ?
+                    slot_group[done_slot] & ~slot_finished[done_slot] : slot_group[done_slot];
+              end
+            end else if (slot_error[done_slot]) begin
+              finish_state <= FinishFault;
+            end else if (!slot_store[done_slot]) begin
+              finish_state <= FinishWriteback;
+            end
           end
         end
         default: if (finish_free) finish_state <= FinishIdle;
       endcase
 
-      mem_pass_o <= load_pass_drop_q ? '0 : load_pass_q;
+      mem_pass_o <= '0;
+      for (int slice = 0; slice < MaxSlices; slice++) begin
+        if (load_pass_members[slice] && !load_pass_drop[slice]) begin
+          mem_pass_o[warp_id(slice_t'(slice), load_pass_slot)] <= 1'b1;
+        end
+      end
       if (pass_now) begin
         for (int slice = 0; slice < MaxSlices; slice++) begin
           if (slot_group[done_slot][slice]) begin
@@ -253,47 +408,58 @@ module gsc_lsu_return
         end
       end
 
-      load_pass_q <= '0;
-      load_pass_drop_q <= finish_double;
-      if (load_pass_now) begin
-        for (int slice = 0; slice < MaxSlices; slice++) begin
-          if (slot_group[finish_slot][slice]) begin
-            load_pass_q[warp_id(slice_t'(slice), slot_warp[finish_slot])] <= 1'b1;
-          end
-        end
-      end
+      load_pass_members <= load_pass_now ? finish_members : '0;
+      load_pass_slot <= slot_warp[finish_slot];
+      load_pass_drop <= drop_members;
     end
   end
 
   // Slot bookkeeping
+  // The record of a failed load names its lowest lane in a failed line, so
+  // that it does not depend on the order in which the lines return.
   islot_t free_slot;
+  logic   delivery_first;
+  logic   store_first;
 
   assign free_slot = finish_state == FinishIdle ? done_slot : finish_slot;
+  assign delivery_first = delivery_error &&
+      (!slot_error[delivery_i.islot] || delivery_lane < slot_error_lane[delivery_i.islot]);
+  assign store_first = store_done_i.valid && axi_error(store_done_i.resp) &&
+      (!slot_error[store_done_i.islot] || store_done_i.lane < slot_error_lane[store_done_i.islot]);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid   <= '0;
-      slot_issued  <= '0;
-      slot_error   <= '0;
-      slot_pending <= '0;
+      slot_valid    <= '0;
+      slot_issued   <= '0;
+      slot_error    <= '0;
+      slot_pending  <= '0;
+      slot_lsplit   <= '0;
+      slot_owed     <= '0;
+      slot_finished <= '0;
+      slot_failed   <= '0;
     end else begin
       slot_pending <= pending_next;
       for (int index = 0; index < InstrSlots; index++) begin
         if (issue_i && issue_last_i && issue_islot_i == islot_t'(index)) slot_issued[index] <= 1'b1;
       end
-      if (delivery_error && !slot_error[delivery_i.islot]) begin
-        slot_error[delivery_i.islot] <= 1'b1;
+      if (lookup_decide) slot_owed[lookup_i.islot] <= 1'b0;
+      if (delivery_error) begin
+        slot_error[delivery_i.islot]  <= 1'b1;
+        slot_failed[delivery_i.islot] <= slot_failed[delivery_i.islot] | delivery_members;
       end
-      if (store_done_i.valid && axi_error(
-              store_done_i.resp
-          ) && !slot_error[store_done_i.islot]) begin
-        slot_error[store_done_i.islot] <= 1'b1;
+      if (store_first) slot_error[store_done_i.islot] <= 1'b1;
+      if (finish_state == FinishWriteback && finish_free) begin
+        slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
       end
-      if (finish_free) slot_valid[free_slot] <= 1'b0;
+      if (release_now) slot_valid[free_slot] <= 1'b0;
       if (alloc_i) begin
-        slot_valid[alloc_islot_o]  <= 1'b1;
-        slot_issued[alloc_islot_o] <= instr_i.mask == '0;
-        slot_error[alloc_islot_o]  <= 1'b0;
+        slot_valid[alloc_islot_o]    <= 1'b1;
+        slot_issued[alloc_islot_o]   <= instr_i.mask == '0;
+        slot_error[alloc_islot_o]    <= 1'b0;
+        slot_lsplit[alloc_islot_o]   <= instr_i.lsplit;
+        slot_owed[alloc_islot_o]     <= instr_i.lsplit && instr_i.mask != '0;
+        slot_finished[alloc_islot_o] <= '0;
+        slot_failed[alloc_islot_o]   <= '0;
       end
     end
   end
@@ -309,14 +475,14 @@ module gsc_lsu_return
       slot_pc[alloc_islot_o] <= instr_i.pc;
       slot_mask[alloc_islot_o] <= instr_i.mask;
     end
-    if (delivery_error && !slot_error[delivery_i.islot]) begin
+    if (delivery_first) begin
       slot_error_addr[delivery_i.islot] <= {
         delivery_i.line, delivery_i.offsets[delivery_lane], 2'b00
       };
       slot_error_lane[delivery_i.islot] <= delivery_lane;
       slot_error_resp[delivery_i.islot] <= delivery_i.resp;
     end
-    if (store_done_i.valid && axi_error(store_done_i.resp) && !slot_error[store_done_i.islot]) begin
+    if (store_first) begin
       slot_error_addr[store_done_i.islot] <= store_done_i.addr;
       slot_error_lane[store_done_i.islot] <= store_done_i.lane;
       slot_error_resp[store_done_i.islot] <= store_done_i.resp;
@@ -360,28 +526,41 @@ module gsc_lsu_return
   // finishing load always has room for its own record
   assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
       !record_q.valid;
-  assign wb_drop_o = finish_double;
+  assign wb_drop_o = (finish_members & ~drop_members) == '0;
   assign wb_o = '{
           slot: slot_warp[finish_slot],
-          group: slot_group[finish_slot],
+          group: finish_members & ~drop_members,
           cta: slot_cta[finish_slot],
           rd: slot_rd[finish_slot],
-          mask: slot_mask[finish_slot],
+          mask: finish_lanes,
           data: lane_data
       };
 
   assign fault_valid_o = finish_state == FinishFault && !killed_i[slot_cta[finish_slot]];
 
+  // A split-check load in precise mode halts only its failed members, and its
+  // record names the narrow warp of the faulting lane
+  lane_t fault_lane;
+  logic  fault_member;
+
+  assign fault_lane   = slot_error_lane[finish_slot];
+  assign fault_member = slot_lsplit[finish_slot] && slot_precise[finish_slot];
+
   always_comb begin
     fault_o = '0;
     fault_o.valid = fault_valid_o;
     fault_o.slot = slot_warp[finish_slot];
-    fault_o.group = slot_group[finish_slot];
+    fault_o.group = finish_members;
     fault_o.cta = slot_cta[finish_slot];
     fault_o.rec.cls = slot_store[finish_slot] ? ErrAxiWrite : ErrAxiRead;
-    fault_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
+    if (fault_member) begin
+      fault_o.rec.warp = warp_id(slice_t'(fault_lane[4:3]), slot_warp[finish_slot]);
+      fault_o.rec.lane = lane_t'(fault_lane[2:0]);
+    end else begin
+      fault_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
+      fault_o.rec.lane = group_lane(slot_group[finish_slot], fault_lane);
+    end
     fault_o.rec.cta = slot_cta[finish_slot];
-    fault_o.rec.lane = group_lane(slot_group[finish_slot], slot_error_lane[finish_slot]);
     fault_o.rec.resp = slot_error_resp[finish_slot];
     fault_o.rec.pc = slot_pc[finish_slot];
     fault_o.rec.addr = slot_error_addr[finish_slot];
@@ -392,15 +571,47 @@ module gsc_lsu_return
     for (int index = 0; index < InstrSlots; index++) begin
       if (slot_valid[index]) cta_busy_o[slot_cta[index]] = 1'b1;
     end
+    if (lsplit_o.valid) cta_busy_o[lsplit_o.cta] = 1'b1;
   end
 
   assign idle_o = slot_valid == '0;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)
-      finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && slot_issued[done_slot]
-      && slot_pending[done_slot] == '0)
+      finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && (whole_slots[done_slot]
+      || (slot_lsplit[done_slot] && !slot_owed[done_slot])))
   else $error("gsc_lsu_return: picked slot is not done");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_state == FinishIdle && done_any && !done_killed |-> whole_slots[done_slot] ||
+      ready_members[done_slot] != '0)
+  else $error("gsc_lsu_return: picked slot has nothing to finish");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      lookup_i.valid |-> slot_valid[lookup_i.islot] && !slot_store[lookup_i.islot])
+  else $error("gsc_lsu_return: lookup for a slot that holds no load");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      lookup_decide |-> !slot_lsplit[lookup_i.islot] || slot_owed[lookup_i.islot])
+  else $error("gsc_lsu_return: second decision for one load");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      alloc_i |-> slot_pending[alloc_islot_o] == '0 && member_pending[alloc_islot_o] == '0)
+  else $error("gsc_lsu_return: slot allocated with pieces outstanding");
+  logic member_underflow;
+
+  always_comb begin
+    member_underflow = 1'b0;
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      if (delivery_i.valid && delivery_members[slice] &&
+          member_pending[delivery_i.islot][slice] == '0 &&
+          !(lookup_i.valid && lookup_i.islot == delivery_i.islot && lookup_members[slice])) begin
+        member_underflow = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) !member_underflow)
+  else $error("gsc_lsu_return: delivery for a member with no piece looked up");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_state != FinishIdle |-> finish_members != '0)
+  else $error("gsc_lsu_return: finish with no member");
   assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("gsc_lsu_return: allocation with no free slot");
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ module tb_gsc_lsu;
   wb_t         [MaxSlices-1:0] wb;
   logic        [MaxSlices-1:0] wb_ready;
   warp_vec_t                   mem_pass;
+  lsplit_res_t                 lsplit;
   bar_arrive_t                 bar_arrive;
   fault_t                      fault;
   smem_clear_t                 smem_clear;
@@ -58,6 +59,7 @@ module tb_gsc_lsu;
       .wb_o             (wb),
       .wb_ready_i       (wb_ready),
       .mem_pass_o       (mem_pass),
+      .lsplit_o         (lsplit),
       .bar_arrive_o     (bar_arrive),
       .fault_o          (fault),
       .smem_clear_i     (smem_clear),
@@ -370,16 +372,21 @@ module tb_gsc_lsu;
   typedef struct {
     lmask_t      mask;
     logic [31:0] data[8];
+    int          load;
   } expect_wb_t;
 
   expect_wb_t expected_wb           [int];
   int         expected_wb_count = 0;
 
+  // A fault halts the warp's whole group unless a group is given, and its
+  // record names the warp's leader unless a record warp is given
   typedef struct {
     err_class_e  cls;
     logic [31:0] addr;
     logic [4:0]  lane;
     int          warp;
+    smask_t      group;
+    int          rec_warp;
   } expect_fault_t;
 
   expect_fault_t expected_faults       [$];
@@ -432,7 +439,37 @@ module tb_gsc_lsu;
     logic [31:0] mask;
     logic [31:0] a[32];
     logic [31:0] b[32];
+    bit          lsplit;
   } instr_tb_t;
+
+  // Loads with results, for the order of writebacks, passes and decisions
+  typedef struct {
+    int     warp;
+    reg_t   rd;
+    bit     marked;
+    smask_t members;
+    smask_t written;
+    longint decided;
+    bit     split;
+    longint wb_start[4];
+    longint passed[4];
+  } load_track_t;
+
+  load_track_t loads[int];
+  int          load_count = 0;
+
+  // Decisions owed, in LSU order; expected split 0 or 1, or -1 when the
+  // testbench does not model the L1 contents
+  typedef struct {
+    int warp;
+    int load;
+    int split;
+  } expect_lsplit_t;
+
+  expect_lsplit_t expected_lsplits[$];
+  int             next_split = -1;
+  int             last_load;
+  int             decisions = 0;
 
   ord_group_t next_ord;
   bit         next_ord_valid = 0;
@@ -468,6 +505,7 @@ module tb_gsc_lsu;
                                                      OpShfXor};
       group.lane[slice].dec.imm = instr.imm;
       group.lane[slice].dec.imm_b = instr.imm_b;
+      group.lane[slice].dec.lsplit = instr.lsplit;
       for (int lane = 0; lane < 8; lane++) begin
         group.lane[slice].a[lane] = instr.a[member*8+lane];
         group.lane[slice].b[lane] = instr.b[member*8+lane];
@@ -493,6 +531,8 @@ module tb_gsc_lsu;
       expected.addr = addr[first_fault];
       expected.lane = 5'(first_fault);
       expected.warp = warp;
+      expected.group = '0;
+      expected.rec_warp = -1;
       expected_faults.push_back(expected);
       warps[warp].faulted = 1;
       return;
@@ -545,7 +585,19 @@ module tb_gsc_lsu;
     endcase
 
     if (write_result) begin
+      load_track_t track;
       warps[warp].pending_loads++;
+      track.warp = warp;
+      track.rd = instr.rd;
+      track.marked = instr.lsplit && instr.op == OpLdg;
+      track.members = '0;
+      track.written = '0;
+      track.decided = -1;
+      track.split = 0;
+      for (int slice = 0; slice < 4; slice++) begin
+        track.wb_start[slice] = -1;
+        track.passed[slice]   = -1;
+      end
       for (int member = 0; member < lanes / 8; member++) begin
         expect_wb_t expected;
         int key;
@@ -553,9 +605,17 @@ module tb_gsc_lsu;
         check(!expected_wb.exists(key), "testbench reused a pending destination");
         expected.mask = instr.mask[member*8+:8];
         for (int lane = 0; lane < 8; lane++) expected.data[lane] = result[member*8+lane];
+        expected.load = load_count;
         expected_wb[key] = expected;
         expected_wb_count++;
+        track.members[base+member] = 1'b1;
       end
+      loads[load_count] = track;
+      last_load = load_count;
+      if (track.marked) begin
+        expected_lsplits.push_back('{warp: warp, load: load_count, split: next_split});
+      end
+      load_count++;
     end
   endfunction
 
@@ -626,6 +686,7 @@ module tb_gsc_lsu;
         instr.imm   = $urandom_range(lanes);
       end
     end
+    instr.lsplit = instr.op == OpLdg && lanes > 8 && $urandom_range(1);
     if (allow_fault && instr.op inside {OpLdg, OpStg, OpLds, OpSts} && $urandom_range(
             49
         ) == 0) begin
@@ -642,14 +703,40 @@ module tb_gsc_lsu;
     return warps[warp].waiting == 0 && !warps[warp].faulted && !pending_bar(warp);
   endfunction
 
+  // A split-check load is decided before any member is written back. Any
+  // other load writes its whole group back at once.
+  function automatic void track_writeback(int load, int slice);
+    if (!loads.exists(load)) return;
+    loads[load].wb_start[slice] = wb_since[slice];
+    loads[load].written[slice] = 1'b1;
+    if (loads[load].marked) begin
+      check(loads[load].decided >= 0 && loads[load].decided <= wb_since[slice], $sformatf(
+            "split-check load of warp %0d written back before its decision", loads[load].warp));
+    end else if (loads[load].written == loads[load].members) begin
+      bit same;
+      same = 1;
+      for (int other = 0; other < 4; other++) begin
+        if (loads[load].members[other] && loads[load].wb_start[other] != wb_since[slice]) same = 0;
+      end
+      check(same, $sformatf("load of warp %0d written back for the whole group at once",
+                            loads[load].warp));
+    end
+  endfunction
+
   function automatic bit pending_bar(int warp);
     foreach (expected_bars[index]) if (expected_bars[index] == warp) return 1;
     return 0;
   endfunction
 
   // Response monitors
+  longint wb_since  [4];
+  bit     wb_held   [4];
+  longint pass_at   [Warps][4];
+
   task automatic monitor_step();
     for (int slice = 0; slice < 4; slice++) begin
+      if (wb[slice].valid && !wb_held[slice]) wb_since[slice] = cycle;
+      wb_held[slice] = wb[slice].valid && !wb_ready[slice];
       if (wb[slice].valid && wb_ready[slice]) begin
         int key;
         key = wb_key(slice, wb[slice].slot, wb[slice].rd);
@@ -671,6 +758,7 @@ module tb_gsc_lsu;
           end
           check(good, $sformatf(
                 "writeback data slice %0d slot %0d rd %0d", slice, wb[slice].slot, wb[slice].rd));
+          track_writeback(expected_wb[key].load, slice);
           expected_wb.delete(key);
         end
       end
@@ -683,7 +771,39 @@ module tb_gsc_lsu;
           check(warps[warp].waiting[slice] || warps[warp].cta == cta_t'(killed_cta), $sformatf(
                 "memory pass with nothing owed, warp %0d", warp));
           warps[warp].waiting[slice] = 0;
+          pass_at[warp][slice] = cycle;
         end
+      end
+    end
+
+    if (lsplit.valid) begin
+      int found;
+      found = -1;
+      foreach (expected_lsplits[index]) begin
+        int warp;
+        warp = expected_lsplits[index].warp;
+        if (found < 0 && lsplit.slot == warps[warp].slot && lsplit.group == warps[warp].group &&
+            lsplit.cta == warps[warp].cta) begin
+          found = index;
+        end
+      end
+      decisions++;
+      if (found < 0) begin
+        // A decision may still leave in the cycles in which a kill takes effect
+        check(lsplit.cta == cta_t'(killed_cta), $sformatf(
+              "unexpected load-split decision, slot %0d group %b", lsplit.slot, lsplit.group));
+      end else begin
+        expect_lsplit_t expected;
+        expected = expected_lsplits[found];
+        check(found == 0, "load-split decisions in load order");
+        check(expected.split < 0 || lsplit.split == expected.split, $sformatf(
+              "load-split decision of warp %0d: split %0d, expected %0d", expected.warp,
+              lsplit.split, expected.split));
+        if (loads.exists(expected.load)) begin
+          loads[expected.load].decided = cycle;
+          loads[expected.load].split = lsplit.split;
+        end
+        expected_lsplits.delete(found);
       end
     end
 
@@ -693,7 +813,9 @@ module tb_gsc_lsu;
       foreach (expected_faults[index]) begin
         int warp;
         warp = expected_faults[index].warp;
-        if (found < 0 && fault.slot == warps[warp].slot && fault.group == warps[warp].group) begin
+        if (found < 0 && fault.slot == warps[warp].slot && fault.group == (
+            expected_faults[index].group != '0 ? expected_faults[index].group : warps[warp].group))
+        begin
           found = index;
         end
       end
@@ -704,7 +826,8 @@ module tb_gsc_lsu;
         expected = expected_faults[found];
         check(
             fault.rec.cls == expected.cls && fault.rec.addr == expected.addr &&
-                  fault.rec.lane == expected.lane && fault.cta == warps[expected.warp].cta,
+                  fault.rec.lane == expected.lane && fault.cta == warps[expected.warp].cta &&
+                  (expected.rec_warp < 0 || fault.rec.warp == warp_t'(expected.rec_warp)),
             $sformatf(
             "fault record: class %0d addr %h lane %0d, expected %0d %h %0d",
             fault.rec.cls,
@@ -715,7 +838,7 @@ module tb_gsc_lsu;
             expected.lane
             ));
         warps[expected.warp].faulted = 0;
-        warps[expected.warp].waiting = 0;
+        warps[expected.warp].waiting &= ~fault.group;
         expected_faults.delete(found);
       end
     end
@@ -894,17 +1017,19 @@ module tb_gsc_lsu;
     waited = 0;
     wait_cycles(4);
     while ((expected_wb.size() != 0 || expected_faults.size() != 0 || expected_bars.size() != 0 ||
+            expected_lsplits.size() != 0 ||
             !idle || reads.size() != 0 || b_queue.size() != 0 || fill_busy[0] || fill_busy[1] ||
             fill_busy[2] || fill_busy[3] || any_waiting()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
     check(waited < limit, $sformatf(
-          "drained within %0d cycles (wb %0d faults %0d bars %0d)",
+          "drained within %0d cycles (wb %0d faults %0d bars %0d decisions %0d)",
           limit,
           expected_wb.size(),
           expected_faults.size(),
-          expected_bars.size()
+          expected_bars.size(),
+          expected_lsplits.size()
           ));
     for (int warp = 0; warp < Warps; warp++) warps[warp].waiting = 0;
   endtask
@@ -995,6 +1120,9 @@ module tb_gsc_lsu;
 
   // Drops every expectation of a killed CTA, whose results are never written
   function automatic void forget_cta(int cta);
+    for (int index = expected_lsplits.size() - 1; index >= 0; index--) begin
+      if (warps[expected_lsplits[index].warp].cta == cta_t'(cta)) expected_lsplits.delete(index);
+    end
     for (int warp_index = 0; warp_index < Warps; warp_index++) begin
       if (warps[warp_index].cta == cta_t'(cta)) begin
         warps[warp_index].waiting = 0;
@@ -1041,6 +1169,123 @@ module tb_gsc_lsu;
     end
     return instr;
   endfunction
+
+  // Load-split cases. Every case reads lines of its own in fresh memory, one
+  // line per L1 set, so that a warmed line stays in the L1 until the load.
+  int lsplit_case = 0;
+  bit warm_line   [int];
+
+  function automatic logic [31:0] case_line(int line);
+    return FreshBase + 32'h8000 + lsplit_case * 32'h400 + line * 128;
+  endfunction
+
+  // Lone warps of CTA 3 warm the lines
+  task automatic warm_lines(int lines[$]);
+    foreach (lines[index]) begin
+      int warp;
+      warp = 40 + index % 4;
+      send(warp, global_instr(warp, OpLdg, case_line(lines[index]), 0, 32'hff));
+      warm_line[lines[index]] = 1;
+    end
+    drain(5000);
+  endtask
+
+  function automatic void next_lsplit_case();
+    lsplit_case++;
+    warm_line.delete();
+  endfunction
+
+  // Split-check load whose group lane reads a word of line line_of[lane]
+  function automatic instr_tb_t gang_load(int warp, int line_of[32], logic [31:0] mask);
+    instr_tb_t instr;
+    instr = global_instr(warp, OpLdg, 0, 0, mask);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = case_line(line_of[lane]) + 4 * lane;
+    instr.lsplit = 1;
+    return instr;
+  endfunction
+
+  // Members (by group member) with lanes that all read warm lines, and
+  // members with a lane on a cold line
+  function automatic void model_hits(int warp, int line_of[32], logic [31:0] mask,
+                                     output smask_t hit, output smask_t missed);
+    hit = '0;
+    missed = '0;
+    for (int member = 0; member < group_lanes(warps[warp].group) / 8; member++) begin
+      bit has;
+      bit cold;
+      has  = 0;
+      cold = 0;
+      for (int lane = member * 8; lane < member * 8 + 8; lane++) begin
+        if (mask[lane]) begin
+          has = 1;
+          if (!warm_line.exists(line_of[lane])) cold = 1;
+        end
+      end
+      if (has && cold) missed[member] = 1'b1;
+      else if (has) hit[member] = 1'b1;
+    end
+  endfunction
+
+  // Sends the load with the decision that the model expects and returns the
+  // load's number
+  task automatic send_lsplit(int warp, int line_of[32], logic [31:0] mask, output int load,
+                             output smask_t hit, output smask_t missed);
+    instr_tb_t instr;
+    model_hits(warp, line_of, mask, hit, missed);
+    instr = gang_load(warp, line_of, mask);
+    for (int slice = 0; slice < 4; slice++) pass_at[warp][slice] = -1;
+    next_split = hit != '0 && missed != '0;
+    send(warp, instr);
+    next_split = -1;
+    load = last_load;
+  endtask
+
+  // A member whose result is never written
+  function automatic void forget_member(int load, int member);
+    int warp;
+    warp = loads[load].warp;
+    expected_wb.delete(wb_key(base_slice(warps[warp].group) + member, warps[warp].slot,
+                              loads[load].rd));
+  endfunction
+
+  // Order of a drained load: members with no missed line (those with no
+  // lane included) finish together first, each missing member later, and in
+  // precise mode every member's pass follows its own writeback and precedes
+  // the writeback of every later member
+  task automatic check_member_order(int load, smask_t missed, string what);
+    int warp;
+    int base;
+    longint first;
+    warp  = loads[load].warp;
+    base  = base_slice(warps[warp].group);
+    first = -1;
+    check(loads[load].decided >= 0, {what, ": decision sent"});
+    for (int slice = 0; slice < 4; slice++) begin
+      if (loads[load].written[slice] && !missed[slice-base]) begin
+        if (first < 0) first = loads[load].wb_start[slice];
+        check(loads[load].wb_start[slice] == first, $sformatf(
+              "%s: member %0d written back with the other ready members", what, slice - base));
+      end
+    end
+    for (int slice = 0; slice < 4; slice++) begin
+      if (loads[load].written[slice] && missed[slice-base]) begin
+        check(first < 0 || loads[load].wb_start[slice] > first + latency_min / 2, $sformatf(
+              "%s: missing member %0d written back after its fill", what, slice - base));
+      end
+      if (loads[load].written[slice] && warps[warp].precise) begin
+        check(pass_at[warp][slice] > loads[load].wb_start[slice], $sformatf(
+              "%s: pass of member %0d after its writeback", what, slice - base));
+        for (int later = 0; later < 4; later++) begin
+          if (loads[load].written[later] &&
+              loads[load].wb_start[later] > loads[load].wb_start[slice] + 2) begin
+            check(pass_at[warp][slice] < loads[load].wb_start[later], $sformatf(
+                  "%s: member %0d passed before member %0d was written back", what,
+                  slice - base, later - base));
+          end
+        end
+      end
+    end
+  endtask
 
   // Test sequence
   initial begin
@@ -1136,7 +1381,7 @@ module tb_gsc_lsu;
     expected_wb.delete(wb_key(2, warps[warp].slot, instr.rd));
     expected_wb.delete(wb_key(3, warps[warp].slot, instr.rd));
     expected_faults.push_back('{cls: ErrAxiRead, addr: global_region(warp) + 256, lane: 16,
-                              warp: warp});
+                              warp: warp, group: '0, rec_warp: -1});
     warps[warp].faulted = 1;
     drain(5000);
     read_poison.delete(global_region(warp) + 256);
@@ -1148,7 +1393,7 @@ module tb_gsc_lsu;
     send(warp, instr);
     model_global.delete(global_region(warp) + 384 + 8);
     expected_faults.push_back('{cls: ErrAxiWrite, addr: global_region(warp) + 384 + 8, lane: 0,
-                              warp: warp});
+                              warp: warp, group: '0, rec_warp: -1});
     warps[warp].faulted = 1;
     drain(5000);
     write_poison.delete(global_region(warp) + 384);
@@ -1587,6 +1832,196 @@ module tb_gsc_lsu;
     end
     check(back_to_back_merges > 0, "a miss merged in the cycle after its line's allocation");
 
+    // Load split: decisions against the model of warm and cold lines, and
+    // the order of member writebacks and passes. Fills take 100 to 150
+    // cycles, so a missing member finishes well after the others.
+    latency_min = 100;
+    latency_max = 150;
+    begin
+      int     line_of[32];
+      int     load;
+      smask_t hit;
+      smask_t missed;
+      int     kills_before;
+
+      // Gang of four, members 0 and 2 warm: split
+      next_lsplit_case();
+      warm_lines('{0, 2});
+      for (int lane = 0; lane < 32; lane++) line_of[lane] = lane / 8;
+      send_lsplit(0, line_of, '1, load, hit, missed);
+      drain(5000);
+      check(loads[load].split, "gang of four with two warm members splits");
+      check_member_order(load, missed, "two of four warm");
+
+      // Every member warm, then every member cold: no split
+      next_lsplit_case();
+      warm_lines('{0, 1, 2, 3});
+      send_lsplit(1, line_of, '1, load, hit, missed);
+      drain(5000);
+      check(!loads[load].split, "all warm, no split");
+      check_member_order(load, missed, "all warm");
+      next_lsplit_case();
+      send_lsplit(2, line_of, '1, load, hit, missed);
+      drain(5000);
+      check(!loads[load].split, "all cold, no split");
+      check_member_order(load, missed, "all cold");
+
+      // A piece spanning members 0 and 1 misses while their other lanes and
+      // members 2 and 3 are warm. Members 0 and 1 both miss and finish on
+      // the one fill.
+      next_lsplit_case();
+      warm_lines('{0, 2, 3, 4});
+      for (int lane = 0; lane < 32; lane++) begin
+        line_of[lane] = lane < 4 ? 0 : lane < 12 ? 1 : lane < 16 ? 2 : lane < 24 ? 3 : 4;
+      end
+      send_lsplit(3, line_of, '1, load, hit, missed);
+      drain(5000);
+      check(hit == 4'b1100 && missed == 4'b0011 && loads[load].split,
+            "spanning piece: members 0 and 1 miss");
+      check(loads[load].wb_start[0] == loads[load].wb_start[1],
+            "members of one missing piece finish together");
+      check_member_order(load, missed, "spanning piece missed");
+
+      // The spanning piece hits and member 1's other lanes miss, in a gang
+      // of two with precise mode off
+      next_lsplit_case();
+      warm_lines('{0, 1});
+      for (int lane = 0; lane < 32; lane++) line_of[lane] = lane < 4 ? 0 : lane < 12 ? 1 : 2;
+      send_lsplit(4, line_of, 32'hffff, load, hit, missed);
+      drain(5000);
+      check(hit == 4'b0001 && missed == 4'b0010 && loads[load].split,
+            "spanning piece hit: only member 1 misses");
+      check_member_order(load, missed, "spanning piece hit");
+
+      // The second pair of slices
+      next_lsplit_case();
+      warm_lines('{1});
+      for (int lane = 0; lane < 32; lane++) line_of[lane] = lane / 8;
+      send_lsplit(5, line_of, 32'hffff, load, hit, missed);
+      drain(5000);
+      check(loads[load].split && loads[load].members == 4'b1100, "gang of two in slices 2 and 3");
+      check_member_order(load, missed, "second pair");
+
+      // A member with no lanes finishes with the ready members, and counts
+      // neither as hit nor as missed
+      next_lsplit_case();
+      warm_lines('{0, 3});
+      send_lsplit(0, line_of, 32'hff00_ffff, load, hit, missed);
+      drain(5000);
+      check(hit == 4'b1001 && missed == 4'b0010 && loads[load].split, "member with no lanes");
+      check(loads[load].wb_start[2] == loads[load].wb_start[0], "empty member with the hits");
+      check_member_order(load, missed, "member with no lanes");
+      next_lsplit_case();
+      warm_lines('{2});
+      send_lsplit(1, line_of, 32'h00ff_0000, load, hit, missed);
+      drain(5000);
+      check(!loads[load].split, "one member with lanes does not split");
+
+      // No lane at all: decided at once, no split
+      send_lsplit(2, line_of, 32'h0, load, hit, missed);
+      drain(5000);
+      check(!loads[load].split && loads[load].written == 4'b1111, "empty split-check load");
+
+      // AXI error on a missing member in precise mode. Only member 3 halts,
+      // and the record names its own narrow warp and lane.
+      next_lsplit_case();
+      warm_lines('{0, 1, 2});
+      read_poison[case_line(3)] = 1;
+      send_lsplit(1, line_of, '1, load, hit, missed);
+      forget_member(load, 3);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(3) + 4 * 24, lane: 0, warp: 1,
+                                group: 4'b1000, rec_warp: warp_id(2'd3, warps[1].slot)});
+      warps[1].faulted = 1;
+      drain(5000);
+      check(loads[load].split && loads[load].written == 4'b0111,
+            "error on a missing member: the others are written back");
+      check_member_order(load, missed, "error on a missing member");
+      read_poison.delete(case_line(3));
+
+      // Errors on two lines of two members. The record names the lowest
+      // failed lane, whichever line returns first.
+      next_lsplit_case();
+      warm_lines('{0});
+      read_poison[case_line(1)] = 1;
+      read_poison[case_line(3)] = 1;
+      send_lsplit(2, line_of, '1, load, hit, missed);
+      forget_member(load, 1);
+      forget_member(load, 3);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(1) + 4 * 8, lane: 0, warp: 2,
+                                group: 4'b1010, rec_warp: warp_id(2'd1, warps[2].slot)});
+      warps[2].faulted = 1;
+      drain(5000);
+      check(loads[load].written == 4'b0101, "errors on two members: the other two written back");
+      read_poison.delete(case_line(1));
+      read_poison.delete(case_line(3));
+
+      // A split-check load that does not split faults per member as well
+      next_lsplit_case();
+      read_poison[case_line(2)] = 1;
+      send_lsplit(3, line_of, '1, load, hit, missed);
+      forget_member(load, 2);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(2) + 4 * 16, lane: 0, warp: 3,
+                                group: 4'b0100, rec_warp: warp_id(2'd2, warps[3].slot)});
+      warps[3].faulted = 1;
+      drain(5000);
+      check(!loads[load].split && loads[load].written == 4'b1011,
+            "no split: only the failed member halts");
+      read_poison.delete(case_line(2));
+
+      // With precise mode off the whole gang halts, with the leader's record
+      next_lsplit_case();
+      warm_lines('{0});
+      read_poison[case_line(1)] = 1;
+      send_lsplit(6, line_of, 32'hffff, load, hit, missed);
+      forget_member(load, 1);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(1) + 4 * 8, lane: 8, warp: 6,
+                                group: '0, rec_warp: warp_id(2'd0, warps[6].slot)});
+      warps[6].faulted = 1;
+      drain(5000);
+      check(loads[load].split && loads[load].written == 4'b0001,
+            "precise mode off: the hit member is written back");
+      read_poison.delete(case_line(1));
+
+      // A double-bit flip in member 0's return row while it waits with
+      // member 2 for their common line. Only member 0's result is dropped,
+      // and its pass is withheld.
+      next_lsplit_case();
+      warm_lines('{0, 2, 3});
+      for (int lane = 0; lane < 32; lane++) begin
+        line_of[lane] = lane < 4 ? 0 : lane < 8 ? 1 : lane < 16 ? 2 : lane < 24 ? 1 : 3;
+      end
+      kills_before = kill_req_count[0];
+      send_lsplit(0, line_of, '1, load, hit, missed);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(dut.delivery.valid && dut.delivery.lanes[0]));
+      begin
+        int slot;
+        slot = int'(dut.delivery.islot);
+        @(posedge clk);
+        #1;
+        dut.u_return.g_lane[0].u_buffer.mem[slot][3] = ~dut.u_return.g_lane[0].u_buffer.mem[slot][3];
+        dut.u_return.g_lane[0].u_buffer.mem[slot][20] =
+            ~dut.u_return.g_lane[0].u_buffer.mem[slot][20];
+      end
+      forget_member(load, 0);
+      expected_errors.push_back(ErrSmemUncorrected);
+      while (loads[load].written != 4'b1110) @(posedge clk);
+      wait_cycles(10);
+      check(warps[0].waiting == 4'b0001, "no pass for the dropped member");
+      warps[0].waiting = 0;
+      drain(5000);
+      check(hit == 4'b1010 && missed == 4'b0101 && loads[load].split,
+            "double-bit case decision");
+      check(loads[load].wb_start[2] > loads[load].wb_start[1] + latency_min / 2,
+            "member 2 written back on its fill");
+      check(expected_errors.size() == 0, "uncorrectable return row reported");
+      check(kill_req_count[0] == kills_before + 1, "kill requested for the dropped member");
+    end
+    latency_min = 10;
+    latency_max = 120;
+
     // Reset in mid-traffic, then an access in the first cycle the input allows
     latency_min = 10;
     latency_max = 120;
@@ -1610,6 +2045,7 @@ module tb_gsc_lsu;
     expected_wb.delete();
     expected_faults.delete();
     expected_bars.delete();
+    expected_lsplits.delete();
     model_global.delete();
     model_shared.delete();
     foreach (l2_mem[addr]) model_global[addr] = l2_mem[addr];
@@ -1651,6 +2087,8 @@ module tb_gsc_lsu;
     foreach (model_global[addr]) begin
       check(l2_read(addr) == model_global[addr], $sformatf("final memory at %h", addr));
     end
+    $display("load-split decisions %0d", decisions);
+    check(decisions > 100, "decisions of the random split-check loads seen");
     $display("max reads in flight %0d (data %0d), max writes %0d", max_reads_outstanding,
              max_data_reads, max_writes_outstanding);
     $display("%0d passed, %0d failed", passed, failed);
