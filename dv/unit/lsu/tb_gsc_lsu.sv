@@ -1126,9 +1126,11 @@ module tb_gsc_lsu;
     for (int warp_index = 0; warp_index < Warps; warp_index++) begin
       if (warps[warp_index].cta == cta_t'(cta)) begin
         warps[warp_index].waiting = 0;
-        for (int rd = 0; rd < 64; rd++) begin
-          expected_wb.delete(
-              wb_key(base_slice(warps[warp_index].group), warps[warp_index].slot, reg_t'(rd)));
+        for (int slice = 0; slice < 4; slice++) begin
+          if (!warps[warp_index].group[slice]) continue;
+          for (int rd = 0; rd < 64; rd++) begin
+            expected_wb.delete(wb_key(slice, warps[warp_index].slot, reg_t'(rd)));
+          end
         end
         foreach (model_global[addr]) begin
           if (addr >= global_region(warp_index) && addr < global_region(warp_index) + RegionBytes)
@@ -2021,6 +2023,138 @@ module tb_gsc_lsu;
     end
     latency_min = 10;
     latency_max = 120;
+
+    // Kill while a split load's fills are in flight: the members that hit
+    // have finished, and the missing ones are never written back
+    latency_min = 300;
+    latency_max = 400;
+    begin
+      int     line_of[32];
+      int     load;
+      smask_t hit;
+      smask_t missed;
+      int     waited;
+      for (int lane = 0; lane < 32; lane++) line_of[lane] = lane / 8;
+      next_lsplit_case();
+      warm_lines('{0, 1});
+      send_lsplit(3, line_of, '1, load, hit, missed);
+      waited = 0;
+      while (loads[load].written != 4'b0011 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(loads[load].split && waited < 200, "hit members finished before the kill");
+      kill_cta(0);
+      wait_cycles(50);
+      check(reads.size() != 0 && cta_busy[0], "killed CTA busy while its fills are out");
+      drain(5000);
+      check(loads[load].written == 4'b0011, "missing members not written back after the kill");
+      check(cta_busy[0] == 1'b0, "killed CTA drained after its fills");
+      revive_cta(0);
+
+      // Kills around the decision. The next split-check load of the gang is
+      // decided on its own pieces alone.
+      latency_min = 10;
+      latency_max = 120;
+      for (int delay = 0; delay < 12; delay += 2) begin
+        next_lsplit_case();
+        warm_lines('{0});
+        send_lsplit(1, line_of, '1, load, hit, missed);
+        wait_cycles(delay);
+        kill_cta(0);
+        drain(5000);
+        check(cta_busy[0] == 1'b0, $sformatf("killed CTA drained, kill %0d cycles after", delay));
+        revive_cta(0);
+        next_lsplit_case();
+        warm_lines('{0, 1, 2});
+        send_lsplit(1, line_of, '1, load, hit, missed);
+        drain(5000);
+        check(loads[load].split && hit == 4'b0111, $sformatf(
+              "decision of the load after a kill %0d cycles after the last", delay));
+      end
+    end
+
+    // A piece that stalls counts as a miss at its first lookup, so the
+    // decision leaves at once with every MSHR taken and with the line's MSHR
+    // full of targets
+    latency_min = 10;
+    latency_max = 20;
+    for (int variant = 0; variant < 2; variant++) begin
+      int     line_of[32];
+      int     load;
+      smask_t hit;
+      smask_t missed;
+      longint sent;
+      next_lsplit_case();
+      warm_lines('{0});
+      r_pct = 0;
+      for (int index = 0; index < (variant == 0 ? 8 : 4); index++) begin
+        instr_tb_t instr;
+        instr = global_instr(12 + index, OpLdg, 0, 0, 32'hff);
+        for (int lane = 0; lane < 8; lane++) begin
+          instr.a[lane] = variant == 0 ? FreshBase + 32'h2_0000 + (index * 8 + lane) * 128 + 4 * lane :
+              case_line(1) + 4 * lane;
+        end
+        send(12 + index, instr);
+      end
+      begin
+        int targets;
+        int waited;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+          targets = 0;
+          for (int mshr = 0; mshr < 64; mshr++) targets += int'(dut.u_l1.mshr_targets[mshr]);
+        end while (!(variant == 0 ? dut.u_l1.mshr_valid == '1 : targets == 4) && waited < 200);
+        check(waited < 200, "MSHRs taken before the split-check load");
+      end
+      for (int lane = 0; lane < 32; lane++) line_of[lane] = lane / 8;
+      send_lsplit(7, line_of, 32'hffff, load, hit, missed);
+      sent = cycle;
+      while (loads[load].decided < 0 && cycle < sent + 40) @(posedge clk);
+      check(loads[load].decided >= 0 && loads[load].decided - sent <= 12, $sformatf(
+            "decision %0d cycles after a load whose piece stalls", loads[load].decided - sent));
+      wait_cycles(10);
+      check(loads[load].split && loads[load].written == 4'b0100,
+            "hit member written back while the stalled member waits");
+      r_pct = 100;
+      drain(5000);
+      r_pct = 80;
+    end
+
+    // Throughput of split-check L1 hits from the eight gangs of two, each
+    // member on a line of its own
+    latency_min  = 10;
+    latency_max  = 20;
+    wb_ready_pct = 100;
+    for (int count = 0; count < 200; count++) begin
+      instr_tb_t instr;
+      int warp_index;
+      warp_index = 4 + count % 8;
+      instr = global_instr(warp_index, OpLdg, 0, 0, 32'hffff);
+      for (int lane = 0; lane < 16; lane++) begin
+        instr.a[lane] = global_region(warp_index) + (lane < 8 ? 3840 : 3968) + 4 * lane;
+      end
+      if (count < 8) begin
+        send(warp_index, instr);
+      end else begin
+        instr.lsplit = 1;
+        stream_warps.push_back(warp_index);
+        stream_instrs.push_back(instr);
+      end
+    end
+    drain(5000);
+    begin
+      real rate;
+      stream(rate);
+      drain(5000);
+      $display("input throughput, split-check L1 hits: %0.3f groups per cycle", rate);
+      check(rate > 0.5, $sformatf("split-check hit throughput %0.3f", rate));
+    end
+    wb_ready_pct = 80;
+    latency_min  = 10;
+    latency_max  = 120;
 
     // Reset in mid-traffic, then an access in the first cycle the input allows
     latency_min = 10;
