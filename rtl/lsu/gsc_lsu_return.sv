@@ -282,14 +282,12 @@ module gsc_lsu_return
   gmask_t read_double;
   logic   finish_single;
   logic   finish_double;
-  lane_t  error_lane;
   smask_t drop_members;
 
   assign read_single = lane_single & finish_lanes;
   assign read_double = lane_double & finish_lanes;
   assign finish_double = finish_state == FinishWriteback && read_double != '0;
   assign finish_single = finish_state == FinishWriteback && read_single != '0 && !finish_double;
-  assign error_lane = first_lane(finish_double ? read_double : read_single);
 
   // An uncorrectable lane drops the result of its own member only when the
   // load is split-check, and of the whole group otherwise
@@ -490,10 +488,38 @@ module gsc_lsu_return
   end
 
   // Error record and kill request
-  logic record_take;
+  // The check result is registered before the record picks its lane, so the
+  // lane RAM read, the decoders and the lane pick fall in two cycles. The
+  // record and the kill request leave a cycle after the writeback. The slot
+  // may be freed meanwhile, but is not written again before that cycle ends.
+  logic                          check_valid;
+  islot_t                        check_slot;
+  gmask_t                        check_single;
+  gmask_t                        check_double;
+  logic   [GroupLanes-1:0][ 6:0] check_syndrome;
+  logic                          check_uncorrected;
+  lane_t                         error_lane;
 
-  assign record_take = finish_state == FinishWriteback && finish_free &&
-      !killed_i[slot_cta[finish_slot]] && (finish_double || finish_single);
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= finish_state == FinishWriteback && finish_free &&
+          !killed_i[slot_cta[finish_slot]] && (finish_double || finish_single);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_state == FinishWriteback) begin
+      check_slot     <= finish_slot;
+      check_single   <= read_single;
+      check_double   <= read_double;
+      check_syndrome <= lane_syndrome;
+    end
+  end
+
+  assign check_uncorrected = check_double != '0;
+  assign error_lane = first_lane(check_uncorrected ? check_double : check_single);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -501,18 +527,18 @@ module gsc_lsu_return
       kill_req_o <= '0;
     end else begin
       kill_req_o <= '0;
-      if (record_take) begin
+      if (check_valid) begin
         record_q.valid <= 1'b1;
-        record_q.irq <= finish_double;
+        record_q.irq <= check_uncorrected;
         record_q.rec <= '0;
-        record_q.rec.cls <= finish_double ? ErrSmemUncorrected : ErrSmemCorrected;
-        record_q.rec.warp <= warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
-        record_q.rec.cta <= slot_cta[finish_slot];
-        record_q.rec.lane <= group_lane(slot_group[finish_slot], error_lane);
-        record_q.rec.syndrome <= lane_syndrome[error_lane];
-        record_q.rec.pc <= slot_pc[finish_slot];
-        record_q.rec.addr <= addr_t'(finish_slot);
-        if (finish_double) kill_req_o[slot_cta[finish_slot]] <= 1'b1;
+        record_q.rec.cls <= check_uncorrected ? ErrSmemUncorrected : ErrSmemCorrected;
+        record_q.rec.warp <= warp_id(group_base(slot_group[check_slot]), slot_warp[check_slot]);
+        record_q.rec.cta <= slot_cta[check_slot];
+        record_q.rec.lane <= group_lane(slot_group[check_slot], error_lane);
+        record_q.rec.syndrome <= check_syndrome[error_lane];
+        record_q.rec.pc <= slot_pc[check_slot];
+        record_q.rec.addr <= addr_t'(check_slot);
+        if (check_uncorrected) kill_req_o[slot_cta[check_slot]] <= 1'b1;
       end else if (err_ready_i) begin
         record_q.valid <= 1'b0;
       end
@@ -523,7 +549,8 @@ module gsc_lsu_return
 
   // Outputs
   // A load waits while the record of the one before is still held, so a
-  // finishing load always has room for its own record
+  // finishing load always has room for its own record. A check in flight
+  // always leaves the finish stage idle for a cycle, so it needs no term here.
   assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
       !record_q.valid;
   assign wb_drop_o = (finish_members & ~drop_members) == '0;
