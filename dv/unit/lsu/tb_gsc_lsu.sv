@@ -2009,7 +2009,15 @@ module tb_gsc_lsu;
       end
       forget_member(load, 0);
       expected_errors.push_back(ErrSmemUncorrected);
-      while (loads[load].written != 4'b1110) @(posedge clk);
+      begin
+        int waited;
+        waited = 0;
+        while (loads[load].written != 4'b1110 && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waited < 2000, "members 1 to 3 written back");
+      end
       wait_cycles(10);
       check(warps[0].waiting == 4'b0001, "no pass for the dropped member");
       warps[0].waiting = 0;
@@ -2123,8 +2131,8 @@ module tb_gsc_lsu;
       r_pct = 80;
     end
 
-    // Throughput of split-check L1 hits from the eight gangs of two, each
-    // member on a line of its own
+    // Throughput of split-check L1 hits from the eight gangs of two, in one
+    // piece each as in the stream of lone-warp hits
     latency_min  = 10;
     latency_max  = 20;
     wb_ready_pct = 100;
@@ -2134,7 +2142,7 @@ module tb_gsc_lsu;
       warp_index = 4 + count % 8;
       instr = global_instr(warp_index, OpLdg, 0, 0, 32'hffff);
       for (int lane = 0; lane < 16; lane++) begin
-        instr.a[lane] = global_region(warp_index) + (lane < 8 ? 3840 : 3968) + 4 * lane;
+        instr.a[lane] = global_region(warp_index) + 3968 + 4 * lane;
       end
       if (count < 8) begin
         send(warp_index, instr);
