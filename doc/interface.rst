@@ -178,6 +178,21 @@ marks the whole line as failed. SLVERR and DECERR are handled alike:
 * a fill fails every warp that waits for the line, each halting at the first
   instruction it could not fetch (class AXI_FILL).
 
+The record of a failed load or store names the lowest lane of the access
+that lies in a failed line, with that lane's address, whatever the order in
+which the lines return.
+
+A split-check load is a global load of a joined gang, with lanes in at least
+two members, in a CTA with CTRL.loadsplit_en set. In precise mode it fails
+per member. Only the members with a lane in a failed line halt at the load,
+and every other member's destination is written and that member goes on.
+Its AXI_READ record then names the narrow warp of the lowest failed lane in
+warp and that lane (0 to 7) in lane. For example, if a gang of four in slot 5
+has members 1 and 3 in failed lines, the narrow warps {1, 5} and {3, 5} halt,
+and when the failed line of member 1 holds its lane 0, the record names warp
+{1, 5} and lane 0. With precise mode off, a split-check load fails like any
+other load, and the whole issuing group halts.
+
 In precise mode (CTRL.precise, set at reset) a warp issues nothing after a
 global load or store until the access has completed without error, so the
 registers of a halted warp hold exactly the effects of the instructions

@@ -109,6 +109,16 @@ Design weaknesses
 * The load return completes one instruction per two cycles (read the lane
   RAMs, then write back), so a stream of L1-hit loads reaches about 0.53
   groups per cycle (LSU testbench).
+* A split-check load takes one such finish for each set of members that
+  become ready together. When all members hit, that is one finish, and a
+  stream of split-check L1 hits from gangs of two reaches 0.587 groups per
+  cycle (LSU testbench). A gang of four whose members' fills return at
+  different times takes four finishes (eight cycles), and no other load
+  finishes meanwhile.
+* An uncorrectable lane in the return row of a split-check load drops only
+  its own member's result, while for any other ganged load it drops the
+  whole group's result. The CTA is killed in both cases, so only the
+  registers of the killed CTA differ.
 * The load return buffers report their SECDED errors with the shared-memory
   classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
   their own.

@@ -378,9 +378,11 @@ accesses are coalesced into 128-byte line pieces, one piece per cycle into
 the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
 per cycle, with a broadcast for equal addresses, and conflicting lanes replay
 in later cycles. Shuffle uses the shared-memory crossbar without an array
-access. Load data of each member warp is collected and written to the
-destination register once, after all its pieces returned without error, so a
-faulting load leaves its registers untouched.
+access. Global load data is collected in the load return and written to the
+destination register only after the pieces that hold it have returned
+without error, so a faulting load leaves its registers untouched. An
+ordinary load writes its whole group in one writeback. A split-check load
+(below) is written back member by member.
 
 Every global load or store holds one of 32 instruction slots until its last
 piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
@@ -393,10 +395,11 @@ stays pending, and the LSU records it with the interrupt and raises a kill
 request for the CTA, as an uncorrectable shared-memory word does. Both use the
 shared-memory error classes, and the record's address then holds the slot.
 The slot is released without waiting for the check. The writeback register
-throws a dropped result away, and the record and the kill request leave a
-cycle later from registers. For the same reason the memory pass of a load in
-precise mode leaves a cycle after its writeback, so that it can be withheld
-from a dropped result.
+throws a dropped result away. The check results of all lanes are registered
+before the record picks its lane, so the record and the kill request leave
+two cycles after the writeback. The memory pass of a load in precise mode
+leaves a cycle after its writeback, so that it can be withheld from a
+dropped result.
 
 The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
 write-through with no write allocate, and tags and data carry parity. The
@@ -481,6 +484,9 @@ W beats per cycle              0.801            1.000
 Shuffles show the input cap of two groups in three cycles. Loads are bound
 by the load return, which takes two cycles per instruction, and stores by
 the four W beats of each line write, so the smaller buffer costs them little.
+Split-check L1-hit loads of the eight gangs of two, with both members in one
+piece, reach 0.587 groups per cycle, because every member hits and the load
+finishes once.
 
 When a CTA is killed, the LSU drops its work as soon as the kill has taken
 effect (the cycle after kill_i). Its groups are dropped at dispatch, shared
@@ -490,7 +496,47 @@ of the write table or on its request port, and results are dropped at the
 writeback register. A store whose AWVALID is already up completes its
 beats, because AXI allows no withdrawal, and fills already in MSHRs complete
 on AXI and are answered. cta_busy_o stays high for the CTA until none of its
-requests, slots, held writes, AXI transactions or writebacks remain.
+requests, slots, held writes, AXI transactions, writebacks or load-split
+decisions remain.
+
+Split-check loads
+~~~~~~~~~~~~~~~~~
+
+Decode marks a global load of a joined gang as split-check when the CTA has
+loadsplit_en set and at least two members have lanes in it. For every such
+load that passes address check, the LSU tells the divergence unit whether
+the load splits the gang (lsplit_o: slot, group, CTA and split). The L1
+reports the first lookup of each load piece, in piece order, as a hit or a
+miss. A piece that stalls for want of an MSHR or of a target counts as a
+miss, and its later lookups are not reported, so the decision never waits
+for a fill. The load return keeps a running set of the members that missed,
+and sends the decision two cycles after the lookup of the load's last
+piece. A member with lanes hit if every piece holding one of its lanes hit,
+and the load splits when at least one such member hit and at least one
+missed. A load with no lane at all is decided when its slot is allocated,
+and does not split. There is no decision for a load that faults at address
+check, or for one whose CTA has been killed by the time of its last lookup.
+
+A split-check load finishes member by member, whether it split or not. Each
+slot keeps, per member, the number of pieces that were looked up but have
+not returned, and a flag that one of them failed. Once the decision has
+left, every member whose count is zero and whose flag is clear is written
+back (its own slice and lanes) and, in precise mode, passed. Members that
+become ready together finish together, so a load whose members all hit
+takes one finish like any other load. When the whole load is in, only
+members with a failed piece are left. In precise mode they halt alone, and
+the record names the narrow warp of the lowest failed lane. With precise
+mode off, the whole issuing group halts, as for any load. A double-bit error
+in a return row drops only its own member's result and withholds that
+member's pass.
+
+For example, take a gang of four whose members 0 and 2 read warm lines and
+whose members 1 and 3 read cold ones. The four pieces are looked up in four
+cycles, and the decision (split) leaves two cycles after the last lookup.
+Members 0 and 2 are written back together a few cycles later and run ahead,
+while members 1 and 3 are each written back when their own fill returns. If
+one piece held lanes of members 0 and 1, its miss would make both members
+miss, and both would finish on that fill.
 
 Errors and recovery
 -------------------
