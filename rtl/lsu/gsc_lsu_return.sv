@@ -327,11 +327,13 @@ module gsc_lsu_return
     load_pass_now = 1'b0;
     unique case (finish_state)
       FinishIdle: begin
-        if (done_any && ((done_killed && done_whole) ||
-                         (!done_killed && slot_store[done_slot] && !slot_error[done_slot]))) begin
+        if (done_any && done_killed) begin
+          finish_free = done_whole;
+          release_now = done_whole;
+        end else if (done_any && slot_store[done_slot] && !slot_error[done_slot]) begin
           finish_free = 1'b1;
           release_now = 1'b1;
-          pass_now = !done_killed && slot_precise[done_slot];
+          pass_now = slot_precise[done_slot];
         end
       end
       FinishWriteback: begin
@@ -412,18 +414,49 @@ module gsc_lsu_return
     end
   end
 
+  // Failed pieces
+  // The record of a failed access names its lowest lane in a failed line, so
+  // that it does not depend on the order in which the lines return. A failed
+  // piece is registered first, and each slot then compares its lane with its
+  // own, which keeps the lane pick and the slot read off one path. The fault
+  // reads the record three cycles after the piece at the earliest.
+  typedef struct packed {
+    islot_t     islot;
+    lane_t      lane;
+    addr_t      addr;
+    logic [1:0] resp;
+  } failure_t;
+
+  logic     load_failed;
+  logic     store_failed;
+  failure_t load_failure;
+  failure_t store_failure;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_failed  <= 1'b0;
+      store_failed <= 1'b0;
+    end else begin
+      load_failed  <= delivery_error;
+      store_failed <= store_done_i.valid && axi_error(store_done_i.resp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_failure.islot  <= delivery_i.islot;
+    load_failure.lane   <= delivery_lane;
+    load_failure.addr   <= {delivery_i.line, delivery_i.offsets[delivery_lane], 2'b00};
+    load_failure.resp   <= delivery_i.resp;
+    store_failure.islot <= store_done_i.islot;
+    store_failure.lane  <= store_done_i.lane;
+    store_failure.addr  <= store_done_i.addr;
+    store_failure.resp  <= store_done_i.resp;
+  end
+
   // Slot bookkeeping
-  // The record of a failed load names its lowest lane in a failed line, so
-  // that it does not depend on the order in which the lines return.
   islot_t free_slot;
-  logic   delivery_first;
-  logic   store_first;
 
   assign free_slot = finish_state == FinishIdle ? done_slot : finish_slot;
-  assign delivery_first = delivery_error &&
-      (!slot_error[delivery_i.islot] || delivery_lane < slot_error_lane[delivery_i.islot]);
-  assign store_first = store_done_i.valid && axi_error(store_done_i.resp) &&
-      (!slot_error[store_done_i.islot] || store_done_i.lane < slot_error_lane[store_done_i.islot]);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,7 +478,9 @@ module gsc_lsu_return
         slot_error[delivery_i.islot]  <= 1'b1;
         slot_failed[delivery_i.islot] <= slot_failed[delivery_i.islot] | delivery_members;
       end
-      if (store_first) slot_error[store_done_i.islot] <= 1'b1;
+      if (store_done_i.valid && axi_error(store_done_i.resp)) begin
+        slot_error[store_done_i.islot] <= 1'b1;
+      end
       if (finish_state == FinishWriteback && finish_free) begin
         slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
       end
@@ -473,17 +508,20 @@ module gsc_lsu_return
       slot_pc[alloc_islot_o] <= instr_i.pc;
       slot_mask[alloc_islot_o] <= instr_i.mask;
     end
-    if (delivery_first) begin
-      slot_error_addr[delivery_i.islot] <= {
-        delivery_i.line, delivery_i.offsets[delivery_lane], 2'b00
-      };
-      slot_error_lane[delivery_i.islot] <= delivery_lane;
-      slot_error_resp[delivery_i.islot] <= delivery_i.resp;
-    end
-    if (store_first) begin
-      slot_error_addr[store_done_i.islot] <= store_done_i.addr;
-      slot_error_lane[store_done_i.islot] <= store_done_i.lane;
-      slot_error_resp[store_done_i.islot] <= store_done_i.resp;
+    for (int index = 0; index < InstrSlots; index++) begin
+      if (alloc_i && alloc_islot_o == islot_t'(index)) begin
+        slot_error_lane[index] <= '1;
+      end else if (load_failed && load_failure.islot == islot_t'(index) &&
+                   load_failure.lane <= slot_error_lane[index]) begin
+        slot_error_addr[index] <= load_failure.addr;
+        slot_error_lane[index] <= load_failure.lane;
+        slot_error_resp[index] <= load_failure.resp;
+      end else if (store_failed && store_failure.islot == islot_t'(index) &&
+                   store_failure.lane <= slot_error_lane[index]) begin
+        slot_error_addr[index] <= store_failure.addr;
+        slot_error_lane[index] <= store_failure.lane;
+        slot_error_resp[index] <= store_failure.resp;
+      end
     end
   end
 
@@ -639,6 +677,10 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       finish_state != FinishIdle |-> finish_members != '0)
   else $error("gsc_lsu_return: finish with no member");
+  assert property (@(posedge clk) disable iff (!rst_ni) fault_valid_o |->
+      !(load_failed && load_failure.islot == finish_slot) &&
+      !(store_failed && store_failure.islot == finish_slot))
+  else $error("gsc_lsu_return: fault raised before its record was written");
   assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("gsc_lsu_return: allocation with no free slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
