@@ -458,8 +458,8 @@ module tb_gsc_lsu;
   load_track_t loads[int];
   int          load_count = 0;
 
-  // Decisions owed, in LSU order; expected split 0 or 1, or -1 when the
-  // testbench does not model the L1 contents
+  // Decisions owed, in LSU order. The expected split is 0 or 1, or -1 where
+  // the testbench does not model the L1 contents.
   typedef struct {
     int warp;
     int load;
@@ -1923,6 +1923,15 @@ module tb_gsc_lsu;
       send_lsplit(2, line_of, 32'h0, load, hit, missed);
       drain(5000);
       check(!loads[load].split && loads[load].written == 4'b1111, "empty split-check load");
+
+      // A load that faults at address check gets no decision
+      begin
+        instr_tb_t instr;
+        instr = gang_load(3, line_of, '1);
+        instr.a[13] = instr.a[13] + 2;
+        send(3, instr);
+        drain(2000);
+      end
 
       // AXI error on a missing member in precise mode. Only member 3 halts,
       // and the record names its own narrow warp and lane.
