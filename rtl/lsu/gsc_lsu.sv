@@ -3,7 +3,9 @@
 // Groups from the ordered path are checked and dispatched in order: global
 // accesses through the coalescer into the L1 and the AXI master, shared
 // accesses into the banked shared memory, shuffles through their own network.
-// Results of all three meet in one writeback register toward the slices.
+// Results of all three meet in one writeback register toward the slices. The
+// load return also tells the divergence unit whether a split-check load hit
+// for some members and missed for others.
 module gsc_lsu
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
