@@ -196,28 +196,36 @@ module gsc_lsu_return
   //
   // The next slot to finish is picked a cycle ahead and registered, so the
   // priority encoder over the 32 slots never drives the memory pass or the
-  // slot release directly. The pick leaves out the slot in the finish stage
-  // and the one that this cycle's pick hands over.
+  // slot release directly. Whether the picked slot is whole and whether its
+  // CTA is dead are registered with it. A kill in between is seen by the
+  // writeback and fault states. The pick leaves out the slot in the finish
+  // stage and the one that this cycle's pick hands over.
   smask_slots_t                  whole_slots;
+  smask_slots_t                  dead_slots;
   smask_t       [InstrSlots-1:0] ready_members;
   smask_slots_t                  done_slots;
   smask_slots_t                  pick_slots;
+  smask_slots_t                  pick_first;
   logic                          done_any;
   islot_t                        done_slot;
+  logic                          done_whole;
+  logic                          done_killed;
   islot_t                        pick_slot;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
       whole_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
           !slot_owed[index];
+      dead_slots[index] = killed_i[slot_cta[index]];
       ready_members[index] = slot_group[index] & ~slot_finished[index] & ~slot_failed[index] &
           member_clear[index];
       done_slots[index] = (whole_slots[index] || (slot_valid[index] && slot_lsplit[index] &&
-          !slot_owed[index] && !killed_i[slot_cta[index]] && ready_members[index] != '0)) &&
+          !slot_owed[index] && !dead_slots[index] && ready_members[index] != '0)) &&
           !(finish_state != FinishIdle && finish_slot == islot_t'(index));
     end
     pick_slots = done_slots;
     if (finish_state == FinishIdle && done_any) pick_slots[done_slot] = 1'b0;
+    pick_first = pick_slots & (~pick_slots + 1'b1);
     pick_slot = '0;
     for (int index = InstrSlots - 1; index >= 0; index--) begin
       if (pick_slots[index]) pick_slot = islot_t'(index);
@@ -226,11 +234,15 @@ module gsc_lsu_return
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_any  <= 1'b0;
-      done_slot <= '0;
+      done_any    <= 1'b0;
+      done_slot   <= '0;
+      done_whole  <= 1'b0;
+      done_killed <= 1'b0;
     end else begin
-      done_any  <= pick_slots != '0;
-      done_slot <= pick_slot;
+      done_any    <= pick_slots != '0;
+      done_slot   <= pick_slot;
+      done_whole  <= (pick_first & whole_slots) != '0;
+      done_killed <= (pick_first & dead_slots) != '0;
     end
   end
 
@@ -309,14 +321,14 @@ module gsc_lsu_return
   slot_t    load_pass_slot;
   smask_t   load_pass_drop;
   err_evt_t record_q;
-  logic     done_killed;
-  logic     done_whole;
   smask_t   done_members;
   smask_t   done_rest;
+  logic     wb_taken;
+  logic     wb_done;
 
   // A killed slot is released only once all its pieces have returned
-  assign done_killed = killed_i[slot_cta[done_slot]];
-  assign done_whole = slot_issued[done_slot] && slot_pending[done_slot] == '0;
+  assign wb_taken = wb_valid_o && wb_ready_i;
+  assign wb_done = finish_state == FinishWriteback && (killed_i[slot_cta[finish_slot]] || wb_taken);
   assign done_members = slot_lsplit[done_slot] ? ready_members[done_slot] : slot_group[done_slot];
   assign done_rest = slot_group[done_slot] & ~slot_finished[done_slot] & ~done_members;
 
@@ -337,13 +349,9 @@ module gsc_lsu_return
         end
       end
       FinishWriteback: begin
-        if (killed_i[slot_cta[finish_slot]]) begin
-          finish_free = 1'b1;
-        end else begin
-          finish_free = wb_valid_o && wb_ready_i;
-          load_pass_now = finish_free && slot_precise[finish_slot];
-        end
-        release_now = finish_free && finish_last;
+        finish_free = wb_done;
+        load_pass_now = wb_taken && slot_precise[finish_slot];
+        release_now = wb_done && finish_last;
       end
       default: begin
         finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
@@ -481,9 +489,7 @@ module gsc_lsu_return
       if (store_done_i.valid && axi_error(store_done_i.resp)) begin
         slot_error[store_done_i.islot] <= 1'b1;
       end
-      if (finish_state == FinishWriteback && finish_free) begin
-        slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
-      end
+      if (wb_done) slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
       if (release_now) slot_valid[free_slot] <= 1'b0;
       if (alloc_i) begin
         slot_valid[alloc_islot_o]    <= 1'b1;
@@ -542,8 +548,7 @@ module gsc_lsu_return
     if (!rst_ni) begin
       check_valid <= 1'b0;
     end else begin
-      check_valid <= finish_state == FinishWriteback && finish_free &&
-          !killed_i[slot_cta[finish_slot]] && (finish_double || finish_single);
+      check_valid <= wb_taken && (finish_double || finish_single);
     end
   end
 
@@ -650,6 +655,10 @@ module gsc_lsu_return
       finish_state == FinishIdle && done_any && !done_killed |-> whole_slots[done_slot] ||
       ready_members[done_slot] != '0)
   else $error("gsc_lsu_return: picked slot has nothing to finish");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_state == FinishIdle && done_any |-> (!done_whole || whole_slots[done_slot]) &&
+      (!done_killed || killed_i[slot_cta[done_slot]]))
+  else $error("gsc_lsu_return: registered state of the picked slot is stale");
   assert property (@(posedge clk) disable iff (!rst_ni)
       lookup_i.valid |-> slot_valid[lookup_i.islot] && !slot_store[lookup_i.islot])
   else $error("gsc_lsu_return: lookup for a slot that holds no load");
