@@ -91,12 +91,10 @@ Design weaknesses
   make synth, which times the operand flops' fan-out without buffers. The
   layout estimate meets every register path of the exec.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 26 ps to spare, but its path report shows -959 ps.
-  The worst paths start at the load return's read slot (done_slot) and end
-  in its finish stage (slot_finished, the registered SECDED check, the
-  memory pass). The read slot's unbuffered fan-out into the 32 lane RAMs of
-  flops costs about 1.2 ns of each before repair. The error record's lane
-  pick is registered and no longer on these paths.
+  the layout estimate with 24 ps to spare, but its path report shows -345 ps.
+  The worst paths run from the L1's decision stage into the MSHR it
+  allocates (mshr_has_way, mshr_line). The load return's worst path, from its
+  picked slot into the memory pass, is at -294 ps.
 * A table event of the divergence unit takes four cycles before fetch can use
   the warp again, three more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves.
