@@ -1966,6 +1966,38 @@ module tb_gsc_lsu;
       read_poison.delete(case_line(1));
       read_poison.delete(case_line(3));
 
+      // The same with line 3 failing first: a lone load of that line is
+      // already in flight, and member 3's piece merges into its MSHR
+      next_lsplit_case();
+      warm_lines('{0});
+      read_poison[case_line(1)] = 1;
+      read_poison[case_line(3)] = 1;
+      send(41, global_instr(41, OpLdg, case_line(3), 0, 32'hff));
+      forget_member(last_load, 0);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(3), lane: 0, warp: 41,
+                                group: '0, rec_warp: -1});
+      warps[41].faulted = 1;
+      wait_cycles(40);
+      send_lsplit(2, line_of, '1, load, hit, missed);
+      forget_member(load, 1);
+      forget_member(load, 3);
+      expected_faults.push_back('{cls: ErrAxiRead, addr: case_line(1) + 4 * 8, lane: 0, warp: 2,
+                                group: 4'b1010, rec_warp: warp_id(2'd1, warps[2].slot)});
+      warps[2].faulted = 1;
+      begin
+        int waited;
+        waited = 0;
+        while (warps[41].faulted && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waited < 2000 && warps[2].faulted, "line 3 failed before line 1 returned");
+      end
+      drain(5000);
+      check(loads[load].written == 4'b0101, "errors in the other order: two members written back");
+      read_poison.delete(case_line(1));
+      read_poison.delete(case_line(3));
+
       // A split-check load that does not split faults per member as well
       next_lsplit_case();
       read_poison[case_line(2)] = 1;
