@@ -106,9 +106,10 @@ Design weaknesses
   make synth, which times the operand flops' fan-out without buffers. The
   layout estimate meets every register path of the exec.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 77 ps to spare, but its path report shows -915 ps.
-  The worst paths are in the load return: the lane RAM read, SECDED decode
-  and first failing lane into the error record.
+  the layout estimate with 24 ps to spare, but its path report shows -345 ps.
+  The worst paths run from the L1's decision stage into the MSHR it
+  allocates (mshr_has_way, mshr_line). The load return's worst path, from its
+  picked slot into the memory pass, is at -294 ps.
 * A table event of the divergence unit takes four cycles before fetch can use
   the warp again, three more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves.
@@ -124,6 +125,16 @@ Design weaknesses
 * The load return completes one instruction per two cycles (read the lane
   RAMs, then write back), so a stream of L1-hit loads reaches about 0.53
   groups per cycle (LSU testbench).
+* A split-check load takes one such finish for each set of members that
+  become ready together. When all members hit, that is one finish, and a
+  stream of split-check L1 hits from gangs of two reaches 0.587 groups per
+  cycle (LSU testbench). A gang of four whose members' fills return at
+  different times takes four finishes (eight cycles), and no other load
+  finishes meanwhile.
+* An uncorrectable lane in the return row of a split-check load drops only
+  its own member's result, while for any other ganged load it drops the
+  whole group's result. The CTA is killed in both cases, so only the
+  registers of the killed CTA differ.
 * The load return buffers report their SECDED errors with the shared-memory
   classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
   their own.
