@@ -19,7 +19,7 @@ module gsc_decode #(
     output gsc_pkg::fetch_adv_t adv_o,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the warp and its CTA matter here
+    // Only the warp, its CTA and the load-split policy matter here
     input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input gsc_pkg::kill_t      kill_i,
@@ -81,6 +81,7 @@ module gsc_decode #(
     pc_t   pc;
     pc_t   next_pc;
     logic  ctrl;
+    logic  park;
   } pair_write_t;
 
   // Per-warp state
@@ -102,6 +103,9 @@ module gsc_decode #(
   warp_vec_t advpend_q;
   pc_t adv_pc_q[MaxWarps];
   logic adv_ctrl_q[MaxWarps];
+  logic adv_park_q[MaxWarps];
+  warp_vec_t lsplit_en_q;
+  warp_vec_t leader_q;
   warp_vec_t mem_wr_q;
   reg_t mem_rd_q[MaxWarps];
 
@@ -123,6 +127,9 @@ module gsc_decode #(
   warp_vec_t advpend_d;
   pc_t adv_pc_d[MaxWarps];
   logic adv_ctrl_d[MaxWarps];
+  logic adv_park_d[MaxWarps];
+  warp_vec_t lsplit_en_d;
+  warp_vec_t leader_d;
   warp_vec_t mem_wr_d;
   reg_t mem_rd_d[MaxWarps];
 
@@ -158,12 +165,28 @@ module gsc_decode #(
     return op == OpBra || op == OpBar || op == OpExit;
   endfunction
 
+  // A load-split member parks for the re-join in front of anything that can
+  // fault or pass data between members, so it runs INT, FMA and SFU work only
+  function automatic logic is_rejoin(pipe_e pipe, logic invalid);
+    return is_ordered(pipe) || invalid;
+  endfunction
+
+  // A load is checked for a split only when two members or more have lanes in it
+  function automatic logic shared_load(gmask_t mask);
+    int unsigned members;
+    members = 0;
+    for (int m = 0; m < MaxSlices; m++) members += int'(mask[Lanes*m+:Lanes] != '0);
+    return members >= 2;
+  endfunction
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_pair
     dec_t dec0;
     dec_t dec1;
     pc_t  pc1;
     logic stop0;
     logic stop1;
+    logic check0;
+    logic check1;
 
     gsc_decode_instr u_dec0 (
         .instr_i(packet[lane].instr[0]),
@@ -179,16 +202,27 @@ module gsc_decode #(
     assign stop0 = packet[lane].stop_valid && packet[lane].pc == packet[lane].stop_pc;
     assign stop1 = packet[lane].stop_valid && pc1 == packet[lane].stop_pc;
 
+    // A ganged global load is checked for a load split, so the pair ends after it
+    assign check0 = packet[lane].width != GangOne && lsplit_en_q[packet[lane].warp] &&
+        shared_load(packet[lane].mask) && dec0.op == OpLdg;
+    assign check1 = packet[lane].width != GangOne && lsplit_en_q[packet[lane].warp] &&
+        shared_load(packet[lane].mask) && dec1.op == OpLdg;
+
     always_comb begin
       pair_write[lane] = '0;
       pair_write[lane].valid = packet[lane].valid && live_q[packet[lane].warp] &&
-          !halted_q[packet[lane].warp];
+          (!halted_q[packet[lane].warp] || packet[lane].width != GangOne);
       pair_write[lane].warp = packet[lane].warp;
       pair_write[lane].dec0 = dec0;
       pair_write[lane].dec1 = dec1;
+      pair_write[lane].dec0.lsplit = check0;
+      pair_write[lane].dec1.lsplit = check1;
       pair_write[lane].pc = packet[lane].pc;
 
-      if (packet[lane].fault) begin
+      if (packet[lane].lsplit && (packet[lane].fault || is_rejoin(dec0.pipe, dec0.invalid))) begin
+        pair_write[lane].next_pc = packet[lane].pc;
+        pair_write[lane].park = 1'b1;
+      end else if (packet[lane].fault) begin
         // The faulted entry waits at the head for its record, and fetch waits too
         pair_write[lane].write0 = 1'b1;
         pair_write[lane].fault = 1'b1;
@@ -199,12 +233,16 @@ module gsc_decode #(
       end else begin
         pair_write[lane].write0  = 1'b1;
         pair_write[lane].next_pc = pc1;
-        if (is_ctrl(dec0.op) || dec0.invalid) begin
+        if (is_ctrl(dec0.op) || dec0.invalid || check0) begin
           pair_write[lane].ctrl = 1'b1;
         end else if (packet[lane].count == 2'd2 && !stop1) begin
-          pair_write[lane].write1 = 1'b1;
-          pair_write[lane].next_pc = pc1 + InstrBytes;
-          pair_write[lane].ctrl = is_ctrl(dec1.op) || dec1.invalid;
+          if (packet[lane].lsplit && is_rejoin(dec1.pipe, dec1.invalid)) begin
+            pair_write[lane].park = 1'b1;
+          end else begin
+            pair_write[lane].write1 = 1'b1;
+            pair_write[lane].next_pc = pc1 + InstrBytes;
+            pair_write[lane].ctrl = is_ctrl(dec1.op) || dec1.invalid || check1;
+          end
         end
       end
     end
@@ -238,6 +276,10 @@ module gsc_decode #(
 
   dec_t effective[MaxWarps];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A halted member of a joined gang counts as free, like one whose threads
+  // have exited, and its slice issues the gang's instructions with no lanes
+  warp_vec_t gang_free;
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
@@ -288,8 +330,9 @@ module gsc_decode #(
 
       // One ordered instruction per warp in the collectors, because another
       // split of the warp may reach a branch or memory access meanwhile
-      hazard_free[w] = warp_used[w] && live_q[w] && !halted_q[w] && !memwait_q[w] && !raw && !war &&
+      gang_free[w] = warp_used[w] && live_q[w] && !memwait_q[w] && !raw && !war &&
           !(ordwait_q[w] && is_ordered(effective[w].pipe)) && !killing[w];
+      hazard_free[w] = gang_free[w] && !halted_q[w];
     end
   end
 
@@ -320,12 +363,12 @@ module gsc_decode #(
 
     for (int t = 0; t < MaxSlots; t++) begin
       four_next[t] = (Slices >= 4) && head_valid[t] && !head_fault[t] &&
-          width_q[t] == GangFour && hazard_free[t] && hazard_free[MaxSlots+t] &&
-          hazard_free[2*MaxSlots+t] && hazard_free[3*MaxSlots+t];
+          width_q[t] == GangFour && gang_free[t] && gang_free[MaxSlots+t] &&
+          gang_free[2*MaxSlots+t] && gang_free[3*MaxSlots+t];
       for (int p = 0; p < 2; p++) begin
         pair_next[p][t] = (Slices >= 2 * p + 2) && head_valid[2*p*MaxSlots+t] &&
             !head_fault[2*p*MaxSlots+t] && width_q[2*p*MaxSlots+t] == GangTwo &&
-            hazard_free[2*p*MaxSlots+t] && hazard_free[(2*p+1)*MaxSlots+t];
+            gang_free[2*p*MaxSlots+t] && gang_free[(2*p+1)*MaxSlots+t];
       end
     end
   end
@@ -344,16 +387,18 @@ module gsc_decode #(
     end
   end
 
-  // The registered copy predates a kill, so warps of the CTA being killed
-  // are masked here as well. Members of a gang share the leader's CTA.
+  // The registered copy predates a kill or a halt that dropped the entries,
+  // so warps of the CTA being killed and empty buffers are masked here as
+  // well. Members of a gang share the leader's CTA.
   always_comb begin
-    lone_ready = lone_ready_q & ~picked_q & ~killing;
+    lone_ready = lone_ready_q & ~picked_q & ~killing & head_valid;
     for (int t = 0; t < MaxSlots; t++) begin
-      four_ready[t] = four_ready_q[t] && !killing[t] && !picked_q[t] && !picked_q[MaxSlots+t] &&
-          !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
+      four_ready[t] = four_ready_q[t] && head_valid[t] && !killing[t] && !picked_q[t] &&
+          !picked_q[MaxSlots+t] && !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
       for (int p = 0; p < 2; p++) begin
-        pair_ready[p][t] = pair_ready_q[p][t] && !killing[2*p*MaxSlots+t] &&
-            !picked_q[2*p*MaxSlots+t] && !picked_q[(2*p+1)*MaxSlots+t];
+        pair_ready[p][t] = pair_ready_q[p][t] && head_valid[2*p*MaxSlots+t] &&
+            !killing[2*p*MaxSlots+t] && !picked_q[2*p*MaxSlots+t] &&
+            !picked_q[(2*p+1)*MaxSlots+t];
       end
     end
   end
@@ -433,7 +478,8 @@ module gsc_decode #(
         sched_gang_o[s].split = split_q[gang_leader[s]];
         sched_gang_o[s].pc = pc_q[gang_leader[s]];
         sched_gang_o[s].dec = head_dec[gang_leader[s]];
-        sched_gang_o[s].mask = mask_q[gang_leader[s]][member*Lanes+:Lanes];
+        sched_gang_o[s].mask = halted_q[warp_id(slice_t'(s), gang_slot[s])] ? '0 :
+            mask_q[gang_leader[s]][member*Lanes+:Lanes];
         sched_gang_o[s].group = (width_q[gang_leader[s]] == GangFour) ? smask_t'(4'hf) :
             (smask_t'(2'b11) << gang_leader[s][6:5]);
       end
@@ -485,7 +531,8 @@ module gsc_decode #(
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
-      fault_request[w] = head_valid[w] && head_fault[w] && live_q[w] && !halted_q[w] &&
+      fault_request[w] = head_valid[w] && head_fault[w] && live_q[w] &&
+          (!halted_q[w] || width_q[w] != GangOne) &&
           !memwait_q[w] && !stage_holds[w];
     end
   end
@@ -575,6 +622,7 @@ module gsc_decode #(
         adv_o.split <= split_q[adv_warp];
         adv_o.next_pc <= adv_pc_q[adv_warp];
         adv_o.ctrl <= adv_ctrl_q[adv_warp];
+        adv_o.park <= adv_park_q[adv_warp];
       end
     end
   end
@@ -590,6 +638,25 @@ module gsc_decode #(
     endcase
   endfunction
 
+  // A leader's entries that hold its gang's pair stay through an LSU fault
+  // while another member with lanes in that pair runs on
+  logic [MaxSlices-1:0] lsu_keep;
+
+  always_comb begin
+    for (int s = 0; s < MaxSlices; s++) begin
+      warp_t warp;
+      warp = warp_id(slice_t'(s), lsu_fault_i.slot);
+      lsu_keep[s] = 1'b0;
+      for (int m = 1; m < MaxSlices; m++) begin
+        if (s + m < MaxSlices && (width_q[warp] == GangFour || (width_q[warp] == GangTwo && m < 2)) &&
+            mask_q[warp][Lanes*m+:Lanes] != '0 && !lsu_fault_i.group[s+m] &&
+            !halted_q[warp_id(slice_t'(s + m), lsu_fault_i.slot)]) begin
+          lsu_keep[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       ent_valid_d[w] = ent_valid_q[w];
@@ -604,6 +671,7 @@ module gsc_decode #(
       sb_d[w] = sb_q[w];
       adv_pc_d[w] = adv_pc_q[w];
       adv_ctrl_d[w] = adv_ctrl_q[w];
+      adv_park_d[w] = adv_park_q[w];
       mem_rd_d[w] = mem_rd_q[w];
     end
     mem_wr_d = mem_wr_q;
@@ -618,6 +686,8 @@ module gsc_decode #(
     end
     advq_d = advq_q;
     advpend_d = advpend_q;
+    lsplit_en_d = lsplit_en_q;
+    leader_d = leader_q;
 
     // Writebacks
     for (int s = 0; s < MaxSlices; s++) begin
@@ -648,6 +718,7 @@ module gsc_decode #(
         resp_d[pair_write[lane].warp] = packet[lane].resp;
         adv_pc_d[pair_write[lane].warp] = pair_write[lane].next_pc;
         adv_ctrl_d[pair_write[lane].warp] = pair_write[lane].ctrl;
+        adv_park_d[pair_write[lane].warp] = pair_write[lane].park;
         advq_d[pair_write[lane].warp] = 1'b1;
         advpend_d[pair_write[lane].warp] = 1'b1;
       end
@@ -696,7 +767,7 @@ module gsc_decode #(
         automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
         if (lsu_fault_i.group[s] && live_q[warp] && cta_q[warp] == lsu_fault_i.cta) begin
           halted_d[warp] = 1'b1;
-          ent_valid_d[warp] = 2'b00;
+          if (!lsu_keep[s]) ent_valid_d[warp] = 2'b00;
           memwait_d[warp] = 1'b0;
           if (mem_wr_q[warp]) sb_d[warp][mem_rd_q[warp]] = 1'b0;
           mem_wr_d[warp] = 1'b0;
@@ -734,6 +805,9 @@ module gsc_decode #(
       live_d[warp_init_i.warp] = 1'b1;
       halted_d[warp_init_i.warp] = 1'b0;
       cta_d[warp_init_i.warp] = warp_init_i.cta;
+      lsplit_en_d[warp_init_i.warp] = warp_init_i.policy.loadsplit_en;
+      leader_d[warp_init_i.warp] = warp_init_i.gang == GangFour ? warp_init_i.warp[6:5] == 2'd0 :
+          warp_init_i.gang == GangTwo && !warp_init_i.warp[5];
       ent_valid_d[warp_init_i.warp] = 2'b00;
       width_d[warp_init_i.warp] = GangOne;
       sb_d[warp_init_i.warp] = '0;
@@ -772,6 +846,8 @@ module gsc_decode #(
       ordwait_q <= '0;
       advq_q <= '0;
       advpend_q <= '0;
+      lsplit_en_q <= '0;
+      leader_q <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
         ent_valid_q[w] <= ent_valid_d[w];
@@ -786,6 +862,8 @@ module gsc_decode #(
       ordwait_q <= ordwait_d;
       advq_q <= advq_d;
       advpend_q <= advpend_d;
+      lsplit_en_q <= lsplit_en_d;
+      leader_q <= leader_d;
     end
   end
 
@@ -800,6 +878,7 @@ module gsc_decode #(
       resp_q[w] <= resp_d[w];
       adv_pc_q[w] <= adv_pc_d[w];
       adv_ctrl_q[w] <= adv_ctrl_d[w];
+      adv_park_q[w] <= adv_park_d[w];
       mem_rd_q[w] <= mem_rd_d[w];
     end
   end
@@ -811,7 +890,8 @@ module gsc_decode #(
       warp_busy_o  <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
-        ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !advpend_d[w] && live_d[w] && !halted_d[w];
+        ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !advpend_d[w] && live_d[w] &&
+            (!halted_d[w] || leader_q[w]);
         warp_busy_o[w]  <= (sb_d[w] != '0) || memwait_d[w] || stage_holds[w] || collector_holds[w];
       end
     end
@@ -842,6 +922,25 @@ module gsc_decode #(
   else $error("gsc_decode: advance sent twice");
   assert property (@(posedge clk) disable iff (!rst_ni) fault_o.valid |-> fault_o.group != '0)
   else $error("gsc_decode: fault without a group");
+
+  // Load split
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lsplit_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     pair_write[lane].valid && !pair_write[lane].fault &&
+                     pair_write[lane].dec0.lsplit |-> pair_write[lane].ctrl &&
+                     !pair_write[lane].write1)
+    else $error("gsc_decode: instruction buffered behind a split-check load");
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     pair_write[lane].valid && packet[lane].lsplit |->
+                     !(pair_write[lane].write0 && is_rejoin(pair_write[lane].dec0.pipe, pair_write[lane].dec0.invalid)) &&
+                     !(pair_write[lane].write1 && is_rejoin(pair_write[lane].dec1.pipe, pair_write[lane].dec1.invalid)))
+    else $error("gsc_decode: ordered or invalid instruction buffered for a load-split member");
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     pair_write[lane].valid && packet[lane].lsplit |-> packet[lane].width == GangOne)
+    else $error("gsc_decode: load-split member fetched as a gang");
+  end
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
+  else $error("gsc_decode: park advance marked as a control stop");
 `endif
 
 endmodule

@@ -313,6 +313,7 @@ module gsc_ifetch #(
       out_d[lane].width = s3_q[lane].ctx.width;
       out_d[lane].stop_valid = s3_q[lane].ctx.stop_valid;
       out_d[lane].stop_pc = s3_q[lane].ctx.stop_pc;
+      out_d[lane].lsplit = s3_q[lane].ctx.lsplit;
       if (s3_q[lane].resp != AxiOkay) begin
         out_d[lane].fault = 1'b1;
         out_d[lane].resp  = s3_q[lane].resp;
