@@ -4,7 +4,9 @@
 // warp's running context in flops (gsc_diverge_warp). Branch, barrier and exit
 // groups from the ordered path are registered once per slice and become table
 // events. A ganged branch that is not uniform over the gang splits it until
-// every live member has parked at the branch's reconvergence PC.
+// every live member has parked at the branch's reconvergence PC. A load split
+// runs the members alone until each has parked in front of its next branch or
+// shuffle, and it never reaches the tables.
 module gsc_diverge
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -19,9 +21,7 @@ module gsc_diverge
     input  warp_init_t                 warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  kill_t                      kill_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // park applies to load-split members only
     input  fetch_adv_t                 adv_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  ord_group_t                 ord_i,
     input  kill_t                      bar_release_i,
     input  fault_t     [          1:0] fault_i,
@@ -38,7 +38,10 @@ module gsc_diverge
     input  gang_e      [ MaxWarps-1:0] gang_width_i,
     output br_res_t    [MaxSlices-1:0] br_res_o,
     // gsc_decode
-    input  warp_vec_t                  ibuf_empty_i
+    input  warp_vec_t                  ibuf_empty_i,
+    input  warp_vec_t                  warp_busy_i,
+    // gsc_lsu
+    input  lsplit_res_t                lsplit_i
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
@@ -175,6 +178,9 @@ module gsc_diverge
   logic   [MaxSlices-1:0][MaxSlots-1:0] joined_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] parked_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] lead_owed_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] lsplit_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] lsplit_parked_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] lsplit_start_w;
 
   ctx_load_t  [MaxSlices-1:0] load_s;
   resolve_t   [MaxSlices-1:0] resolve_s;
@@ -201,6 +207,9 @@ module gsc_diverge
         logic      gang_split_q;
         logic      gang_split;
         logic      gang_rejoin;
+        logic      lsplit_hit;
+        logic      lsplit_check;
+        logic      lsplit_rejoin;
         ctx_load_t load;
 
         assign init = warp_init_i.valid && (warp_init_i.warp == Warp);
@@ -224,8 +233,14 @@ module gsc_diverge
           endcase
         end
 
-        // Joined while formed and not branch-split
-        assign joined_w[s][t] = gang_joined_i[Warp] && !gang_split_q;
+        // Joined while formed and not split
+        assign joined_w[s][t] = gang_joined_i[Warp] && !gang_split_q && !lsplit_w[s][t];
+
+        // A split-check load passing the ordered path arms the member for its decision
+        assign lsplit_check = ord_i.valid && ord_i.group[s] && (ord_i.slot == slot_t'(t)) &&
+            ord_i.lane[s].dec.lsplit && (ord_i.lane[s].cta == cta_q);
+        assign lsplit_hit = lsplit_i.valid && lsplit_i.group[s] &&
+            (lsplit_i.slot == slot_t'(t)) && (lsplit_i.cta == cta_q);
 
         // A joined member follows its leader's advance, and so does a member
         // whose ganged resolution overtook that advance.
@@ -266,6 +281,32 @@ module gsc_diverge
           gang_rejoin = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;
         end
 
+        // The load split re-joins in front of the ordered instruction, also
+        // with merge disabled, so that a shuffle always sees the whole gang.
+        // Each member's own work must be done first, so that a fault of the
+        // split region still lands while the gang is split.
+        always_comb begin
+          logic   any_live;
+          logic   all_parked;
+          slice_t member;
+          any_live   = 1'b0;
+          all_parked = 1'b1;
+          member     = leader;
+          for (int m = 0; m < MaxSlices; m++) begin
+            member = slice_t'(leader + slice_t'(m));
+            if (int'(leader) + m < NumSlices && (gang_width_i[Warp] == GangFour || m < 2) &&
+                gang_joined_i[warp_id(
+                    member, slot_t'(t)
+                )] && live_w[member][t] != '0) begin
+              any_live   = 1'b1;
+              all_parked = all_parked && lsplit_parked_w[member][t] &&
+                  ibuf_empty_i[warp_id(member, slot_t'(t))] &&
+                  !warp_busy_i[warp_id(member, slot_t'(t))];
+            end
+          end
+          lsplit_rejoin = lsplit_w[s][t] && gang_joined_i[Warp] && any_live && all_parked;
+        end
+
         always_ff @(posedge clk or negedge rst_ni) begin
           if (!rst_ni) begin
             cta_q        <= '0;
@@ -301,6 +342,7 @@ module gsc_diverge
             .adv_split_i     (adv_split),
             .adv_pc_i        (adv_i.next_pc),
             .adv_ctrl_i      (adv_i.ctrl),
+            .adv_park_i      (adv_i.park),
             .adv_lead_i      (!adv_own),
             .res_i           ((res_q[s].bra || res_q[s].bar || res_q[s].ret) && res_hit),
             .res_ganged_i    (res_q[s].ganged && (leader != slice_t'(s))),
@@ -310,6 +352,10 @@ module gsc_diverge
             .load_i          (load),
             .busy_i          (busy_w[s][t]),
             .gang_rejoin_i   (gang_rejoin),
+            .lsplit_check_i  (lsplit_check),
+            .lsplit_valid_i  (lsplit_hit),
+            .lsplit_split_i  (lsplit_i.split),
+            .lsplit_rejoin_i (lsplit_rejoin),
             .ctx_valid_o     (ctx_valid_w[s][t]),
             .ctx_split_o     (ctx_split_w[s][t]),
             .ctx_pc_o        (ctx_pc_w[s][t]),
@@ -328,7 +374,10 @@ module gsc_diverge
             .gang_parked_o   (parked_w[s][t]),
             .lead_owed_o     (lead_owed_w[s][t]),
             .park_req_o      (park_req_w[s][t]),
-            .rejoin_req_o    (rejoin_req_w[s][t])
+            .rejoin_req_o    (rejoin_req_w[s][t]),
+            .lsplit_o        (lsplit_w[s][t]),
+            .lsplit_parked_o (lsplit_parked_w[s][t]),
+            .lsplit_start_o  (lsplit_start_w[s][t])
         );
 
         assign cta_w[s][t]          = cta_q;
@@ -393,6 +442,7 @@ module gsc_diverge
           ctx_o[Warp].stop_pc    = ctx_stop_pc_w[s][t];
           ctx_o[Warp].mask       = gmask_t'(ctx_mask_w[s][t]);
           ctx_o[Warp].width      = GangOne;
+          ctx_o[Warp].lsplit     = lsplit_w[s][t];
           if (lead_here) begin
             ctx_o[Warp].valid      = gang_valid && gang_found;
             ctx_o[Warp].split      = ctx_split_w[gang_first][t];
@@ -401,6 +451,7 @@ module gsc_diverge
             ctx_o[Warp].stop_pc    = ctx_stop_pc_w[gang_first][t];
             ctx_o[Warp].mask       = gang_mask;
             ctx_o[Warp].width      = lead_width;
+            ctx_o[Warp].lsplit     = 1'b0;
           end else if (joined_w[s][t]) begin
             ctx_o[Warp].valid = 1'b0;
           end
@@ -427,6 +478,61 @@ module gsc_diverge
                          (res_q[s].bra && res_hit && !res_q[s].ganged && running_w[s][t])
                          |-> (res_q[s].split == ctx_split_w[s][t]))
         else $error("gsc_diverge: resolution of a split that is not running");
+
+        // Load split: one PC on the way out and on the way back, and never
+        // a joined presentation while a live member still runs alone
+        logic lsplit_same_pc;
+        logic rejoin_same_pc;
+        logic gang_lsplit;
+
+        always_comb begin
+          lsplit_same_pc = 1'b1;
+          rejoin_same_pc = 1'b1;
+          for (int m = 0; m < NumSlices; m++) begin
+            if (lsplit_start_w[m][t] && gang_joined_i[warp_id(slice_t'(m), slot_t'(t))] &&
+                ctx_pc_w[m][t] != ctx_pc_w[s][t]) begin
+              lsplit_same_pc = 1'b0;
+            end
+            if (live_w[m][t] != '0 && gang_joined_i[warp_id(slice_t'(m), slot_t'(t))] &&
+                (ctx_pc_w[m][t] != ctx_pc_w[s][t] ||
+                 !ibuf_empty_i[warp_id(slice_t'(m), slot_t'(t))])) begin
+              rejoin_same_pc = 1'b0;
+            end
+          end
+        end
+
+        always_comb begin
+          gang_lsplit = 1'b0;
+          for (int m = 0; m < MaxSlices; m++) begin
+            if (s + m < NumSlices && (lead_width == GangFour || m < 2) && gang_joined_i[warp_id(
+                    slice_t'(s + m), slot_t'(t)
+                )] && live_w[s+m][t] != '0 && lsplit_w[s+m][t]) begin
+              gang_lsplit = 1'b1;
+            end
+          end
+        end
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (lsplit_start_w[s][t] && gang_joined_i[Warp]) |-> lsplit_same_pc)
+        else $error("gsc_diverge: gang members leave the load split at different PCs");
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (lsplit_rejoin && lsplit_parked_w[s][t] && !kill) |-> rejoin_same_pc)
+        else $error("gsc_diverge: load-split gang re-joins at different PCs or with buffered work");
+
+        assert property (@(posedge clk) disable iff (!rst_ni) !(lsplit_w[s][t] && gang_split_q))
+        else $error("gsc_diverge: member both branch-split and load-split");
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (ord_i.valid && ord_i.group[s] && ord_i.slot == slot_t'(t) &&
+                          (ord_i.group & (ord_i.group - 1'b1)) != '0 &&
+                          ord_i.lane[s].cta == cta_q && live_w[s][t] != '0 && !init && !kill)
+                         |-> !lsplit_w[s][t])
+        else $error("gsc_diverge: ganged issue while a member runs load-split");
+
+        assert property (@(posedge clk) disable iff (!rst_ni)
+                         (lead_here && ctx_o[Warp].valid) |-> !gang_lsplit)
+        else $error("gsc_diverge: load-split member presented in a joined gang");
 `endif
       end else begin : g_unused
         assign ctx_valid_w[s][t]      = 1'b0;
@@ -450,6 +556,9 @@ module gsc_diverge
         assign joined_w[s][t]         = 1'b0;
         assign parked_w[s][t]         = 1'b0;
         assign lead_owed_w[s][t]      = 1'b0;
+        assign lsplit_w[s][t]         = 1'b0;
+        assign lsplit_parked_w[s][t]  = 1'b0;
+        assign lsplit_start_w[s][t]   = 1'b0;
         assign ctx_o[Warp]            = '0;
         assign warp_live_o[Warp]      = 1'b0;
         assign warp_blocked_o[Warp]   = 1'b0;

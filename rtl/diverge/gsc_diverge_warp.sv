@@ -26,6 +26,7 @@ module gsc_diverge_warp
     input split_t adv_split_i,
     input pc_t    adv_pc_i,
     input logic   adv_ctrl_i,
+    input logic   adv_park_i,
     input logic   adv_lead_i,
 
     input logic   res_i,
@@ -39,6 +40,11 @@ module gsc_diverge_warp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      busy_i,
     input logic      gang_rejoin_i,
+
+    input logic lsplit_check_i,
+    input logic lsplit_valid_i,
+    input logic lsplit_split_i,
+    input logic lsplit_rejoin_i,
 
     output logic   ctx_valid_o,
     output split_t ctx_split_o,
@@ -59,7 +65,10 @@ module gsc_diverge_warp
     output logic   gang_parked_o,
     output logic   lead_owed_o,
     output logic   park_req_o,
-    output logic   rejoin_req_o
+    output logic   rejoin_req_o,
+    output logic   lsplit_o,
+    output logic   lsplit_parked_o,
+    output logic   lsplit_start_o
 );
 
   typedef enum logic [1:0] {
@@ -105,6 +114,20 @@ module gsc_diverge_warp
   logic       skip_lead_q;
   logic       skip_lead_d;
 
+  // Load split: the LSU's decision waits here until the load's own advance
+  // has put the context in the Ctrl state. A decision for a member that has
+  // no split-check load outstanding is dropped.
+  logic       expect_q;
+  logic       expect_d;
+  logic       decide_q;
+  logic       decide_d;
+  logic       decide_split_q;
+  logic       decide_split_d;
+  logic       lsplit_q;
+  logic       lsplit_d;
+  logic       lsplit_parked_q;
+  logic       lsplit_parked_d;
+
   logic       running;
   logic       adv_go;
   logic       adv_skip;
@@ -112,14 +135,26 @@ module gsc_diverge_warp
   logic       park;
   logic       res_go;
   logic       halt_go;
+  logic       decide_take;
+  logic       decide_any;
+  logic       decide_split;
+  logic       decide_go;
+  logic       lsplit_park;
 
   assign running  = (live_q != '0) && !halting_q && !dead_q;
   assign adv_go   = adv_i && running;
   assign adv_skip = adv_go && skip_q && (adv_lead_i == skip_lead_q);
   assign adv_move = adv_go && !adv_skip;
-  assign park     = adv_move && !adv_ctrl_i && stop_valid_q && (adv_pc_i == stop_pc_q);
+  assign park     = adv_move && !adv_ctrl_i && !adv_park_i && stop_valid_q &&
+      (adv_pc_i == stop_pc_q);
   assign res_go   = res_i && running;
   assign halt_go  = halt_i && running;
+
+  assign decide_take  = lsplit_valid_i && expect_q && running;
+  assign decide_any   = decide_q || decide_take;
+  assign decide_split = decide_q ? decide_split_q : lsplit_split_i;
+  assign decide_go    = decide_any && (state_q == CtxCtrl) && !skip_q;
+  assign lsplit_park  = adv_move && adv_park_i;
 
   always_comb begin
     state_d       = state_q;
@@ -137,6 +172,11 @@ module gsc_diverge_warp
     gang_parked_d = gang_parked_q;
     skip_d        = skip_q;
     skip_lead_d   = skip_lead_q;
+    expect_d      = expect_q;
+    decide_d      = decide_any;
+    decide_split_d = decide_split;
+    lsplit_d      = lsplit_q;
+    lsplit_parked_d = lsplit_parked_q;
 
     // Released from the barrier: the comparison runs every cycle, so a
     // release that lands while the arrival is still queued is kept
@@ -163,10 +203,21 @@ module gsc_diverge_warp
       pc_d = adv_pc_i;
       if (adv_ctrl_i) begin
         state_d = CtxCtrl;
-      end else if (park) begin
+      end else if (park || lsplit_park) begin
         state_d = CtxNone;
       end
     end
+
+    // Load-split decision, then the park in front of an ordered instruction.
+    // Both stay in the context flops, because the member keeps its one split.
+    if (lsplit_check_i && running) expect_d = 1'b1;
+    if (decide_take) expect_d = 1'b0;
+    if (decide_go) begin
+      state_d  = CtxReady;
+      decide_d = 1'b0;
+      lsplit_d = decide_split;
+    end
+    if (lsplit_park) lsplit_parked_d = 1'b1;
 
     // Resolution from the ordered path, which can beat decode's advance
     if (res_go) begin
@@ -180,6 +231,12 @@ module gsc_diverge_warp
 
     if (gang_rejoin_i) gang_parked_d = 1'b0;
 
+    if (lsplit_rejoin_i && lsplit_q) begin
+      lsplit_d        = 1'b0;
+      lsplit_parked_d = 1'b0;
+      if (lsplit_parked_q) state_d = CtxReady;
+    end
+
     // Entry, kill and halt override the rest
     if (init_i) begin
       state_d       = CtxNone;
@@ -189,6 +246,10 @@ module gsc_diverge_warp
       halting_d     = 1'b0;
       gang_parked_d = 1'b0;
       skip_d        = 1'b0;
+      expect_d      = 1'b0;
+      decide_d      = 1'b0;
+      lsplit_d      = 1'b0;
+      lsplit_parked_d = 1'b0;
     end else if (kill_i) begin
       state_d       = CtxNone;
       live_d        = '0;
@@ -196,12 +257,20 @@ module gsc_diverge_warp
       halting_d     = 1'b0;
       gang_parked_d = 1'b0;
       skip_d        = 1'b0;
+      expect_d      = 1'b0;
+      decide_d      = 1'b0;
+      lsplit_d      = 1'b0;
+      lsplit_parked_d = 1'b0;
     end else if (halt_go) begin
       state_d       = CtxNone;
       dead_d        = 1'b1;
       halting_d     = 1'b1;
       gang_parked_d = 1'b0;
       skip_d        = 1'b0;
+      expect_d      = 1'b0;
+      decide_d      = 1'b0;
+      lsplit_d      = 1'b0;
+      lsplit_parked_d = 1'b0;
     end else if (halt_done_i && halting_q) begin
       live_d    = '0;
       halting_d = 1'b0;
@@ -227,6 +296,11 @@ module gsc_diverge_warp
       gang_parked_q <= 1'b0;
       skip_q        <= 1'b0;
       skip_lead_q   <= 1'b0;
+      expect_q      <= 1'b0;
+      decide_q      <= 1'b0;
+      decide_split_q <= 1'b0;
+      lsplit_q      <= 1'b0;
+      lsplit_parked_q <= 1'b0;
     end else begin
       state_q       <= state_d;
       split_q       <= split_d;
@@ -244,6 +318,11 @@ module gsc_diverge_warp
       gang_parked_q <= gang_parked_d;
       skip_q        <= skip_d;
       skip_lead_q   <= skip_lead_d;
+      expect_q      <= expect_d;
+      decide_q      <= decide_d;
+      decide_split_q <= decide_split_d;
+      lsplit_q      <= lsplit_d;
+      lsplit_parked_q <= lsplit_parked_d;
       if (init_i) merge_en_q <= init_merge_en_i;
     end
   end
@@ -268,6 +347,9 @@ module gsc_diverge_warp
   assign lead_owed_o = skip_q && skip_lead_q;
   assign park_req_o = park && !init_i && !kill_i && !halt_go;
   assign rejoin_req_o = gang_rejoin_i && running;
+  assign lsplit_o = lsplit_q;
+  assign lsplit_parked_o = lsplit_parked_q;
+  assign lsplit_start_o = decide_go && decide_split && !init_i && !kill_i && !halt_go;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -292,6 +374,27 @@ module gsc_diverge_warp
 
   assert property (@(posedge clk) disable iff (!rst_ni) load_i.valid |-> !dead_q)
   else $error("gsc_diverge_warp: context loaded for a dead warp");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) decide_take |-> !decide_q)
+  else $error("gsc_diverge_warp: load-split decision finds the latch full");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (decide_take && !init_i && !kill_i)
+                   |-> (!lsplit_q && state_q inside {CtxReady, CtxCtrl} && !busy_i))
+  else $error("gsc_diverge_warp: load-split decision for a member that does not wait in Ctrl");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (lsplit_check_i && running && !init_i && !kill_i)
+                   |-> (!stop_valid_q && !expect_q && !decide_q && !lsplit_q))
+  else $error("gsc_diverge_warp: split-check load with a stop PC or an open decision");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (lsplit_park && !init_i && !kill_i) |-> (lsplit_q && !lsplit_parked_q))
+  else $error("gsc_diverge_warp: load-split park of a member that is not split");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   lsplit_q |-> !stop_valid_q && !gang_parked_q)
+  else $error("gsc_diverge_warp: load-split member with a merge or re-join stop");
 `endif
 
 endmodule

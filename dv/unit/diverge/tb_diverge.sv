@@ -65,6 +65,8 @@ module tb_diverge;
   warp_vec_t                  gang_hold = '0;
   gang_e      [ MaxWarps-1:0] gang_width = '0;
   warp_vec_t                  ibuf_empty = '1;
+  warp_vec_t                  warp_busy = '0;
+  lsplit_res_t                lsplit = '0;
 
   // Unpacked views keep the testbench's variable indices off the wide buses
   fetch_ctx_t                 ctx_u            [ MaxWarps];
@@ -106,7 +108,9 @@ module tb_diverge;
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
       .br_res_o      (br_res),
-      .ibuf_empty_i  (ibuf_empty)
+      .ibuf_empty_i  (ibuf_empty),
+      .warp_busy_i   (warp_busy),
+      .lsplit_i      (lsplit)
   );
 
   // Results
