@@ -91,6 +91,7 @@ module gsc_core
   warp_vec_t gang_hold;
   gang_e [MaxWarps-1:0] gang_width;
   br_res_t [MaxSlices-1:0] br_res;
+  lsplit_res_t lsplit_res;
 
   // Decode to the slice schedulers
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_ready;
@@ -349,8 +350,13 @@ module gsc_core
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
       .br_res_o      (br_res),
-      .ibuf_empty_i  (ibuf_empty)
+      .ibuf_empty_i  (ibuf_empty),
+      .warp_busy_i   (warp_busy),
+      .lsplit_i      (lsplit_res)
   );
+
+  // No load-split decision comes from the LSU yet
+  assign lsplit_res = '0;
 
   gsc_gang #(
       .Cfg(Cfg)
