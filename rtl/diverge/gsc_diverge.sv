@@ -486,17 +486,23 @@ module gsc_diverge
         logic gang_lsplit;
 
         always_comb begin
+          slice_t member;
           lsplit_same_pc = 1'b1;
           rejoin_same_pc = 1'b1;
-          for (int m = 0; m < NumSlices; m++) begin
-            if (lsplit_start_w[m][t] && gang_joined_i[warp_id(slice_t'(m), slot_t'(t))] &&
-                ctx_pc_w[m][t] != ctx_pc_w[s][t]) begin
-              lsplit_same_pc = 1'b0;
-            end
-            if (live_w[m][t] != '0 && gang_joined_i[warp_id(slice_t'(m), slot_t'(t))] &&
-                (ctx_pc_w[m][t] != ctx_pc_w[s][t] ||
-                 !ibuf_empty_i[warp_id(slice_t'(m), slot_t'(t))])) begin
-              rejoin_same_pc = 1'b0;
+          member = leader;
+          for (int m = 0; m < MaxSlices; m++) begin
+            member = slice_t'(leader + slice_t'(m));
+            if (int'(leader) + m < NumSlices && (gang_width_i[Warp] == GangFour || m < 2) &&
+                gang_joined_i[warp_id(
+                    member, slot_t'(t)
+                )]) begin
+              if (lsplit_start_w[member][t] && ctx_pc_w[member][t] != ctx_pc_w[s][t]) begin
+                lsplit_same_pc = 1'b0;
+              end
+              if (live_w[member][t] != '0 && (ctx_pc_w[member][t] != ctx_pc_w[s][t] ||
+                                              !ibuf_empty_i[warp_id(member, slot_t'(t))])) begin
+                rejoin_same_pc = 1'b0;
+              end
             end
           end
         end
