@@ -625,6 +625,7 @@ module tb_diverge;
     for (int s = 0; s < MaxSlices; s++) lane_u[s] = '0;
     bar_release = '0;
     fault       = '0;
+    lsplit      = '0;
   endtask
 
   // Fetch one presented split: compare with the model, retire, advance
@@ -1683,6 +1684,315 @@ module tb_diverge;
     check(!bt_err.valid, "back to back events read a bad row");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Load split of a joined pair in slot 3
+  // ---------------------------------------------------------------------------
+
+  localparam int LsplitSlot = 3;
+  localparam cta_t LsplitCta = 4'd11;
+
+  function automatic bit ctx_alone(warp_t w, pc_t pc, lmask_t mask);
+    return ctx_u[w].valid && ctx_u[w].pc == pc && ctx_u[w].mask == gmask_t'(mask) &&
+        ctx_u[w].width == GangOne && ctx_u[w].lsplit;
+  endfunction
+
+  function automatic bit ctx_joined(warp_t w, pc_t pc, gmask_t mask);
+    return ctx_is(w, pc, mask, GangTwo) && !ctx_u[w].lsplit;
+  endfunction
+
+  // The split-check load of the pair passes the ordered path
+  task automatic lsplit_load(pc_t pc, logic [1:0][7:0] masks);
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(LsplitSlot);
+    ord_grp   = 4'b0011;
+    for (int m = 0; m < 2; m++) begin
+      lane_u[m].valid      = 1'b1;
+      lane_u[m].slot       = slot_t'(LsplitSlot);
+      lane_u[m].cta        = LsplitCta;
+      lane_u[m].pc         = pc;
+      lane_u[m].mask       = masks[m];
+      lane_u[m].dec.op     = OpLdg;
+      lane_u[m].dec.pipe   = PipeMem;
+      lane_u[m].dec.lsplit = 1'b1;
+    end
+  endtask
+
+  task automatic lsplit_decide(bit split, cta_t cta = LsplitCta);
+    lsplit.valid = 1'b1;
+    lsplit.slot  = slot_t'(LsplitSlot);
+    lsplit.group = 4'b0011;
+    lsplit.cta   = cta;
+    lsplit.split = split;
+  endtask
+
+  task automatic lsplit_park(warp_t w, pc_t pc);
+    split_adv(w, ctx_u[w].split, pc, 1'b0);
+    adv.park = 1'b1;
+  endtask
+
+  task automatic lsplit_start(bit merge_en, lmask_t member_live);
+    warp_t leader = warp_id(slice_t'(0), slot_t'(LsplitSlot));
+    warp_t member = warp_id(slice_t'(1), slot_t'(LsplitSlot));
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = LsplitCta;
+      warp_init.pc = BasePc;
+      warp_init.live = (m == 0) ? 8'hff : member_live;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = merge_en;
+      warp_init.policy.loadsplit_en = 1'b1;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+    tick();
+    wait_idle();
+  endtask
+
+  task automatic lsplit_end();
+    kill.valid = 1'b1;
+    kill.cta   = LsplitCta;
+    tick();
+    tick();
+    wait_idle();
+    gang_joined = '0;
+    gang_width  = '0;
+    ibuf_empty  = '1;
+    warp_busy   = '0;
+  endtask
+
+  // Split after the advance, run alone, park in front of the shuffle and re-join
+  task automatic lsplit_phase(bit merge_en);
+    warp_t      leader = warp_id(slice_t'(0), slot_t'(LsplitSlot));
+    warp_t      member = warp_id(slice_t'(1), slot_t'(LsplitSlot));
+    lmask_t     member_live = 8'h3c;
+    gmask_t     both = {member_live, 8'hff};
+    pc_t        shfl_pc = BasePc + 32'h20;
+    string      tag = merge_en ? "load split" : "load split, merge disabled";
+    fetch_ctx_t c;
+
+    lsplit_start(merge_en, member_live);
+    check(ctx_joined(leader, BasePc, both) && !ctx_u[member].valid, {
+          tag, ": pair not presented joined at entry"});
+
+    // The load's control advance, then its group on the ordered path
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    tick();
+    lsplit_load(BasePc, {member_live, 8'hff});
+    tick();
+    repeat (3) tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, {
+          tag, ": pair presented while its split-check load waits for the decision"});
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    check(ctx_alone(leader, BasePc + 8, 8'hff) && ctx_alone(member, BasePc + 8, member_live), {
+          tag, ": members not presented alone at the load's next PC after a split"});
+    check(event_busy == '0, {tag, ": the split raised a table event"});
+
+    // The leader runs ahead and parks in front of the shuffle
+    split_adv(leader, ctx_u[leader].split, BasePc + 24, 1'b0);
+    tick();
+    check(ctx_alone(leader, BasePc + 24, 8'hff), {tag, ": leader did not run on alone"});
+    lsplit_park(leader, shfl_pc);
+    tick();
+    tick();
+    check(!ctx_u[leader].valid && ctx_alone(member, BasePc + 8, member_live), {
+          tag, ": leader not parked, or the member stopped with it"});
+
+    // The member parks with work still in decode, and then still busy
+    split_adv(member, ctx_u[member].split, BasePc + 16, 1'b0);
+    tick();
+    ibuf_empty[member] = 1'b0;
+    lsplit_park(member, shfl_pc);
+    tick();
+    repeat (4) tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, {
+          tag, ": re-joined while the member's instruction waits in decode"});
+    ibuf_empty[member] = 1'b1;
+    warp_busy[member]  = 1'b1;
+    repeat (4) tick();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, {
+          tag, ": re-joined while the member still has a pending write"});
+    check(event_busy == '0, {tag, ": a park raised a table event"});
+    warp_busy[member] = 1'b0;
+    tick();
+    tick();
+    check(ctx_joined(leader, shfl_pc, both) && !ctx_u[member].valid, {
+          tag, ": pair not re-joined in front of the shuffle"});
+    check(event_busy == '0, {tag, ": the re-join raised a table event"});
+
+    // A decision that no split-check load asked for is dropped
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    check(ctx_joined(leader, shfl_pc, both), {tag, ": a stray decision split the pair"});
+
+    // Decision ahead of the advance, no split: the pair runs on joined
+    c = ctx_u[leader];
+    early_window = 1'b1;
+    split_adv(leader, c.split, shfl_pc + 8, 1'b0);
+    tick();
+    split_adv(leader, c.split, shfl_pc + 16, 1'b1);
+    lsplit_load(shfl_pc + 8, {member_live, 8'hff});
+    tick();
+    lsplit_decide(1'b0);
+    tick();
+    early_window = 1'b0;
+    tick();
+    tick();
+    check(ctx_joined(leader, shfl_pc + 16, both) && !ctx_u[member].valid, {
+          tag, ": pair not joined after a decision without a split"});
+
+    // Decision ahead of the advance, with a split
+    c = ctx_u[leader];
+    lsplit_load(shfl_pc + 16, {member_live, 8'hff});
+    tick();
+    early_window = 1'b1;
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    tick();
+    split_adv(leader, c.split, shfl_pc + 24, 1'b1);
+    tick();
+    early_window = 1'b0;
+    tick();
+    tick();
+    check(ctx_alone(leader, shfl_pc + 24, 8'hff) && ctx_alone(member, shfl_pc + 24, member_live), {
+          tag, ": members not alone after a decision that overtook the advance"});
+
+    // Both members park at once with their first pair (a branch first)
+    lsplit_park(member, shfl_pc + 24);
+    tick();
+    check(!ctx_u[member].valid && ctx_alone(leader, shfl_pc + 24, 8'hff), {
+          tag, ": member did not park at its next PC"});
+    lsplit_park(leader, shfl_pc + 24);
+    tick();
+    tick();
+    tick();
+    check(ctx_joined(leader, shfl_pc + 24, both) && !ctx_u[member].valid, {
+          tag, ": pair not re-joined at the load's next PC"});
+    lsplit_end();
+  endtask
+
+  // Kill or halt of a load-split pair, and a stale decision for the next CTA
+  task automatic lsplit_fault_phase();
+    warp_t      leader = warp_id(slice_t'(0), slot_t'(LsplitSlot));
+    warp_t      member = warp_id(slice_t'(1), slot_t'(LsplitSlot));
+    lmask_t     member_live = 8'hf0;
+    gmask_t     both = {member_live, 8'hff};
+    fetch_ctx_t c;
+
+    // Kill while split
+    lsplit_start(1'b1, member_live);
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    lsplit_load(BasePc, {member_live, 8'hff});
+    tick();
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    check(ctx_alone(leader, BasePc + 8, 8'hff) && ctx_alone(member, BasePc + 8, member_live),
+          "load split, kill: pair did not split");
+    lsplit_park(leader, BasePc + 8);
+    tick();
+    kill.valid = 1'b1;
+    kill.cta   = LsplitCta;
+    tick();
+    tick();
+    check(!warp_live[leader] && !warp_live[member] && !ctx_u[leader].valid &&
+          !ctx_u[member].valid, "load split, kill: killed pair still live or presented");
+    gang_joined = '0;
+    gang_width  = '0;
+    wait_idle();
+
+    // The next CTA in the same slots ignores a decision of the old one
+    lsplit_start(1'b1, member_live);
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    check(ctx_joined(leader, BasePc, both) && !dut.g_slice[0].g_slot[LsplitSlot].g_warp.u_warp.lsplit_q &&
+          !dut.g_slice[1].g_slot[LsplitSlot].g_warp.u_warp.lsplit_q,
+          "load split, reuse: a decision of the killed CTA split the new pair");
+
+    // Halt of the member while split: the leader parks and re-joins alone
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    lsplit_load(BasePc, {member_live, 8'hff});
+    tick();
+    lsplit_decide(1'b1);
+    tick();
+    tick();
+    mcta[NumSlots+LsplitSlot] = int'(LsplitCta);
+    exits_expected.push_back('{w: NumSlots + LsplitSlot, mask: member_live, halt: 1'b1});
+    fault[0].valid = 1'b1;
+    fault[0].slot  = slot_t'(LsplitSlot);
+    fault[0].group = 4'b0010;
+    fault[0].cta   = LsplitCta;
+    tick();
+    repeat (3) tick();
+    gang_joined[member] = 1'b0;
+    check(exits_expected.size() == 0, "load split, halt: halt report of the member missing");
+    lsplit_park(leader, BasePc + 8);
+    tick();
+    repeat (3) tick();
+    check(ctx_joined(leader, BasePc + 8, gmask_t'(8'hff)) && !ctx_u[member].valid,
+          "load split, halt: leader did not re-join after its member halted");
+    lsplit_end();
+
+    // Kill and halt from three cycles before to three cycles after the decision
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int use_halt = 0; use_halt < 2; use_halt++) begin
+        lsplit_start(1'b1, member_live);
+        c = ctx_u[leader];
+        split_adv(leader, c.split, BasePc + 8, 1'b1);
+        lsplit_load(BasePc, {member_live, 8'hff});
+        tick();
+        exits_expected.delete();
+        exits_optional.delete();
+        for (int k = -4; k <= 4; k++) begin
+          if (k == 0) lsplit_decide(1'b1);
+          if (k == offset && use_halt == 0) begin
+            kill.valid = 1'b1;
+            kill.cta   = LsplitCta;
+          end
+          if (k == offset && use_halt == 1) begin
+            mcta[LsplitSlot] = int'(LsplitCta);
+            exits_optional.push_back('{w: LsplitSlot, mask: 8'hff, halt: 1'b1});
+            fault[0].valid = 1'b1;
+            fault[0].slot  = slot_t'(LsplitSlot);
+            fault[0].group = 4'b0001;
+            fault[0].cta   = LsplitCta;
+          end
+          tick();
+        end
+        repeat (3) tick();
+        if (use_halt == 0) begin
+          check(!warp_live[leader] && !warp_live[member] && !ctx_u[leader].valid &&
+                !ctx_u[member].valid, $sformatf(
+                "load split, kill at offset %0d: pair still live or presented", offset));
+        end else begin
+          gang_joined[leader] = 1'b0;
+          tick();
+          check(!ctx_u[leader].valid && !warp_live[leader], $sformatf(
+                "load split, halt at offset %0d: leader still live", offset));
+          // The member runs alone after a split, or joined (alone in its gang) without one
+          check(ctx_u[member].valid && ctx_u[member].pc == BasePc + 8, $sformatf(
+                "load split, halt at offset %0d: member stopped", offset));
+        end
+        lsplit_end();
+        exits_optional.delete();
+      end
+    end
+  endtask
+
   initial begin
     int warps[$];
     int ctas [$];
@@ -1739,6 +2049,9 @@ module tb_diverge;
     drop_phase(1'b0);
     drop_phase(1'b1);
     bypass_phase();
+    lsplit_phase(1'b1);
+    lsplit_phase(1'b0);
+    lsplit_fault_phase();
 
     // random programs, random warps and policy
     for (int iter = 0; iter < 300; iter++) begin

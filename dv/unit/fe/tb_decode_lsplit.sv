@@ -1,0 +1,366 @@
+// Decode test of the load split: split-check marking, pair truncation, park
+// advances and the halted members of a joined gang
+module tb_decode_lsplit;
+
+  import gsc_pkg::*;
+
+  localparam gsc_cfg_t Cfg = GscFullCfg;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  fetch_pkt_t fetch;
+  fetch_pkt_t fetch_odd;
+  warp_vec_t ibuf_empty;
+  fetch_adv_t adv;
+  warp_init_t warp_init;
+  kill_t kill;
+  cta_vec_t cta_dead;
+  kill_t cta_freed;
+  sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
+  coll_src_t [MaxSlices-1:0][7:0] coll_src;
+  warp_vec_t mem_pass;
+  fault_t lsu_fault;
+  ord_gnt_t ord_gnt;
+  fault_t fault;
+  warp_vec_t warp_busy;
+
+  logic [MaxSlices-1:0][MaxSlots-1:0] ready;
+  logic [MaxSlices-1:0][MaxSlots-1:0] gang_ready;
+  issue_t [MaxSlices-1:0][MaxSlots-1:0] head;
+  cta_t [MaxSlices-1:0][MaxSlots-1:0] head_cta;
+  issue_t [MaxSlices-1:0] gang;
+  logic [MaxSlices-1:0] go;
+  logic [MaxSlices-1:0] init_valid;
+  slot_t init_slot;
+  logic [MaxSlices-1:0][MaxSlots-1:0] kill_slots;
+  logic [MaxSlices-1:0] can_take;
+  logic [MaxSlices-1:0] ord_claim;
+
+  gsc_decode #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .fetch_i            (fetch),
+      .fetch_odd_i        (fetch_odd),
+      .ibuf_empty_o       (ibuf_empty),
+      .adv_o              (adv),
+      .warp_init_i        (warp_init),
+      .kill_i             (kill),
+      .cta_dead_i         (cta_dead),
+      .cta_freed_i        (cta_freed),
+      .sb_clear_i         (sb_clear),
+      .coll_src_i         (coll_src),
+      .mem_pass_i         (mem_pass),
+      .lsu_fault_i        (lsu_fault),
+      .ord_gnt_i          (ord_gnt),
+      .fault_o            (fault),
+      .warp_busy_o        (warp_busy),
+      .sched_ready_o      (ready),
+      .sched_gang_ready_o (gang_ready),
+      .sched_head_o       (head),
+      .sched_head_cta_o   (head_cta),
+      .sched_gang_o       (gang),
+      .sched_go_o         (go),
+      .sched_init_valid_o (init_valid),
+      .sched_init_slot_o  (init_slot),
+      .sched_kill_slots_o (kill_slots),
+      .sched_pick_valid_i ('0),
+      .sched_pick_slot_i  ('0),
+      .sched_can_take_i   (can_take),
+      .sched_coll_free_i  ('1),
+      .sched_stage_i      ('0),
+      .sched_starve_i     ('0),
+      .sched_gang_starve_i('0),
+      .sched_ord_full_i   ('0),
+      .sched_ord_claim_o  (ord_claim)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks and stimulus
+  // ---------------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(string what, bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  localparam pc_t Base = 32'h0000_4000;
+  localparam cta_t Cta = 4'd5;
+  localparam gmask_t Everyone = 32'hffff_ffff;
+
+  function automatic logic [63:0] make(op_e op, int rd, int ra, int rb, logic [31:0] imm);
+    return {1'b0, 7'(op), 6'(rd), 6'(ra), 6'(rb), 6'd0, imm};
+  endfunction
+
+  // The ISA's ordered instructions and an opcode no row of the ISA uses
+  localparam logic [63:0] Add = {1'b0, 7'(OpAdd), 6'd1, 6'd2, 6'd3, 6'd0, 32'd0};
+  localparam logic [63:0] Ffma = {1'b0, 7'(OpFfma), 6'd4, 6'd5, 6'd6, 6'd7, 32'd0};
+  localparam logic [63:0] Rcp = {1'b0, 7'(OpRcp), 6'd8, 6'd9, 6'd0, 6'd0, 32'd0};
+  localparam logic [63:0] Ldg = {1'b0, 7'(OpLdg), 6'd10, 6'd11, 6'd0, 6'd0, 32'h40};
+  localparam logic [63:0] Lds = {1'b0, 7'(OpLds), 6'd10, 6'd11, 6'd0, 6'd0, 32'h40};
+  localparam logic [63:0] Stg = {1'b0, 7'(OpStg), 6'd0, 6'd11, 6'd12, 6'd0, 32'h80};
+  localparam logic [63:0] Shfl = {1'b1, 7'(OpShfXor), 6'd13, 6'd14, 6'd0, 6'd0, 32'd8};
+  localparam logic [63:0] Bra = {1'b0, 7'(OpBra), 6'd0, 6'd15, 6'd16, 6'd0, 32'h0002_0004};
+  localparam logic [63:0] Bar = {1'b0, 7'(OpBar), 6'd0, 6'd0, 6'd0, 6'd0, 32'd0};
+  localparam logic [63:0] Exit = {1'b0, 7'(OpExit), 6'd0, 6'd0, 6'd0, 6'd0, 32'd0};
+  localparam logic [63:0] Bad = {1'b0, 7'h7f, 6'd0, 6'd0, 6'd0, 6'd0, 32'd0};
+
+  typedef struct {
+    bit         seen;
+    fetch_adv_t adv;
+  } adv_seen_t;
+
+  adv_seen_t last_adv[MaxWarps];
+
+  always @(posedge clk) begin
+    if (adv.valid) last_adv[adv.warp] = '{seen: 1'b1, adv: adv};
+  end
+
+  task automatic idle();
+    fetch = '0;
+    fetch_odd = '0;
+    warp_init = '0;
+    kill = '0;
+    lsu_fault = '0;
+  endtask
+
+  task automatic step(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      idle();
+    end
+  endtask
+
+  task automatic place(warp_t w, gang_e gang_width, bit loadsplit_en);
+    warp_init.valid = 1'b1;
+    warp_init.warp = w;
+    warp_init.cta = Cta;
+    warp_init.pc = Base;
+    warp_init.live = 8'hff;
+    warp_init.gang = gang_width;
+    warp_init.policy.merge_en = 1'b1;
+    warp_init.policy.loadsplit_en = loadsplit_en;
+    step();
+  endtask
+
+  task automatic send(warp_t w, pc_t pc, logic [63:0] first, logic [63:0] second, gang_e width,
+                      gmask_t mask, bit lsplit, bit fill_error = 1'b0);
+    fetch = '0;
+    fetch.valid = 1'b1;
+    fetch.warp = w;
+    fetch.pc = pc;
+    fetch.count = pc[3] ? 2'd1 : 2'd2;
+    fetch.instr[0] = first;
+    fetch.instr[1] = second;
+    fetch.mask = mask;
+    fetch.width = width;
+    fetch.lsplit = lsplit;
+    if (fill_error) begin
+      fetch.fault = 1'b1;
+      fetch.resp = AxiSlverr;
+      fetch.count = 2'd1;
+    end
+    last_adv[w].seen = 1'b0;
+    step();
+    step(3);
+  endtask
+
+  // Expected buffer: how many of the pair's instructions were written, the
+  // split-check bits, and the advance that followed
+  task automatic expect_pair(string what, warp_t w, int written, bit check0, bit check1,
+                             pc_t next_pc, bit ctrl, bit park);
+    logic [1:0] valid;
+    valid = dut.ent_valid_q[w];
+    check({what, ": entries written"}, valid == ((written == 0) ? 2'b00 :
+                                                 (written == 1) ? 2'b01 : 2'b11));
+    if (written >= 1) check({what, ": split-check bit of the first"},
+                            dut.ent_dec_q[w][0].lsplit == check0);
+    if (written == 2) check({what, ": split-check bit of the second"},
+                            dut.ent_dec_q[w][1].lsplit == check1);
+    check({what, ": one advance"}, last_adv[w].seen);
+    check($sformatf("%s: advance to %h ctrl %0d park %0d (got %h %0d %0d)", what, next_pc, ctrl,
+                    park, last_adv[w].adv.next_pc, last_adv[w].adv.ctrl, last_adv[w].adv.park),
+          last_adv[w].adv.next_pc == next_pc && last_adv[w].adv.ctrl == ctrl &&
+          last_adv[w].adv.park == park);
+  endtask
+
+  function automatic warp_t wid(int slice, int slot);
+    return warp_id(slice_t'(slice), slot_t'(slot));
+  endfunction
+
+  // A joined gang of four at slot t, placed with the given policy
+  task automatic place_four(int t, bit loadsplit_en);
+    for (int s = 0; s < 4; s++) place(wid(s, t), GangFour, loadsplit_en);
+  endtask
+
+  initial begin
+    idle();
+    cta_dead = '0;
+    cta_freed = '0;
+    sb_clear = '0;
+    coll_src = '0;
+    mem_pass = '0;
+    ord_gnt = '0;
+    can_take = '0;
+    for (int w = 0; w < MaxWarps; w++) last_adv[w].seen = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+    step();
+
+    // Ganged global loads end their pair with a control advance
+    place_four(1, 1'b1);
+    send(wid(0, 1), Base, Ldg, Add, GangFour, Everyone, 1'b0);
+    expect_pair("ganged load first", wid(0, 1), 1, 1'b1, 1'b0, Base + 8, 1'b1, 1'b0);
+
+    place_four(2, 1'b1);
+    send(wid(0, 2), Base, Add, Ldg, GangFour, 32'h0000_ff01, 1'b0);
+    expect_pair("ganged load second", wid(0, 2), 2, 1'b0, 1'b1, Base + 16, 1'b1, 1'b0);
+
+    place(wid(2, 3), GangTwo, 1'b1);
+    place(wid(3, 3), GangTwo, 1'b1);
+    send(wid(2, 3), Base + 8, Ldg, Add, GangTwo, 32'h0000_8001, 1'b0);
+    expect_pair("ganged load of a pair at an odd PC", wid(2, 3), 1, 1'b1, 1'b0, Base + 16, 1'b1,
+                1'b0);
+
+    // Loads that are not checked: one member with lanes, policy clear,
+    // shared memory, a lone warp
+    place_four(4, 1'b1);
+    send(wid(0, 4), Base, Ldg, Add, GangFour, 32'h00ff_0000, 1'b0);
+    expect_pair("ganged load with one member's lanes", wid(0, 4), 2, 1'b0, 1'b0, Base + 16, 1'b0,
+                1'b0);
+
+    place_four(5, 1'b0);
+    send(wid(0, 5), Base, Ldg, Add, GangFour, Everyone, 1'b0);
+    expect_pair("ganged load with the policy clear", wid(0, 5), 2, 1'b0, 1'b0, Base + 16, 1'b0,
+                1'b0);
+
+    place_four(6, 1'b1);
+    send(wid(0, 6), Base, Lds, Add, GangFour, Everyone, 1'b0);
+    expect_pair("ganged shared load", wid(0, 6), 2, 1'b0, 1'b0, Base + 16, 1'b0, 1'b0);
+
+    place(wid(1, 7), GangOne, 1'b1);
+    send(wid(1, 7), Base, Ldg, Add, GangOne, 32'h0000_00ff, 1'b0);
+    expect_pair("lone global load", wid(1, 7), 2, 1'b0, 1'b0, Base + 16, 1'b0, 1'b0);
+
+    // Load-split members stop in front of every ordered or invalid instruction
+    begin
+      logic [63:0] stops[$];
+      string names[$];
+      stops = '{Bra, Shfl, Ldg, Stg, Bar, Exit, Bad};
+      names = '{"BRA", "SHFL", "LDG", "STG", "BAR", "EXIT", "invalid"};
+      foreach (stops[k]) begin
+        warp_t first_w = wid(1, 8 + k);
+        warp_t second_w = wid(2, 8 + k);
+        place(first_w, GangOne, 1'b1);
+        place(second_w, GangOne, 1'b1);
+        send(first_w, Base + 32, stops[k], Add, GangOne, 32'h0000_00f0, 1'b1);
+        expect_pair({"load-split pair with ", names[k], " first"}, first_w, 0, 1'b0, 1'b0,
+                    Base + 32, 1'b0, 1'b1);
+        send(second_w, Base + 32, Ffma, stops[k], GangOne, 32'h0000_00f0, 1'b1);
+        expect_pair({"load-split pair with ", names[k], " second"}, second_w, 1, 1'b0, 1'b0,
+                    Base + 40, 1'b0, 1'b1);
+      end
+    end
+
+    place(wid(3, 20), GangOne, 1'b1);
+    send(wid(3, 20), Base + 8, Shfl, Add, GangOne, 32'h0000_000f, 1'b1);
+    expect_pair("load-split single instruction at an odd PC", wid(3, 20), 0, 1'b0, 1'b0, Base + 8,
+                1'b0, 1'b1);
+
+    place(wid(3, 21), GangOne, 1'b1);
+    send(wid(3, 21), Base, Add, Rcp, GangOne, 32'h0000_000f, 1'b1);
+    expect_pair("load-split pair of ALU and SFU work", wid(3, 21), 2, 1'b0, 1'b0, Base + 16, 1'b0,
+                1'b0);
+
+    place(wid(3, 22), GangOne, 1'b1);
+    send(wid(3, 22), Base + 8, Add, Add, GangOne, 32'h0000_000f, 1'b1, 1'b1);
+    expect_pair("load-split pair with a fill error", wid(3, 22), 0, 1'b0, 1'b0, Base + 8, 1'b0,
+                1'b1);
+    step(4);
+    check("fill error of a load-split member leaves no record", !fault.valid);
+
+    // Without the load-split bit the same member pair runs through to the branch
+    place(wid(3, 23), GangOne, 1'b1);
+    send(wid(3, 23), Base, Add, Bra, GangOne, 32'h0000_000f, 1'b0);
+    expect_pair("lone pair with a branch second", wid(3, 23), 2, 1'b0, 1'b0, Base + 16, 1'b1,
+                1'b0);
+
+    // A halted leader keeps its gang's pair and fetch eligibility, and its
+    // slice issues the gang's instruction with no lanes
+    place_four(24, 1'b1);
+    send(wid(0, 24), Base, Add, Ffma, GangFour, Everyone, 1'b0);
+    lsu_fault.valid = 1'b1;
+    lsu_fault.slot = slot_t'(24);
+    lsu_fault.group = 4'b0001;
+    lsu_fault.cta = Cta;
+    step();
+    step(2);
+    check("halted leader keeps its gang's pair", dut.ent_valid_q[wid(0, 24)] == 2'b11);
+    begin
+      int issued = 0;
+      can_take = '1;
+      for (int k = 0; k < 10 && issued < 2; k++) begin
+        @(posedge clk);
+        #1;
+        if (gang[0].valid && gang[0].slot == slot_t'(24)) begin
+          issued++;
+          check("halted leader's slice issues with no lanes", gang[0].mask == '0);
+          check("other members issue their lanes", gang[1].mask == 8'hff && gang[2].mask == 8'hff &&
+                gang[3].mask == 8'hff);
+        end
+      end
+      @(posedge clk);
+      #1;
+      can_take = '0;
+      check("gang with a halted leader issues its pair", issued == 2);
+    end
+    step(3);
+    check("halted leader's empty buffer stays open to fetch", ibuf_empty[wid(0, 24)]);
+    send(wid(0, 24), Base + 16, Add, Add, GangFour, 32'hffff_ff00, 1'b0);
+    check("gang pair written into a halted leader's entries", dut.ent_valid_q[wid(0, 24)] == 2'b11);
+
+    // A fault of every member with lanes drops the gang's pair
+    place_four(25, 1'b1);
+    send(wid(0, 25), Base, Add, Ffma, GangFour, 32'h0000_ffff, 1'b0);
+    lsu_fault.valid = 1'b1;
+    lsu_fault.slot = slot_t'(25);
+    lsu_fault.group = 4'b0011;
+    lsu_fault.cta = Cta;
+    step();
+    step(2);
+    check("gang pair dropped when every member with lanes halted",
+          dut.ent_valid_q[wid(0, 25)] == 2'b00);
+
+    // A lone warp's halt still drops its entries and closes it to fetch
+    place(wid(1, 26), GangOne, 1'b1);
+    send(wid(1, 26), Base, Add, Ffma, GangOne, 32'h0000_00ff, 1'b0);
+    lsu_fault.valid = 1'b1;
+    lsu_fault.slot = slot_t'(26);
+    lsu_fault.group = 4'b0010;
+    lsu_fault.cta = Cta;
+    step();
+    step(2);
+    check("lone warp's entries dropped at its halt", dut.ent_valid_q[wid(1, 26)] == 2'b00);
+    check("halted lone warp closed to fetch", !ibuf_empty[wid(1, 26)]);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "load-split decode test failed");
+    $finish(0);
+  end
+
+endmodule
