@@ -145,8 +145,11 @@ module gsc_gang
           gang_d[p][t].joined  = 1'b1;
         end
 
+        // A member initialized in its own CTA's kill cycle must not leave a
+        // forming entry behind, which a later gang of that CTA number would join
         if ((gang_d[p][t].members == '0 && !init_here) ||
-            (kill_i.valid && owner_q[p][t].valid && owner_q[p][t].cta == kill_i.cta)) begin
+            (kill_i.valid && owner_q[p][t].valid && owner_q[p][t].cta == kill_i.cta) ||
+            (init_here && kill_i.valid && warp_init_i.cta == kill_i.cta)) begin
           gang_d[p][t]  = '0;
           owner_d[p][t] = '0;
         end

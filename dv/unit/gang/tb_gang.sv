@@ -350,6 +350,21 @@ module tb_gang;
     for (int s = 0; s < NumSlices; s++) expect_alone("killed", s, 1);
     expect_gang("other CTA survives the kill", 0, 4'b1100, GangTwo, 1'b1);
 
+    // A member placed in its CTA's kill cycle leaves no forming entry, so a
+    // later pair of that CTA number on the slot joins with both members
+    kill.valid = 1'b1;
+    kill.cta   = 4'd7;
+    init_warp(3, 1, 7, GangFour, 4'b1111, 8'hff, 1'b0);
+    kill = '0;
+    idle(2);
+    expect_alone("member placed in its kill cycle", 3, 1);
+    init_warp(2, 1, 7, GangTwo, 4'b1100, 8'hff);
+    init_warp(3, 1, 7, GangTwo, 4'b1100, 8'hff);
+    expect_gang("pair after a kill-cycle member, joined", 1, 4'b1100, GangTwo, 1'b1);
+    warp_live[warp_id(2'd2, 5'd1)] = 1'b0;
+    warp_live[warp_id(2'd3, 5'd1)] = 1'b0;
+    idle(2);
+
     // Lone warps never join
     init_warp(1, 1, 6, GangOne, 4'b0010, 8'hff);
     idle(1);
