@@ -108,6 +108,24 @@ order. After a load, store or shuffle a warp issues nothing until the LSU
 reports that the instruction passed address check, and in precise mode until
 a global access completed without error.
 
+With the load-split policy bit set, decode marks a ganged global load (LDG)
+in which at least two members have lanes as a split-check load. The pair
+ends after it, and its advance leaves the gang's context in the Ctrl state,
+so nothing behind the load is fetched until the LSU has decided whether it
+splits the gang. A member that runs load-split is fetched alone, and its
+pairs carry the context's load-split bit. Decode writes such a pair only up
+to the first instruction that goes to the ordered path (load, store,
+shuffle, barrier, branch, exit) or that it finds invalid, and writes nothing
+of a pair whose fill failed. It then sends an advance with the park bit and
+the PC of that instruction. For example, a member that fetches ``add r4, r4,
+1`` followed by ``shfl.xor r7, r6, 8`` writes the ADD and parks at the SHFL,
+and a member whose pair starts with the SHFL writes nothing and parks there.
+A halted member of a joined gang counts as free of hazards, like one whose
+threads have exited, and its slice issues the gang's instructions with no
+lanes. A halt of the leader keeps the gang's buffered pair and its fetch
+eligibility, because the re-joined gang is still fetched through the
+leader's entries.
+
 Joined gangs are arbitrated first over disjoint slice sets, and each slice
 scheduler fills a slice that no gang claimed, greedy-then-oldest over its
 slots. A ganged instruction issues only when every member slice has a free
@@ -245,16 +263,36 @@ table, and the gang re-joins at the branch's reconvergence PC once every live
 member has parked there and decode holds no instruction of any member. A
 member parks as soon as decode has fetched past its last instruction, which
 may still wait in decode for a source, and the gang's next instruction must
-not issue ahead of it. A ganged load whose pieces hit for some members and
-miss for others may split the gang (load split), and the members re-join at
-the next branch or shuffle, which then executes ganged, so a load split never
-changes a result. A joined gang issues no branch while an earlier load of the
-gang still has pieces waiting for their L1 lookup. A member whose threads
+not issue ahead of it. A member whose threads
 have all exited or halted leaves the gang. Its slice still takes part in the
 gang's ordered groups, with no lanes, and a branch there leaves it alone. The
 policy bits (merge enable, load-split enable, precise memory faults) are
 sampled per CTA at dispatch.
 With merge disabled, splits never merge and branch-split gangs never re-join.
+
+A ganged load whose pieces hit in the L1 for some members and miss for
+others splits the gang (load split), so the members that hit run ahead.
+When a split-check load passes the ordered path, every member with live
+threads arms for the LSU's decision. The decision can overtake decode's
+advance, so each member latches it until its context waits in the Ctrl
+state. Without a split the gang goes on joined. With a split each member
+sets its load-split flag, leaves the joined presentation and is fetched
+alone from the load's next PC. A member parks in front of its next ordered
+instruction through a park advance. The gang re-joins when every live member
+has parked, its decode buffer is empty and decode shows it idle (no pending
+write, no memory wait, nothing in the issue stage or the collectors). All
+flags clear in the same cycle, and the gang fetches the ordered instruction
+ganged. The split region thus holds only INT, FMA and SFU work, and every
+instruction that can fault or pass data between members executes ganged
+with the gang's usual fault group, so a load split never changes a result.
+The re-join also happens with merge disabled, because a shuffle must see
+the whole gang whatever the cache timing. Since nothing behind a
+split-check load is fetched before its decision, a joined gang never issues
+a branch while an earlier load of the gang still waits for its L1 lookup.
+The decision, the park and the re-join change only the context flops and
+raise no table event. A decision for a member that is not armed, for
+example one of a CTA killed meanwhile, is dropped. A parked member is never
+reported blocked at a barrier and never counts as ready for the watchdog.
 
 The gang manager keeps one table entry per warp slot and slice pair (a gang
 of four uses pair 0). Each warp initialization names the slices of its
