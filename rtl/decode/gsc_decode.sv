@@ -645,12 +645,14 @@ module gsc_decode #(
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
       warp_t warp;
-      warp = warp_id(slice_t'(s), lsu_fault_i.slot);
+      int    members;
+      warp        = warp_id(slice_t'(s), lsu_fault_i.slot);
+      members     = (width_q[warp] == GangFour) ? 4 : (width_q[warp] == GangTwo) ? 2 : 1;
       lsu_keep[s] = 1'b0;
       for (int m = 1; m < MaxSlices; m++) begin
-        if (s + m < MaxSlices && (width_q[warp] == GangFour || (width_q[warp] == GangTwo && m < 2)) &&
-            mask_q[warp][Lanes*m+:Lanes] != '0 && !lsu_fault_i.group[s+m] &&
-            !halted_q[warp_id(slice_t'(s + m), lsu_fault_i.slot)]) begin
+        if (m < members && s + m < MaxSlices && mask_q[warp][Lanes*m+:Lanes] != '0 &&
+            !lsu_fault_i.group[s+m] && !halted_q[warp_id(slice_t'(s + m), lsu_fault_i.slot)])
+        begin
           lsu_keep[s] = 1'b1;
         end
       end
@@ -925,6 +927,14 @@ module gsc_decode #(
 
   // Load split
   for (genvar lane = 0; lane < 2; lane++) begin : g_lsplit_check
+    logic ordered0;
+    logic ordered1;
+
+    assign ordered0 = pair_write[lane].write0 &&
+        is_rejoin(pair_write[lane].dec0.pipe, pair_write[lane].dec0.invalid);
+    assign ordered1 = pair_write[lane].write1 &&
+        is_rejoin(pair_write[lane].dec1.pipe, pair_write[lane].dec1.invalid);
+
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pair_write[lane].valid && !pair_write[lane].fault &&
                      pair_write[lane].dec0.lsplit |-> pair_write[lane].ctrl &&
@@ -932,8 +942,7 @@ module gsc_decode #(
     else $error("gsc_decode: instruction buffered behind a split-check load");
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pair_write[lane].valid && packet[lane].lsplit |->
-                     !(pair_write[lane].write0 && is_rejoin(pair_write[lane].dec0.pipe, pair_write[lane].dec0.invalid)) &&
-                     !(pair_write[lane].write1 && is_rejoin(pair_write[lane].dec1.pipe, pair_write[lane].dec1.invalid)))
+                     !ordered0 && !ordered1)
     else $error("gsc_decode: ordered or invalid instruction buffered for a load-split member");
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pair_write[lane].valid && packet[lane].lsplit |-> packet[lane].width == GangOne)

@@ -5,8 +5,8 @@
 // groups from the ordered path are registered once per slice and become table
 // events. A ganged branch that is not uniform over the gang splits it until
 // every live member has parked at the branch's reconvergence PC. A load split
-// runs the members alone until each has parked in front of its next branch or
-// shuffle, and it never reaches the tables.
+// runs the members alone until each has parked in front of its next ordered
+// instruction, and it never reaches the tables.
 module gsc_diverge
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
