@@ -43,9 +43,6 @@ reports them but does not fail on them.
 Features not built
 ------------------
 
-* The load split of joined gangs is not built. A ganged load that hits for
-  some members and misses for others keeps the gang joined, which is correct
-  but slower.
 * Formal proofs and line and branch coverage are not set up yet. CI runs
   lint, elab, test and the mutants.
 * Place and route and the equivalence check of the routed netlist have not
@@ -138,3 +135,10 @@ Design weaknesses
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
   The effect on performance has not been measured.
+* A ganged global load with the load-split policy set stops fetch for its
+  gang until the LSU's decision, also in imprecise mode, where the gang used
+  to run on after address check. A load-split member parks in front of every
+  ordered instruction, its own later loads included, and the re-join waits
+  until every live member has no pending write left. Only perf_fma measures
+  the cost, and the other kernels have not been compared with the policy
+  clear.
