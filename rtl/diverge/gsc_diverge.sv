@@ -177,6 +177,7 @@ module gsc_diverge
   logic   [MaxSlices-1:0][MaxSlots-1:0] lead_owed_w;
 
   ctx_load_t  [MaxSlices-1:0] load_s;
+  slot_vec_t  [MaxSlices-1:0] load_valid_s;
   resolve_t   [MaxSlices-1:0] resolve_s;
   table_err_t [MaxSlices-1:0] table_err_s;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -284,7 +285,7 @@ module gsc_diverge
 
         always_comb begin
           load       = load_s[s];
-          load.valid = load_s[s].valid && (load_s[s].slot == slot_t'(t));
+          load.valid = load_valid_s[s][t];
         end
 
         gsc_diverge_warp u_warp (
@@ -509,12 +510,14 @@ module gsc_diverge
           .epoch_i         (epoch_w[s]),
           .dead_i          (dead_w[s]),
           .load_o          (load_s[s]),
+          .load_valid_o    (load_valid_s[s]),
           .busy_o          (busy_w[s]),
           .err_o           (table_err_s[s])
       );
     end else begin : g_no_table
       assign resolve_s[s]   = '0;
       assign load_s[s]      = '0;
+      assign load_valid_s[s] = '0;
       assign busy_w[s]      = '0;
       assign table_err_s[s] = '0;
     end

@@ -1,11 +1,11 @@
 // Split and merge tables of one slice, one RAM row per warp slot.
 //
-// Every change to a warp's tables is an event that runs through a four-stage
-// pipeline at one event per cycle: select and read, correct, modify, then pick
-// the next split and write back. Resolutions from the ordered path go first,
-// and parks, initializations and re-joins wait as one pending bit per slot.
-// The pick of the next running split and its stop PC sit in the write stage,
-// so no stage holds both a table search and the stop-PC choice.
+// Every change to a warp's tables is an event that runs through a five-stage
+// pipeline at one event per cycle: select and read, correct, modify, write
+// back with the pick of the next split, and load the running context.
+// Resolutions from the ordered path go first, and parks, initializations and
+// re-joins wait as one pending bit per slot. The load stage starts from flops
+// with a one-hot slot valid, because it fans out to every warp of the slice.
 module gsc_diverge_table
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -35,6 +35,7 @@ module gsc_diverge_table
     input slot_vec_t                dead_i,
 
     output ctx_load_t  load_o,
+    output slot_vec_t  load_valid_o,
     output slot_vec_t  busy_o,
     output table_err_t err_o
 );
@@ -69,8 +70,20 @@ module gsc_diverge_table
     ipc_t   stop_pc;
   } stage_t;
 
+  // Running context as the select stage reads it
+  typedef struct packed {
+    split_t split;
+    lmask_t mask;
+    logic   merge_en;
+    logic   linked;
+    logic   stop_valid;
+    ipc_t   stop_pc;
+    ipc_t   pc;
+  } running_t;
+
   // Pending requests. The round-robin pick runs one cycle ahead into
-  // pick_slot_q, so the select stage starts from flops.
+  // pick_slot_q, so the select stage starts from flops. A picked slot stays
+  // pending until it is served or dropped, so the pick alone is the request.
   slot_vec_t init_pend_q;
   slot_vec_t park_pend_q;
   slot_vec_t rejoin_pend_q;
@@ -90,7 +103,7 @@ module gsc_diverge_table
   event_e    req_kind;
 
   assign pend_q    = init_pend_q | park_pend_q | rejoin_pend_q;
-  assign req_valid = pick_valid_q && pend_q[pick_slot_q];
+  assign req_valid = pick_valid_q;
   assign req_slot  = pick_slot_q;
 
   always_comb begin
@@ -168,20 +181,48 @@ module gsc_diverge_table
 
   // Running context of the event's warp, which holds still while its event is
   // busy. The comparisons wait for the correct stage to keep this one short.
-  stage_t sel;
+  // Both candidate slots are known from flops, so both contexts are read and
+  // the request-or-resolution choice comes last.
+  slot_t    res_slot;
+  running_t req_ctx;
+  running_t res_ctx;
+  running_t sel_ctx;
+  stage_t   sel;
+
+  assign res_slot = skid_q.valid ? skid_q.slot : res_i.slot;
+
+  always_comb begin
+    req_ctx.split      = ctx_split_i[req_slot];
+    req_ctx.mask       = (req_kind == EventInit) ? live_i[req_slot] : ctx_mask_i[req_slot];
+    req_ctx.merge_en   = merge_en_i[req_slot];
+    req_ctx.linked     = ctx_linked_i[req_slot];
+    req_ctx.stop_valid = ctx_stop_valid_i[req_slot];
+    req_ctx.stop_pc    = ipc_of(ctx_stop_pc_i[req_slot]);
+    req_ctx.pc         = ipc_of(ctx_pc_i[req_slot]);
+
+    res_ctx.split      = ctx_split_i[res_slot];
+    res_ctx.mask       = ctx_mask_i[res_slot];
+    res_ctx.merge_en   = merge_en_i[res_slot];
+    res_ctx.linked     = ctx_linked_i[res_slot];
+    res_ctx.stop_valid = ctx_stop_valid_i[res_slot];
+    res_ctx.stop_pc    = ipc_of(ctx_stop_pc_i[res_slot]);
+    res_ctx.pc         = ipc_of(ctx_pc_i[res_slot]);
+  end
+
+  assign sel_ctx = take_req ? req_ctx : res_ctx;
 
   always_comb begin
     sel            = '0;
     sel.valid      = sel_valid;
     sel.kind       = sel_kind;
     sel.slot       = sel_slot;
-    sel.split      = ctx_split_i[sel_slot];
-    sel.mask       = (sel_kind == EventInit) ? live_i[sel_slot] : ctx_mask_i[sel_slot];
-    sel.merge_en   = merge_en_i[sel_slot];
-    sel.linked     = ctx_linked_i[sel_slot];
-    sel.stop_valid = ctx_stop_valid_i[sel_slot];
-    sel.stop_pc    = ipc_of(ctx_stop_pc_i[sel_slot]);
-    sel.pc         = ipc_of(ctx_pc_i[sel_slot]);
+    sel.split      = sel_ctx.split;
+    sel.mask       = sel_ctx.mask;
+    sel.merge_en   = sel_ctx.merge_en;
+    sel.linked     = sel_ctx.linked;
+    sel.stop_valid = sel_ctx.stop_valid;
+    sel.stop_pc    = sel_ctx.stop_pc;
+    sel.pc         = sel_ctx.pc;
     sel.target_pc  = ipc_of(pick_res.target);
     sel.fall_pc    = ipc_of(pick_res.fall);
     sel.reconv_pc  = ipc_of(pick_res.reconv);
@@ -539,69 +580,103 @@ module gsc_diverge_table
   // Write stage: pick the next running split and its stop PC
   // ---------------------------------------------------------------------------
 
-
-  logic [MaxSplits-1:0] w_ready;
-  logic [MaxSplits-1:0] w_bar;
-  logic [MaxSplits-1:0] w_gang;
-  split_t w_start;
-  logic w_ready_any;
-  split_t w_ready_idx;
-  logic w_bar_any;
-  split_t w_bar_idx;
-  split_t w_pick;
+  // The next split is the first ready one after the stopped split, else the
+  // first ready one, else a barrier wait in the same order. Every split's stop
+  // PC is looked up beside the pick, so only a one-hot select follows it.
+  logic         [MaxSplits-1:0] w_ready;
+  logic         [MaxSplits-1:0] w_bar;
+  logic         [MaxSplits-1:0] w_gang;
+  logic         [MaxSplits-1:0] w_after;
+  logic         [MaxSplits-1:0] w_ready_first;
+  logic         [MaxSplits-1:0] w_bar_first;
+  logic         [MaxSplits-1:0] w_pick_vec;
+  logic                         w_ready_any;
+  logic                         w_bar_any;
+  split_t                       w_pick;
+  ipc_t         [MaxSplits-1:0] w_stop_pc;
+  ipc_t                         w_entry_stop_pc;
   /* verilator lint_off UNUSEDSIGNAL */  // the state is known from the pick
-  split_entry_t w_entry;
+  split_entry_t                 w_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [MaxSplits-1:0] first_after(logic [MaxSplits-1:0] candidates,
+                                                       logic [MaxSplits-1:0] after);
+    logic [MaxSplits-1:0] upper;
+    upper = candidates & after;
+    if (upper != '0) return upper & (~upper + 1'b1);
+    return candidates & (~candidates + 1'b1);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < MaxSplits; i++) begin
-      w_ready[i] = (w_row_q.split[i].state == SplitReady);
-      w_bar[i]   = (w_row_q.split[i].state == SplitBar);
-      w_gang[i]  = (w_row_q.split[i].state == SplitGang);
-    end
-    w_start     = split_t'(w_q.split + 3'd1);
-    w_ready_any = 1'b0;
-    w_ready_idx = '0;
-    w_bar_any   = 1'b0;
-    w_bar_idx   = '0;
-    for (int k = 0; k < MaxSplits; k++) begin
-      split_t probe;
-      probe = split_t'(w_start + split_t'(k));
-      if (!w_ready_any && w_ready[probe]) begin
-        w_ready_any = 1'b1;
-        w_ready_idx = probe;
-      end
-      if (!w_bar_any && w_bar[probe]) begin
-        w_bar_any = 1'b1;
-        w_bar_idx = probe;
+      w_ready[i]   = (w_row_q.split[i].state == SplitReady);
+      w_bar[i]     = (w_row_q.split[i].state == SplitBar);
+      w_gang[i]    = (w_row_q.split[i].state == SplitGang);
+      w_after[i]   = (split_t'(i) > w_q.split);
+      w_stop_pc[i] = '0;
+      if (w_row_q.split[i].linked) begin
+        w_stop_pc[i] = w_row_q.merge[w_row_q.split[i].link].reconv;
+      end else if (w_row_q.gang_wait) begin
+        w_stop_pc[i] = w_row_q.gang_pc;
       end
     end
   end
 
-  assign w_pick  = w_ready_any ? w_ready_idx : w_bar_idx;
-  assign w_entry = w_row_q.split[w_pick];
-  assign w_write = w_q.valid && !dead_i[w_q.slot] && !drop_i[w_q.slot] && !w_double_q;
+  assign w_ready_first = first_after(w_ready, w_after);
+  assign w_bar_first   = first_after(w_bar, w_after);
+  assign w_ready_any   = (w_ready != '0);
+  assign w_bar_any     = (w_bar != '0);
+
+  // With nothing to pick, split 0 is loaded as not ready
+  always_comb begin
+    if (w_ready_any) begin
+      w_pick_vec = w_ready_first;
+    end else if (w_bar_any) begin
+      w_pick_vec = w_bar_first;
+    end else begin
+      w_pick_vec = MaxSplits'(1);
+    end
+  end
 
   always_comb begin
-    load_o             = '0;
-    load_o.valid       = w_write;
-    load_o.slot        = w_q.slot;
-    load_o.ready       = w_ready_any;
-    load_o.waiting     = !w_ready_any && w_bar_any;
-    load_o.split       = w_pick;
-    load_o.pc          = pc_of(w_entry.pc);
-    load_o.mask        = w_entry.mask;
-    load_o.linked      = w_entry.linked;
-    load_o.epoch       = w_entry.epoch;
-    load_o.gang_parked = (w_gang != '0);
-    load_o.all_wait    = !w_ready_any && (w_gang == '0);
-    if (w_entry.linked) begin
-      load_o.stop_valid = 1'b1;
-      load_o.stop_pc    = pc_of(w_row_q.merge[w_entry.link].reconv);
-    end else if (w_row_q.gang_wait) begin
-      load_o.stop_valid = 1'b1;
-      load_o.stop_pc    = pc_of(w_row_q.gang_pc);
+    w_pick          = '0;
+    w_entry         = '0;
+    w_entry_stop_pc = '0;
+    for (int i = 0; i < MaxSplits; i++) begin
+      if (w_pick_vec[i]) begin
+        w_pick          = w_pick | split_t'(i);
+        w_entry         = w_entry | w_row_q.split[i];
+        w_entry_stop_pc = w_entry_stop_pc | w_stop_pc[i];
+      end
     end
+  end
+
+  // The slot arrives one-hot, so the dead and drop checks need no slot mux
+  slot_vec_t w_slot_vec_q;
+  logic      w_dead;
+  logic      w_blocked;
+
+  assign w_dead    = (w_slot_vec_q & dead_i) != '0;
+  assign w_blocked = (w_slot_vec_q & (dead_i | drop_i)) != '0;
+  assign w_write   = w_q.valid && !w_blocked && !w_double_q;
+
+  ctx_load_t w_load;
+
+  always_comb begin
+    w_load             = '0;
+    w_load.valid       = w_write;
+    w_load.slot        = w_q.slot;
+    w_load.ready       = w_ready_any;
+    w_load.waiting     = !w_ready_any && w_bar_any;
+    w_load.split       = w_pick;
+    w_load.pc          = pc_of(w_entry.pc);
+    w_load.mask        = w_entry.mask;
+    w_load.linked      = w_entry.linked;
+    w_load.epoch       = w_entry.epoch;
+    w_load.gang_parked = (w_gang != '0);
+    w_load.all_wait    = !w_ready_any && (w_gang == '0);
+    w_load.stop_valid  = w_entry.linked || w_row_q.gang_wait;
+    w_load.stop_pc     = pc_of(w_entry_stop_pc);
   end
 
   // Encode and write back, which also scrubs the row
@@ -619,14 +694,49 @@ module gsc_diverge_table
   assign ram_we    = w_write;
   assign ram_waddr = AddrBits'(w_q.slot);
 
-  // Error report of the event in the write stage
+  // Error report of the event
+  table_err_t w_err;
+
   always_comb begin
-    err_o               = '0;
-    err_o.valid         = w_q.valid && !dead_i[w_q.slot] && (w_single_q || w_double_q);
-    err_o.uncorrectable = w_double_q;
-    err_o.slot          = w_q.slot;
-    err_o.syndrome      = w_syndrome_q;
+    w_err               = '0;
+    w_err.valid         = w_q.valid && !w_dead && (w_single_q || w_double_q);
+    w_err.uncorrectable = w_double_q;
+    w_err.slot          = w_q.slot;
+    w_err.syndrome      = w_syndrome_q;
   end
+
+  // ---------------------------------------------------------------------------
+  // Load stage
+  // ---------------------------------------------------------------------------
+
+  // The context and the error report leave a cycle after the write. The load
+  // drives every warp of the slice, so its slot arrives decoded, and a kill or
+  // halt in this cycle still stops it.
+  ctx_load_t  load_q;
+  slot_vec_t  load_slot_q;
+  table_err_t err_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q      <= '0;
+      load_slot_q <= '0;
+      err_q       <= '0;
+    end else begin
+      load_q <= w_load;
+      for (int t = 0; t < MaxSlots; t++) begin
+        load_slot_q[t] <= w_q.valid && !w_double_q && w_slot_vec_q[t] && !dead_i[t] && !drop_i[t];
+      end
+      err_q <= w_err;
+    end
+  end
+
+  always_comb begin
+    load_o       = load_q;
+    load_o.valid = load_q.valid && !drop_i[load_q.slot];
+  end
+
+  assign load_valid_o = load_slot_q & ~drop_i;
+  assign err_o        = err_q;
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
@@ -641,6 +751,7 @@ module gsc_diverge_table
       m_double_q   <= 1'b0;
       m_syndrome_q <= '0;
       w_q          <= '0;
+      w_slot_vec_q <= '0;
       w_row_q      <= '0;
       w_single_q   <= 1'b0;
       w_double_q   <= 1'b0;
@@ -672,6 +783,7 @@ module gsc_diverge_table
 
       w_q <= m_q;
       if (drop_i[m_q.slot]) w_q.valid <= 1'b0;
+      w_slot_vec_q <= slot_vec_t'(1) << m_q.slot;
       w_row_q      <= m_row;
       w_single_q   <= m_single_q && !m_from_w_q;
       w_double_q   <= m_from_w_q ? w_double_q : m_double_q;
@@ -683,15 +795,22 @@ module gsc_diverge_table
     end
   end
 
-  // Busy: an event of the slot is pending or will be in a stage next cycle
+  // Busy: an event of the slot is pending or will be in a stage next cycle.
+  // The select and skid entries are covered by their sources (the picked
+  // request, the new resolution and the old skid entry), which keeps the
+  // request choice out of this path. An untaken request is still pending.
   slot_vec_t busy_d;
+  slot_vec_t busy_stage;
 
   always_comb begin
-    busy_d = init_pend_d | park_pend_d | rejoin_pend_d;
-    if (skid_d.valid) busy_d[skid_d.slot] = 1'b1;
-    if (sel.valid) busy_d[sel.slot] = 1'b1;
-    if (d_q.valid && !drop_i[d_q.slot]) busy_d[d_q.slot] = 1'b1;
-    if (m_q.valid && !drop_i[m_q.slot]) busy_d[m_q.slot] = 1'b1;
+    busy_stage = '0;
+    if (req_valid) busy_stage[req_slot] = 1'b1;
+    if (res_i.valid) busy_stage[res_i.slot] = 1'b1;
+    if (skid_q.valid) busy_stage[skid_q.slot] = 1'b1;
+    if (d_q.valid) busy_stage[d_q.slot] = 1'b1;
+    if (m_q.valid) busy_stage[m_q.slot] = 1'b1;
+    if (w_q.valid) busy_stage[w_q.slot] = 1'b1;
+    busy_d = init_pend_d | park_pend_d | rejoin_pend_d | (busy_stage & ~drop_i);
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -747,6 +866,14 @@ module gsc_diverge_table
 
   assert property (@(posedge clk) disable iff (!rst_ni) res_i.valid |-> !(skid_q.valid && take_req))
   else $error("gsc_diverge_table: resolution lost");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) pick_valid_q |-> pend_q[pick_slot_q])
+  else $error("gsc_diverge_table: picked slot has no pending request");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(
+      load_slot_q
+  ) && (load_q.valid == (load_slot_q != '0)) && (!load_q.valid || load_slot_q[load_q.slot]))
+  else $error("gsc_diverge_table: load slot and decoded valid disagree");
 `endif
 
 endmodule
