@@ -94,9 +94,10 @@ Design weaknesses
   the layout estimate with 77 ps to spare, but its path report shows -915 ps.
   The worst paths are in the load return: the lane RAM read, SECDED decode
   and first failing lane into the error record.
-* A table event of the divergence unit takes four cycles before fetch can use
-  the warp again, three more than the flop tables took, and a warp no longer
-  fetches another split while its branch resolves.
+* A table event of the divergence unit takes five cycles before fetch can use
+  the warp again, four more than the flop tables took, and a warp no longer
+  fetches another split while its branch resolves. The fifth cycle is the
+  registered context load, which the unit needs to meet 400 MHz.
 * Under a resolution in every cycle of one slice, parks, initializations and
   re-joins of that slice get through only once per burst (one skid entry).
 * When two slices find a table ECC error in one cycle, only one record is

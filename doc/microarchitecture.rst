@@ -283,7 +283,7 @@ waiting split and a dead bit.
 An advance only moves the context PC. Everything that changes a table is an
 event: a branch, barrier or exit resolution, a park (an advance that reaches
 the stop PC), a warp initialization, and a gang re-join. Events go through a
-four-stage pipeline at one per cycle and slice:
+five-stage pipeline at one per cycle and slice:
 
 ======= ===============================================================
 Stage   Work
@@ -295,7 +295,8 @@ correct SECDED check and correction of the 25 words, and the branch
 modify  applies the event to the row (free-entry search, arrival at the
         merge entry, exit clearing every mask, barrier waits released)
 write   picks the next split round-robin after the stopped one, reads
-        its stop PC, writes the row back and loads the running context
+        its stop PC and writes the row back
+load    loads the running context of the warp from flops
 ======= ===============================================================
 
 Resolutions from the ordered path go first. Parks, initializations and
@@ -303,7 +304,7 @@ re-joins wait as a pending bit per slot and take the free cycles, in
 round-robin order picked a cycle ahead. A request
 that has waited seven cycles goes ahead, and the resolution of that cycle
 waits in a one-entry skid register. The context stays invalid from the event
-until the write stage loads it, so the next event of a warp always reads the
+until the load stage loads it, so the next event of a warp always reads the
 row after it was written. Events of one slot that follow each other closer
 than that still work, because a read in the cycle of the write returns the
 old row: the correct stage then takes the row from the write stage or from
@@ -311,13 +312,21 @@ the row written a cycle earlier, and the modify stage takes it from the
 write stage. The choice is made a cycle ahead, so the modify stage starts
 from flops.
 
+The load stage is there for timing. It drives the context flops of all 32
+warps of the slice, so it starts from registers and gets its slot as a
+one-hot vector decoded in the write stage. A kill or halt in the load cycle
+still stops the load. Table ECC records leave the table at the same stage.
+The select stage reads the contexts of both candidates (the picked request
+and the resolution) and chooses between them last, because the choice
+depends on the resolution that arrives in the same cycle.
+
 A branch whose reconvergence PC equals the running split's stop PC creates
 no merge entry. Both sides link to the current entry, which fires when all
 of them arrive. A side that lands on the merge PC joins the entry at once.
 A split that waits at the barrier stores its CTA's epoch bit, which every
 release flips. It counts as ready whenever the stored bit differs, in the
 running context (compared in flops every cycle) and in the row (at the
-modify stage). When no split is ready, the write stage loads a waiting split,
+modify stage). When no split is ready, the write stage picks a waiting split,
 so a warp whose live splits all wait at the barrier still shows it. A
 released split whose PC is its stop PC is fetched, and decode turns it into a
 park without issuing anything.
@@ -326,8 +335,9 @@ For example, warp 5 runs ``bra.nz r1, L1, J`` with split 0 (mask 0xff) and
 lanes 0 to 2 taken. The resolution reaches the select stage in the cycle after
 the ordered path, the write stage three cycles later writes split 0 at L1
 (0x07), split 1 at the fall-through (0xf8) and merge entry 0 (J, expected
-0xff), and loads split 1 into the context, because the pick starts after the
-stopped split. Fetch can use the context in the next cycle.
+0xff) and picks split 1, because the pick starts after the stopped split.
+The load stage puts split 1 into the context in the next cycle, and fetch
+can use it in the cycle after that.
 
 Every event corrects and rewrites its row, so it also scrubs it. A corrected
 word gives a TABLE_CORRECTED record without the interrupt. An uncorrectable
