@@ -617,8 +617,10 @@ module gsc_diverge
 
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MaxSlices; s++) begin : g_assert
+    // An exit presented in the cycle of its CTA's kill resolves on a dead warp
     assert property (@(posedge clk) disable iff (!rst_ni)
-                     res_q[s].ret |-> ((res_q[s].active & ~live_w[s][res_q[s].slot]) == '0))
+                     (res_q[s].ret && !dead_w[s][res_q[s].slot])
+                     |-> ((res_q[s].active & ~live_w[s][res_q[s].slot]) == '0))
     else $error("gsc_diverge: exit of threads that are not live");
   end
 `endif
