@@ -796,9 +796,8 @@ module gsc_diverge_table
   end
 
   // Busy: an event of the slot is pending or will be in a stage next cycle.
-  // The select and skid entries are covered by their sources (the picked
-  // request, the new resolution and the old skid entry), which keeps the
-  // request choice out of this path. An untaken request is still pending.
+  // The select and skid entries are counted at their sources, to keep the
+  // request choice off this path (an untaken request stays pending).
   slot_vec_t busy_d;
   slot_vec_t busy_stage;
 
