@@ -14,6 +14,12 @@ Failing tests
   instruction is ready (the ADD at the top of the loop, after their store has
   completed) go unissued for more than 4,096 cycles. The store_scatter figure
   is measured with 32 warps, which stay under the limit.
+* kill_fill and poison_lds at seed 1: the collector's check that a granted
+  ordered instruction is taken fires when the CTA's kill arrives in the grant
+  cycle itself. The collector drops the instruction as it should, but the
+  check allows only for a kill one or two cycles before the grant. The
+  five-cycle table events line the kill up with a grant in both tests, and
+  poison_lds meets the same case at other seeds with four-cycle events.
 
 Missed targets
 --------------
