@@ -24,16 +24,16 @@ Failing tests
 Missed targets
 --------------
 
-* 400 MHz at the slow corner. make synth gave a worst setup slack of
-  -984 ps on the path report and -505 ps on the tool's layout estimate,
-  with the worst path from the divergence unit's table write stage into the
-  running contexts' PCs. That path is now cut by the table's load stage,
-  and make synth has not been run since. The divergence unit synthesized
-  alone (make synth-unit UNIT=gsc_diverge) went from -835 ps to -230 ps on
-  the path report and from +35 ps to +122 ps on the estimate. Its only
-  failing paths left start at the advance input, which that run sees 500 ps
-  after the clock. make synth-reduced gives the figures in the README. Place
-  and route has not been run.
+* 400 MHz at the slow corner. make synth gives a worst setup slack of
+  -876 ps on the path report and -601 ps on the tool's layout estimate. The
+  worst path runs from the CTA unit's killed flags (u_cta/killed) into
+  decode's warp_busy_o, and the LSU's error record of the load return
+  follows at -791 ps. The report's 20,000 worst endpoints (down to -203 ps)
+  include none of the divergence unit. Synthesized alone (make synth-unit
+  UNIT=gsc_diverge), that unit fails only on paths from its advance input,
+  which such a run sees 500 ps after the clock (-230 ps). make
+  synth-reduced gives the figures in the README. Place and route has not
+  been run.
 
 Mutant survivors
 ----------------
