@@ -29,16 +29,26 @@ Failing tests
 * case:sys_branch_leader_fault (also @gang=2) hangs. A branch splits the
   gang, the leader halts alone on its own load, and the other members,
   parked at the reconvergence PC, never re-join, so the CTA never reports.
+* kill_fill and poison_lds at seed 1: the collector's check that a granted
+  ordered instruction is taken fires when the CTA's kill arrives in the grant
+  cycle itself. The collector drops the instruction as it should, but the
+  check allows only for a kill one or two cycles before the grant. The
+  five-cycle table events line the kill up with a grant in both tests, and
+  poison_lds meets the same case at other seeds with four-cycle events.
 
 Missed targets
 --------------
 
 * 400 MHz at the slow corner. make synth gives a worst setup slack of
-  -984 ps on the path report and -505 ps on the tool's layout estimate. The
-  worst path runs from the divergence unit's table write stage into the
-  running contexts' PCs, a net that fans out to every warp of the slice.
-  make synth-reduced gives the figures in the README. Place and route has
-  not been run.
+  -876 ps on the path report and -601 ps on the tool's layout estimate. The
+  worst path runs from the CTA unit's killed flags (u_cta/killed) into
+  decode's warp_busy_o, and the LSU's error record of the load return
+  follows at -791 ps. The report's 20,000 worst endpoints (down to -203 ps)
+  include none of the divergence unit. Synthesized alone (make synth-unit
+  UNIT=gsc_diverge), that unit fails only on paths from its advance input,
+  which such a run sees 500 ps after the clock (-230 ps). make
+  synth-reduced gives the figures in the README. Place and route has not
+  been run.
 
 Mutant survivors
 ----------------
@@ -110,6 +120,13 @@ Design weaknesses
 * A table event of the divergence unit takes four cycles before fetch can use
   the warp again, three more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves.
+  the layout estimate with 77 ps to spare, but its path report shows -915 ps.
+  The worst paths are in the load return: the lane RAM read, SECDED decode
+  and first failing lane into the error record.
+* A table event of the divergence unit takes five cycles before fetch can use
+  the warp again, four more than the flop tables took, and a warp no longer
+  fetches another split while its branch resolves. The fifth cycle is the
+  registered context load, which the unit needs to meet 400 MHz.
 * Under a resolution in every cycle of one slice, parks, initializations and
   re-joins of that slice get through only once per burst (one skid entry).
 * When two slices find a table ECC error in one cycle, only one record is
