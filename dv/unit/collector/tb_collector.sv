@@ -1340,6 +1340,95 @@ module tb_collector;
     check(!coll_busy, "kill: collectors still busy");
   endtask
 
+  // A scrub that runs while the collector is otherwise empty. A store reads a
+  // row with a single-bit upset, and a stream of partial LSU writes into the
+  // same bank keeps the scrub queued until the store has left, because queued
+  // writes go ahead of a scrub that has not aged. From the store's issue until
+  // the rewrite lands the slice has work outstanding, so the collector must
+  // show busy in every cycle, or the core's idle bit would rise in the cycle
+  // the bank is held between the scrub's read and its rewrite.
+  task automatic directed_idle_scrub();
+    dec_t dec;
+    wb_t wb;
+    piece_t piece;
+    int slot = 0;
+    int register_index = 42;
+    int bank = bank_index(slot, register_index);
+    int row = row_index(slot, register_index);
+    int writer = 1;
+    int targets[5] = '{45, 49, 53, 57, 61};
+    int corrected_before;
+    int step;
+    int accepted_at = -1;
+    int lane_at = -1;
+    int command_at = -1;
+    int rewrite_at = -1;
+    int idle_at = -1;
+    code_row_t stored;
+
+    write_reg(slot, 41, 32'h4100_0000);
+    write_reg(slot, register_index, 32'h4200_0000);
+    foreach (targets[index]) write_reg(writer, targets[index], 32'h4500_0000 + 32'(index));
+    corrected_before = count_corrected;
+    flip_bit(bank, row, 3 * CodeBits + 21);
+
+    // Twelve partial writes of warp 1 into the scrub's bank, none into its row
+    for (int index = 0; index < 12; index++) begin
+      int target = targets[index % 5];
+      check(bank_index(writer, target) == bank && row_index(writer, target) != row,
+            "idle scrub: LSU write outside the scrub's bank");
+      reg_pending[writer][target] = 1;
+      wb = '0;
+      wb.valid = 1'b1;
+      wb.slot = slot_t'(writer);
+      wb.cta = cta_t'(warp_cta[writer]);
+      wb.rd = reg_t'(target);
+      wb.mask = (index % 2 == 0) ? 8'h0f : 8'h3c;
+      wb.sb_clear = 1'b1;
+      for (int lane = 0; lane < Lanes; lane++) wb.data[lane] = 32'h7700_0000 + 32'(index * 16 + lane);
+      piece.wb = wb;
+      piece.ready_cycle = 0;
+      lsu_pieces.push_back(piece);
+    end
+
+    dec = base_dec(OpStg, PipeMem);
+    {dec.use_ra, dec.use_rb} = 2'b11;
+    dec.ra = 41;
+    dec.rb = reg_t'(register_index);
+    dec.imm = 32'h80;
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+
+    // Values of the cycle that just ended
+    for (step = 0; step < 300 && idle_at < 0; step++) begin
+      @(posedge clk);
+      if (command_at >= 0 && step == command_at + 2) begin
+        check(u_rf.bank_scrub[bank] && u_rf.bank_scrub_row[bank] == row_t'(row),
+              "idle scrub: no rewrite two cycles after the scrub command");
+        rewrite_at = step;
+      end
+      if (accepted_at >= 0 && rewrite_at < 0) begin
+        check(coll_busy, $sformatf("idle scrub: collector idle %0d cycles after the store, before the rewrite",
+                                   step - accepted_at));
+      end
+      if (rewrite_at >= 0 && !coll_busy) idle_at = step;
+      if (accepted_at < 0 && issue.valid && coll_free && int'(issue.slot) == slot) accepted_at = step;
+      if (ord_lane.valid && int'(ord_lane.slot) == slot) lane_at = step;
+      if (rf_cmd[bank].op == RfScrub && rf_cmd[bank].row == row_t'(row)) command_at = step;
+    end
+
+    // The lock cycle follows the command, so the store must have left by then
+    check(accepted_at >= 0 && lane_at > accepted_at, "idle scrub: the store never left the collectors");
+    check(command_at >= lane_at, "idle scrub: the scrub ran while the store was still in the collectors");
+    check(idle_at >= 0 && idle_at <= rewrite_at + 4, "idle scrub: collector still busy after the rewrite");
+    $display("idle scrub: store in at %0d, lane at %0d, scrub command at %0d, rewrite at %0d, idle at %0d",
+             accepted_at, lane_at, command_at, rewrite_at, idle_at);
+    drain(1000);
+    check(count_corrected == corrected_before + 1, "idle scrub: corrected record missing");
+    stored = ram_row(bank, row);
+    check(syndrome_of(stored[3]) == '0 && stored[3][31:0] == 32'h4200_0000, "idle scrub: row not rewritten");
+  endtask
+
   // Reset in mid-traffic. Everything in flight is gone, every row reads as
   // zero again, and an instruction waits at the issue port in the first
   // cycle after the reset.
@@ -1467,6 +1556,7 @@ module tb_collector;
     directed_dead_writes();
     directed_dead_ordered();
     directed_kill();
+    directed_idle_scrub();
 
     // Read everything back and compare the arrays
     read_sweep();
