@@ -68,6 +68,9 @@ module tb_issue;
   perf_evt_t [MaxSlices-1:0] perf;
   logic [15:0] watchdog_limit;
   err_evt_t [MaxSlices-1:0] err;
+  logic [MaxSlices-1:0][3:0] ord_held = '0;
+  logic [MaxSlices-1:0] ord_full;
+  logic [MaxSlices-1:0] ord_claim;
 
   gsc_decode #(
       .Cfg(Cfg)
@@ -104,6 +107,8 @@ module tb_issue;
       .sched_coll_free_i  (coll_free_out),
       .sched_stage_i      (stage),
       .sched_starve_i     (starve),
+      .sched_ord_full_i   (ord_full),
+      .sched_ord_claim_o  (ord_claim),
       .sched_gang_starve_i(gang_starve)
   );
 
@@ -116,6 +121,9 @@ module tb_issue;
         .rst_ni          (rst_ni),
         .issue_o         (issue[s]),
         .coll_free_i     (coll_free[s]),
+        .ord_held_i      (ord_held[s]),
+        .ord_full_o      (ord_full[s]),
+        .ord_claim_i     (ord_claim[s]),
         .quiesce_i       (quiesce),
         .perf_o          (perf[s]),
         .watchdog_limit_i(watchdog_limit),
@@ -599,6 +607,142 @@ module tb_issue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Ordered-path limit with gangs
+  // ---------------------------------------------------------------------------
+
+  // Slice 1 reports four collectors with ordered instructions for the first
+  // LimitCycles cycles and two after that. A ganged ordered head that has
+  // slice 1 among its members (the gang of four, the gang of two in slices 0
+  // and 1) and a lone ordered head in slice 1 must wait for the release. The
+  // gang of two in slices 2 and 3, a lone ordered head in slice 0 and a lone
+  // ALU head in slice 1 must issue while slice 1 is still full. The window is
+  // shorter than the 64-cycle starvation claim, which would change the rule.
+  localparam int LimitCycles = 50;
+  localparam int LimitSteps = 240;
+  localparam int FullSlice = 1;
+
+  typedef struct {
+    warp_t warp;
+    gang_e width;
+    bit ordered;
+    bit waits;
+  } limit_warp_t;
+
+  task automatic directed_ordered_limit();
+    limit_warp_t cases[$];
+    warp_t init_queue[$];
+    int first_issue[MaxWarps];
+    int fetched_at[MaxWarps];
+    bit full_last;
+    bit full_now;
+
+    cases.push_back('{wid(0, 12), GangFour, 1, 1});
+    cases.push_back('{wid(0, 14), GangTwo, 1, 1});
+    cases.push_back('{wid(1, 15), GangOne, 1, 1});
+    cases.push_back('{wid(2, 13), GangTwo, 1, 0});
+    cases.push_back('{wid(0, 15), GangOne, 1, 0});
+    cases.push_back('{wid(1, 16), GangOne, 0, 0});
+
+    // Short programs: the head, four moves and an exit
+    foreach (cases[index]) begin
+      warp_t lead = cases[index].warp;
+      int members = member_count(cases[index].width);
+      for (int m = 0; m < members; m++) begin
+        warp_t w = wid(int'(lead[6:5]) + m, int'(lead[4:0]));
+        add_warp(w, (members == 1) ? RoleLone : (m == 0) ? RoleLeader : RoleMember,
+                 cases[index].width, lead, 4'd5);
+        init_queue.push_back(w);
+      end
+      ctx_pc[lead] = base[lead];
+      next_index[lead] = 0;
+      finished[lead] = 0;
+      code[lead][0] = cases[index].ordered ? make(OpStg, 0, 0, 1, 2, 0, 32'h80) :
+          make(OpAdd, 0, 3, 1, 2, 0, 0);
+      for (int i = 1; i < 5; i++) code[lead][i] = make(OpMovi, 0, 4 + i % 4, 0, 0, 0, i);
+      code[lead][5] = make(OpExit, 0, 0, 0, 0, 0, 0);
+    end
+    foreach (first_issue[w]) begin
+      first_issue[w] = -1;
+      fetched_at[w]  = -1;
+    end
+
+    full_last = 1;
+    for (int step = 0; step < LimitSteps; step++) begin
+      @(negedge clk);
+      cycle++;
+      take_advance();
+      check("ordered limit: no fault", !fault.valid);
+      for (int s = 0; s < Slices; s++) check("ordered limit: no watchdog record", !err[s].valid);
+
+      model_step();
+      warp_init = '0;
+      if (init_queue.size() > 0) begin
+        warp_t w;
+        w = init_queue.pop_front();
+        warp_init.valid = 1'b1;
+        warp_init.warp = w;
+        warp_init.cta = cta_of[w];
+        warp_init.pc = ctx_pc[w];
+      end
+      kill = '0;
+      cta_freed = '0;
+      lsu_fault = '0;
+      if (init_queue.size() == 0) drive_fetch();
+      else begin
+        fetch = '0;
+        fetch_odd = '0;
+      end
+      foreach (cases[index]) begin
+        warp_t lead = cases[index].warp;
+        if (fetch_sent[lead] && fetched_at[lead] < 0) fetched_at[lead] = step;
+      end
+
+      // Slice 1 at the limit, the issue stage included
+      full_now = step < LimitCycles;
+      ord_held = '0;
+      ord_held[FullSlice] = full_now ? 4'd4 : 4'd2;
+      for (int s = 0; s < Slices; s++) begin
+        int free;
+        free = 0;
+        for (int c = 0; c < Collectors; c++) free += !coll[s][c].busy;
+        coll_free[s] = free > 0;
+      end
+
+      #1;
+      take_issues();
+
+      // An issue in this cycle was loaded in the last one
+      foreach (cases[index]) begin
+        warp_t lead = cases[index].warp;
+        if (!issue[lead[6:5]].valid || issue[lead[6:5]].slot != lead[4:0]) continue;
+        if (first_issue[lead] < 0) first_issue[lead] = step;
+        if (cases[index].waits && cases[index].ordered && first_issue[lead] == step) begin
+          check($sformatf("ordered limit: warp %0d issued its ordered head while slice %0d was full",
+                          lead, FullSlice), !full_last);
+        end
+      end
+      full_last = full_now;
+    end
+
+    foreach (cases[index]) begin
+      warp_t lead = cases[index].warp;
+      $display("ordered limit: warp %0d fetched at %0d, first issue at %0d", lead, fetched_at[lead],
+               first_issue[lead]);
+      check($sformatf("ordered limit: warp %0d fetched well before the release", lead),
+            fetched_at[lead] >= 0 && fetched_at[lead] + 15 < LimitCycles);
+      if (cases[index].waits) begin
+        check($sformatf("ordered limit: warp %0d issued soon after the release", lead),
+              first_issue[lead] >= LimitCycles && first_issue[lead] < LimitCycles + 30);
+      end else begin
+        check($sformatf("ordered limit: warp %0d issued while slice %0d was full", lead, FullSlice),
+              first_issue[lead] >= 0 && first_issue[lead] < LimitCycles);
+      end
+      check($sformatf("ordered limit: warp %0d finished", lead), finished[lead]);
+    end
+    ord_held = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -888,6 +1032,7 @@ module tb_issue;
     for (int s = 0; s < Slices; s++) begin
       check("perf lanes match issues", perf_lanes[s] == lanes_issued[s]);
     end
+    directed_ordered_limit();
     $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
              watchdog_records);
     $display("%0d passed, %0d failed", passed, failed);
