@@ -6,6 +6,7 @@ MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 480
 MUTANT_IDS ?= $(shell python3 dv/mutants/mutants.py --table $(MUTANT_TABLE) ids)
 MUTANT_SCRIPT := python3 dv/mutants/mutants.py --table $(MUTANT_TABLE)
+comma := ,
 
 .PHONY: mutants mutants-run mutants-record
 
@@ -14,10 +15,10 @@ mutants:
 	@$(MAKE) --no-print-directory mutants-run
 	@$(MUTANT_SCRIPT) report --build $(MUTANT_BUILD)
 
-# Reruns some rows into the last run's folder, for example MUTANT_IDS="05 12"
+# Reruns some rows into the last run's folder, for example MUTANT_IDS=05,12
 mutants-run:
 	@mkdir -p $(MUTANT_BUILD)
-	@printf '%s\n' $(MUTANT_IDS) | xargs -P $(MUTANT_JOBS) -I{} \
+	@printf '%s\n' $(subst $(comma), ,$(MUTANT_IDS)) | xargs -P $(MUTANT_JOBS) -I{} \
 	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --timeout $(MUTANT_TIMEOUT)
 
 # Writes the outcomes of the last run into the result column
