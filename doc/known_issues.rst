@@ -28,17 +28,24 @@ Missed targets
 Mutant survivors
 ----------------
 
-These rows of the mutant table are not killed by any test yet. make mutants
-reports them but does not fail on them.
+No row of the mutant table survives its test. Rows 29 and 31 are waived,
+because their changes cannot be seen at the core's ports. The RTL mutants
+document gives the argument for each under Results, and the one for row 29
+has not been confirmed by an equivalence run.
 
-* Row 05 (the bank arbiter's busy output ignores a blocked bank) survives the
-  collector testbench. Its busy check after a scrub command never finds the
-  collector otherwise idle, because no test scrubs a row while the collector
-  is empty.
-* Row 33 (a gang-of-four ordered instruction not held at the ordered-path
-  limit) survives, because no test runs a ganged store stream beside lone
-  warps.
-* Rows 29 and 31 are waived with the reasons given in dv/mutants/mutants.rst.
+The unit tests that killed the last two survivors reach their faults only in
+directed cases, so the random traffic around them still leaves gaps:
+
+* The issue testbench's random run leaves the slice schedulers' ordered
+  counts at zero, so only its directed case runs with the ordered-path
+  limit. That case holds one slice for 50 cycles, shorter than the 64-cycle
+  starvation claim, and no unit test checks a gang's claim of its member
+  slices.
+* The collector's busy output feeds the core's idle bit, STATUS.quiesced
+  and the local reset's wait for idle. Only one directed case of the
+  collector testbench checks it around a scrub with the collector otherwise
+  empty, and no system test reads the idle bit or quiesces while a scrub is
+  queued.
 
 Features not built
 ------------------

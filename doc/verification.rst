@@ -185,6 +185,12 @@ means the test runs and is listed in the known-issues document.
      - unit fe issue test; harness monitor (one group, one cycle)
      - unit-fe, test-top
      - passes
+   * - Ordered-path limit of four collectors per slice, for lone warps and
+       gangs
+     - unit fe issue test, ordered-limit case (one slice held at the limit
+       beside gangs of four and two and lone warps)
+     - unit-fe
+     - passes at unit level only
    * - Split table of eight entries and merge table, interleaved splits
      - unit diverge; case:eight_splits, case:eight_splits_exit
      - unit-diverge, test-top
@@ -194,7 +200,8 @@ means the test runs and is listed in the known-issues document.
      - unit-collector, test-top
      - passes
    * - Operand collectors and bank arbiter, correction and scrub on read
-     - unit collector random traffic with upsets and directed races
+     - unit collector random traffic with upsets, directed races and a scrub
+       with the collector otherwise empty (busy until the rewrite)
      - unit-collector
      - passes
    * - Fixed pipe latencies known to the scoreboard
@@ -363,6 +370,10 @@ Corner cases
    * - Three same-bank sources colliding with a scrub write
      - unit collector directed case
      - unit-collector
+   * - A scrub while the collector is otherwise empty, which must keep the
+       core from showing idle until the rewrite
+     - unit collector idle-scrub case
+     - unit-collector
    * - An AXI error on one piece of a coalesced load
      - case:sys_axi_piece; unit lsu directed case
      - test-top, unit-lsu
@@ -452,6 +463,10 @@ The cases are those of the design review document.
      - a faulting load already wrote its other pieces
      - unit lsu error on one piece
      - unit-lsu
+   * - 34
+     - ganged ordered instructions exempt from the ordered-path limit
+     - unit fe issue test, ordered-limit case
+     - unit-fe
 
 Resets
 ------
@@ -522,4 +537,6 @@ RTL, at least half of them in control logic. Each row names the test that
 must catch it, and its result column holds the outcome of the last recorded
 run of make mutants.
 
-The survivors are listed in the known-issues document.
+Every row is killed today except rows 29 and 31, which are waived. The
+known-issues document, under Mutant survivors, gives the reason and the
+gaps that remain around the rows killed last.
