@@ -13,34 +13,21 @@ import tempfile
 import time
 from pathlib import Path
 
-TABLE_COLUMNS = ["id", "draw", "seed", "unit", "file", "line", "class", "operator", "test", "result",
-                 "old", "new"]
-TABLE_HEADER = [
+COLUMNS = ["id", "draw", "seed", "unit", "file", "line", "class", "operator", "test", "result", "old",
+           "new"]
+HEADER = [
     "# Greta-SC mutants. Every row is a deliberate test bug that make mutants applies to a copy of",
     "# the tree in the build folder. None of them is ever a switch or option of the product.",
     "# Written by dv/mutants/mutants.py draw; the result column is filled in from make mutants.",
 ]
 
-# Units and the unit testbench that runs their RTL
+# Unit testbench of each unit, and the binaries its target leaves after a good build
 UNIT_TESTS = {
-    "collector": "unit-collector",
-    "regfile": "unit-collector",
-    "cta": "unit-cta",
-    "decode": "unit-fe",
-    "ifetch": "unit-fe",
-    "sched": "unit-fe",
-    "diverge": "unit-diverge",
-    "exec": "unit-exec",
-    "gang": "unit-gang",
-    "lsu": "unit-lsu",
-    "ras": "unit-ras",
+    "collector": "unit-collector", "regfile": "unit-collector", "cta": "unit-cta",
+    "decode": "unit-fe", "ifetch": "unit-fe", "sched": "unit-fe", "diverge": "unit-diverge",
+    "exec": "unit-exec", "gang": "unit-gang", "lsu": "unit-lsu", "ras": "unit-ras",
 }
-
-# Generated constant table, never a candidate
-EXCLUDED_FILES = {"rtl/exec/gsc_sfu_table.sv"}
-
-# Binaries that a unit target leaves once its build has succeeded
-UNIT_BINARIES = {
+BINARIES = {
     "unit-collector": ["unit/collector/tb_collector"],
     "unit-cta": ["unit/cta/full/Vtb_cta", "unit/cta/reduced/Vtb_cta"],
     "unit-diverge": ["unit/diverge/obj/Vtb_diverge"],
@@ -51,6 +38,9 @@ UNIT_BINARIES = {
     "unit-lsu": ["unit/lsu/obj/Vtb_gsc_lsu"],
     "unit-ras": ["unit/ras/Vtb_ras"],
 }
+
+# Generated constant table, never drawn
+EXCLUDED = {"rtl/exec/gsc_sfu_table.sv"}
 
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|vld|rdy|grant|gnt|req|arb|prio|order|oldest|age|count|cnt|ptr|head|tail|"
@@ -69,21 +59,8 @@ SKIP_LINE = re.compile(
     r"endcase|always|generate|endgenerate|for\s*\(|\)|\.\w+\s*\(\s*\w*\s*\)\s*,?\s*$|"
     r"default\s*:\s*(begin)?\s*$|.*\brst_ni\b|.*\t|.*begin\s*:\s*g_)")
 SIMPLE = r"[!~]?[A-Za-z_][\w.]*(?:\[[^\[\]]*\])*"
+CONSTANT = SIMPLE + r"|\d*'[dhb][0-9a-fA-F_]+|\d+"
 NUMBER = re.compile(r"(?<![\w'\[:])(\d+)?'([dh])([0-9a-fA-F_]+)\b|(?<![\w'.\[:])(\d+)(?![\w'.\]:])")
-
-
-def unit_of(path):
-    return path.split("/")[1]
-
-
-def candidate_files(root):
-    files = []
-    for path in sorted((root / "rtl").rglob("*.sv")):
-        rel = path.relative_to(root).as_posix()
-        unit = unit_of(rel)
-        if unit in UNIT_TESTS and rel not in EXCLUDED_FILES:
-            files.append(rel)
-    return files
 
 
 def code_lines(text):
@@ -93,101 +70,72 @@ def code_lines(text):
     for number, line in enumerate(text.splitlines(), 1):
         stripped = line.strip()
         if in_comment:
-            if "*/" in stripped:
-                in_comment = False
+            in_comment = "*/" not in stripped
             continue
         if stripped.startswith("/*") and "*/" not in stripped:
             in_comment = True
-            continue
-        if re.match(r"`(ifndef\s+SYNTHESIS|ifdef\s+GSC_FAULT_INJECT)", stripped):
+        elif re.match(r"`(ifndef\s+SYNTHESIS|ifdef\s+GSC_FAULT_INJECT)", stripped) or (
+                depth and re.match(r"`ifn?def", stripped)):
             depth += 1
-            continue
-        if depth and re.match(r"`ifn?def", stripped):
-            depth += 1
-            continue
-        if depth and stripped.startswith("`endif"):
+        elif depth and stripped.startswith("`endif"):
             depth -= 1
-            continue
-        if depth or SKIP_LINE.match(line):
-            continue
-        if re.search(r"\$\w+|\bassert\b|\bassume\b|\bcover\b", line):
-            continue
-        yield number, line
+        elif not depth and not SKIP_LINE.match(line) and not re.search(
+                r"\$\w+|\bassert\b|\bassume\b|\bcover\b", line):
+            yield number, line
 
 
-def split_comment(line):
-    index = line.find("//")
-    return (line, "") if index < 0 else (line[:index], line[index:])
-
-
-def balanced_condition(code):
+def condition(code):
     """Span of the condition of an if on this line, or None."""
     match = re.search(r"\bif\s*\(", code)
-    if not match:
-        return None
-    start = match.end()
     depth = 1
-    for index in range(start, len(code)):
-        if code[index] == "(":
-            depth += 1
-        elif code[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return start, index
+    for index in range(match.end(), len(code)) if match else ():
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth == 0:
+            return match.end(), index
     return None
 
 
-def op_inverted_condition(code):
-    span = balanced_condition(code)
-    if not span:
-        return None
-    start, end = span
-    return code[:start] + "!(" + code[start:end] + ")" + code[end:]
+def inverted_condition(code):
+    span = condition(code)
+    return span and code[:span[0]] + "!(" + code[span[0]:span[1]] + ")" + code[span[1]:]
 
 
-def op_swapped_operands(code):
-    ternary = re.search(r"\?\s*(" + SIMPLE + r"|\d*'[dhb][0-9a-fA-F_]+|\d+)\s*:\s*(" + SIMPLE +
-                        r"|\d*'[dhb][0-9a-fA-F_]+|\d+)(?=\s*[;),])", code)
+def swapped_operands(code):
+    ternary = re.search(r"\?\s*(" + CONSTANT + r")\s*:\s*(" + CONSTANT + r")(?=\s*[;),])", code)
     if ternary and ternary.group(1) != ternary.group(2):
         return (code[:ternary.start(1)] + ternary.group(2) + code[ternary.end(1):ternary.start(2)] +
                 ternary.group(1) + code[ternary.end(2):])
     binary = re.search(r"(?<![\w\]\)])(" + SIMPLE + r")\s+(-|<|>)\s+(" + SIMPLE + r")(?![\w\[(.'])", code)
-    if binary and binary.group(1) != binary.group(3) and not binary.group(1).startswith(("!", "~")):
-        if binary.group(2) == "<" and not balanced_condition(code):
-            return None
-        return (code[:binary.start(1)] + binary.group(3) + " " + binary.group(2) + " " +
-                binary.group(1) + code[binary.end(3):])
-    return None
+    if (not binary or binary.group(1) == binary.group(3) or binary.group(1).startswith(("!", "~"))
+            or (binary.group(2) == "<" and not condition(code))):
+        return None
+    return (code[:binary.start(1)] + binary.group(3) + " " + binary.group(2) + " " + binary.group(1) +
+            code[binary.end(3):])
 
 
-def op_off_by_one(code):
+def off_by_one(code):
     for match in NUMBER.finditer(code):
-        if code[:match.start()].count("[") > code[:match.start()].count("]"):
-            continue
+        before = code[:match.start()]
 
-        # A constant inside a cast width only resizes the cast
-        if re.match(r"[^()]*\)'", code[match.end():]):
+        # A constant inside an index or a cast width only resizes or selects
+        if before.count("[") > before.count("]") or re.match(r"[^()]*\)'", code[match.end():]):
             continue
         if match.group(4) is not None:
-            value = int(match.group(4))
-            return code[:match.start()] + str(value + 1) + code[match.end():]
+            return before + str(int(match.group(4)) + 1) + code[match.end():]
         width, base, digits = match.group(1), match.group(2), match.group(3).replace("_", "")
         value = int(digits, 10 if base == "d" else 16)
-        limit = (1 << int(width)) - 1 if width else None
-        value = value - 1 if limit is not None and value == limit else value + 1
+        value += -1 if width and value == (1 << int(width)) - 1 else 1
         text = str(value) if base == "d" else format(value, "x")
-        return code[:match.start()] + (width or "") + "'" + base + text + code[match.end():]
+        return before + (width or "") + "'" + base + text + code[match.end():]
     return None
 
 
-def op_dropped_term(code):
+def dropped_term(code):
     match = re.search(r"(?<=[\w\])])(\s*(&&|\|\||&|\||\+|\^)\s*" + SIMPLE + r")(?![\w\[(.'])", code)
-    if not match:
-        return None
-    return code[:match.start(1)] + code[match.end(1):]
+    return match and code[:match.start(1)] + code[match.end(1):]
 
 
-def op_changed_comparison(code):
+def changed_comparison(code):
     for pattern, replacement in ((r"(?<![!=<>])==(?!=)", "!="), (r"!=(?!=)", "=="),
                                  (r"(?<![<>=!])>=", ">"), (r"(?<![-=>])>(?![>=])", ">=")):
         match = re.search(pattern, code)
@@ -195,68 +143,57 @@ def op_changed_comparison(code):
             return code[:match.start()] + replacement + code[match.end():]
 
     # Outside a condition a <= is an assignment
-    span = balanced_condition(code)
-    if not span:
-        return None
-    condition = code[span[0]:span[1]]
-    match = re.search(r"(?<![<=])<(?![<=])", condition)
-    if match:
-        start = span[0] + match.start()
-        return code[:start] + "<=" + code[start + 1:]
-    match = re.search(r"(?<![<=])<=(?!=)", condition)
-    if match:
-        start = span[0] + match.start()
-        return code[:start] + "<" + code[start + 2:]
+    span = condition(code)
+    for pattern, replacement in ((r"(?<![<=])<(?![<=])", "<="), (r"(?<![<=])<=(?!=)", "<")):
+        match = span and re.search(pattern, code[span[0]:span[1]])
+        if match:
+            start = span[0] + match.start()
+            return code[:start] + replacement + code[start + len(match.group()):]
     return None
 
 
-def op_stuck_enable(code):
-    span = balanced_condition(code)
+def stuck_enable(code):
+    span = condition(code)
     if span and CONTROL_WORDS.search(code[span[0]:span[1]]):
         return code[:span[0]] + "1'b1" + code[span[1]:]
     match = re.match(r"(\s*(?:assign\s+)?([\w.\[\]]+)\s*(?:<=|=)\s*)(.+?)(;\s*)$", code)
-    name = re.sub(r"\[.*", "", match.group(2)).split(".")[-1] if match else ""
-    if match and ENABLE_WORDS.search(name) and match.group(3).strip() not in ("1'b1", "'1"):
+    if (match and ENABLE_WORDS.search(re.sub(r"\[.*", "", match.group(2)).split(".")[-1])
+            and match.group(3).strip() not in ("1'b1", "'1")):
         return match.group(1) + "1'b1" + match.group(4)
     return None
 
 
-# The fixed list of operators, in the order used for the seeded choice
+# The fixed list, in the order of the seeded choice
 OPERATORS = [
-    ("inverted condition", op_inverted_condition),
-    ("swapped operands", op_swapped_operands),
-    ("off-by-one constant", op_off_by_one),
-    ("dropped term", op_dropped_term),
-    ("changed comparison", op_changed_comparison),
-    ("stuck enable", op_stuck_enable),
+    ("inverted condition", inverted_condition),
+    ("swapped operands", swapped_operands),
+    ("off-by-one constant", off_by_one),
+    ("dropped term", dropped_term),
+    ("changed comparison", changed_comparison),
+    ("stuck enable", stuck_enable),
 ]
 
 
 def mutations(line):
-    code, comment = split_comment(line)
+    code, comment = (line.split("//", 1)[0], "//" + line.split("//", 1)[1]) if "//" in line else (line, "")
     found = []
     for name, operator in OPERATORS:
         new = operator(code)
-        if new is not None and new != code:
+        if new and new != code:
             found.append((name, new + comment))
     return found
 
 
 def classify(line):
-    return "control" if CONTROL_WORDS.search(split_comment(line)[0]) else "datapath"
-
-
-def random_bytes(seed, size):
-    """Deterministic random stream for shuf: SHA-256 in counter mode over the seed."""
-    blocks = []
-    for counter in range((size + 31) // 32):
-        blocks.append(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
-    return b"".join(blocks)[:size]
+    return "control" if CONTROL_WORDS.search(line.split("//", 1)[0]) else "datapath"
 
 
 def shuf(items, count, seed):
+    """shuf -n with a SHA-256 counter stream of the seed as its random source."""
+    stream = b"".join(hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+                      for counter in range((1 << 20) // 32))
     with tempfile.NamedTemporaryFile() as source:
-        source.write(random_bytes(seed, 1 << 20))
+        source.write(stream)
         source.flush()
         result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
                                 input="\n".join(items) + "\n", capture_output=True, text=True,
@@ -266,122 +203,94 @@ def shuf(items, count, seed):
 
 def read_table(path):
     rows = []
-    if not path.exists():
-        return rows
-    for line in path.read_text().splitlines():
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == "id":
-            continue
-        rows.append(dict(zip(TABLE_COLUMNS, fields)))
+    for line in path.read_text().splitlines() if path.exists() else []:
+        if line and not line.startswith("#") and not line.startswith("id\t"):
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
     return rows
 
 
 def write_table(path, rows):
-    lines = TABLE_HEADER + ["\t".join(TABLE_COLUMNS)]
-    for row in rows:
-        lines.append("\t".join(row[column] for column in TABLE_COLUMNS))
+    lines = HEADER + ["\t".join(COLUMNS)] + ["\t".join(str(row[key]) for key in COLUMNS) for row in rows]
     path.write_text("\n".join(lines) + "\n")
 
 
-def draw(args):
-    root = Path(args.root)
-    table = Path(args.table)
-    rows = read_table(table)
+def draw(args, rows, control=None):
     if rows and not args.append:
         sys.exit("the table already holds a draw: later draws only add rows (--append)")
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "datapath": []}
     texts = {}
-    for rel in candidate_files(root):
-        for number, line in code_lines((root / rel).read_text()):
-            if (rel, line.strip()) in taken or not mutations(line):
-                continue
-            key = f"{rel}:{number}"
-            texts[key] = line
-            pools[classify(line)].append(key)
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        rel = path.relative_to(ROOT).as_posix()
+        if rel.split("/")[1] not in UNIT_TESTS or rel in EXCLUDED:
+            continue
+        for number, line in code_lines(path.read_text()):
+            if (rel, line.strip()) not in taken and mutations(line):
+                texts[f"{rel}:{number}"] = line
+                pools[classify(line)].append(f"{rel}:{number}")
     draw_number = 1 + max((int(row["draw"]) for row in rows), default=0)
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
-    control = getattr(args, "control", None)
     control = args.count // 2 if control is None else control
     picked = (shuf(pools["control"], control, f"{args.seed}:control") +
               shuf(pools["datapath"], args.count - control, f"{args.seed}:datapath"))
     for key in picked:
         rel, number = key.rsplit(":", 1)
-        line = texts[key]
-        options = mutations(line)
+        options = mutations(texts[key])
         choice = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16) % len(options)
-        operator, new = options[choice]
-        unit = unit_of(rel)
+        unit = rel.split("/")[1]
         rows.append({
             "id": f"{next_id:02d}", "draw": str(draw_number), "seed": str(args.seed), "unit": unit,
-            "file": rel, "line": number, "class": classify(line), "operator": operator,
-            "test": UNIT_TESTS[unit], "result": "not run", "old": line.strip(), "new": new.strip(),
+            "file": rel, "line": number, "class": classify(texts[key]),
+            "operator": options[choice][0], "test": UNIT_TESTS[unit], "result": "not run",
+            "old": texts[key].strip(), "new": options[choice][1].strip(),
         })
         next_id += 1
-    write_table(table, rows)
+    write_table(args.table, rows)
     print(f"draw {draw_number}: {len(picked)} rows from {len(pools['control'])} control and "
           f"{len(pools['datapath'])} datapath lines, seed {args.seed}")
 
 
-def find_row(table, mutant_id):
-    for row in read_table(Path(table)):
-        if row["id"] == mutant_id:
-            return row
-    sys.exit(f"no mutant {mutant_id}")
+def refresh(args, rows):
+    """Drops rows whose line is gone or that do not build, and tops the table up."""
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        present = path.exists() and any(line.strip() == row["old"] for line in path.read_text().splitlines())
+        if present and row["result"] != "build error":
+            kept.append(row)
+        else:
+            print(f"row {row['id']} leaves the table: {row['file']}:{row['line']} "
+                  f"{'does not build' if present else 'line gone'}")
+    write_table(args.table, kept)
+
+    # Replacements keep the control and datapath split of the rows they replace
+    if len(kept) < len(rows):
+        args.count, args.append = len(rows) - len(kept), True
+        draw(args, kept, sum(row["class"] == "control" for row in rows) -
+             sum(row["class"] == "control" for row in kept))
 
 
-def apply(row, tree):
-    """Replaces the row's old text in the copy; returns a note, or None where the line is gone."""
-    path = Path(tree) / row["file"]
-    if not path.exists():
-        return None
-    lines = path.read_text().split("\n")
-    number = int(row["line"])
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if not matches:
-        return None
-    index = number - 1 if number - 1 in matches else min(matches, key=lambda i: abs(i - number + 1))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    path.write_text("\n".join(lines))
-    return "" if index == number - 1 else f"line moved to {index + 1}"
-
-
-def copy_tree(source, destination):
-    if destination.exists():
-        shutil.rmtree(destination)
-    skipped = {source / "build", source / ".git", Path(os.path.abspath(destination)).parents[1]}
-
-    def ignore(folder, names):
-        return [name for name in names if Path(folder, name) in skipped]
-
-    shutil.copytree(source, destination, ignore=ignore, symlinks=True)
-
-
-def run_test(test, tree, build, timeout, log):
+def run_test(test, tree, log, timeout):
     """Returns survived, killed, build error or time-out."""
+    build = tree / "build"
     command = ["make", "--no-print-directory", f"BUILD={build}", "JOBS=2", "TOP_JOBS=2"]
     if test.startswith("top:"):
-        name = test[len("top:"):]
-        binary = build / "top" / "gsc_sim"
-        steps = [command + ["build-top"], [str(binary), "--test", name, "--seed", "1"]]
-        binaries = [binary]
+        binaries = [build / "top" / "gsc_sim"]
+        steps = [command + ["build-top"], [str(binaries[0]), "--test", test[4:], "--seed", "1"]]
     else:
+        binaries = [build / path for path in BINARIES[test]]
         steps = [command + [test]]
-        binaries = [build / path for path in UNIT_BINARIES[test]]
+
     # The sub-make must not pick up the options and variables of the make that called us
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     deadline = time.monotonic() + timeout
     status = 0
     for step in steps:
-        remaining = deadline - time.monotonic()
         process = subprocess.Popen(step, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=environment)
         try:
-            status = process.wait(timeout=max(remaining, 1))
+            status = process.wait(timeout=max(deadline - time.monotonic(), 1))
         except subprocess.TimeoutExpired:
             # The simulator runs below make and the shell, so the whole group goes
             os.killpg(process.pid, signal.SIGKILL)
@@ -393,38 +302,46 @@ def run_test(test, tree, build, timeout, log):
         return "build error"
     if status == 0 and test.startswith("top:"):
         log.flush()
-        text = Path(log.name).read_text(errors="replace")
-        status = 0 if re.search(r"^PASS ", text, re.MULTILINE) else 1
+        status = 0 if re.search(r"^PASS ", Path(log.name).read_text(errors="replace"), re.MULTILINE) else 1
     return "survived" if status == 0 else "killed"
 
 
-def run(args):
-    row = find_row(args.table, args.id)
-    work = Path(args.build).resolve() / row["id"]
+def run(args, rows):
+    row = next((row for row in rows if row["id"] == args.id), None) or sys.exit(f"no mutant {args.id}")
+    work = args.build.resolve() / row["id"]
     tree = work / "tree"
-    copy_tree(Path(args.root).resolve(), tree)
-    note = apply(row, tree)
-    test = args.test or row["test"]
-    outcome_file = work / "outcome"
-    if note is None:
-        outcome = "line gone"
+    if tree.exists():
+        shutil.rmtree(tree)
+    skipped = {ROOT / "build", ROOT / ".git", work.parent}
+    shutil.copytree(ROOT, tree, symlinks=True,
+                    ignore=lambda folder, names: [name for name in names if Path(folder, name) in skipped])
+
+    # A moved line is found by its text, the nearest copy to the recorded line
+    path = tree / row["file"]
+    lines = path.read_text().split("\n") if path.exists() else []
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    target = int(row["line"]) - 1
+    if not matches:
+        outcome, note = "line gone", ""
     else:
+        index = target if target in matches else min(matches, key=lambda i: abs(i - target))
+        lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
+        path.write_text("\n".join(lines))
+        note = "" if index == target else f"line moved to {index + 1}"
         with open(work / "run.log", "w") as log:
-            outcome = run_test(test, tree, tree / "build", args.timeout, log)
+            outcome = run_test(row["test"], tree, log, args.timeout)
         if outcome in ("killed", "survived"):
             shutil.rmtree(tree / "build", ignore_errors=True)
-    outcome_file.write_text(f"{row['id']}\t{test}\t{outcome}\t{note or ''}\n")
-    print(f"mutant {row['id']} {row['file']}:{row['line']} {test}: {outcome}", flush=True)
+    (work / "outcome").write_text(f"{row['id']}\t{row['test']}\t{outcome}\t{note}\n")
+    print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}", flush=True)
 
 
-def report(args):
-    rows = read_table(Path(args.table))
+def report(args, rows):
     passed = failed = known = 0
     for row in rows:
-        outcome_file = Path(args.build) / row["id"] / "outcome"
-        if not outcome_file.exists():
-            test, outcome, note = row["test"], "not run", ""
-        else:
+        outcome_file = args.build / row["id"] / "outcome"
+        test, outcome, note = row["test"], "not run", ""
+        if outcome_file.exists():
             _, test, outcome, note = outcome_file.read_text().rstrip("\n").split("\t")
         recorded = row["result"].split(" ")[0]
 
@@ -441,75 +358,44 @@ def report(args):
         print(f"{status} mutant {row['id']} {row['unit']:9} {row['file']}:{row['line']} "
               f"{test}: {outcome}{' (' + note + ')' if note else ''}")
         if args.record and outcome != "not run" and recorded not in ("waived", "equivalent"):
-            row["result"] = outcome
-            row["test"] = test
+            row["result"], row["test"] = outcome, test
     if args.record:
-        write_table(Path(args.table), rows)
+        write_table(args.table, rows)
     if any(row["result"] in ("line gone", "build error") for row in rows):
         print("rows whose line is gone or that do not build leave the table: mutants.py refresh")
     print(f"{known} known survivors, listed in the table")
     print(f"mutants: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    sys.exit(1 if failed else 0)
 
 
-def refresh(args):
-    """Drops rows whose line is gone and tops the table up with a later draw."""
-    table = Path(args.table)
-    rows = read_table(table)
-    root = Path(args.root)
-    kept = []
-    for row in rows:
-        path = root / row["file"]
-        present = path.exists() and any(line.strip() == row["old"]
-                                        for line in path.read_text().splitlines())
-        if present and row["result"] != "build error":
-            kept.append(row)
-        else:
-            print(f"row {row['id']} leaves the table: {row['file']}:{row['line']} "
-                  f"{'does not build' if present else 'line gone'}")
-    missing = len(rows) - len(kept)
-    write_table(table, kept)
-
-    # Replacements keep the control and datapath split of the rows they replace
-    if missing:
-        args.control = sum(row["class"] == "control" for row in rows) - sum(
-            row["class"] == "control" for row in kept)
-        args.count = missing
-        args.append = True
-        draw(args)
+ROOT = Path(__file__).resolve().parents[2]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
     commands = parser.add_subparsers(dest="command", required=True)
-    draw_parser = commands.add_parser("draw", help="draw rows into the table")
-    draw_parser.add_argument("--seed", type=int, required=True)
-    draw_parser.add_argument("--count", type=int, default=30)
-    draw_parser.add_argument("--append", action="store_true", help="add a later draw")
-    refresh_parser = commands.add_parser("refresh", help="replace rows whose line is gone")
-    refresh_parser.add_argument("--seed", type=int, required=True)
-    commands.add_parser("ids", help="print the mutant ids")
-    run_parser = commands.add_parser("run", help="apply one mutant to a copy and run its test")
-    run_parser.add_argument("id")
-    run_parser.add_argument("--build", required=True)
-    run_parser.add_argument("--timeout", type=int, default=480)
-    run_parser.add_argument("--test", help="run another test than the row names")
-    report_parser = commands.add_parser("report", help="sum up the outcomes of a run")
-    report_parser.add_argument("--build", required=True)
-    report_parser.add_argument("--record", action="store_true", help="write outcomes into the table")
+    command = commands.add_parser("draw", help="draw rows into the table")
+    command.add_argument("--seed", type=int, required=True)
+    command.add_argument("--count", type=int, default=30)
+    command.add_argument("--append", action="store_true", help="add a later draw")
+    command.set_defaults(action=draw)
+    command = commands.add_parser("refresh", help="replace rows whose line is gone")
+    command.add_argument("--seed", type=int, required=True)
+    command.set_defaults(action=refresh)
+    command = commands.add_parser("ids", help="print the mutant ids")
+    command.set_defaults(action=lambda args, rows: print(" ".join(row["id"] for row in rows)))
+    command = commands.add_parser("run", help="apply one mutant to a copy and run its test")
+    command.add_argument("id")
+    command.add_argument("--build", type=Path, required=True)
+    command.add_argument("--timeout", type=int, default=480)
+    command.set_defaults(action=run)
+    command = commands.add_parser("report", help="sum up the outcomes of a run")
+    command.add_argument("--build", type=Path, required=True)
+    command.add_argument("--record", action="store_true", help="write outcomes into the table")
+    command.set_defaults(action=report)
     args = parser.parse_args()
-    if args.command == "draw":
-        draw(args)
-    elif args.command == "refresh":
-        refresh(args)
-    elif args.command == "ids":
-        print(" ".join(row["id"] for row in read_table(Path(args.table))))
-    elif args.command == "run":
-        run(args)
-    else:
-        sys.exit(report(args))
+    args.action(args, read_table(args.table))
 
 
 if __name__ == "__main__":
