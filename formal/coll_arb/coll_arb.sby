@@ -1,0 +1,21 @@
+[tasks]
+prove
+busy_rewrite
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+prove: read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
+busy_rewrite: read_slang -D FORMAL -D SYNTHESIS -D FV_BUSY_REWRITE gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
+prep -top gsc_coll_arb_fv
+
+[files]
+../../rtl/pkg/gsc_pkg.sv
+../../rtl/regfile/gsc_rf_pkg.sv
+../../rtl/common/gsc_fifo.sv
+../../rtl/collector/gsc_coll_arb.sv
+gsc_coll_arb_fv.sv

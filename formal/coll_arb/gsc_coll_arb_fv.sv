@@ -1,0 +1,427 @@
+// Bank arbiter of one slice with two collectors, its inputs driven by a small
+// model of the collectors, write queues and scrub requests. The model turns
+// the free choice_i bits into legal stimulus, so the solver and the random
+// run see the same environment.
+//
+// A calm run (mode picked in the first cycle after reset) never fills a write
+// queue past half. Reads and scrubs only have a bound there, because above
+// half full the writes go first by design and partial writes can take every
+// slot of the bank.
+module gsc_coll_arb_fv
+  import gsc_pkg::*;
+  import gsc_rf_pkg::*;
+#(
+    parameter int unsigned ChoiceBits = 128
+) (
+    input logic                  clk,
+    input logic                  rst_ni,
+    input logic [ChoiceBits-1:0] choice_i
+);
+
+  localparam int unsigned Colls = 2;
+  localparam int unsigned CollBits = 1;
+  localparam int unsigned ScrubBits = $clog2(ScrubDepth + 1);
+
+  // Cycles a request may wait for its command
+  localparam int unsigned ReadBound = 8;
+  localparam int unsigned UrgentBound = 3;
+  localparam int unsigned WriteBound = WriteAgeLimit + 4;
+  localparam int unsigned ScrubBound = ScrubAgeLimit + 6;
+  localparam int unsigned WaitBits = 7;
+
+  function automatic gsc_cfg_t small_cfg();
+    gsc_cfg_t cfg;
+    cfg = GscFullCfg;
+    cfg.num_collectors = Colls;
+    return cfg;
+  endfunction
+
+  localparam gsc_cfg_t Cfg = small_cfg();
+
+  typedef struct packed {
+    logic                           calm;
+    logic                           alloc;
+    logic [CollBits-1:0]            alloc_coll;
+    logic [Colls-1:0]               flush;
+    logic [2:0]                     need;
+    bank_t [2:0]                    bank;
+    row_t [2:0]                     row;
+    logic [NumBanks-1:0][1:0]       wq_push;
+    logic [NumBanks-1:0]            wq_partial;
+    logic [NumBanks-1:0]            scrub_push;
+    row_t [NumBanks-1:0]            scrub_row;
+  } choice_t;
+
+  choice_t choice;
+  assign choice = choice_t'(choice_i[$bits(choice_t)-1:0]);
+
+  // Unit under test
+  logic    [   Colls-1:0][            2:0] req_q;
+  bank_t   [   Colls-1:0][            2:0] bank_q;
+  row_t    [   Colls-1:0][            2:0] row_q;
+  logic    [   Colls-1:0][      Colls-1:0] older_q;
+  logic    [NumBanks-1:0][WqCountBits-1:0] wq_count_q;
+  logic    [NumBanks-1:0]                  gnt_valid;
+  logic    [NumBanks-1:0][   CollBits-1:0] gnt_coll;
+  logic    [NumBanks-1:0][            1:0] gnt_src;
+  rf_cmd_t [NumBanks-1:0]                  rf_cmd;
+  logic                                    busy;
+  logic    [NumBanks-1:0]                  scrub_push;
+
+  gsc_coll_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .req_i            (req_q),
+      .req_bank_i       (bank_q),
+      .req_row_i        (row_q),
+      .older_i          (older_q),
+      .wq_count_i       (wq_count_q),
+      .wq_head_partial_i(choice.wq_partial),
+      .scrub_push_i     (scrub_push),
+      .scrub_row_i      (choice.scrub_row),
+      .gnt_valid_o      (gnt_valid),
+      .gnt_coll_o       (gnt_coll),
+      .gnt_src_o        (gnt_src),
+      .rf_cmd_o         (rf_cmd),
+      .busy_o           (busy)
+  );
+
+  // Run mode
+  logic started_q;
+  logic calm_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      calm_q    <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+      if (!started_q) calm_q <= choice.calm;
+    end
+  end
+
+  // Collectors. One allocation per cycle, and a new collector is younger
+  // than every collector that still holds a request, as in the collector.
+  logic [Colls-1:0][2:0] granted;
+  logic [Colls-1:0][2:0] oldest;
+
+  always_comb begin
+    granted = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (gnt_valid[bank]) granted[gnt_coll[bank]][gnt_src[bank]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int coll = 0; coll < Colls; coll++) begin
+      for (int src = 0; src < 3; src++) begin
+        oldest[coll][src] = req_q[coll][src];
+        for (int other = 0; other < Colls; other++) begin
+          for (int other_src = 0; other_src < 3; other_src++) begin
+            if (other != coll && req_q[other][other_src] && older_q[other][coll] &&
+                bank_q[other][other_src] == bank_q[coll][src]) begin
+              oldest[coll][src] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q   <= '0;
+      bank_q  <= '0;
+      row_q   <= '0;
+      older_q <= '0;
+    end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (choice.flush[coll]) begin
+          req_q[coll] <= '0;
+        end else if (choice.alloc && choice.alloc_coll == CollBits'(coll) && req_q[coll] == '0)
+        begin
+          req_q[coll]  <= choice.need;
+          bank_q[coll] <= choice.bank;
+          row_q[coll]  <= choice.row;
+          for (int other = 0; other < Colls; other++) begin
+            if (other != coll) begin
+              older_q[other][coll] <= (req_q[other] & ~granted[other]) != '0;
+              older_q[coll][other] <= 1'b0;
+            end
+          end
+        end else begin
+          req_q[coll] <= req_q[coll] & ~granted[coll];
+        end
+      end
+    end
+  end
+
+  // Write queues. The bank pops the head when it executes the write, and the
+  // count follows a cycle later.
+  logic [NumBanks-1:0] write_cmd;
+  logic [NumBanks-1:0][WqCountBits-1:0] wq_next;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      write_cmd[bank] = (rf_cmd[bank].op == RfWrite);
+      wq_next[bank] = wq_count_q[bank] + WqCountBits'(choice.wq_push[bank]) -
+          WqCountBits'(write_cmd[bank] && wq_count_q[bank] != '0);
+      if (wq_next[bank] > WqCountBits'(calm_q ? WqUrgent : WqDepth) ||
+          wq_count_q[bank] + WqCountBits'(choice.wq_push[bank]) > WqCountBits'(WqDepth)) begin
+        wq_next[bank] = wq_count_q[bank] - WqCountBits'(write_cmd[bank] && wq_count_q[bank] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) wq_count_q <= '0;
+    else wq_count_q <= wq_next;
+  end
+
+  // Scrub queues. A command seen now was granted last cycle, so it has
+  // already left the arbiter's queue.
+  logic [NumBanks-1:0][ScrubBits-1:0] scrub_base_q;
+  logic [NumBanks-1:0][ScrubBits-1:0] scrub_count;
+  row_t [NumBanks-1:0][ScrubDepth-1:0] scrub_rows_q;
+  logic [NumBanks-1:0] scrub_cmd;
+  logic [NumBanks-1:0] scrub_take;
+
+  // In the simulator a full queue is offered no scrub, because the FIFO's
+  // own assertion fires when a refused push meets a pop
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      scrub_cmd[bank] = (rf_cmd[bank].op == RfScrub);
+      scrub_count[bank] = scrub_base_q[bank] - ScrubBits'(scrub_cmd[bank] && scrub_base_q[bank] != '0);
+      scrub_push[bank] = choice.scrub_push[bank];
+`ifndef FORMAL
+      if (scrub_count[bank] == ScrubBits'(ScrubDepth)) scrub_push[bank] = 1'b0;
+`endif
+      scrub_take[bank] = scrub_push[bank] && scrub_count[bank] < ScrubBits'(ScrubDepth);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_base_q <= '0;
+      scrub_rows_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        scrub_base_q[bank] <= scrub_count[bank] + ScrubBits'(scrub_take[bank]);
+        if (scrub_cmd[bank]) begin
+          for (int entry = 0; entry < ScrubDepth - 1; entry++) begin
+            scrub_rows_q[bank][entry] <= scrub_rows_q[bank][entry+1];
+          end
+        end
+        if (scrub_take[bank]) scrub_rows_q[bank][scrub_count[bank]] <= choice.scrub_row[bank];
+      end
+    end
+  end
+
+  // Expected bank commands
+  logic [NumBanks-1:0] read_expect_q;
+  row_t [NumBanks-1:0] row_expect_q;
+  logic [NumBanks-1:0] partial_q;
+  logic [NumBanks-1:0][1:0] lock_q;
+  row_t [NumBanks-1:0] row_granted;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) row_granted[bank] = row_q[gnt_coll[bank]][gnt_src[bank]];
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_expect_q <= '0;
+      row_expect_q  <= '0;
+      partial_q     <= '0;
+      lock_q        <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        read_expect_q[bank] <= gnt_valid[bank];
+        row_expect_q[bank]  <= row_granted[bank];
+        partial_q[bank]     <= choice.wq_partial[bank];
+        if (scrub_cmd[bank]) lock_q[bank] <= 2'd2;
+        else if (write_cmd[bank] && partial_q[bank]) lock_q[bank] <= 2'd1;
+        else if (lock_q[bank] != '0) lock_q[bank] <= lock_q[bank] - 1'b1;
+      end
+    end
+  end
+
+  // Busy as the arbiter sees it: a scrub queued, a command in the bank, or the
+  // port held for a locked sequence's next cycle
+  logic busy_expect;
+  logic busy_rewrite;
+  logic [NumBanks-1:0] scrub_tail_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) scrub_tail_q <= '0;
+    else for (int bank = 0; bank < NumBanks; bank++) scrub_tail_q[bank] <= (lock_q[bank] == 2'd2);
+  end
+
+  always_comb begin
+    busy_expect  = 1'b0;
+    busy_rewrite = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (scrub_count[bank] != '0 || rf_cmd[bank].op != RfIdle || lock_q[bank] == 2'd2) begin
+        busy_expect = 1'b1;
+      end
+      if (scrub_tail_q[bank]) busy_rewrite = 1'b1;
+    end
+  end
+
+  // Waiting times
+  logic [Colls-1:0][2:0][WaitBits-1:0] read_wait_q;
+  logic [NumBanks-1:0][WaitBits-1:0] urgent_wait_q;
+  logic [NumBanks-1:0][WaitBits-1:0] write_wait_q;
+  logic [NumBanks-1:0][WaitBits-1:0] scrub_wait_q;
+
+  function automatic logic [WaitBits-1:0] count_up(logic [WaitBits-1:0] wait_q, logic waiting);
+    if (!waiting) return '0;
+    return (wait_q == '1) ? wait_q : wait_q + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q   <= '0;
+      urgent_wait_q <= '0;
+      write_wait_q  <= '0;
+      scrub_wait_q  <= '0;
+    end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        for (int src = 0; src < 3; src++) begin
+          read_wait_q[coll][src] <= count_up(read_wait_q[coll][src],
+                                             oldest[coll][src] && !granted[coll][src] &&
+                                             !choice.flush[coll]);
+        end
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        urgent_wait_q[bank] <= count_up(urgent_wait_q[bank],
+                                        wq_count_q[bank] > WqCountBits'(WqUrgent) &&
+                                        !write_cmd[bank]);
+        write_wait_q[bank] <= count_up(write_wait_q[bank],
+                                       wq_count_q[bank] != '0 && !write_cmd[bank]);
+        scrub_wait_q[bank] <= count_up(scrub_wait_q[bank],
+                                       scrub_count[bank] != '0 && !scrub_cmd[bank]);
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Reset in the first cycle only
+  logic init_q = 1'b0;
+  always_ff @(posedge clk) init_q <= 1'b1;
+  assume property (@(posedge clk) rst_ni == init_q);
+`endif
+
+  // Properties, each as one expression for the proof
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_prop
+    // Grant only to the oldest pending request of this bank
+    assert property (@(posedge clk) !rst_ni || !gnt_valid[bank] ||
+                     (req_q[gnt_coll[bank]][gnt_src[bank]] &&
+                      bank_q[gnt_coll[bank]][gnt_src[bank]] == bank_t'(bank) &&
+                      oldest[gnt_coll[bank]][gnt_src[bank]]));
+
+    // A read command is exactly the granted read
+    assert property (@(posedge clk) !rst_ni || read_expect_q[bank] ==
+                     (rf_cmd[bank].op == RfRead));
+    assert property (@(posedge clk) !rst_ni || !read_expect_q[bank] ||
+                     rf_cmd[bank].row == row_expect_q[bank]);
+
+    // One access per bank cycle, locked sequences included
+    assert property (@(posedge clk) !rst_ni || lock_q[bank] == '0 ||
+                     rf_cmd[bank].op == RfIdle);
+
+    // Writes and scrubs only from a queued entry, scrubs in order
+    assert property (@(posedge clk) !rst_ni || !write_cmd[bank] || wq_count_q[bank] != '0);
+    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
+    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] ||
+                     rf_cmd[bank].row == scrub_rows_q[bank][0]);
+
+    // Progress
+    assert property (@(posedge clk) !rst_ni || urgent_wait_q[bank] <= WaitBits'(UrgentBound));
+    assert property (@(posedge clk) !rst_ni || write_wait_q[bank] <= WaitBits'(WriteBound));
+    assert property (@(posedge clk) !rst_ni || !calm_q ||
+                     scrub_wait_q[bank] <= WaitBits'(ScrubBound));
+  end
+
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_read
+    for (genvar src = 0; src < 3; src++) begin : g_src
+      assert property (@(posedge clk) !rst_ni || !calm_q ||
+                       read_wait_q[coll][src] <= WaitBits'(ReadBound));
+    end
+  end
+
+  assert property (@(posedge clk) !rst_ni || busy == busy_expect);
+
+  // Busy through the rewrite of a scrub, two cycles after its command
+`ifdef FV_BUSY_REWRITE
+  assert property (@(posedge clk) !rst_ni || !busy_rewrite || busy);
+`endif
+
+`ifndef FORMAL
+  // The same properties as sequences, for the simulator
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_seq
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     gnt_valid[bank] |-> req_q[gnt_coll[bank]][gnt_src[bank]] &&
+                     bank_q[gnt_coll[bank]][gnt_src[bank]] == bank_t'(bank) &&
+                     oldest[gnt_coll[bank]][gnt_src[bank]])
+    else $error("bank %0d: grant to a request that is not the oldest", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     gnt_valid[bank] |=> rf_cmd[bank].op == RfRead &&
+                     rf_cmd[bank].row == $past(row_granted[bank]))
+    else $error("bank %0d: read command differs from the grant", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     rf_cmd[bank].op == RfRead |-> $past(gnt_valid[bank]))
+    else $error("bank %0d: read command without a grant", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     scrub_cmd[bank] |=> rf_cmd[bank].op == RfIdle [* 2])
+    else $error("bank %0d: access during a scrub", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     write_cmd[bank] && $past(choice.wq_partial[bank]) |=>
+                     rf_cmd[bank].op == RfIdle)
+    else $error("bank %0d: access during a partial write", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     write_cmd[bank] |-> wq_count_q[bank] != '0)
+    else $error("bank %0d: write from an empty queue", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     scrub_cmd[bank] |-> scrub_base_q[bank] != '0 &&
+                     rf_cmd[bank].row == scrub_rows_q[bank][0])
+    else $error("bank %0d: scrub out of order or not queued", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     wq_count_q[bank] > WqCountBits'(WqUrgent) |->
+                     ##[0:UrgentBound] write_cmd[bank])
+    else $error("bank %0d: urgent write not served", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     wq_count_q[bank] != '0 |-> ##[0:WriteBound] write_cmd[bank])
+    else $error("bank %0d: queued write not served", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     calm_q && scrub_count[bank] != '0 |-> ##[0:ScrubBound] scrub_cmd[bank])
+    else $error("bank %0d: scrub not served", bank);
+  end
+
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_seq_read
+    for (genvar src = 0; src < 3; src++) begin : g_src
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       calm_q && oldest[coll][src] |->
+                       ##[0:ReadBound] (granted[coll][src] || choice.flush[coll]))
+      else $error("collector %0d source %0d: oldest read not granted", coll, src);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   scrub_count != '0 || lock_q[0] == 2'd2 || lock_q[1] == 2'd2 ||
+                   lock_q[2] == 2'd2 || lock_q[3] == 2'd2 |-> busy)
+  else $error("busy low with a scrub or a held bank outstanding");
+`endif
+
+endmodule
