@@ -14,8 +14,9 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/dv.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-unit model clean
+.PHONY: all lint lint-verilator lint-slang test test-unit model formal clean
 
 all: lint elab test
 
@@ -46,6 +47,9 @@ test-unit:
 	done; \
 	echo "unit: $$pass passed, $$fail failed, $$known known failures"; \
 	test $$fail -eq 0
+
+# Formal proofs, then their properties in a random simulation run
+formal: formal-proofs formal-sim
 
 # Protocol models, outside CI
 model:

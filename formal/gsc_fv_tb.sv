@@ -25,12 +25,25 @@ module gsc_fv_tb;
   int unsigned cycles = 2000;
   int unsigned seed = 1;
   int unsigned density;
+  string       replay;
+  int          replay_file;
 
   initial begin
     void'($value$plusargs("runs=%d", runs));
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+
+    // A counterexample's choice bits, one hex line per cycle after reset
+    if ($value$plusargs("replay=%s", replay)) begin
+      replay_file = $fopen(replay, "r");
+      if (replay_file == 0) $fatal(1, "cannot open %s", replay);
+      repeat (2) @(negedge clk);
+      rst_ni = 1'b1;
+      while ($fscanf(replay_file, "%h", choice) == 1) @(negedge clk);
+      $display("replay of %s ended, no assertion failed", replay);
+      $finish;
+    end
 
     for (int run = 0; run < runs; run++) begin
       rst_ni  = 1'b0;

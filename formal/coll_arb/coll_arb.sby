@@ -1,15 +1,19 @@
 [tasks]
 prove
+calm
 busy_rewrite
 
 [options]
 mode prove
 
 [engines]
-abc pdr
+prove: abc pdr
+busy_rewrite: abc pdr
+calm: abc pdr
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
+calm: read_slang -D FORMAL -D SYNTHESIS -D FV_CALM gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 busy_rewrite: read_slang -D FORMAL -D SYNTHESIS -D FV_BUSY_REWRITE gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 prep -top gsc_coll_arb_fv
 

@@ -314,7 +314,19 @@ module gsc_coll_arb_fv
   assume property (@(posedge clk) rst_ni == init_q);
 `endif
 
-  // Properties, each as one expression for the proof
+  // Properties, each as one expression for the proof. The proof runs the
+  // calm-run bounds (FV_CALM) apart from the rest, with lemmas that tie the
+  // model's queues and waiting times to the arbiter's own state.
+`ifndef FORMAL
+  `define FV_CALM_PROPS
+  `define FV_BASE_PROPS
+`elsif FV_CALM
+  `define FV_CALM_PROPS
+`else
+  `define FV_BASE_PROPS
+`endif
+
+`ifdef FV_BASE_PROPS
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_prop
     // Grant only to the oldest pending request of this bank
     assert property (@(posedge clk) !rst_ni || !gnt_valid[bank] ||
@@ -335,14 +347,32 @@ module gsc_coll_arb_fv
     // Writes and scrubs only from a queued entry, scrubs in order
     assert property (@(posedge clk) !rst_ni || !write_cmd[bank] || wq_count_q[bank] != '0);
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
-    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] ||
-                     rf_cmd[bank].row == scrub_rows_q[bank][0]);
 
     // Progress
     assert property (@(posedge clk) !rst_ni || urgent_wait_q[bank] <= WaitBits'(UrgentBound));
     assert property (@(posedge clk) !rst_ni || write_wait_q[bank] <= WaitBits'(WriteBound));
+  end
+
+  assert property (@(posedge clk) !rst_ni || busy == busy_expect);
+`endif
+
+`ifdef FV_CALM_PROPS
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_calm
+    // Scrubs in order
+    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] ||
+                     rf_cmd[bank].row == scrub_rows_q[bank][0]);
     assert property (@(posedge clk) !rst_ni || !calm_q ||
                      scrub_wait_q[bank] <= WaitBits'(ScrubBound));
+
+    // Lemmas
+    assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].u_scrub.count == scrub_count[bank]);
+    assert property (@(posedge clk) !rst_ni || scrub_count[bank] == '0 ||
+                     u_arb.g_bank[bank].scrub_head == scrub_rows_q[bank][scrub_cmd[bank]]);
+    assert property (@(posedge clk) !rst_ni || u_arb.block_q[bank] != 2'd3);
+    assert property (@(posedge clk) !rst_ni || scrub_cmd[bank] ||
+                     u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAgeLimit) ||
+                     scrub_wait_q[bank] <= WaitBits'(u_arb.g_bank[bank].scrub_age_q));
+    assert property (@(posedge clk) !rst_ni || !calm_q || wq_count_q[bank] <= WqCountBits'(WqUrgent));
   end
 
   for (genvar coll = 0; coll < Colls; coll++) begin : g_read
@@ -351,8 +381,7 @@ module gsc_coll_arb_fv
                        read_wait_q[coll][src] <= WaitBits'(ReadBound));
     end
   end
-
-  assert property (@(posedge clk) !rst_ni || busy == busy_expect);
+`endif
 
   // Busy through the rewrite of a scrub, two cycles after its command
 `ifdef FV_BUSY_REWRITE

@@ -23,9 +23,9 @@ module gsc_gang_fv
     4'b1111, 4'b1100, 4'b0011, 4'b1000, 4'b0100, 4'b0010, 4'b0001
   };
 
-  // Cycles a requesting group may wait for its grant, counting only cycles in
-  // which the LSU is ready
-  localparam int unsigned RoundBound = 8;
+  // A requesting group waits for at most one grant of every other slot and
+  // slice set, counting only cycles in which the LSU is ready
+  localparam int unsigned RoundBound = Slots * NumSets - 1;
   localparam int unsigned WaitBits = 5;
 
   function automatic gsc_cfg_t small_cfg();
