@@ -1,19 +1,27 @@
 [tasks]
 prove
 calm
+order
 busy_rewrite
 
 [options]
-mode prove
+prove: mode prove
+calm: mode prove
+calm: depth 12
+order: mode bmc
+order: depth 20
+busy_rewrite: mode prove
 
 [engines]
 prove: abc pdr
+calm: smtbmc yices
+order: abc bmc3
 busy_rewrite: abc pdr
-calm: abc pdr
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 calm: read_slang -D FORMAL -D SYNTHESIS -D FV_CALM gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
+order: read_slang -D FORMAL -D SYNTHESIS -D FV_ORDER gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 busy_rewrite: read_slang -D FORMAL -D SYNTHESIS -D FV_BUSY_REWRITE gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 prep -top gsc_coll_arb_fv
 

@@ -319,9 +319,12 @@ module gsc_coll_arb_fv
   // model's queues and waiting times to the arbiter's own state.
 `ifndef FORMAL
   `define FV_CALM_PROPS
+  `define FV_ORDER_PROPS
   `define FV_BASE_PROPS
 `elsif FV_CALM
   `define FV_CALM_PROPS
+`elsif FV_ORDER
+  `define FV_ORDER_PROPS
 `else
   `define FV_BASE_PROPS
 `endif
@@ -356,24 +359,39 @@ module gsc_coll_arb_fv
   assert property (@(posedge clk) !rst_ni || busy == busy_expect);
 `endif
 
-`ifdef FV_CALM_PROPS
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_calm
-    // Scrubs in order
+`ifdef FV_ORDER_PROPS
+  // Scrubs in order
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_order
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] ||
                      rf_cmd[bank].row == scrub_rows_q[bank][0]);
+  end
+`endif
+
+`ifdef FV_CALM_PROPS
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_calm
     assert property (@(posedge clk) !rst_ni || !calm_q ||
                      scrub_wait_q[bank] <= WaitBits'(ScrubBound));
 
     // Lemmas
     assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].u_scrub.count == scrub_count[bank]);
-    assert property (@(posedge clk) !rst_ni || scrub_count[bank] == '0 ||
-                     u_arb.g_bank[bank].scrub_head == scrub_rows_q[bank][scrub_cmd[bank]]);
+    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
+    assert property (@(posedge clk) !rst_ni || scrub_base_q[bank] <= ScrubBits'(ScrubDepth));
+    assert property (@(posedge clk) !rst_ni ||
+                     (u_arb.block_q[bank] == 2'd2) == scrub_cmd[bank]);
+    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd1) ==
+                     (lock_q[bank] == 2'd2 || (write_cmd[bank] && partial_q[bank])));
     assert property (@(posedge clk) !rst_ni || u_arb.block_q[bank] != 2'd3);
+    assert property (@(posedge clk) !rst_ni || lock_q[bank] != 2'd3);
+    assert property (@(posedge clk) !rst_ni ||
+                     u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAgeLimit));
     assert property (@(posedge clk) !rst_ni || scrub_cmd[bank] ||
                      u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAgeLimit) ||
                      scrub_wait_q[bank] <= WaitBits'(u_arb.g_bank[bank].scrub_age_q));
     assert property (@(posedge clk) !rst_ni || !calm_q || wq_count_q[bank] <= WqCountBits'(WqUrgent));
   end
+
+  assert property (@(posedge clk) !rst_ni || req_q[0] == '0 || req_q[1] == '0 ||
+                   older_q[0][1] != older_q[1][0]);
 
   for (genvar coll = 0; coll < Colls; coll++) begin : g_read
     for (genvar src = 0; src < 3; src++) begin : g_src

@@ -8,7 +8,7 @@ bmc: depth 24
 prove: mode prove
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 prove: abc pdr
 
 [script]
