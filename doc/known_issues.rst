@@ -15,6 +15,28 @@ Failing tests
   completed) go unissued for more than 4,096 cycles. The store_scatter figure
   is measured with 32 warps, which stay under the limit.
 
+* Formal proof gang:table fails, with a counterexample of ten cycles. A
+  member's warp_init in the cycle in which its own CTA is killed creates a
+  gang entry that the kill does not clear, because the kill compares the
+  entry's owner from before the initialization. The entry stays forming for
+  good under the dead CTA's number and keeps claiming the member's slice. In
+  the counterexample a gang of four is killed during its first member's
+  initialization (slice 3, slot 0), and a gang of two placed later in slices
+  2 and 3 of slot 0 joins, but slice 3 also shows the stale entry's hold, so
+  its fetch stays held. From the code, a gang placed later under the same CTA
+  number in the same slot and pair would merge into the stale entry and could
+  join with a member missing. The placement unit does present an
+  initialization in its CTA's kill cycle. gang:table_apart proves the same
+  properties when the two never meet.
+* Formal proof coll_arb:busy_rewrite fails. The collectors' busy output is
+  low in the cycle in which a bank commits a scrub rewrite (see Design
+  weaknesses).
+* The assertion "count moved on a refused push" in gsc_fifo fires when a
+  full queue is popped in the cycle in which it refuses a push, because the
+  count then drops by one. This can happen in the collector's scrub queue.
+  The bank arbiter's random run (make formal-sim) therefore offers no scrub
+  to a full queue, while its proofs do.
+
 Missed targets
 --------------
 
@@ -46,8 +68,11 @@ Features not built
 * The load split of joined gangs is not built. A ganged load that hits for
   some members and misses for others keeps the gang joined, which is correct
   but slower.
-* Formal proofs and line and branch coverage are not set up yet. CI runs
-  lint, elab, test and the mutants.
+* Line and branch coverage is not set up yet. CI runs lint, elab, test and
+  the mutants. make formal runs the formal proofs and their random simulation
+  run, but is not part of CI yet.
+* The formal properties run in Verilator only (make formal-sim), not yet in
+  the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * The ordered-path holds are counted only by the testbench's scheduler probe
@@ -135,6 +160,17 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
+* The bank arbiter bounds a read's wait only while the bank's write queue
+  is at most half full. Above that, writes go first, and partial writes
+  (each holding the port for a second cycle) can take every cycle of the
+  bank for as long as the queue stays over half full. Whether the pipes and
+  the LSU can keep a queue that full has not been checked.
+* The formal proofs cover small configurations and stated environments only:
+  two collectors, four slices of two slots with two CTA numbers and one
+  placement initialized at a time, and divergence tables of two warp slots
+  with eight PCs, no gangs and one event per warp in flight. The
+  divergence-table proof is bounded (see the Verification document), and the
+  bank arbiter's scrub order is checked only to a bounded depth.
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
   The effect on performance has not been measured.

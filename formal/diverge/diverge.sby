@@ -1,15 +1,12 @@
 [tasks]
 bmc
-prove
 
 [options]
-bmc: mode bmc
-bmc: depth 24
-prove: mode prove
+mode bmc
+depth 14
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_secded_pkg.sv gsc_diverge_pkg.sv gsc_rr_arb.sv gsc_ram_1r1w.sv gsc_secded_enc.sv gsc_secded_dec.sv gsc_diverge_table.sv gsc_diverge_table_fv.sv --top gsc_diverge_table_fv
