@@ -78,6 +78,8 @@ make test           every unit testbench, the harness checks, the CI list on the
                     full build and the reduced list on the two-slice build
 make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
+make formal         the formal proofs of ``formal``, then their properties in a
+                    random Verilator run (make formal-sim), outside CI
 =================== =============================================================
 
 CI runs lint, elab, test and mutants in that order, and builds the full and
@@ -97,8 +99,8 @@ mutants                    602 s
 
 CI itself gives the mutants half the cores. A test named in
 ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
-reported, and the Known issues document gives its reason. Coverage and formal
-proofs are not set up yet.
+reported, and the Known issues document gives its reason. Coverage is not set
+up yet.
 
 Features
 --------
@@ -336,9 +338,100 @@ Invariants
        after it)
      - test-top, unit-lsu
 
-Formal proofs of the split and merge tables, the gang manager and the bank
-arbiter's progress are not written yet. Each will also be a concurrent
-assertion run in simulation.
+Formal proofs
+~~~~~~~~~~~~~
+
+SymbiYosys proves the bank arbiter, the gang manager and the split and merge
+tables at small sizes. Each harness in ``formal`` instantiates its unit and
+drives it from a small model of the neighbouring units, which turns free
+input bits into legal stimulus, so the solver sees only what the interface
+allows. Every property is written twice in the harness: once as a clocked
+assertion of one expression, which the proof reads, and once as a concurrent
+assertion with sequences. make formal-sim runs both forms, and the RTL's own
+assertions, in Verilator under random stimulus (40 runs of 2,000 cycles per
+harness). make formal fails on a proof that fails, ends undecided or does not
+run, unless ``formal/known_failing.txt`` lists it.
+
+The sizes are two collectors for the arbiter (four banks, the package's age
+limits and queue depths unchanged), four slices of two warp slots with two
+CTA numbers for the gang manager, and two warp slots with PCs drawn from
+eight instructions for the tables. The gang model places one gang or lone
+warp at a time, initializes its members one by one with gaps, and frees slots
+per CTA. The table model keeps one event per warp in flight, as the running
+context does, and leaves out gangs and re-joins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 16 14
+
+   * - Proof
+     - What it shows
+     - Depth
+     - Status
+   * - coll_arb:prove
+     - A read grant goes to the oldest pending request of its bank, and the
+       bank's command in the next cycle is exactly that read. A bank gets no
+       command in the two cycles after a scrub or the cycle after a partial
+       write. Writes and scrubs come only from queued entries. A write queue
+       more than half full is served within 3 cycles and any queued write
+       within 20. busy_o is high exactly while a scrub is queued, a command is
+       in a bank or a bank is held.
+     - unbounded (PDR)
+     - passes
+   * - coll_arb:calm
+     - With every write queue at most half full, a pending read of the oldest
+       collector is granted within 8 cycles and a queued scrub within 70
+       (its aging limit of 64 plus the bank's locks).
+     - unbounded (induction at 12)
+     - passes
+   * - coll_arb:order
+     - Scrubs leave their queue in order, and a scrub that finds it full is
+       dropped.
+     - 20 cycles
+     - passes
+   * - coll_arb:busy_rewrite
+     - busy_o stays high in the cycle in which a bank commits a scrub
+       rewrite.
+     - fails at 6 cycles
+     - known failing
+   * - gang:arb
+     - An ordered-path grant goes only to a group whose member slices all
+       request it with that slice set, whose warps are not dead, while the
+       LSU is ready. A requesting group is granted within 13 cycles in which
+       the LSU is ready, one grant for every other slot and slice set.
+     - unbounded (PDR)
+     - passes
+   * - gang:table_apart
+     - A warp shows joined only once every member of its placement has been
+       initialized for its CTA, at the placed width. Until then its fetch is
+       held, and never held and joined at once. A joined member whose threads
+       run and whose CTA is not killed stays joined.
+     - unbounded (PDR)
+     - passes
+   * - gang:table
+     - The same, with a member's initialization allowed in its CTA's kill
+       cycle.
+     - fails at 10 cycles
+     - known failing
+   * - diverge:bmc
+     - Every row written back has disjoint split masks and parked lanes that
+       cover the live threads, and never needs a ninth split or merge entry.
+       A context load answers the event in flight of its warp, within 12
+       cycles. An initialization loads split 0 with the live mask at the
+       initial PC, and a loaded split runs only live threads. No table error
+       is reported.
+     - 14 cycles
+     - passes
+
+The table proof stays bounded. Its state is the whole RAM row with SECDED
+words, and 14 cycles take about four minutes (each further cycle doubles
+that). They cover an initialization and two more events of each warp, with
+the two warps interleaved, so back-to-back events of one warp use the bypass
+from the write stage. The scrub order is bounded too, because the proof
+cannot name the queue's storage for an inductive lemma.
+
+One make formal run took TIMEPLACEHOLDER on the shared machine with two proofs
+at a time.
 
 Corner cases
 ------------

@@ -1,5 +1,4 @@
-# Formal proofs of the bank arbiter, the gang manager and the divergence tables,
-# and a random run of the same properties in Verilator
+# Formal proofs and a random simulation run of their properties
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
@@ -7,8 +6,8 @@ FORMAL_SIM_BUILD := $(BUILD)/formal-sim
 FORMAL_JOBS ?= 2
 
 # unit:task, one proof each; formal/known_failing.txt lists the expected failures
-FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:busy_rewrite gang:arb gang:table_apart \
-  gang:table diverge:bmc
+FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:busy_rewrite gang:arb \
+  gang:table_apart gang:table diverge:bmc
 
 FV_SIM_UNITS := coll_arb gang diverge
 FV_SIM_coll_arb := $(RTL)/pkg/gsc_pkg.sv $(RTL)/regfile/gsc_rf_pkg.sv $(RTL)/common/gsc_fifo.sv \

@@ -1,12 +1,4 @@
-// Bank arbiter of one slice with two collectors, its inputs driven by a small
-// model of the collectors, write queues and scrub requests. The model turns
-// the free choice_i bits into legal stimulus, so the solver and the random
-// run see the same environment.
-//
-// A calm run (mode picked in the first cycle after reset) never fills a write
-// queue past half. Reads and scrubs only have a bound there, because above
-// half full the writes go first by design and partial writes can take every
-// slot of the bank.
+// Bank arbiter at two collectors, driven by a model of its neighbours
 module gsc_coll_arb_fv
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -88,7 +80,10 @@ module gsc_coll_arb_fv
       .busy_o           (busy)
   );
 
-  // Run mode
+  // Run mode, picked in the first cycle after reset. A calm run never fills a
+  // write queue past half. Reads and scrubs have a bound only there, because
+  // above half full the writes go first and partial writes can take every
+  // cycle of the bank.
   logic started_q;
   logic calm_q;
 

@@ -1,11 +1,4 @@
-// Split and merge tables of two warp slots, driven by a model of the running
-// contexts in gsc_diverge_warp. The model turns the free choice_i bits into
-// legal events.
-//
-// As in the divergence unit, a warp has at most one event in the table at a
-// time: its context is invalid from the event until the write stage loads it.
-// PCs are drawn from eight instructions, merge is always enabled and no gang
-// takes part, so there are no re-joins. A kill drops the warp's events.
+// Split and merge tables of two warp slots, driven by a model of the running contexts
 module gsc_diverge_table_fv
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -97,7 +90,10 @@ module gsc_diverge_table_fv
       .err_o           (table_err)
   );
 
-  // Running contexts
+  // Running contexts. As in gsc_diverge_warp, a warp has at most one event
+  // in the table, because its context is invalid from the event until the
+  // write stage loads it. PCs come from eight instructions, merge is always
+  // enabled, and no gang takes part.
   logic      [Slots-1:0] placed_q;
   logic      [Slots-1:0] ctx_valid_q;
   logic      [Slots-1:0] inflight_q;
@@ -349,6 +345,12 @@ module gsc_diverge_table_fv
                    load.split == '0 && load.mask == live_q[load.slot[0]] &&
                    load.pc == init_pc_q[load.slot[0]])
   else $error("slot %0d: initialization loads the wrong context", load.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_ni) u_table.m_q.valid |-> !u_table.m_alloc_fail)
+  else $error("slot %0d: no free split or merge entry", u_table.m_q.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_ni) !table_err.valid)
+  else $error("slot %0d: table error", table_err.slot);
 
   for (genvar index = 0; index < Slots; index++) begin : g_seq_slot
     assert property (@(posedge clk) disable iff (!rst_ni)

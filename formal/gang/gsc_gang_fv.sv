@@ -1,11 +1,4 @@
-// Gang manager at four slices of two slots, driven by a model of the CTA
-// unit's placement, the warps' liveness and the collectors' ordered-path
-// requests. The model turns the free choice_i bits into legal stimulus.
-//
-// Placement follows the CTA unit: a gang or lone warp takes slot t in every
-// slice of its set at once, its members' initializations follow one at a time
-// with gaps, and the slots are freed per CTA once none of its warps is live.
-// Two CTA numbers are used, and one placement is initialized at a time.
+// Gang manager at four slices of two slots, driven by a model of its neighbours
 module gsc_gang_fv
   import gsc_pkg::*;
 #(
@@ -105,7 +98,10 @@ module gsc_gang_fv
       .gang_width_o (width)
   );
 
-  // Placement state per warp slot
+  // Placement state per warp slot. As in the CTA unit, a gang or lone warp
+  // takes its slot in every slice of its set at once, its members are
+  // initialized one at a time with gaps, and slots are freed per CTA once
+  // none of its warps is live. Two CTA numbers take turns.
   logic   [Slices-1:0][Slots-1:0] alloc_q;
   logic   [Slices-1:0][Slots-1:0] cta_q;
   gang_e  [Slices-1:0][Slots-1:0] width_q;
