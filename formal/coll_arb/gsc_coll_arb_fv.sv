@@ -31,17 +31,17 @@ module gsc_coll_arb_fv
   localparam gsc_cfg_t Cfg = small_cfg();
 
   typedef struct packed {
-    logic                           calm;
-    logic                           alloc;
-    logic [CollBits-1:0]            alloc_coll;
-    logic [Colls-1:0]               flush;
-    logic [2:0]                     need;
-    bank_t [2:0]                    bank;
-    row_t [2:0]                     row;
-    logic [NumBanks-1:0][1:0]       wq_push;
-    logic [NumBanks-1:0]            wq_partial;
-    logic [NumBanks-1:0]            scrub_push;
-    row_t [NumBanks-1:0]            scrub_row;
+    logic                     calm;
+    logic                     alloc;
+    logic [CollBits-1:0]      alloc_coll;
+    logic [Colls-1:0]         flush;
+    logic [2:0]               need;
+    bank_t [2:0]              bank;
+    row_t [2:0]               row;
+    logic [NumBanks-1:0][1:0] wq_push;
+    logic [NumBanks-1:0]      wq_partial;
+    logic [NumBanks-1:0]      scrub_push;
+    row_t [NumBanks-1:0]      scrub_row;
   } choice_t;
 
   choice_t choice;
@@ -222,7 +222,9 @@ module gsc_coll_arb_fv
   row_t [NumBanks-1:0] row_granted;
 
   always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) row_granted[bank] = row_q[gnt_coll[bank]][gnt_src[bank]];
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      row_granted[bank] = row_q[gnt_coll[bank]][gnt_src[bank]];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -250,8 +252,11 @@ module gsc_coll_arb_fv
   logic [NumBanks-1:0] scrub_tail_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) scrub_tail_q <= '0;
-    else for (int bank = 0; bank < NumBanks; bank++) scrub_tail_q[bank] <= (lock_q[bank] == 2'd2);
+    if (!rst_ni) begin
+      scrub_tail_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) scrub_tail_q[bank] <= (lock_q[bank] == 2'd2);
+    end
   end
 
   always_comb begin
@@ -285,19 +290,22 @@ module gsc_coll_arb_fv
     end else begin
       for (int coll = 0; coll < Colls; coll++) begin
         for (int src = 0; src < 3; src++) begin
-          read_wait_q[coll][src] <= count_up(read_wait_q[coll][src],
-                                             oldest[coll][src] && !granted[coll][src] &&
-                                             !choice.flush[coll]);
+          read_wait_q[coll][src] <= count_up(
+              read_wait_q[coll][src],
+              oldest[coll][src] && !granted[coll][src] && !choice.flush[coll]
+          );
         end
       end
       for (int bank = 0; bank < NumBanks; bank++) begin
-        urgent_wait_q[bank] <= count_up(urgent_wait_q[bank],
-                                        wq_count_q[bank] > WqCountBits'(WqUrgent) &&
-                                        !write_cmd[bank]);
-        write_wait_q[bank] <= count_up(write_wait_q[bank],
-                                       wq_count_q[bank] != '0 && !write_cmd[bank]);
-        scrub_wait_q[bank] <= count_up(scrub_wait_q[bank],
-                                       scrub_count[bank] != '0 && !scrub_cmd[bank]);
+        urgent_wait_q[bank] <= count_up(
+            urgent_wait_q[bank], wq_count_q[bank] > WqCountBits'(WqUrgent) && !write_cmd[bank]
+        );
+        write_wait_q[bank] <= count_up(
+            write_wait_q[bank], wq_count_q[bank] != '0 && !write_cmd[bank]
+        );
+        scrub_wait_q[bank] <= count_up(
+            scrub_wait_q[bank], scrub_count[bank] != '0 && !scrub_cmd[bank]
+        );
       end
     end
   end
@@ -333,14 +341,12 @@ module gsc_coll_arb_fv
                       oldest[gnt_coll[bank]][gnt_src[bank]]));
 
     // A read command is exactly the granted read
-    assert property (@(posedge clk) !rst_ni || read_expect_q[bank] ==
-                     (rf_cmd[bank].op == RfRead));
+    assert property (@(posedge clk) !rst_ni || read_expect_q[bank] == (rf_cmd[bank].op == RfRead));
     assert property (@(posedge clk) !rst_ni || !read_expect_q[bank] ||
                      rf_cmd[bank].row == row_expect_q[bank]);
 
     // One access per bank cycle, locked sequences included
-    assert property (@(posedge clk) !rst_ni || lock_q[bank] == '0 ||
-                     rf_cmd[bank].op == RfIdle);
+    assert property (@(posedge clk) !rst_ni || lock_q[bank] == '0 || rf_cmd[bank].op == RfIdle);
 
     // Writes and scrubs only from a queued entry, scrubs in order
     assert property (@(posedge clk) !rst_ni || !write_cmd[bank] || wq_count_q[bank] != '0);
@@ -371,14 +377,12 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].u_scrub.count == scrub_count[bank]);
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
     assert property (@(posedge clk) !rst_ni || scrub_base_q[bank] <= ScrubBits'(ScrubDepth));
-    assert property (@(posedge clk) !rst_ni ||
-                     (u_arb.block_q[bank] == 2'd2) == scrub_cmd[bank]);
+    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd2) == scrub_cmd[bank]);
     assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd1) ==
                      (lock_q[bank] == 2'd2 || (write_cmd[bank] && partial_q[bank])));
     assert property (@(posedge clk) !rst_ni || u_arb.block_q[bank] != 2'd3);
     assert property (@(posedge clk) !rst_ni || lock_q[bank] != 2'd3);
-    assert property (@(posedge clk) !rst_ni ||
-                     u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAgeLimit));
+    assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAgeLimit));
     assert property (@(posedge clk) !rst_ni || scrub_cmd[bank] ||
                      u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAgeLimit) ||
                      scrub_wait_q[bank] <= WaitBits'(u_arb.g_bank[bank].scrub_age_q));
@@ -412,20 +416,23 @@ module gsc_coll_arb_fv
 
     assert property (@(posedge clk) disable iff (!rst_ni)
                      gnt_valid[bank] |=> rf_cmd[bank].op == RfRead &&
-                     rf_cmd[bank].row == $past(row_granted[bank]))
+                     rf_cmd[bank].row == $past(
+        row_granted[bank]
+    ))
     else $error("bank %0d: read command differs from the grant", bank);
 
-    assert property (@(posedge clk) disable iff (!rst_ni)
-                     rf_cmd[bank].op == RfRead |-> $past(gnt_valid[bank]))
+    assert property (@(posedge clk) disable iff (!rst_ni) rf_cmd[bank].op == RfRead |-> $past(
+        gnt_valid[bank]
+    ))
     else $error("bank %0d: read command without a grant", bank);
 
     assert property (@(posedge clk) disable iff (!rst_ni)
                      scrub_cmd[bank] |=> rf_cmd[bank].op == RfIdle [* 2])
     else $error("bank %0d: access during a scrub", bank);
 
-    assert property (@(posedge clk) disable iff (!rst_ni)
-                     write_cmd[bank] && $past(choice.wq_partial[bank]) |=>
-                     rf_cmd[bank].op == RfIdle)
+    assert property (@(posedge clk) disable iff (!rst_ni) write_cmd[bank] && $past(
+        choice.wq_partial[bank]
+    ) |=> rf_cmd[bank].op == RfIdle)
     else $error("bank %0d: access during a partial write", bank);
 
     assert property (@(posedge clk) disable iff (!rst_ni)

@@ -26,18 +26,18 @@ module gsc_diverge_table_fv
   } action_e;
 
   typedef struct packed {
-    logic                  slot;
-    action_e               action;
-    logic [2:0]            target;
-    logic [2:0]            fall;
-    logic [2:0]            reconv;
-    lmask_t                lanes;
-    logic                  init;
-    logic [2:0]            init_pc;
-    lmask_t                init_live;
-    logic [Slots-1:0]      barrier_done;
-    logic [Slots-1:0]      request;
-    logic [5:0]            kill;
+    logic             slot;
+    action_e          action;
+    logic [2:0]       target;
+    logic [2:0]       fall;
+    logic [2:0]       reconv;
+    lmask_t           lanes;
+    logic             init;
+    logic [2:0]       init_pc;
+    lmask_t           init_live;
+    logic [Slots-1:0] barrier_done;
+    logic [Slots-1:0] request;
+    logic [5:0]       kill;
   } choice_t;
 
   choice_t choice;
@@ -52,18 +52,18 @@ module gsc_diverge_table_fv
   slot_vec_t                 init_req;
   slot_vec_t                 park_req;
   slot_vec_t                 drop;
-  split_t    [MaxSlots-1:0] ctx_split;
-  pc_t       [MaxSlots-1:0] ctx_pc;
-  lmask_t    [MaxSlots-1:0] ctx_mask;
-  slot_vec_t                ctx_linked;
-  slot_vec_t                ctx_stop_valid;
-  pc_t       [MaxSlots-1:0] ctx_stop_pc;
-  lmask_t    [MaxSlots-1:0] live;
-  slot_vec_t                epoch;
-  slot_vec_t                dead;
-  ctx_load_t                load;
-  slot_vec_t                busy;
-  table_err_t               table_err;
+  split_t     [MaxSlots-1:0] ctx_split;
+  pc_t        [MaxSlots-1:0] ctx_pc;
+  lmask_t     [MaxSlots-1:0] ctx_mask;
+  slot_vec_t                 ctx_linked;
+  slot_vec_t                 ctx_stop_valid;
+  pc_t        [MaxSlots-1:0] ctx_stop_pc;
+  lmask_t     [MaxSlots-1:0] live;
+  slot_vec_t                 epoch;
+  slot_vec_t                 dead;
+  ctx_load_t                 load;
+  slot_vec_t                 busy;
+  table_err_t                table_err;
 
   gsc_diverge_table #(
       .NumSlots(Slots)
@@ -117,10 +117,10 @@ module gsc_diverge_table_fv
   end
 
   // Events of this cycle
-  logic   slot;
-  logic   act;
-  logic   kill_valid;
-  logic   kill_slot;
+  logic slot;
+  logic act;
+  logic kill_valid;
+  logic kill_slot;
 
   assign slot       = choice.slot;
   assign kill_valid = &choice.kill[5:1];
@@ -143,11 +143,11 @@ module gsc_diverge_table_fv
       end else begin
         unique case (choice.action)
           ActBranch: begin
-            res.valid = 1'b1;
-            res.kind = EventBranch;
-            res.taken = choice.lanes;
+            res.valid  = 1'b1;
+            res.kind   = EventBranch;
+            res.taken  = choice.lanes;
             res.target = pc_at(choice.target);
-            res.fall = pc_at(choice.fall);
+            res.fall   = pc_at(choice.fall);
             res.reconv = pc_at(choice.reconv);
           end
           ActExit: begin
@@ -198,15 +198,15 @@ module gsc_diverge_table_fv
     epoch = '0;
     if (kill_valid) drop[kill_slot] = 1'b1;
     for (int index = 0; index < Slots; index++) begin
-      dead[index]           = dead_q[index];
-      ctx_split[index]      = ctx_q[index].split;
-      ctx_pc[index]         = placed_q[index] && ctx_valid_q[index] ? ctx_q[index].pc : init_pc_q[index];
-      ctx_mask[index]       = ctx_q[index].mask;
-      ctx_linked[index]     = ctx_q[index].linked;
+      dead[index] = dead_q[index];
+      ctx_split[index] = ctx_q[index].split;
+      ctx_pc[index] = placed_q[index] && ctx_valid_q[index] ? ctx_q[index].pc : init_pc_q[index];
+      ctx_mask[index] = ctx_q[index].mask;
+      ctx_linked[index] = ctx_q[index].linked;
       ctx_stop_valid[index] = ctx_q[index].stop_valid;
-      ctx_stop_pc[index]    = ctx_q[index].stop_pc;
-      live[index]           = live_q[index];
-      epoch[index]          = epoch_q[index];
+      ctx_stop_pc[index] = ctx_q[index].stop_pc;
+      live[index] = live_q[index];
+      epoch[index] = epoch_q[index];
     end
   end
 
@@ -227,7 +227,7 @@ module gsc_diverge_table_fv
       end
 
       if (act) begin
-        inflight_q[slot]  <= 1'b1;
+        inflight_q[slot] <= 1'b1;
         ctx_valid_q[slot] <= 1'b0;
         kind_q[slot] <= init_req[slot] ? EventInit : park_req[slot] ? EventPark : res.kind;
       end
@@ -353,9 +353,9 @@ module gsc_diverge_table_fv
   else $error("slot %0d: table error", table_err.slot);
 
   for (genvar index = 0; index < Slots; index++) begin : g_seq_slot
-    assert property (@(posedge clk) disable iff (!rst_ni)
-                     $rose(inflight_q[index]) |->
-                     ##[0:LoadBound] (load.valid && load.slot[0] == index[0]) || !inflight_q[index])
+    assert property (@(posedge clk) disable iff (!rst_ni) $rose(
+        inflight_q[index]
+    ) |-> ##[0:LoadBound] (load.valid && load.slot[0] == index[0]) || !inflight_q[index])
     else $error("slot %0d: event lost", index);
   end
 `endif

@@ -32,23 +32,23 @@ module gsc_gang_fv
   localparam gsc_cfg_t Cfg = small_cfg();
 
   typedef struct packed {
-    logic                           start;
-    logic                           start_slot;
-    logic [1:0]                     start_width;
-    logic [1:0]                     start_slice;
-    logic                           start_cta;
-    logic                           send;
-    logic [1:0]                     send_slice;
-    logic [Slices-1:0][Slots-1:0]   live_rise;
-    logic [Slices-1:0][Slots-1:0]   live_fall;
-    logic [2:0]                     kill;
-    logic                           kill_cta;
-    logic                           free;
-    logic                           free_cta;
-    logic [Slices-1:0][Slots-1:0]   raise;
+    logic                              start;
+    logic                              start_slot;
+    logic [1:0]                        start_width;
+    logic [1:0]                        start_slice;
+    logic                              start_cta;
+    logic                              send;
+    logic [1:0]                        send_slice;
+    logic [Slices-1:0][Slots-1:0]      live_rise;
+    logic [Slices-1:0][Slots-1:0]      live_fall;
+    logic [2:0]                        kill;
+    logic                              kill_cta;
+    logic                              free;
+    logic                              free_cta;
+    logic [Slices-1:0][Slots-1:0]      raise;
     logic [Slices-1:0][Slots-1:0][2:0] raise_set;
-    logic [Slices-1:0][Slots-1:0]   flush;
-    logic                           lsu_ready;
+    logic [Slices-1:0][Slots-1:0]      flush;
+    logic                              lsu_ready;
   } choice_t;
 
   choice_t choice;
@@ -67,14 +67,14 @@ module gsc_gang_fv
   endfunction
 
   // Unit under test
-  warp_init_t                warp_init;
-  kill_t                     kill;
-  cta_vec_t                  cta_dead;
+  warp_init_t                 warp_init;
+  kill_t                      kill;
+  cta_vec_t                   cta_dead;
   ord_req_t   [MaxSlices-1:0] ord_req;
-  ord_gnt_t                  ord_gnt;
-  warp_vec_t                 warp_live;
-  warp_vec_t                 joined;
-  warp_vec_t                 hold;
+  ord_gnt_t                   ord_gnt;
+  warp_vec_t                  warp_live;
+  warp_vec_t                  joined;
+  warp_vec_t                  hold;
   gang_e      [ MaxWarps-1:0] width;
 
   gsc_gang #(
@@ -109,7 +109,7 @@ module gsc_gang_fv
   logic   [Slices-1:0][Slots-1:0] inited_q;
   logic   [Slices-1:0][Slots-1:0] live_q;
   logic   [Slices-1:0][Slots-1:0] ended_q;
-  logic   [         1:0]          dead_q;
+  logic   [       1:0]            dead_q;
   logic   [Slices-1:0][Slots-1:0] complete;
   logic   [Slices-1:0][Slots-1:0] ready_q;
   smask_t [Slices-1:0][Slots-1:0] group_q;
@@ -125,7 +125,7 @@ module gsc_gang_fv
   smask_t                         start_set;
   logic                           start_ok;
   logic                           send_ok;
-  logic   [                  1:0] send_slice;
+  logic   [       1:0]            send_slice;
   logic                           kill_valid;
   logic                           kill_placed;
   logic                           free_ok;
@@ -189,7 +189,8 @@ module gsc_gang_fv
     cta_dead   = cta_vec_t'(dead_q);
     warp_live  = '0;
     for (int slice = 0; slice < Slices; slice++) begin
-      for (int slot = 0; slot < Slots; slot++) warp_live[warp_of(slice, slot)] = live_q[slice][slot];
+      for (int slot = 0; slot < Slots; slot++)
+      warp_live[warp_of(slice, slot)] = live_q[slice][slot];
     end
   end
 
@@ -276,7 +277,7 @@ module gsc_gang_fv
 
   // Ordered-path requests. A collector drops its request at the end of the
   // cycle in which it sees the grant, and a dead CTA's requests may linger.
-  logic   [Slices-1:0][Slots-1:0] seen;
+  logic [Slices-1:0][Slots-1:0] seen;
 
   always_comb begin
     ord_req = '0;
