@@ -160,11 +160,12 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
-* The bank arbiter bounds a read's wait only while the bank's write queue
-  is at most half full. Above that, writes go first, and partial writes
-  (each holding the port for a second cycle) can take every cycle of the
-  bank for as long as the queue stays over half full. Whether the pipes and
-  the LSU can keep a queue that full has not been checked.
+* The bank arbiter's read bound is proved only while the bank's write queue
+  is at most half full. Above that, writes go first, and from the code a
+  stream of partial writes (each holding the port for a second cycle) can
+  take every cycle of the bank for as long as the queue stays over half
+  full. Whether the pipes and the LSU can keep a queue that full has not
+  been checked.
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots

@@ -347,10 +347,11 @@ drives it from a small model of the neighbouring units, which turns free
 input bits into legal stimulus, so the solver sees only what the interface
 allows. Every property is written twice in the harness: once as a clocked
 assertion of one expression, which the proof reads, and once as a concurrent
-assertion with sequences. make formal-sim runs both forms, and the RTL's own
-assertions, in Verilator under random stimulus (40 runs of 2,000 cycles per
-harness). make formal fails on a proof that fails, ends undecided or does not
-run, unless ``formal/known_failing.txt`` lists it.
+assertion with sequences. Only the lemmas that help an induction are written
+once. make formal-sim runs both forms, and the RTL's own assertions, in
+Verilator under random stimulus (40 runs of 2,000 cycles per harness). make
+formal fails on a proof that fails, ends undecided or does not run, unless
+``formal/known_failing.txt`` lists it.
 
 The sizes are two collectors for the arbiter (four banks, the package's age
 limits and queue depths unchanged), four slices of two warp slots with two

@@ -467,6 +467,9 @@ module gsc_coll_arb_fv
     end
   end
 
+  assert property (@(posedge clk) disable iff (!rst_ni) busy == busy_expect)
+  else $error("busy differs from the queued scrubs, commands and held banks");
+
   assert property (@(posedge clk) disable iff (!rst_ni)
                    scrub_count != '0 || lock_q[0] == 2'd2 || lock_q[1] == 2'd2 ||
                    lock_q[2] == 2'd2 || lock_q[3] == 2'd2 |-> busy)

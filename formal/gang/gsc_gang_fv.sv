@@ -464,12 +464,19 @@ module gsc_gang_fv
                        hold[Warp] && !joined[Warp])
       else $error("warp %0d: fetch not held while a member is missing", Warp);
 
+      assert property (@(posedge clk) disable iff (!rst_ni) joined[Warp] |-> !hold[Warp])
+      else $error("warp %0d: held and joined at once", Warp);
+
       assert property (@(posedge clk) disable iff (!rst_ni)
                        joined[Warp] && live_q[slice][slot] &&
                        !(kill_valid && choice.kill_cta == cta_q[slice][slot]) |=> joined[Warp])
       else $error("warp %0d: left its gang while live", Warp);
     end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   ord_gnt.valid |-> ord_gnt.slot < slot_t'(Slots) && granted[ord_gnt.slot[0]] != '0)
+  else $error("grant to a slot or slice set that does not exist");
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_seq_group
     for (genvar set = 0; set < NumSets; set++) begin : g_set
