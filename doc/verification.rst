@@ -387,8 +387,9 @@ context does, and leaves out gangs and re-joins.
      - passes
    * - coll_arb:order
      - Scrubs leave their queue in order, and a scrub that finds it full is
-       dropped.
-     - 20 cycles
+       dropped. The proof follows one scrub per bank, picked freely when it
+       is queued, so it stands for every scrub.
+     - unbounded (PDR)
      - passes
    * - coll_arb:busy_rewrite
      - busy_o stays high in the cycle in which a bank commits a scrub
@@ -428,8 +429,7 @@ The table proof stays bounded. Its state is the whole RAM row with SECDED
 words, and 14 cycles take one to two minutes (each further cycle about
 doubles that). They cover an initialization and two more events of each warp, with
 the two warps interleaved, so back-to-back events of one warp use the bypass
-from the write stage. The scrub order is bounded too, because the proof
-cannot name the queue's storage for an inductive lemma.
+from the write stage.
 
 One make formal run took 4 minutes 36 seconds on the shared machine with two
 proofs at a time, of which about two minutes were the random runs.

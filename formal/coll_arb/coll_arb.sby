@@ -8,14 +8,13 @@ busy_rewrite
 prove: mode prove
 calm: mode prove
 calm: depth 12
-order: mode bmc
-order: depth 20
+order: mode prove
 busy_rewrite: mode prove
 
 [engines]
 prove: abc pdr
 calm: smtbmc yices
-order: abc bmc3
+order: abc pdr
 busy_rewrite: abc pdr
 
 [script]

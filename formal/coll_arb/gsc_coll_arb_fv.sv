@@ -42,6 +42,7 @@ module gsc_coll_arb_fv
     logic [NumBanks-1:0]      wq_partial;
     logic [NumBanks-1:0]      scrub_push;
     row_t [NumBanks-1:0]      scrub_row;
+    logic [NumBanks-1:0]      watch;
   } choice_t;
 
   choice_t choice;
@@ -214,6 +215,31 @@ module gsc_coll_arb_fv
     end
   end
 
+  // One watched scrub per bank, picked when it is queued. Since any queued
+  // scrub can be the watched one, its order stands for all of them.
+  logic [NumBanks-1:0] watch_q;
+  row_t [NumBanks-1:0] watch_row_q;
+  logic [NumBanks-1:0][ScrubBits-1:0] watch_pos_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q     <= '0;
+      watch_row_q <= '0;
+      watch_pos_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (watch_q[bank]) begin
+          if (scrub_cmd[bank] && watch_pos_q[bank] == '0) watch_q[bank] <= 1'b0;
+          else if (scrub_cmd[bank]) watch_pos_q[bank] <= watch_pos_q[bank] - 1'b1;
+        end else if (scrub_take[bank] && choice.watch[bank]) begin
+          watch_q[bank]     <= 1'b1;
+          watch_row_q[bank] <= choice.scrub_row[bank];
+          watch_pos_q[bank] <= scrub_count[bank];
+        end
+      end
+    end
+  end
+
   // Expected bank commands
   logic [NumBanks-1:0] read_expect_q;
   row_t [NumBanks-1:0] row_expect_q;
@@ -363,8 +389,10 @@ module gsc_coll_arb_fv
 `ifdef FV_ORDER_PROPS
   // Scrubs in order
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_order
-    assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] ||
-                     rf_cmd[bank].row == scrub_rows_q[bank][0]);
+    assert property (@(posedge clk) !rst_ni || !(watch_q[bank] && scrub_cmd[bank] &&
+                     watch_pos_q[bank] == '0) || rf_cmd[bank].row == watch_row_q[bank]);
+    assert property (@(posedge clk) !rst_ni || !watch_q[bank] ||
+                     watch_pos_q[bank] < scrub_base_q[bank]);
   end
 `endif
 
@@ -443,6 +471,11 @@ module gsc_coll_arb_fv
                      scrub_cmd[bank] |-> scrub_base_q[bank] != '0 &&
                      rf_cmd[bank].row == scrub_rows_q[bank][0])
     else $error("bank %0d: scrub out of order or not queued", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     watch_q[bank] && scrub_cmd[bank] && watch_pos_q[bank] == '0 |->
+                     rf_cmd[bank].row == watch_row_q[bank])
+    else $error("bank %0d: watched scrub out of order", bank);
 
     assert property (@(posedge clk) disable iff (!rst_ni)
                      wq_count_q[bank] > WqCountBits'(WqUrgent) |->
