@@ -31,11 +31,6 @@ Failing tests
 * Formal proof coll_arb:busy_rewrite fails. The collectors' busy output is
   low in the cycle in which a bank commits a scrub rewrite (see Design
   weaknesses).
-* The assertion "count moved on a refused push" in gsc_fifo fires when a
-  full queue is popped in the cycle in which it refuses a push, because the
-  count then drops by one. This can happen in the collector's scrub queue.
-  The bank arbiter's random run (make formal-sim) therefore offers no scrub
-  to a full queue, while its proofs do.
 
 Missed targets
 --------------

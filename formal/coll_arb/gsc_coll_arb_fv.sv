@@ -59,7 +59,6 @@ module gsc_coll_arb_fv
   logic    [NumBanks-1:0][            1:0] gnt_src;
   rf_cmd_t [NumBanks-1:0]                  rf_cmd;
   logic                                    busy;
-  logic    [NumBanks-1:0]                  scrub_push;
 
   gsc_coll_arb #(
       .Cfg(Cfg)
@@ -72,7 +71,7 @@ module gsc_coll_arb_fv
       .older_i          (older_q),
       .wq_count_i       (wq_count_q),
       .wq_head_partial_i(choice.wq_partial),
-      .scrub_push_i     (scrub_push),
+      .scrub_push_i     (choice.scrub_push),
       .scrub_row_i      (choice.scrub_row),
       .gnt_valid_o      (gnt_valid),
       .gnt_coll_o       (gnt_coll),
@@ -184,17 +183,11 @@ module gsc_coll_arb_fv
   logic [NumBanks-1:0] scrub_cmd;
   logic [NumBanks-1:0] scrub_take;
 
-  // In the simulator a full queue is offered no scrub, because the FIFO's
-  // own assertion fires when a refused push meets a pop
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       scrub_cmd[bank] = (rf_cmd[bank].op == RfScrub);
       scrub_count[bank] = scrub_base_q[bank] - ScrubBits'(scrub_cmd[bank] && scrub_base_q[bank] != '0);
-      scrub_push[bank] = choice.scrub_push[bank];
-`ifndef FORMAL
-      if (scrub_count[bank] == ScrubBits'(ScrubDepth)) scrub_push[bank] = 1'b0;
-`endif
-      scrub_take[bank] = scrub_push[bank] && scrub_count[bank] < ScrubBits'(ScrubDepth);
+      scrub_take[bank] = choice.scrub_push[bank] && scrub_count[bank] < ScrubBits'(ScrubDepth);
     end
   end
 
