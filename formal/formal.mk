@@ -5,7 +5,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SIM_BUILD := $(BUILD)/formal-sim
 FORMAL_JOBS ?= 2
 
-# unit:task, one proof each; formal/known_failing.txt lists the expected failures
+# unit:task, one proof each. formal/known_failing.txt names the expected
+# failures, each with its reason.
 FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:busy_rewrite gang:arb \
   gang:table_apart gang:table diverge:bmc
 
@@ -38,7 +39,7 @@ formal-proofs:
 	  name=$$(echo $$proof | tr : _); \
 	  set -- $$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo ERROR 0); \
 	  if [ "$$1" = PASS ]; then echo "PASS $$proof ($$2 s)"; \
-	  elif grep -qx "$$proof" formal/known_failing.txt; then echo "KNOWN FAIL $$proof ($$1, $$2 s)"; \
+	  elif awk '{print $$1}' formal/known_failing.txt | grep -qx "$$proof"; then echo "KNOWN FAIL $$proof ($$1, $$2 s)"; \
 	  else fail=$$((fail+1)); echo "FAIL $$proof ($$1, $$2 s)"; tail -n 15 $(FORMAL_BUILD)/$$name.log; fi; \
 	done; \
 	test $$fail -eq 0
