@@ -164,9 +164,9 @@ Design weaknesses
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots
-  with eight PCs, no gangs and one event per warp in flight. The
-  divergence-table proof is bounded at 14 cycles (see the Verification
-  document).
+  with eight PCs, no gangs and one event per warp in flight. The proof of
+  the divergence table's row contents is bounded at 14 cycles (see the
+  Verification document).
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
   The effect on performance has not been measured.

@@ -424,8 +424,15 @@ context does, and leaves out gangs and re-joins.
        is reported.
      - 14 cycles
      - passes
+   * - diverge:sched
+     - Every event of a warp leaves the write stage within 12 cycles, and the
+       write stage never holds an event of a warp that has none in flight,
+       whatever the row contains. The proof leaves the row contents out, so
+       any placed warp may raise any event.
+     - unbounded (PDR)
+     - passes
 
-The table proof stays bounded. Its state is the whole RAM row with SECDED
+The proof of the row contents stays bounded. Its state is the whole RAM row with SECDED
 words, and 14 cycles take one to two minutes (each further cycle about
 doubles that). They cover an initialization and two more events of each warp, with
 the two warps interleaved, so back-to-back events of one warp use the bypass

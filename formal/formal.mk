@@ -8,7 +8,7 @@ FORMAL_JOBS ?= 2
 # unit:task, one proof each. formal/known_failing.txt names the expected
 # failures, each with its reason.
 FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:busy_rewrite gang:arb \
-  gang:table_apart gang:table diverge:bmc
+  gang:table_apart gang:table diverge:bmc diverge:sched
 
 FV_SIM_UNITS := coll_arb gang diverge
 FV_SIM_coll_arb := $(RTL)/pkg/gsc_pkg.sv $(RTL)/regfile/gsc_rf_pkg.sv $(RTL)/common/gsc_fifo.sv \

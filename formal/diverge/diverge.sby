@@ -1,15 +1,19 @@
 [tasks]
 bmc
+sched
 
 [options]
-mode bmc
-depth 14
+bmc: mode bmc
+bmc: depth 14
+sched: mode prove
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+sched: abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_secded_pkg.sv gsc_diverge_pkg.sv gsc_rr_arb.sv gsc_ram_1r1w.sv gsc_secded_enc.sv gsc_secded_dec.sv gsc_diverge_table.sv gsc_diverge_table_fv.sv --top gsc_diverge_table_fv
+bmc: read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_secded_pkg.sv gsc_diverge_pkg.sv gsc_rr_arb.sv gsc_ram_1r1w.sv gsc_secded_enc.sv gsc_secded_dec.sv gsc_diverge_table.sv gsc_diverge_table_fv.sv --top gsc_diverge_table_fv
+sched: read_slang -D FORMAL -D SYNTHESIS -D FV_SCHED gsc_pkg.sv gsc_secded_pkg.sv gsc_diverge_pkg.sv gsc_rr_arb.sv gsc_ram_1r1w.sv gsc_secded_enc.sv gsc_secded_dec.sv gsc_diverge_table.sv gsc_diverge_table_fv.sv --top gsc_diverge_table_fv
 prep -top gsc_diverge_table_fv
 
 [files]

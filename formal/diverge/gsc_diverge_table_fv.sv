@@ -107,14 +107,33 @@ module gsc_diverge_table_fv
   logic      [Slots-1:0] runnable;
   logic      [Slots-1:0] at_stop;
 
+  // The scheduling proof (FV_SCHED) leaves the row contents out: any placed
+  // warp may raise any event, and the event counts as answered when it
+  // leaves the write stage, with or without a context load.
+  logic                  answer;
+  logic                  answer_slot;
+
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       runnable[slot] = placed_q[slot] && ctx_valid_q[slot] && !inflight_q[slot] &&
           !dead_q[slot] && live_q[slot] != '0 &&
           (ctx_q[slot].ready || (ctx_q[slot].waiting && ctx_q[slot].epoch != epoch_q[slot]));
       at_stop[slot] = ctx_q[slot].stop_valid && ctx_q[slot].pc == ctx_q[slot].stop_pc;
+`ifdef FV_SCHED
+      runnable[slot] = placed_q[slot] && ctx_valid_q[slot] && !inflight_q[slot] &&
+          !dead_q[slot] && live_q[slot] != '0;
+      at_stop[slot] = 1'b0;
+`endif
     end
   end
+
+`ifdef FV_SCHED
+  assign answer = u_table.w_q.valid && !drop[u_table.w_q.slot] && !dead[u_table.w_q.slot];
+  assign answer_slot = u_table.w_q.slot[0];
+`else
+  assign answer = load.valid;
+  assign answer_slot = load.slot[0];
+`endif
 
   // Events of this cycle
   logic slot;
@@ -156,6 +175,11 @@ module gsc_diverge_table_fv
               res.kind  = EventExit;
               res.lanes = choice.lanes & ctx_q[slot].mask;
             end
+`ifdef FV_SCHED
+            res.valid = 1'b1;
+            res.kind  = EventExit;
+            res.lanes = choice.lanes;
+`endif
           end
           ActBar: begin
             res.valid = 1'b1;
@@ -164,6 +188,10 @@ module gsc_diverge_table_fv
             res.epoch = epoch_q[slot];
           end
           ActPark: begin
+`ifdef FV_SCHED
+            park_req[slot] = 1'b1;
+            act = 1'b1;
+`endif
             if (ctx_q[slot].stop_valid) begin
               park_req[slot] = 1'b1;
               act = 1'b1;
@@ -244,10 +272,10 @@ module gsc_diverge_table_fv
         ctx_q[slot].pc <= pc_at(3'(ctx_q[slot].pc[5:3] + 3'd1));
       end
 
-      if (load.valid) begin
-        ctx_q[load.slot[0]]       <= load;
-        ctx_valid_q[load.slot[0]] <= 1'b1;
-        inflight_q[load.slot[0]]  <= 1'b0;
+      if (load.valid) ctx_q[load.slot[0]] <= load;
+      if (answer) begin
+        ctx_valid_q[answer_slot] <= 1'b1;
+        inflight_q[answer_slot]  <= 1'b0;
       end
 
       // A kill drops the warp's event, and the slot is placed again later
@@ -268,7 +296,7 @@ module gsc_diverge_table_fv
       wait_q <= '0;
     end else begin
       for (int index = 0; index < Slots; index++) begin
-        if (!inflight_q[index] || (load.valid && load.slot[0] == index[0])) wait_q[index] <= '0;
+        if (!inflight_q[index] || (answer && answer_slot == index[0])) wait_q[index] <= '0;
         else if (wait_q[index] != '1) wait_q[index] <= wait_q[index] + 1'b1;
       end
     end
@@ -306,6 +334,12 @@ module gsc_diverge_table_fv
 `endif
 
   // Properties, each as one expression for the proof
+`ifdef FV_SCHED
+  assert property (@(posedge clk) !rst_ni || !answer || inflight_q[answer_slot]);
+  for (genvar index = 0; index < Slots; index++) begin : g_sched
+    assert property (@(posedge clk) !rst_ni || wait_q[index] <= WaitBits'(LoadBound));
+  end
+`else
   assert property (@(posedge clk) !rst_ni || !write || !overlap);
   assert property (@(posedge clk) !rst_ni || !write || covered == live_q[write_slot]);
 
@@ -328,6 +362,7 @@ module gsc_diverge_table_fv
   // The loaded split runs a part of the live threads
   assert property (@(posedge clk) !rst_ni || !load.valid ||
                    (load.mask & ~live_q[load.slot[0]]) == '0);
+`endif
 
 `ifndef FORMAL
   // The same properties as sequences, for the simulator
