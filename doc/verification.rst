@@ -438,9 +438,9 @@ doubles that). They cover an initialization and two more events of each warp, wi
 the two warps interleaved, so back-to-back events of one warp use the bypass
 from the write stage.
 
-One make formal run took 4 minutes 8 seconds on the shared machine with two
-proofs at a time, of which about one and a half minutes were the random runs.
-Each proof takes between 5 seconds and 2 minutes.
+make formal takes 3 to 4 minutes on the shared machine with two proofs at a
+time (2 minutes 52 seconds in the last run, about half of it in the random
+runs). Each proof takes between 4 seconds and 2 minutes.
 
 Corner cases
 ------------
