@@ -432,11 +432,11 @@ context does, and leaves out gangs and re-joins.
      - unbounded (PDR)
      - passes
 
-The proof of the row contents stays bounded. Its state is the whole RAM row with SECDED
-words, and 14 cycles take one to two minutes (each further cycle about
-doubles that). They cover an initialization and two more events of each warp, with
-the two warps interleaved, so back-to-back events of one warp use the bypass
-from the write stage.
+The proof of the row contents stays bounded. Its state is the whole RAM row
+with SECDED words, and 14 cycles take one to two minutes (each further cycle
+about doubles that). They cover an initialization and two more events of
+each warp, with the two warps interleaved, so back-to-back events of one
+warp use the bypass from the write stage.
 
 make formal takes 3 to 4 minutes on the shared machine with two proofs at a
 time (2 minutes 52 seconds in the last run, about half of it in the random
