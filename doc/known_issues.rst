@@ -36,6 +36,23 @@ Failing tests
   five-cycle table events line the kill up with a grant in both tests, and
   poison_lds meets the same case at other seeds with four-cycle events.
 
+* Formal proof gang:table fails, with a counterexample of ten cycles. A
+  member's warp_init in the cycle in which its own CTA is killed creates a
+  gang entry that the kill does not clear, because the kill compares the
+  entry's owner from before the initialization. The entry stays forming for
+  good under the dead CTA's number and keeps claiming the member's slice. In
+  the counterexample a gang of four is killed during its first member's
+  initialization (slice 3, slot 0), and a gang of two placed later in slices
+  2 and 3 of slot 0 joins, but slice 3 also shows the stale entry's hold, so
+  its fetch stays held. From the code, a gang placed later under the same CTA
+  number in the same slot and pair would merge into the stale entry and could
+  join with a member missing. The placement unit does present an
+  initialization in its CTA's kill cycle. gang:table_apart proves the same
+  properties when the two never meet.
+* Formal proof coll_arb:busy_rewrite fails. The collectors' busy output is
+  low in the cycle in which a bank commits a scrub rewrite (see Design
+  weaknesses).
+
 Missed targets
 --------------
 
@@ -77,6 +94,14 @@ Features not built
 
 * Formal proofs and line and branch coverage are not set up yet. CI runs
   lint, elab, test and the mutants.
+* The load split of joined gangs is not built. A ganged load that hits for
+  some members and misses for others keeps the gang joined, which is correct
+  but slower.
+* Line and branch coverage is not set up yet. CI runs lint, elab, test and
+  the mutants. make formal runs the formal proofs and their random simulation
+  run, but is not part of CI yet.
+* The formal properties run in Verilator only (make formal-sim), not yet in
+  the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * The ordered-path holds are counted only by the testbench's scheduler probe
@@ -193,6 +218,18 @@ Design weaknesses
   (seed 1), because the gang stores keep the ordered path busy for the
   whole stream. store_stream_gang4 runs 16 gangs that store twice, and its
   lone warps reach their stores as the stream ends.
+* The bank arbiter's read bound is proved only while the bank's write queue
+  is at most half full. Above that, writes go first, and from the code a
+  stream of partial writes (each holding the port for a second cycle) can
+  take every cycle of the bank for as long as the queue stays over half
+  full. Whether the pipes and the LSU can keep a queue that full has not
+  been checked.
+* The formal proofs cover small configurations and stated environments only:
+  two collectors, four slices of two slots with two CTA numbers and one
+  placement initialized at a time, and divergence tables of two warp slots
+  with eight PCs, no gangs and one event per warp in flight. The proof of
+  the divergence table's row contents is bounded at 14 cycles (see the
+  Verification document).
 * A branch-split gang re-joins only once decode holds no instruction of any
   of its live members, so each re-join can wait for a long-latency result.
   The effect on performance has not been measured.
