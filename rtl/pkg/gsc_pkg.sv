@@ -402,7 +402,9 @@ package gsc_pkg;
   localparam logic [11:0] RegPerfLanes = 12'h090;
   localparam logic [11:0] RegPerfGang = 12'h098;
   localparam logic [11:0] RegPerfStalls = 12'h0a0;
+  localparam logic [11:0] RegPerfLsplits = 12'h0a8;
   localparam logic [11:0] RegPerfCtrl = 12'h0b0;
+  localparam logic [11:0] RegPerfHolds = 12'h0b8;
 
   localparam logic [31:0] GscIdValue = 32'h4753_4301;
 
