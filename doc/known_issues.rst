@@ -50,8 +50,8 @@ Features not built
   lint, elab, test and the mutants.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
-* The ordered-path holds are counted only by the testbench's scheduler probe
-  (+coll_probe). RAS has no register for them yet.
+* PERF_LSPLITS reads zero, because its input from the divergence unit is tied
+  low until the load split is built.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating

@@ -24,7 +24,9 @@ Offset      Name         Access Reset      Fields
 0x080-0x0a4 PERF_*       RO     0          64-bit cycles, slice issues, active lane issues,
                                            joined-gang issues, collector stalls; low word at
                                            0x080 + 8n, high word at 0x084 + 8n
-0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the five counters
+0x0a8-0x0ac PERF_LSPLITS RO     0          64-bit load splits of joined gangs
+0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the seven counters
+0x0b8-0x0bc PERF_HOLDS   RO     0          64-bit ordered-path holds
 =========== ============ ====== ========== ==================================================
 
 Every access completes without a wait state, and unlisted bits read as zero.
@@ -32,8 +34,10 @@ The slice counters add one per slice and cycle. A collector stall is a cycle
 in which a slice scheduler had an eligible instruction but no free collector
 in its slice. An eligible head held back by the ordered-path limit still
 counts as eligible, but a cycle with a free collector is never a collector
-stall. The collector-stall figure of a run is PERF_STALLS divided by
-PERF_ISSUES, both cleared before the first dispatch.
+stall. Such a cycle counts as an ordered-path hold instead when every eligible
+head was an ordered instruction held back by the limit. The collector-stall
+figure of a run is PERF_STALLS divided by PERF_ISSUES, both cleared before the
+first dispatch. PERF_LSPLITS adds one for every load split of a joined gang.
 A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty

@@ -24,12 +24,13 @@ module gsc_ras
     output logic                          core_rst_no,
     input  err_evt_t  [NumErrSources-1:0] err_i,
     input  perf_evt_t [    MaxSlices-1:0] perf_i,
+    input  logic                          perf_lsplit_i,
     output logic      [             15:0] watchdog_limit_o,
     input  logic      [              4:0] resident_i
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumPerf = 5;
+  localparam int unsigned NumPerf = 7;
   localparam logic [4:0] CoreResetCycles = 5'd16;
   localparam logic [4:0] ReleaseCycles = 5'd4;
   localparam logic [15:0] WatchdogReset = 16'(Cfg.watchdog_reset);
@@ -71,34 +72,69 @@ module gsc_ras
   // Performance counters
   // ---------------------------------------------------------------------------
 
+  localparam logic [NumPerf-1:0][11:0] PerfAddr = {
+    RegPerfHolds,
+    RegPerfLsplits,
+    RegPerfStalls,
+    RegPerfGang,
+    RegPerfLanes,
+    RegPerfIssues,
+    RegPerfCycles
+  };
+
   perf_evt_t [MaxSlices-1:0] perf_q;
-  logic [NumPerf-1:0][63:0] perf_count;
-  logic [NumPerf-1:0][31:0] perf_high;
+  logic perf_lsplit_q;
   logic [NumPerf-1:0][5:0] perf_step;
+  logic [NumPerf-1:0][5:0] perf_step_q;
+  logic [NumPerf-1:0][31:0] perf_low;
+  logic [NumPerf-1:0][31:0] perf_upper;
+  logic [NumPerf-1:0] perf_carry;
+  logic [NumPerf-1:0][31:0] perf_high;
   logic perf_clear;
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) perf_q <= '0;
-    else perf_q <= perf_i;
+    if (!rst_ni) begin
+      perf_q <= '0;
+      perf_lsplit_q <= 1'b0;
+    end else begin
+      perf_q <= perf_i;
+      perf_lsplit_q <= perf_lsplit_i;
+    end
   end
 
   always_comb begin
     perf_step = '0;
     perf_step[0] = 6'd1;
+    perf_step[5] = 6'(perf_lsplit_q);
     for (int s = 0; s < NumSlices; s++) begin
       perf_step[1] = perf_step[1] + 6'(perf_q[s].issue);
       perf_step[2] = perf_step[2] + 6'(perf_q[s].lanes);
       perf_step[3] = perf_step[3] + 6'(perf_q[s].gang);
       perf_step[4] = perf_step[4] + 6'(perf_q[s].stall);
+      perf_step[6] = perf_step[6] + 6'(perf_q[s].hold);
     end
   end
 
+  // The carry out of the low word reaches the upper word one cycle late,
+  // which keeps a 64-bit add out of the counter loop. A read of the low
+  // word adds the pending carry when it latches the high word.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      perf_count <= '0;
+      perf_step_q <= '0;
+      perf_low <= '0;
+      perf_upper <= '0;
+      perf_carry <= '0;
     end else begin
+      perf_step_q <= perf_step;
       for (int k = 0; k < NumPerf; k++) begin
-        perf_count[k] <= perf_clear ? 64'd0 : perf_count[k] + 64'(perf_step[k]);
+        if (perf_clear) begin
+          perf_low[k] <= '0;
+          perf_upper[k] <= '0;
+          perf_carry[k] <= 1'b0;
+        end else begin
+          {perf_carry[k], perf_low[k]} <= 33'(perf_low[k]) + 33'(perf_step_q[k]);
+          perf_upper[k] <= perf_upper[k] + 32'(perf_carry[k]);
+        end
       end
     end
   end
@@ -178,12 +214,12 @@ module gsc_ras
           read_data = error_count[addr[4:2]];
         end
         for (int k = 0; k < NumPerf; k++) begin
-          if (addr == RegPerfCycles + 12'(8 * k)) begin
+          if (addr == PerfAddr[k]) begin
             mapped = 1'b1;
-            read_data = perf_count[k][31:0];
+            read_data = perf_low[k];
             perf_low_read[k] = 1'b1;
           end
-          if (addr == RegPerfCycles + 12'(8 * k + 4)) begin
+          if (addr == PerfAddr[k] + 12'h4) begin
             mapped = 1'b1;
             read_data = perf_high[k];
           end
@@ -208,7 +244,7 @@ module gsc_ras
       apb_rsp_o.pready  <= 1'b1;
       if (!apb_req_i.pwrite) begin
         for (int k = 0; k < NumPerf; k++) begin
-          if (perf_low_read[k]) perf_high[k] <= perf_count[k][63:32];
+          if (perf_low_read[k]) perf_high[k] <= perf_upper[k] + 32'(perf_carry[k]);
         end
       end
     end else if (access) begin

@@ -26,6 +26,7 @@ module tb_ras;
   logic core_rst_n;
   err_evt_t [NumErrSources-1:0] err;
   perf_evt_t [MaxSlices-1:0] perf;
+  logic perf_lsplit;
   logic [15:0] watchdog_limit;
   logic [4:0] resident;
 
@@ -48,6 +49,7 @@ module tb_ras;
       .core_rst_no     (core_rst_n),
       .err_i           (err),
       .perf_i          (perf),
+      .perf_lsplit_i   (perf_lsplit),
       .watchdog_limit_o(watchdog_limit),
       .resident_i      (resident)
   );
@@ -280,6 +282,10 @@ module tb_ras;
       read_expect(RegPerfCycles + 12'(8 * k), '0, "perf low");
       read_expect(RegPerfCycles + 12'(8 * k + 4), '0, "perf high");
     end
+    read_expect(RegPerfLsplits, '0, "PERF_LSPLITS low");
+    read_expect(RegPerfLsplits + 12'h4, '0, "PERF_LSPLITS high");
+    read_expect(RegPerfHolds, '0, "PERF_HOLDS low");
+    read_expect(RegPerfHolds + 12'h4, '0, "PERF_HOLDS high");
     read_value(RegPerfCycles, data);
     check(data > 0 && data < 2000, $sformatf("cycle counter %0d after reset", data));
     check(policy == policy_t'{merge_en: 1'b1, loadsplit_en: 1'b1, precise: 1'b1},
@@ -300,15 +306,16 @@ module tb_ras;
         RegRecWord + 12'hc,
         RegPerfCycles,
         RegPerfCycles + 12'h4,
-        RegPerfStalls + 12'h4
+        RegPerfStalls + 12'h4,
+        RegPerfLsplits,
+        RegPerfHolds + 12'h4
     };
     logic [11:0] unmapped[$] = '{
         12'h01c,
         12'h058,
         12'h07c,
-        12'h0a8,
-        12'h0ac,
         12'h0b4,
+        12'h0c0,
         12'hffc,
         12'h002,
         12'h021
@@ -444,6 +451,8 @@ module tb_ras;
     int lanes = 0;
     int gangs = 0;
     int stalls = 0;
+    int holds = 0;
+    int lsplits = 0;
     write_expect(RegPerfCtrl, 32'h1, 1'b0, "clear counters");
     read_expect(RegPerfIssues, '0, "issues cleared");
     read_value(RegPerfCycles, first);
@@ -453,26 +462,35 @@ module tb_ras;
         perf[s].lanes = perf[s].issue ? 4'((c * 7 + s) % 9) : 4'd0;
         perf[s].gang  = perf[s].issue && (c % 5 == 0);
         perf[s].stall = !perf[s].issue && (c % 2 == 0);
+        perf[s].hold  = !perf[s].issue && ((c + 2 * s) % 4 != 1);
         issues += perf[s].issue;
         lanes += perf[s].lanes;
         gangs += perf[s].gang;
         stalls += perf[s].stall;
+        holds += perf[s].hold;
       end
+      perf_lsplit = (c % 7 == 3) || (c % 11 == 0);
+      lsplits += perf_lsplit;
       cycles(1);
     end
     perf = '0;
+    perf_lsplit = 1'b0;
     cycles(3);
     read_expect(RegPerfIssues, issues, "slice issues");
     read_expect(RegPerfLanes, lanes, "active lane issues");
     read_expect(RegPerfGang, gangs, "gang issues");
     read_expect(RegPerfStalls, stalls, "collector stalls");
+    read_expect(RegPerfLsplits, lsplits, "load splits");
+    read_expect(RegPerfHolds, holds, "ordered-path holds");
     read_expect(RegPerfIssues + 12'h4, '0, "issues high");
+    read_expect(RegPerfHolds + 12'h4, '0, "holds high");
     read_value(RegPerfCycles, second);
     check(second - first >= 200 && second - first < 260, $sformatf(
           "cycle counter moved %0d", second - first));
 
     // High word latched by the low read
-    dut.perf_count[1] = 64'h0000_0005_ffff_fff0;
+    dut.perf_upper[1] = 32'h5;
+    dut.perf_low[1] = 32'hffff_fff0;
     perf[0].issue = 1'b1;
     cycles(1);
     read_value(RegPerfIssues, low);
@@ -483,12 +501,39 @@ module tb_ras;
     read_value(RegPerfIssues + 12'h4, high);
     check(high == 32'h6, $sformatf("carry into the high word: %08h", high));
     perf = '0;
+
+    // Low reads around the wrap of the cycle counter, including the cycle in
+    // which the carry has not yet reached the upper word
+    for (int k = 0; k < 8; k++) begin
+      dut.perf_upper[0] = 32'h7;
+      dut.perf_low[0] = 32'hffff_fffc;
+      dut.perf_carry[0] = 1'b0;
+      cycles(k);
+      read_value(RegPerfCycles, low);
+      read_value(RegPerfCycles + 12'h4, high);
+      check(high == (low[31] ? 32'h7 : 32'h8), $sformatf("cycles read as %08h_%08h", high, low));
+    end
     write_expect(RegPerfCtrl, 32'h0, 1'b0, "perf ctrl without bit 0");
     read_value(RegPerfIssues, low);
     check(low != 0, "a zero write keeps the counters");
     write_expect(RegPerfCtrl, 32'h1, 1'b0, "clear again");
     read_expect(RegPerfIssues, '0, "issues cleared again");
     read_expect(RegPerfIssues + 12'h4, '0, "issues high cleared");
+
+    // Load splits and holds clear with the others
+    perf[1].hold = 1'b1;
+    perf_lsplit = 1'b1;
+    cycles(5);
+    perf = '0;
+    perf_lsplit = 1'b0;
+    cycles(3);
+    read_value(RegPerfHolds, low);
+    check(low == 5, $sformatf("holds before the clear: %0d", low));
+    read_value(RegPerfLsplits, low);
+    check(low == 5, $sformatf("load splits before the clear: %0d", low));
+    write_expect(RegPerfCtrl, 32'h1, 1'b0, "clear with holds and splits");
+    read_expect(RegPerfLsplits, '0, "load splits cleared");
+    read_expect(RegPerfHolds, '0, "holds cleared");
   endtask
 
   task automatic test_local_reset();
@@ -612,6 +657,7 @@ module tb_ras;
     apb_req = '0;
     err = '0;
     perf = '0;
+    perf_lsplit = 1'b0;
     core_idle = 1'b1;
     abort_done = 1'b0;
     resident = 5'd3;
