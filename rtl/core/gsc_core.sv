@@ -151,6 +151,7 @@ module gsc_core
       .rst_no(ras_rst_n)
   );
 
+  // The load-split pulse is tied low until the divergence unit drives it
   gsc_ras #(
       .Cfg(Cfg),
       .apb_req_t(apb_req_t),
@@ -170,6 +171,7 @@ module gsc_core
       .core_rst_no     (core_rst_request_n),
       .err_i           (err),
       .perf_i          (perf),
+      .perf_lsplit_i   (1'b0),
       .watchdog_limit_o(watchdog_limit),
       .resident_i      (resident)
   );
