@@ -52,15 +52,35 @@ module gsc_ras_log
     endcase
   endfunction
 
-  // Input register
+  // Input register, with each record's rank among the records of its kind.
+  // We count the ranks ahead of the register because the serial count over
+  // all sources, followed by the slot decode, did not fit one cycle.
   logic [NumErrSources-1:0] event_valid;
   err_evt_t [NumErrSources-1:0] event_q;
+  logic [NumErrSources-1:0][4:0] rank;
+  logic [NumErrSources-1:0][4:0] rank_q;
+  logic [4:0] urgent_total;
+  logic [4:0] urgent_total_q;
+
+  always_comb begin
+    automatic logic [4:0] plain_total = '0;
+    urgent_total = '0;
+    for (int i = 0; i < NumErrSources; i++) begin
+      rank[i] = err_i[i].irq ? urgent_total : plain_total;
+      if (err_i[i].valid && err_i[i].irq) urgent_total = urgent_total + 5'd1;
+      if (err_i[i].valid && !err_i[i].irq) plain_total = plain_total + 5'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid <= '0;
+      rank_q <= '0;
+      urgent_total_q <= '0;
     end else begin
       for (int i = 0; i < NumErrSources; i++) event_valid[i] <= err_i[i].valid;
+      rank_q <= rank;
+      urgent_total_q <= urgent_total;
     end
   end
 
@@ -83,33 +103,19 @@ module gsc_ras_log
   logic [RankBits-1:0] dropped;
 
   assign free_now = 5'(Depth) - count;
+  assign urgent_taken = (urgent_total_q < free_now) ? urgent_total_q : free_now;
+  assign plain_room = free_now - urgent_taken;
 
   always_comb begin
-    automatic logic [4:0] urgent_rank = '0;
-    automatic logic [4:0] plain_rank = '0;
     for (int i = 0; i < NumErrSources; i++) begin
       urgent[i] = event_valid[i] && event_q[i].irq;
       plain[i]  = event_valid[i] && !event_q[i].irq;
-    end
-
-    urgent_taken = '0;
-    for (int i = 0; i < NumErrSources; i++) begin
       accept[i] = 1'b0;
-      offset[i] = '0;
-      if (urgent[i]) begin
-        accept[i]   = urgent_rank < free_now;
-        offset[i]   = urgent_rank;
-        urgent_rank = urgent_rank + 5'd1;
-      end
-    end
-    urgent_taken = (urgent_rank < free_now) ? urgent_rank : free_now;
-    plain_room   = free_now - urgent_taken;
-
-    for (int i = 0; i < NumErrSources; i++) begin
+      offset[i] = rank_q[i];
+      if (urgent[i]) accept[i] = rank_q[i] < free_now;
       if (plain[i]) begin
-        accept[i]  = 6'(plain_rank) + 6'(FreeReserve) < 6'(plain_room);
-        offset[i]  = urgent_taken + plain_rank;
-        plain_rank = plain_rank + 5'd1;
+        accept[i] = 6'(rank_q[i]) + 6'(FreeReserve) < 6'(plain_room);
+        offset[i] = urgent_taken + rank_q[i];
       end
     end
 
