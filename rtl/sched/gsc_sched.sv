@@ -60,6 +60,7 @@ module gsc_sched #(
   slot_vec_t slot_used;
   logic [WaitBits-1:0] wait_q[MaxSlots];
   slot_vec_t starving;
+  slot_vec_t at_limit_q;
   slot_vec_t reported_q;
   slot_vec_t waiting;
   slot_vec_t loaded;
@@ -73,7 +74,6 @@ module gsc_sched #(
   slot_vec_t ordered_head;
   logic ord_throttle;
   slot_vec_t starving_ready;
-  slot_vec_t candidates;
   slot_vec_t oldest;
   slot_vec_t starve_turn;
   logic starve_any;
@@ -120,11 +120,12 @@ module gsc_sched #(
   assign ord_full_o = ord_throttle;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
-  assign candidates = (starving_ready != '0) ? starving_ready : lone_ready;
 
+  // The oldest pick serves only when no warp starves, so it looks at the
+  // ready warps alone and keeps the starvation state off its path
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
-      oldest[i] = candidates[i] && ((candidates & older_q[i]) == '0);
+      oldest[i] = lone_ready[i] && ((lone_ready & older_q[i]) == '0);
     end
   end
 
@@ -145,7 +146,7 @@ module gsc_sched #(
   always_comb begin
     pick_valid = 1'b0;
     pick_slot  = '0;
-    if (can_take_o && !gang_i.valid && candidates != '0) begin
+    if (can_take_o && !gang_i.valid && lone_ready != '0) begin
       pick_valid = 1'b1;
       if (starve_any) begin
         for (int i = MaxSlots - 1; i >= 0; i--) begin
@@ -213,21 +214,33 @@ module gsc_sched #(
     end
   end
 
-  // Ready-but-unissued counters
+  // Ready-but-unissued counters. The starvation and watchdog thresholds are
+  // compared one cycle ahead, against the count before its increment, so
+  // starving and at_limit_q are flops with the same values as a compare of
+  // wait_q would give.
+  slot_vec_t waiting_base;
+  logic [WaitBits-1:0] limit_less_one;
+
   always_comb begin
     loaded = '0;
     if (stage_d.valid && (pick_valid || (can_take_o && gang_i.valid))) loaded[stage_d.slot] = 1'b1;
-    waiting = (ready_i | gang_ready_i) & slot_used & ~loaded & ~kill_slots_i;
-    for (int i = 0; i < MaxSlots; i++) starving[i] = wait_q[i] >= StarveLimit;
+    waiting_base = (ready_i | gang_ready_i) & slot_used & ~kill_slots_i;
+    waiting = waiting_base & ~loaded;
   end
+
+  assign limit_less_one = watchdog_limit_i - WaitBits'(1);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < MaxSlots; i++) wait_q[i] <= '0;
+      starving <= '0;
+      at_limit_q <= '0;
     end else begin
       for (int i = 0; i < MaxSlots; i++) begin
         if (!waiting[i]) wait_q[i] <= '0;
         else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+        starving[i] <= waiting[i] && wait_q[i] >= StarveLimit - WaitBits'(1);
+        at_limit_q[i] <= waiting[i] && wait_q[i] >= limit_less_one;
       end
     end
   end
@@ -235,20 +248,41 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
-  // Watchdog, once per episode
+  // Watchdog, once per episode. The report goes to the lowest overdue slot
+  // that is not loaded in this cycle. We find the lowest two and read their
+  // heads without the load, so the pick only chooses between them at the end.
   slot_vec_t overdue;
-  slot_t overdue_slot;
+  slot_vec_t first_overdue;
+  slot_vec_t other_overdue;
+  slot_t first_slot;
+  slot_t second_slot;
+  logic report;
+  slot_t report_slot;
+  cta_t report_cta;
+  pc_t report_pc;
 
   always_comb begin
     overdue = '0;
-    overdue_slot = '0;
-    if (watchdog_limit_i != '0) begin
-      for (int i = 0; i < MaxSlots; i++) begin
-        overdue[i] = waiting[i] && !reported_q[i] && (wait_q[i] >= watchdog_limit_i);
-      end
-    end
+    if (watchdog_limit_i != '0) overdue = waiting_base & ~reported_q & at_limit_q;
+    first_overdue = overdue & (~overdue + 1'b1);
+    other_overdue = overdue & ~first_overdue;
+
+    first_slot  = '0;
+    second_slot = '0;
     for (int i = MaxSlots - 1; i >= 0; i--) begin
-      if (overdue[i]) overdue_slot = slot_t'(i);
+      if (first_overdue[i]) first_slot = slot_t'(i);
+      if (other_overdue[i]) second_slot = slot_t'(i);
+    end
+
+    report = (first_overdue != '0) && (!loaded[first_slot] || other_overdue != '0);
+    if (loaded[first_slot]) begin
+      report_slot = second_slot;
+      report_cta  = head_cta_i[second_slot];
+      report_pc   = head_i[second_slot].pc;
+    end else begin
+      report_slot = first_slot;
+      report_cta  = head_cta_i[first_slot];
+      report_pc   = head_i[first_slot].pc;
     end
   end
 
@@ -259,14 +293,14 @@ module gsc_sched #(
     end else begin
       reported_q <= reported_q & waiting;
       err_o <= '0;
-      if (overdue != '0) begin
-        reported_q[overdue_slot] <= 1'b1;
+      if (report) begin
+        reported_q[report_slot] <= 1'b1;
         err_o.valid <= 1'b1;
         err_o.irq <= 1'b1;
         err_o.rec.cls <= ErrWatchdog;
-        err_o.rec.warp <= warp_id(slice_t'(Slice), overdue_slot);
-        err_o.rec.cta <= head_cta_i[overdue_slot];
-        err_o.rec.pc <= head_i[overdue_slot].pc;
+        err_o.rec.warp <= warp_id(slice_t'(Slice), report_slot);
+        err_o.rec.cta <= report_cta;
+        err_o.rec.pc <= report_pc;
       end
     end
   end
