@@ -12,21 +12,33 @@ module gsc_rr_arb #(
 
   logic [N-1:0] priority_mask;
   logic [N-1:0] masked_req;
-  logic [N-1:0] masked_gnt;
-  logic [N-1:0] plain_gnt;
+  logic [N-1:0] masked_below;
+  logic [N-1:0] plain_below;
+  logic [N-1:0] winner_below;
+
+  // Bit i is set when a bit below i is set. We build the prefix OR as a tree
+  // of shifts, because the usual x & -x becomes a carry chain across all
+  // requesters, which is too slow for the 128 warps of decode.
+  function automatic logic [N-1:0] any_below(logic [N-1:0] bits);
+    logic [N-1:0] acc;
+    acc = bits << 1;
+    for (int step = 1; step < N; step *= 2) acc = acc | (acc << step);
+    return acc;
+  endfunction
 
   assign masked_req = req_i & priority_mask;
-  assign masked_gnt = masked_req & (~masked_req + 1'b1);
-  assign plain_gnt  = req_i & (~req_i + 1'b1);
-  assign gnt_o      = (masked_req != '0) ? masked_gnt : plain_gnt;
-  assign valid_o    = (req_i != '0);
+  assign masked_below = any_below(masked_req);
+  assign plain_below = any_below(req_i);
+  assign winner_below = (masked_req != '0) ? masked_below : plain_below;
+  assign gnt_o = (masked_req != '0) ? (masked_req & ~masked_below) : (req_i & ~plain_below);
+  assign valid_o = (req_i != '0);
 
   // Requesters above the last winner go first next time
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       priority_mask <= '1;
     end else if (advance_i && valid_o) begin
-      priority_mask <= ~((gnt_o << 1) - 1'b1) & ~gnt_o;
+      priority_mask <= winner_below;
       if (gnt_o[N-1]) priority_mask <= '1;
     end
   end
