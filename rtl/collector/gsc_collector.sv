@@ -196,6 +196,9 @@ module gsc_collector
   read_tag_t [NumBanks-1:0] result_tag_q;
   read_data_t [NumBanks-1:0] result_q;
   read_result_t [NumBanks-1:0] result;
+  logic [NumBanks-1:0][Colls-1:0] result_coll_q;
+  logic [NumBanks-1:0][NumSrcs-1:0] result_dest_q;
+  lmask_t [NumBanks-1:0] result_mask_q;
 
   gsc_coll_arb #(
       .Cfg(Cfg)
@@ -227,7 +230,10 @@ module gsc_collector
   endfunction
 
   // Read tags follow the access through the array and the decoders, so the
-  // decode sits a full stage after the array output.
+  // decode sits a full stage after the array output. The returning read's
+  // collector, operand slots and lane mask are looked up one stage early,
+  // which is safe because a collector with a read in flight keeps its
+  // instruction.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
     lanes_t decode_data;
     lmask_t decode_single;
@@ -249,6 +255,7 @@ module gsc_collector
         tag_access_q[bank] <= '0;
         tag_data_q[bank]   <= '0;
         result_tag_q[bank] <= '0;
+        result_coll_q[bank] <= '0;
       end else begin
         tag_access_q[bank].valid <= gnt_valid[bank];
         tag_access_q[bank].coll <= gnt_coll[bank];
@@ -256,7 +263,18 @@ module gsc_collector
         tag_access_q[bank].row <= source_row(src_row_q[gnt_coll[bank]], gnt_src[bank]);
         tag_data_q[bank] <= tag_access_q[bank];
         result_tag_q[bank] <= tag_data_q[bank];
+        result_coll_q[bank] <= '0;
+        result_coll_q[bank][tag_data_q[bank].coll] <= tag_data_q[bank].valid;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      result_mask_q[bank] <= mask_q[tag_data_q[bank].coll];
+      case (tag_data_q[bank].src)
+        2'd1: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][1];
+        2'd2: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][2];
+        default: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][0];
+      endcase
     end
 
     always_ff @(posedge clk) begin
@@ -296,7 +314,7 @@ module gsc_collector
       result_single[bank] = result_q[bank].single_err;
       result_double[bank] = result_q[bank].double_err;
       result_syndrome[bank] = result_q[bank].syndrome;
-      result_consumed[bank] = mask_q[result_tag_q[bank].coll];
+      result_consumed[bank] = result_mask_q[bank];
       result_slot[bank] = slot_q[result_tag_q[bank].coll];
       result_cta[bank] = cta_q[result_tag_q[bank].coll];
       result_pc[bank] = pc_q[result_tag_q[bank].coll];
@@ -333,29 +351,18 @@ module gsc_collector
   logic [Colls-1:0][NumSrcs-1:0] arrived;
   logic [Colls-1:0] fatal_now;
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_now;
-  logic [NumBanks-1:0][NumSrcs-1:0] result_dest;
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      case (result[bank].tag.src)
-        2'd1: result_dest[bank] = src_dest_q[result[bank].tag.coll][1];
-        2'd2: result_dest[bank] = src_dest_q[result[bank].tag.coll][2];
-        default: result_dest[bank] = src_dest_q[result[bank].tag.coll][0];
-      endcase
-    end
-  end
 
   always_comb begin
     arrived = '0;
     fatal_now = '0;
     operand_now = operand_q;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (result[bank].tag.valid) begin
-        arrived[result[bank].tag.coll] |= result_dest[bank];
-        if (result_fatal[bank]) fatal_now[result[bank].tag.coll] = 1'b1;
-        for (int src = 0; src < NumSrcs; src++) begin
-          if (result_dest[bank][src]) begin
-            operand_now[result[bank].tag.coll][src] = result[bank].data;
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (result_coll_q[bank][coll]) begin
+          arrived[coll] |= result_dest_q[bank];
+          if (result_fatal[bank]) fatal_now[coll] = 1'b1;
+          for (int src = 0; src < NumSrcs; src++) begin
+            if (result_dest_q[bank][src]) operand_now[coll][src] = result[bank].data;
           end
         end
       end
