@@ -263,7 +263,9 @@ module gsc_sched #(
 
   always_comb begin
     overdue = '0;
-    if (watchdog_limit_i != '0) overdue = waiting_base & ~reported_q & at_limit_q;
+    if (watchdog_limit_i != '0) begin
+      overdue = waiting_base & ~reported_q & at_limit_q;
+    end
     first_overdue = overdue & (~overdue + 1'b1);
     other_overdue = overdue & ~first_overdue;
 
