@@ -352,19 +352,25 @@ module gsc_collector
   logic [Colls-1:0] fatal_now;
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_now;
 
+  // At most one read returns for an operand slot, so the operands are an
+  // AND-OR of the banks
+  logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
+  lanes_t [Colls-1:0][NumSrcs-1:0] returned;
+
   always_comb begin
-    arrived = '0;
     fatal_now = '0;
-    operand_now = operand_q;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int coll = 0; coll < Colls; coll++) begin
-        if (result_coll_q[bank][coll]) begin
-          arrived[coll] |= result_dest_q[bank];
-          if (result_fatal[bank]) fatal_now[coll] = 1'b1;
-          for (int src = 0; src < NumSrcs; src++) begin
-            if (result_dest_q[bank][src]) operand_now[coll][src] = result[bank].data;
-          end
+    returned = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      for (int src = 0; src < NumSrcs; src++) begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          hit[coll][src][bank] = result_coll_q[bank][coll] && result_dest_q[bank][src];
+          if (hit[coll][src][bank]) returned[coll][src] |= result[bank].data;
         end
+        arrived[coll][src] = hit[coll][src] != '0;
+        operand_now[coll][src] = arrived[coll][src] ? returned[coll][src] : operand_q[coll][src];
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (result_coll_q[bank][coll] && result_fatal[bank]) fatal_now[coll] = 1'b1;
       end
     end
   end
@@ -787,6 +793,12 @@ module gsc_collector
     assert property (@(posedge clk) disable iff (!rst_ni) result[bank].tag.valid
                      |-> busy_q[result[bank].tag.coll])
     else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
+  end
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_hit_check
+    for (genvar src = 0; src < NumSrcs; src++) begin : g_src
+      assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(hit[coll][src]))
+      else $error("gsc_collector: two reads return for one operand slot");
+    end
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
