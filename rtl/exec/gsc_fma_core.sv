@@ -14,8 +14,6 @@ module gsc_fma_core #(
     input  logic [                 2:0]               nan_i,
     input  logic [                 2:0][ ExpBits-1:0] exp_i,
     input  logic [                 2:0][MantBits-1:0] mant_i,
-    input  logic                                      unit_y_i,
-    input  logic [                 1:0][MantBits-1:0] mult_i,
     output logic [ExpBits+MantBits-1:0]               result_o
 );
 
@@ -124,12 +122,8 @@ module gsc_fma_core #(
   logic [  M+Half-1:0] partial_low;
   logic [2*M-Half-1:0] partial_high;
 
-  // The multiplier takes the raw operands, so the caller's operand choice
-  // stays off its inputs. Where y is a power of two (unit_y_i), the product
-  // is x shifted, and the choice comes after the multiplier.
-  assign partial_low = unit_y_i ? '0 : mult_i[0] * mult_i[1][Half-1:0];
-  assign partial_high = unit_y_i ? ((2 * M - Half)'(mant_i[0]) << (M - 1 - Half)) :
-      mult_i[0] * mult_i[1][M-1:Half];
+  assign partial_low  = mant_i[0] * mant_i[1][Half-1:0];
+  assign partial_high = mant_i[0] * mant_i[1][M-1:Half];
 
   logic                 s1_prod_sign;
   logic                 s1_addend_sign;
@@ -310,12 +304,5 @@ module gsc_fma_core #(
       result_o = {s3_sign, rounded};
     end
   end
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk) unit_y_i |-> mant_i[1] == MantBits'(1) << (M - 1))
-  else $error("gsc_fma_core: unit_y_i with y not a power of two");
-  assert property (@(posedge clk) !unit_y_i |-> mult_i == mant_i[1:0])
-  else $error("gsc_fma_core: multiplier operands differ from x and y");
-`endif
 
 endmodule

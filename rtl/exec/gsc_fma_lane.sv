@@ -140,15 +140,6 @@ module gsc_fma_lane (
     end
   end
 
-  // Multiplier operands, unpacked from a and b as they come
-  logic [SingleMant-1:0] x_raw_mant;
-  logic [SingleMant-1:0] y_raw_mant;
-  logic single_unit_y;
-
-  assign x_raw_mant = {a_i[30:23] != '0, a_i[22:0]};
-  assign y_raw_mant = {b_i[30:23] != '0, b_i[22:0]};
-  assign single_unit_y = (op_i == OpFadd) || int_convert;
-
   word_t single_result;
 
   gsc_fma_core #(
@@ -161,8 +152,6 @@ module gsc_fma_lane (
       .nan_i   ({z_core.nan, y_core.nan, x_core.nan}),
       .exp_i   ({z_core.exponent, y_core.exponent, x_core.exponent}),
       .mant_i  ({z_core.mant, y_core.mant, x_core.mant}),
-      .unit_y_i(single_unit_y),
-      .mult_i  ({y_raw_mant, x_raw_mant}),
       .result_o(single_result)
   );
 
@@ -179,8 +168,6 @@ module gsc_fma_lane (
     half_t x_half;
     half_t y_half;
     half_t z_half;
-    logic [HalfMant-1:0] x_half_mant;
-    logic [HalfMant-1:0] y_half_mant;
 
     always_comb begin
       x_bits = a_i[16*h+:16];
@@ -197,8 +184,6 @@ module gsc_fma_lane (
     assign x_half = unpack_half(x_bits);
     assign y_half = unpack_half(y_bits);
     assign z_half = unpack_half(z_bits);
-    assign x_half_mant = {a_i[16*h+10+:5] != '0, a_i[16*h+:10]};
-    assign y_half_mant = {b_i[16*h+10+:5] != '0, b_i[16*h+:10]};
 
     gsc_fma_core #(
         .ExpBits (HalfExp),
@@ -210,8 +195,6 @@ module gsc_fma_lane (
         .nan_i   ({z_half.nan, y_half.nan, x_half.nan}),
         .exp_i   ({z_half.exponent, y_half.exponent, x_half.exponent}),
         .mant_i  ({z_half.mant, y_half.mant, x_half.mant}),
-        .unit_y_i(op_i == OpHadd2),
-        .mult_i  ({y_half_mant, x_half_mant}),
         .result_o(half_result[h])
     );
   end
