@@ -10,10 +10,18 @@ Failing tests
 -------------
 
 * case:store_scatter@ctas=16: scattered single-word stores from 128 warps
-  raise WATCHDOG records in a fault-free run. Warps whose next ALU
-  instruction is ready (the ADD at the top of the loop, after their store has
-  completed) go unissued for more than 4,096 cycles. The store_scatter figure
-  is measured with 32 warps, which stay under the limit.
+  raise WATCHDOG records in a fault-free run. The records name the store of
+  the loop (PC 0x1030), whose warps wait in the instruction buffer, held by
+  the ordered-path limit, and a held head counts as waiting for the
+  watchdog. The ordered path runs at the LSU's write rate and grants each
+  slice one instruction per 112 cycles (2,176 grants in 61,146 cycles). Every
+  loop iteration of a warp needs two grants, the store and the branch, so
+  with 32 warps per slice an iteration takes about 7,200 cycles, most of it
+  held, and the longest wait of a held head is 5,600 to 6,300 cycles. The
+  pick order is not the cause: serving starving warps in the order in which
+  they started to starve, in place of round robin, gave 5,900 to 6,500
+  cycles. The store_scatter figure is measured with 32 warps, which stay
+  under the limit.
 
 Missed targets
 --------------
