@@ -701,15 +701,26 @@ module gsc_collector
 
   assign coll_free_o = coll_free_q;
 
-  // Collectors holding ordered-path instructions, for the issue throttle
-  always_comb begin
-    ord_held_o = '0;
-    for (int coll = 0; coll < Colls; coll++) begin
-      if (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)) begin
-        ord_held_o = ord_held_o + 4'd1;
+  // Collectors holding ordered-path instructions, for the issue throttle.
+  // We register one flag per collector from its next state, so the
+  // scheduler's throttle starts from flops and not from the decoded pipes.
+  logic [Colls-1:0] ord_flag_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_flag_q <= '0;
+    end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (issue_take && alloc == coll_idx_t'(coll)) begin
+          ord_flag_q[coll] <= busy_next[coll] && (issue_i.dec.pipe == PipeMem || issue_i.dec.pipe == PipeCtrl);
+        end else begin
+          ord_flag_q[coll] <= busy_next[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
+        end
       end
     end
   end
+
+  assign ord_held_o = 4'($countones(ord_flag_q));
 
   // Slot presence, registered. The dispatch registers count as well.
   slot_vec_t busy_slots_d;
@@ -793,6 +804,11 @@ module gsc_collector
     assert property (@(posedge clk) disable iff (!rst_ni) result[bank].tag.valid
                      |-> busy_q[result[bank].tag.coll])
     else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
+  end
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_ord_flag_check
+    assert property (@(posedge clk) disable iff (!rst_ni) ord_flag_q[coll] ==
+                     (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)))
+    else $error("gsc_collector: slice %0d ordered flag of collector %0d out of step", Slice, coll);
   end
   for (genvar coll = 0; coll < Colls; coll++) begin : g_hit_check
     for (genvar src = 0; src < NumSrcs; src++) begin : g_src
