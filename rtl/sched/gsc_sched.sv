@@ -240,7 +240,10 @@ module gsc_sched #(
         if (!waiting[i]) wait_q[i] <= '0;
         else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
         starving[i] <= waiting[i] && wait_q[i] >= StarveLimit - WaitBits'(1);
-        at_limit_q[i] <= waiting[i] && wait_q[i] >= limit_less_one;
+        at_limit_q[i] <= 1'b0;
+        if (watchdog_limit_i != '0) begin
+          at_limit_q[i] <= waiting[i] && wait_q[i] >= limit_less_one;
+        end
       end
     end
   end
@@ -262,10 +265,7 @@ module gsc_sched #(
   pc_t report_pc;
 
   always_comb begin
-    overdue = '0;
-    if (watchdog_limit_i != '0) begin
-      overdue = waiting_base & ~reported_q & at_limit_q;
-    end
+    overdue = waiting_base & ~reported_q & at_limit_q;
     first_overdue = overdue & (~overdue + 1'b1);
     other_overdue = overdue & ~first_overdue;
 
