@@ -52,6 +52,18 @@ Failing tests
 * Formal proof coll_arb:busy_rewrite fails. The collectors' busy output is
   low in the cycle in which a bank commits a scrub rewrite (see Design
   weaknesses).
+  raise WATCHDOG records in a fault-free run. The records name the store of
+  the loop (PC 0x1030), whose warps wait in the instruction buffer, held by
+  the ordered-path limit, and a held head counts as waiting for the
+  watchdog. The ordered path runs at the LSU's write rate and grants each
+  slice one instruction per 112 cycles (2,176 grants in 61,146 cycles). Every
+  loop iteration of a warp needs two grants, the store and the branch, so
+  with 32 warps per slice an iteration takes about 7,200 cycles, most of it
+  held, and the longest wait of a held head is 5,600 to 6,300 cycles. The
+  pick order is not the cause: serving starving warps in the order in which
+  they started to starve, in place of round robin, gave 5,900 to 6,500
+  cycles. The store_scatter figure is measured with 32 warps, which stay
+  under the limit.
 
 Missed targets
 --------------
@@ -104,8 +116,8 @@ Features not built
   the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
-* The ordered-path holds are counted only by the testbench's scheduler probe
-  (+coll_probe). RAS has no register for them yet.
+* PERF_LSPLITS reads zero, because its input from the divergence unit is tied
+  low until the load split is built.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating

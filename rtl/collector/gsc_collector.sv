@@ -196,6 +196,9 @@ module gsc_collector
   read_tag_t [NumBanks-1:0] result_tag_q;
   read_data_t [NumBanks-1:0] result_q;
   read_result_t [NumBanks-1:0] result;
+  logic [NumBanks-1:0][Colls-1:0] result_coll_q;
+  logic [NumBanks-1:0][NumSrcs-1:0] result_dest_q;
+  lmask_t [NumBanks-1:0] result_mask_q;
 
   gsc_coll_arb #(
       .Cfg(Cfg)
@@ -227,7 +230,10 @@ module gsc_collector
   endfunction
 
   // Read tags follow the access through the array and the decoders, so the
-  // decode sits a full stage after the array output.
+  // decode sits a full stage after the array output. The returning read's
+  // collector, operand slots and lane mask are looked up one stage early,
+  // which is safe because a collector with a read in flight keeps its
+  // instruction.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
     lanes_t decode_data;
     lmask_t decode_single;
@@ -249,6 +255,7 @@ module gsc_collector
         tag_access_q[bank] <= '0;
         tag_data_q[bank]   <= '0;
         result_tag_q[bank] <= '0;
+        result_coll_q[bank] <= '0;
       end else begin
         tag_access_q[bank].valid <= gnt_valid[bank];
         tag_access_q[bank].coll <= gnt_coll[bank];
@@ -256,7 +263,18 @@ module gsc_collector
         tag_access_q[bank].row <= source_row(src_row_q[gnt_coll[bank]], gnt_src[bank]);
         tag_data_q[bank] <= tag_access_q[bank];
         result_tag_q[bank] <= tag_data_q[bank];
+        result_coll_q[bank] <= '0;
+        result_coll_q[bank][tag_data_q[bank].coll] <= tag_data_q[bank].valid;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      result_mask_q[bank] <= mask_q[tag_data_q[bank].coll];
+      case (tag_data_q[bank].src)
+        2'd1: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][1];
+        2'd2: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][2];
+        default: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][0];
+      endcase
     end
 
     always_ff @(posedge clk) begin
@@ -296,7 +314,7 @@ module gsc_collector
       result_single[bank] = result_q[bank].single_err;
       result_double[bank] = result_q[bank].double_err;
       result_syndrome[bank] = result_q[bank].syndrome;
-      result_consumed[bank] = mask_q[result_tag_q[bank].coll];
+      result_consumed[bank] = result_mask_q[bank];
       result_slot[bank] = slot_q[result_tag_q[bank].coll];
       result_cta[bank] = cta_q[result_tag_q[bank].coll];
       result_pc[bank] = pc_q[result_tag_q[bank].coll];
@@ -333,31 +351,26 @@ module gsc_collector
   logic [Colls-1:0][NumSrcs-1:0] arrived;
   logic [Colls-1:0] fatal_now;
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_now;
-  logic [NumBanks-1:0][NumSrcs-1:0] result_dest;
+
+  // At most one read returns for an operand slot, so the operands are an
+  // AND-OR of the banks
+  logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
+  lanes_t [Colls-1:0][NumSrcs-1:0] returned;
 
   always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      case (result[bank].tag.src)
-        2'd1: result_dest[bank] = src_dest_q[result[bank].tag.coll][1];
-        2'd2: result_dest[bank] = src_dest_q[result[bank].tag.coll][2];
-        default: result_dest[bank] = src_dest_q[result[bank].tag.coll][0];
-      endcase
-    end
-  end
-
-  always_comb begin
-    arrived = '0;
     fatal_now = '0;
-    operand_now = operand_q;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (result[bank].tag.valid) begin
-        arrived[result[bank].tag.coll] |= result_dest[bank];
-        if (result_fatal[bank]) fatal_now[result[bank].tag.coll] = 1'b1;
-        for (int src = 0; src < NumSrcs; src++) begin
-          if (result_dest[bank][src]) begin
-            operand_now[result[bank].tag.coll][src] = result[bank].data;
-          end
+    returned = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      for (int src = 0; src < NumSrcs; src++) begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          hit[coll][src][bank] = result_coll_q[bank][coll] && result_dest_q[bank][src];
+          if (hit[coll][src][bank]) returned[coll][src] |= result[bank].data;
         end
+        arrived[coll][src] = hit[coll][src] != '0;
+        operand_now[coll][src] = arrived[coll][src] ? returned[coll][src] : operand_q[coll][src];
+      end
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (result_coll_q[bank][coll] && result_fatal[bank]) fatal_now[coll] = 1'b1;
       end
     end
   end
@@ -688,15 +701,26 @@ module gsc_collector
 
   assign coll_free_o = coll_free_q;
 
-  // Collectors holding ordered-path instructions, for the issue throttle
-  always_comb begin
-    ord_held_o = '0;
-    for (int coll = 0; coll < Colls; coll++) begin
-      if (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)) begin
-        ord_held_o = ord_held_o + 4'd1;
+  // Collectors holding ordered-path instructions, for the issue throttle.
+  // We register one flag per collector from its next state, so the
+  // scheduler's throttle starts from flops and not from the decoded pipes.
+  logic [Colls-1:0] ord_flag_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_flag_q <= '0;
+    end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (issue_take && alloc == coll_idx_t'(coll)) begin
+          ord_flag_q[coll] <= busy_next[coll] && (issue_i.dec.pipe == PipeMem || issue_i.dec.pipe == PipeCtrl);
+        end else begin
+          ord_flag_q[coll] <= busy_next[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
+        end
       end
     end
   end
+
+  assign ord_held_o = 4'($countones(ord_flag_q));
 
   // Slot presence, registered. The dispatch registers count as well.
   slot_vec_t busy_slots_d;
@@ -781,6 +805,17 @@ module gsc_collector
     assert property (@(posedge clk) disable iff (!rst_ni) result[bank].tag.valid
                      |-> busy_q[result[bank].tag.coll])
     else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
+  end
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_ord_flag_check
+    assert property (@(posedge clk) disable iff (!rst_ni) ord_flag_q[coll] ==
+                     (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)))
+    else $error("gsc_collector: slice %0d ordered flag of collector %0d out of step", Slice, coll);
+  end
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_hit_check
+    for (genvar src = 0; src < NumSrcs; src++) begin : g_src
+      assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(hit[coll][src]))
+      else $error("gsc_collector: two reads return for one operand slot");
+    end
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
