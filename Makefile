@@ -12,6 +12,7 @@ REDUCED_TOP := $(RTL)/core/gsc_core_reduced.sv
 UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/dv.mk
+include dv/coverage.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
 
