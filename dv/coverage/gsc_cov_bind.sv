@@ -3,9 +3,9 @@
 bind gsc_diverge_table gsc_cov_diverge_table #(
     .Splits(MaxSplits)
 ) cov_diverge_table (
-    .clk       (clk),
-    .rst_ni    (rst_ni),
-    .w_write   (w_write),
+    .clk(clk),
+    .rst_ni(rst_ni),
+    .w_write(w_write),
     .split_live({
       w_row_q.split[7].state != SplitFree,
       w_row_q.split[6].state != SplitFree,

@@ -2,6 +2,7 @@
 #include <verilated.h>
 #include <verilated_cov.h>
 
+#include <chrono>
 #include <cstdlib>
 #include <string>
 #include <unistd.h>
@@ -13,6 +14,9 @@ extern "C" void gsc_cov_write() {
   const char* dir = std::getenv("GSC_COV_DIR");
   if (!dir || !*dir) return;
   VerilatedContext* context = Verilated::threadContextp();
-  context->coverageFilename(std::string(dir) + "/" + std::to_string(getpid()) + ".dat");
+  const long long now = std::chrono::steady_clock::now().time_since_epoch().count();
+  // Process numbers wrap within a long run, so the time goes into the name too
+  context->coverageFilename(std::string(dir) + "/" + std::to_string(getpid()) + "_" +
+                            std::to_string(now) + ".dat");
   context->coveragep()->write(context->coverageFilename().c_str());
 }

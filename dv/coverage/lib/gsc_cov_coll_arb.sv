@@ -23,6 +23,7 @@ module gsc_cov_coll_arb #(
     end
   end
 
-  same_bank_sources_scrub: cover property (@(posedge clk) disable iff (!rst_ni) collide);
+  same_bank_sources_scrub :
+  cover property (@(posedge clk) disable iff (!rst_ni) collide);
 
 endmodule

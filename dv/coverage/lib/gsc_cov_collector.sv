@@ -7,6 +7,7 @@ module gsc_cov_collector #(
     input logic [Colls-1:0] busy
 );
 
-  collectors_all_busy: cover property (@(posedge clk) disable iff (!rst_ni) &busy);
+  collectors_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_ni) &busy);
 
 endmodule

@@ -7,7 +7,9 @@ module gsc_cov_core (
     input logic reads
 );
 
-  local_reset_reads: cover property (@(posedge clk) disable iff (!rst_ni) local_reset && reads);
-  quiesce_reads: cover property (@(posedge clk) disable iff (!rst_ni) quiesce && !local_reset && reads);
+  local_reset_reads :
+  cover property (@(posedge clk) disable iff (!rst_ni) local_reset && reads);
+  quiesce_reads :
+  cover property (@(posedge clk) disable iff (!rst_ni) quiesce && !local_reset && reads);
 
 endmodule

@@ -5,6 +5,7 @@ module gsc_cov_cta (
     input logic waiting
 );
 
-  descriptor_staged: cover property (@(posedge clk) disable iff (!rst_ni) waiting);
+  descriptor_staged :
+  cover property (@(posedge clk) disable iff (!rst_ni) waiting);
 
 endmodule

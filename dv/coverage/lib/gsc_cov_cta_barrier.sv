@@ -2,13 +2,13 @@
 module gsc_cov_cta_barrier
   import gsc_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_ni,
-    input tcount_t [MaxCtas-1:0]     arrivals,
-    input tcount_t [MaxCtas-1:0]     gone,
-    input logic                      start,
-    input cta_t                      start_cta,
-    input kill_t                     release_bar
+    input logic                  clk,
+    input logic                  rst_ni,
+    input tcount_t [MaxCtas-1:0] arrivals,
+    input tcount_t [MaxCtas-1:0] gone,
+    input logic                  start,
+    input cta_t                  start_cta,
+    input kill_t                 release_bar
 );
 
   logic [MaxCtas-1:0] in_use;
@@ -30,8 +30,10 @@ module gsc_cov_cta_barrier
     end
   end
 
-  barriers_16_in_use: cover property (@(posedge clk) disable iff (!rst_ni) &in_use);
-  barrier_with_exits: cover property (@(posedge clk) disable iff (!rst_ni)
+  barriers_16_in_use :
+  cover property (@(posedge clk) disable iff (!rst_ni) &in_use);
+  barrier_with_exits :
+  cover property (@(posedge clk) disable iff (!rst_ni)
                                       release_bar.valid && exited_q[release_bar.cta]);
 
 endmodule

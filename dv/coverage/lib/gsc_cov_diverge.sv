@@ -2,8 +2,8 @@
 module gsc_cov_diverge
   import gsc_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_ni,
+    input logic                                clk,
+    input logic                                rst_ni,
     input logic  [MaxSlices-1:0][MaxSlots-1:0] rejoin_req,
     input gang_e [ MaxWarps-1:0]               gang_width
 );
@@ -27,7 +27,9 @@ module gsc_cov_diverge
   end
 
   // A re-join request is raised only for a gang whose branch has split it
-  gang_two_split_rejoined: cover property (@(posedge clk) disable iff (!rst_ni) rejoin_two);
-  gang_four_split_rejoined: cover property (@(posedge clk) disable iff (!rst_ni) rejoin_four);
+  gang_two_split_rejoined :
+  cover property (@(posedge clk) disable iff (!rst_ni) rejoin_two);
+  gang_four_split_rejoined :
+  cover property (@(posedge clk) disable iff (!rst_ni) rejoin_four);
 
 endmodule

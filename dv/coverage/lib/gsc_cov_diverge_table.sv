@@ -8,6 +8,7 @@ module gsc_cov_diverge_table #(
     input logic [Splits-1:0] split_live
 );
 
-  eight_splits_live: cover property (@(posedge clk) disable iff (!rst_ni) w_write && &split_live);
+  eight_splits_live :
+  cover property (@(posedge clk) disable iff (!rst_ni) w_write && &split_live);
 
 endmodule

@@ -2,10 +2,10 @@
 module gsc_cov_gang
   import gsc_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_ni,
-    input warp_vec_t                  joined,
-    input gang_e     [MaxWarps-1:0]   width
+    input logic                     clk,
+    input logic                     rst_ni,
+    input warp_vec_t                joined,
+    input gang_e     [MaxWarps-1:0] width
 );
 
   warp_vec_t joined_q;
@@ -28,10 +28,17 @@ module gsc_cov_gang
     member_left = 1'b0;
     for (int s = 0; s < MaxSlices; s++) begin
       for (int t = 0; t < MaxSlots; t++) begin
-        if (joined_q[warp_id(slice_t'(s), slot_t'(t))] && !joined[warp_id(slice_t'(s), slot_t'(t))]) begin
+        if (joined_q[warp_id(
+                slice_t'(s), slot_t'(t)
+            )] && !joined[warp_id(
+                slice_t'(s), slot_t'(t)
+            )]) begin
           for (int m = 0; m < MaxSlices; m++) begin
-            if (m != s && joined[warp_id(slice_t'(m), slot_t'(t))] &&
-                (width_q[warp_id(slice_t'(s), slot_t'(t))] == GangFour || (m / 2) == (s / 2))) begin
+            if (m != s && joined[warp_id(
+                    slice_t'(m), slot_t'(t)
+                )] && (width_q[warp_id(
+                    slice_t'(s), slot_t'(t)
+                )] == GangFour || (m / 2) == (s / 2))) begin
               member_left = 1'b1;
             end
           end
@@ -40,6 +47,7 @@ module gsc_cov_gang
     end
   end
 
-  gang_member_left: cover property (@(posedge clk) disable iff (!rst_ni) member_left);
+  gang_member_left :
+  cover property (@(posedge clk) disable iff (!rst_ni) member_left);
 
 endmodule

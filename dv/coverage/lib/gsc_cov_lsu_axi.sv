@@ -12,8 +12,11 @@ module gsc_cov_lsu_axi #(
     input logic [WriteCountBits-1:0] writes
 );
 
-  reads_64: cover property (@(posedge clk) disable iff (!rst_ni) 32'(reads) >= DataReads);
-  reads_64_fills_4: cover property (@(posedge clk) disable iff (!rst_ni) 32'(reads) == ReadLimit);
-  writes_32: cover property (@(posedge clk) disable iff (!rst_ni) 32'(writes) == MaxWrites);
+  reads_64 :
+  cover property (@(posedge clk) disable iff (!rst_ni) 32'(reads) >= DataReads);
+  reads_64_fills_4 :
+  cover property (@(posedge clk) disable iff (!rst_ni) 32'(reads) == ReadLimit);
+  writes_32 :
+  cover property (@(posedge clk) disable iff (!rst_ni) 32'(writes) == MaxWrites);
 
 endmodule

@@ -2,12 +2,12 @@
 module gsc_cov_lsu_smem #(
     parameter int unsigned GroupLanes = 32
 ) (
-    input logic                             clk,
-    input logic                             rst_ni,
-    input logic                             access,
-    input logic                             store,
-    input logic [GroupLanes-1:0]            served,
-    input logic [GroupLanes-1:0][13:0]      word
+    input logic                        clk,
+    input logic                        rst_ni,
+    input logic                        access,
+    input logic                        store,
+    input logic [GroupLanes-1:0]       served,
+    input logic [GroupLanes-1:0][13:0] word
 );
 
   // Passes of one instruction that each serve a single lane. Thirty-two of
@@ -31,7 +31,9 @@ module gsc_cov_lsu_smem #(
     end
   end
 
-  smem_conflict_32way: cover property (@(posedge clk) disable iff (!rst_ni) single_passes == 6'd32);
-  smem_broadcast: cover property (@(posedge clk) disable iff (!rst_ni) access && !store && shared_word);
+  smem_conflict_32way :
+  cover property (@(posedge clk) disable iff (!rst_ni) single_passes == 6'd32);
+  smem_broadcast :
+  cover property (@(posedge clk) disable iff (!rst_ni) access && !store && shared_word);
 
 endmodule

@@ -5,16 +5,16 @@ module gsc_cov_ras_log
     parameter int unsigned NumErrSources = 15,
     parameter int unsigned RankBits = 4
 ) (
-    input logic                               clk,
-    input logic                               rst_ni,
-    input logic     [NumErrSources-1:0]       event_valid,
-    input err_evt_t [NumErrSources-1:0]       event_q,
-    input logic     [NumErrSources-1:0]       plain,
-    input logic     [NumErrSources-1:0]       accept,
-    input logic     [              4:0]       plain_room,
-    input logic     [              4:0]       count,
-    input logic     [       RankBits-1:0]     dropped,
-    input logic     [             15:0]       overflow
+    input logic                         clk,
+    input logic                         rst_ni,
+    input logic     [NumErrSources-1:0] event_valid,
+    input err_evt_t [NumErrSources-1:0] event_q,
+    input logic     [NumErrSources-1:0] plain,
+    input logic     [NumErrSources-1:0] accept,
+    input logic     [              4:0] plain_room,
+    input logic     [              4:0] count,
+    input logic     [     RankBits-1:0] dropped,
+    input logic     [             15:0] overflow
 );
 
   // Raised and recorded classes, one bit per class code
@@ -32,29 +32,50 @@ module gsc_cov_ras_log
     end
   end
 
-  error_class_rf_corrected: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfCorrected]);
-  error_class_rf_uncorrected: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfUncorrected]);
-  error_class_smem_corrected: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemCorrected]);
-  error_class_smem_uncorrected: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemUncorrected]);
-  error_class_icache_parity: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrIcacheParity]);
-  error_class_l1_parity: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrL1Parity]);
-  error_class_table_parity: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrTableParity]);
-  error_class_axi_read: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiRead]);
-  error_class_axi_write: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiWrite]);
-  error_class_axi_fill: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiFill]);
-  error_class_misaligned: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrMisaligned]);
-  error_class_smem_range: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemRange]);
-  error_class_invalid_op: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrInvalidOp]);
-  error_class_watchdog: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrWatchdog]);
-  error_class_barrier: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrBarrier]);
-  error_class_launch: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrLaunch]);
-  error_class_rf_unconsumed: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfUnconsumed]);
-  error_class_table_corrected: cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrTableCorrected]);
+  error_class_rf_corrected :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfCorrected]);
+  error_class_rf_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfUncorrected]);
+  error_class_smem_corrected :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemCorrected]);
+  error_class_smem_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemUncorrected]);
+  error_class_icache_parity :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrIcacheParity]);
+  error_class_l1_parity :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrL1Parity]);
+  error_class_table_parity :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrTableParity]);
+  error_class_axi_read :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiRead]);
+  error_class_axi_write :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiWrite]);
+  error_class_axi_fill :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrAxiFill]);
+  error_class_misaligned :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrMisaligned]);
+  error_class_smem_range :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrSmemRange]);
+  error_class_invalid_op :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrInvalidOp]);
+  error_class_watchdog :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrWatchdog]);
+  error_class_barrier :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrBarrier]);
+  error_class_launch :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrLaunch]);
+  error_class_rf_unconsumed :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrRfUnconsumed]);
+  error_class_table_corrected :
+  cover property (@(posedge clk) disable iff (!rst_ni) raised[ErrTableCorrected]);
 
-  watchdog_record: cover property (@(posedge clk) disable iff (!rst_ni) recorded[ErrWatchdog]);
-  barrier_record: cover property (@(posedge clk) disable iff (!rst_ni) recorded[ErrBarrier]);
+  watchdog_record :
+  cover property (@(posedge clk) disable iff (!rst_ni) recorded[ErrWatchdog]);
+  barrier_record :
+  cover property (@(posedge clk) disable iff (!rst_ni) recorded[ErrBarrier]);
 
-  error_fifo_full: cover property (@(posedge clk) disable iff (!rst_ni) count == 5'd16);
+  error_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_ni) count == 5'd16);
 
   // The overflow count moves in the cycle after the drop
   logic dropped_q;
@@ -70,11 +91,11 @@ module gsc_cov_ras_log
     end
   end
 
-  record_dropped_overflow: cover property (@(posedge clk) disable iff (!rst_ni)
-                                           dropped_q && overflow != overflow_q);
+  record_dropped_overflow :
+  cover property (@(posedge clk) disable iff (!rst_ni) dropped_q && overflow != overflow_q);
 
   // A record without irq turned away while entries are still free
-  four_free_hold: cover property (@(posedge clk) disable iff (!rst_ni)
-                                  (plain & ~accept) != '0 && plain_room != '0);
+  four_free_hold :
+  cover property (@(posedge clk) disable iff (!rst_ni) (plain & ~accept) != '0 && plain_room != '0);
 
 endmodule

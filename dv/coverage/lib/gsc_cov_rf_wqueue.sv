@@ -8,6 +8,7 @@ module gsc_cov_rf_wqueue #(
     input logic [CountBits-1:0] count
 );
 
-  rf_write_queue_full: cover property (@(posedge clk) disable iff (!rst_ni) 32'(count) == Depth);
+  rf_write_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_ni) 32'(count) == Depth);
 
 endmodule
