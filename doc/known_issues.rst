@@ -25,6 +25,13 @@ Missed targets
   make synth-reduced gives the figures in the README. Place and route has
   not been run.
 
+* Cover points of the verification plan: make coverage hits 39 of 42 and
+  fails. No test fills a register-file write queue (rf_write_queue_full),
+  brings a collector's three same-bank operands and a queued scrub of that
+  bank into one cycle (same_bank_sources_scrub), or has all 16 barriers
+  holding arrivals at once (barriers_16_in_use). Lines (98.8%) and branches
+  (96.7%) of rtl/ are above the 90% limit.
+
 Mutant survivors
 ----------------
 
@@ -46,8 +53,8 @@ Features not built
 * The load split of joined gangs is not built. A ganged load that hits for
   some members and misses for others keeps the gang joined, which is correct
   but slower.
-* Formal proofs and line and branch coverage are not set up yet. CI runs
-  lint, elab, test and the mutants.
+* Formal proofs are not set up yet. CI runs lint, elab, test and the mutants,
+  but not make coverage.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * The ordered-path holds are counted only by the testbench's scheduler probe

@@ -78,6 +78,9 @@ make test           every unit testbench, the harness checks, the CI list on the
                     full build and the reduced list on the two-slice build
 make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
+make coverage       coverage builds of the system simulator and the unit
+                    testbenches, the CI list and the unit tests on them, and the
+                    line, branch and cover-point report of ``rtl/``
 =================== =============================================================
 
 CI runs lint, elab, test and mutants in that order, and builds the full and
@@ -97,8 +100,8 @@ mutants                    602 s
 
 CI itself gives the mutants half the cores. A test named in
 ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
-reported, and the Known issues document gives its reason. Coverage and formal
-proofs are not set up yet.
+reported, and the Known issues document gives its reason. Formal proofs are
+not set up yet. CI does not run make coverage, which is described below.
 
 Features
 --------
@@ -488,31 +491,131 @@ of CTRL.local_reset, which resets everything except RAS.
        cycle. No test yet.
      - none
 
-Cover points
-------------
+Coverage
+--------
 
-The coverage run is not set up yet. When it is, it will measure these cover
-points, each as a concurrent cover property or a harness counter:
+The simulator counts no line or branch coverage, so we measure it with
+Verilator. ``make coverage`` builds the full-size system simulator and the
+unit testbenches that drive RTL (cta, collector, diverge, exec, fe, gang, lsu,
+ras) again with ``--coverage-line --coverage-user``, runs the CI list and the
+unit tests on them, and merges the counts with ``verilator_coverage``. Each
+unit is built by its own make rule, with only the Verilator command changed.
+The report lists every file of ``rtl/`` and the total, and lands in
+``build/cov/report.txt``, with annotated sources in ``build/cov/annotated``.
+The target fails when lines or branches of ``rtl/`` are under 90%, when a
+cover point below is missed, or when a build, a test or the data of a run is
+missing.
 
-* eight splits live in one narrow warp,
-* a gang of two and a gang of four split, then re-joined at the
-  reconvergence PC,
-* a gang member leaving the gang at its exit,
-* 64 data reads and 4 fills outstanding on AXI at once,
-* 32 writes outstanding,
-* every error class of the record table raised at least once,
-* the error FIFO full, and a record dropped with the overflow count moving,
-* a non-interrupting record held back by the four-free rule,
-* a full register-file write queue,
-* all eight collectors of a slice busy,
-* three same-bank sources and a scrub in one bank in one cycle,
-* a 32-way shared-memory bank conflict and a broadcast,
-* an MSHR merge and a full MSHR table,
-* all 16 barriers of the core in use,
-* a barrier completing with exited threads,
-* a descriptor waiting in the staging register,
-* a local reset and a quiesce with reads outstanding,
-* a WATCHDOG and a BARRIER record.
+The figures count Verilator's coverage points. A line is covered when a point
+on it, or on the statements it opens, was hit, which gives the same line count
+as Verilator's own lcov export. A branch is each arm of an if (the implicit
+else included), each side of a ``?:`` and each case item. Points are merged
+over instances, so a line of a per-slice module is covered once any slice runs
+it. Constants and constant functions of the packages carry no points and are
+not counted. The two-slice list is not run, because on the two-slice build it
+reached no line, branch or cover point that the CI list misses.
+
+=================================== ===================== ============
+Figure                              Result                Make target
+=================================== ===================== ============
+lines of ``rtl/``                   4,507 of 4,562, 98.8% coverage
+branches of ``rtl/``                1,566 of 1,620, 96.7% coverage
+cover points                        39 of 42 hit          coverage
+=================================== ===================== ============
+
+The least covered files are ``gsc_fifo.sv`` (82% of lines), ``gsc_ras_log.sv`` (87% of
+lines, 62% of branches), ``gsc_core.sv`` (88% of lines), ``gsc_cta.sv`` (76%
+of branches) and ``gsc_coll_arb.sv`` (79% of branches). The annotated sources
+show the lines.
+
+Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
+and the report counts the points each one removes:
+
+=============================== ================================================
+File                            Reason
+=============================== ================================================
+``rtl/exec/gsc_sfu_table.sv``   Generated table of SFU seed coefficients, one
+                                case item per entry. unit-exec compares the file
+                                with its generator and checks the SFU results
+                                against the host, so an entry that no vector
+                                selects says nothing of the logic.
+=============================== ================================================
+
+The cover points are ``cover property`` statements in checker modules
+(``dv/coverage/lib``), which ``dv/coverage/gsc_cov_bind.sv`` binds into the
+RTL by signal name. Only the coverage build compiles them, so a renamed RTL
+signal breaks make coverage and nothing else. ``dv/coverage/cover_points.txt``
+lists every label, and a label that is not built fails the report as a miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 34 20
+
+   * - Cover point
+     - Cover property
+     - Status
+   * - Eight splits live in one narrow warp
+     - eight_splits_live
+     - hit
+   * - A gang of two and a gang of four split, then re-joined at the
+       reconvergence PC
+     - gang_two_split_rejoined, gang_four_split_rejoined
+     - hit
+   * - A gang member leaving the gang at its exit
+     - gang_member_left
+     - hit
+   * - 64 data reads and 4 fills outstanding on AXI at once
+     - reads_64, reads_64_fills_4
+     - hit
+   * - 32 writes outstanding
+     - writes_32
+     - hit
+   * - Every error class of the record table raised at least once
+     - error_class_rf_corrected and one more per class, 18 in all
+     - hit
+   * - The error FIFO full, and a record dropped with the overflow count
+       moving
+     - error_fifo_full, record_dropped_overflow
+     - hit
+   * - A non-interrupting record held back by the four-free rule
+     - four_free_hold
+     - hit
+   * - A full register-file write queue
+     - rf_write_queue_full
+     - missed
+   * - All eight collectors of a slice busy
+     - collectors_all_busy
+     - hit
+   * - Three same-bank sources and a scrub in one bank in one cycle
+     - same_bank_sources_scrub
+     - missed
+   * - A 32-way shared-memory bank conflict and a broadcast
+     - smem_conflict_32way, smem_broadcast
+     - hit
+   * - An MSHR merge and a full MSHR table
+     - mshr_merge, mshr_full
+     - hit
+   * - All 16 barriers of the core in use
+     - barriers_16_in_use
+     - missed
+   * - A barrier completing with exited threads
+     - barrier_with_exits
+     - hit
+   * - A descriptor waiting in the staging register
+     - descriptor_staged
+     - hit
+   * - A local reset and a quiesce with reads outstanding
+     - local_reset_reads, quiesce_reads
+     - hit
+   * - A WATCHDOG and a BARRIER record
+     - watchdog_record, barrier_record
+     - hit
+
+A barrier counts as in use while it holds arrivals, so barriers_16_in_use
+needs 16 CTAs waiting at their barriers in the same cycle. The three-source
+point needs a collector asking for three operands in one bank while a scrub of
+that bank is queued. The collector testbench's directed case sets up both, but
+not in the same cycle.
 
 Mutants
 -------
