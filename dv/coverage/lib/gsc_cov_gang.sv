@@ -28,19 +28,12 @@ module gsc_cov_gang
     member_left = 1'b0;
     for (int s = 0; s < MaxSlices; s++) begin
       for (int t = 0; t < MaxSlots; t++) begin
-        if (joined_q[warp_id(
-                slice_t'(s), slot_t'(t)
-            )] && !joined[warp_id(
-                slice_t'(s), slot_t'(t)
-            )]) begin
-          for (int m = 0; m < MaxSlices; m++) begin
-            if (m != s && joined[warp_id(
-                    slice_t'(m), slot_t'(t)
-                )] && (width_q[warp_id(
-                    slice_t'(s), slot_t'(t)
-                )] == GangFour || (m / 2) == (s / 2))) begin
-              member_left = 1'b1;
-            end
+        automatic warp_t own = warp_id(slice_t'(s), slot_t'(t));
+        for (int m = 0; m < MaxSlices; m++) begin
+          automatic warp_t other = warp_id(slice_t'(m), slot_t'(t));
+          automatic logic  same_gang = width_q[own] == GangFour || (m / 2) == (s / 2);
+          if (joined_q[own] && !joined[own] && m != s && joined[other] && same_gang) begin
+            member_left = 1'b1;
           end
         end
       end
