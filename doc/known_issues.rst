@@ -29,8 +29,10 @@ Missed targets
   fails. No test fills a register-file write queue (rf_write_queue_full),
   brings a collector's three same-bank operands and a queued scrub of that
   bank into one cycle (same_bank_sources_scrub), or has all 16 barriers
-  holding arrivals at once (barriers_16_in_use). Lines (98.8%) and branches
-  (96.7%) of rtl/ are above the 90% limit.
+  holding arrivals at once (barriers_16_in_use). Lines (99.7%) and branches
+  (99.2%) of rtl/ are above the 90% limit.
+* Verilator counts no hit on an arm whose statement is a return, so make
+  coverage leaves such arms out and cannot see a real miss among them.
 
 Mutant survivors
 ----------------

@@ -518,27 +518,38 @@ reached no line, branch or cover point that the CI list misses.
 =================================== ===================== ============
 Figure                              Result                Make target
 =================================== ===================== ============
-lines of ``rtl/``                   4,507 of 4,562, 98.8% coverage
-branches of ``rtl/``                1,566 of 1,620, 96.7% coverage
+lines of ``rtl/``                   4,500 of 4,514, 99.7% coverage
+branches of ``rtl/``                1,562 of 1,574, 99.2% coverage
 cover points                        39 of 42 hit          coverage
 =================================== ===================== ============
 
-The least covered files are ``gsc_fifo.sv`` (82% of lines), ``gsc_ras_log.sv`` (87% of
-lines, 62% of branches), ``gsc_core.sv`` (88% of lines), ``gsc_cta.sv`` (76%
-of branches) and ``gsc_coll_arb.sv`` (79% of branches). The annotated sources
-show the lines.
+The least covered files are ``gsc_core.sv`` (88% of lines, because no test
+invalidates the caches), ``gsc_lsu.sv`` (96% of lines, 95% of branches, a
+second L1 error held behind the first) and ``gsc_coll_arb.sv`` (90% of
+branches, a scrub granted because it has aged). The annotated sources show
+every missed line.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
-and the report counts the points each one removes:
+and the report counts the points each one removes. Without the last two rows
+the figures are 98.8% of lines and 96.7% of branches.
 
 =============================== ================================================
-File                            Reason
+Points                          Reason
 =============================== ================================================
 ``rtl/exec/gsc_sfu_table.sv``   Generated table of SFU seed coefficients, one
                                 case item per entry. unit-exec compares the file
                                 with its generator and checks the SFU results
                                 against the host, so an entry that no vector
                                 selects says nothing of the logic.
+Arms whose statement is a       Verilator 5.052 never counts such an arm as hit,
+``return``                      even when the function returns through it (a
+                                small check gives 0 for every item of a case of
+                                returns and the true counts for the same case
+                                written as assignments). These are the constant
+                                tables of ``gsc_cta.sv`` and ``gsc_ras_log.sv``
+                                and a few operand and status selects.
+The flush of ``gsc_fifo.sv``    Every instance in ``rtl/`` ties ``flush_i``
+                                low, so the flush cannot run in this design.
 =============================== ================================================
 
 The cover points are ``cover property`` statements in checker modules

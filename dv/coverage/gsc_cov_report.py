@@ -46,7 +46,8 @@ def source_lines(fields):
 
 
 def read_exclusions(path):
-    """Rules of FILE_GLOB LINES REASON, where LINES is 'all' or FIRST-LAST."""
+    """Rules of FILE_GLOB LINES REASON. LINES is 'all', FIRST-LAST, or
+    match:REGEX for points whose first source line matches REGEX."""
     rules = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
@@ -57,15 +58,40 @@ def read_exclusions(path):
             if len(parts) < 3:
                 sys.exit(f"{path}:{number}: an exclusion needs a file, a line range and a reason")
             glob, span, reason = parts
+            pattern = None
             if span == "all":
                 first, last = 1, sys.maxsize
+            elif span.startswith("match:"):
+                first, last = 1, sys.maxsize
+                pattern = re.compile(span[len("match:"):])
             else:
                 match = re.fullmatch(r"(\d+)-(\d+)", span)
                 if not match:
                     sys.exit(f"{path}:{number}: line range must be 'all' or FIRST-LAST")
                 first, last = int(match.group(1)), int(match.group(2))
-            rules.append((glob, first, last, reason))
+            rules.append((glob, first, last, pattern, reason))
     return rules
+
+
+_source_cache = {}
+
+
+def source_line(root, source, number):
+    if source not in _source_cache:
+        try:
+            with open(os.path.join(root, source), encoding="utf-8", errors="replace") as handle:
+                _source_cache[source] = handle.read().splitlines()
+        except OSError:
+            _source_cache[source] = []
+    lines = _source_cache[source]
+    return lines[number - 1] if 0 < number <= len(lines) else ""
+
+
+def excludes(rule, source, number, root):
+    glob, first, last, pattern, _ = rule
+    if not fnmatch.fnmatch(source, glob) or not first <= number <= last:
+        return False
+    return pattern is None or bool(pattern.search(source_line(root, source, number)))
 
 
 def read_cover_points(path):
@@ -114,9 +140,9 @@ def main():
         if not source.startswith(args.rtl.rstrip("/") + "/"):
             continue
         first_line = int(fields["l"])
-        rule = next((r for r in rules if fnmatch.fnmatch(source, r[0]) and r[1] <= first_line <= r[2]), None)
+        rule = next((r for r in rules if excludes(r, source, first_line, root)), None)
         if rule:
-            excluded[rule[0]] += 1
+            excluded[rule[4]] += 1
             continue
         for number in source_lines(fields):
             line_hits[source][number] = line_hits[source].get(number, 0) + count
@@ -149,8 +175,9 @@ def main():
     for source, (lh_, lt_, bh_, bt_) in sorted(rows, key=lambda r: (percent(r[1][0], r[1][1]),
                                                                      percent(r[1][2], r[1][3])))[:8]:
         print(f"  {source:<40} {percent(lh_, lt_):5.1f}% {percent(bh_, bt_):5.1f}%")
-    for glob, _, _, reason in rules:
-        print(f"excluded {glob}: {excluded[glob]} points ({reason})")
+    for glob, first, last, pattern, reason in rules:
+        where = pattern.pattern if pattern else ("all" if last == sys.maxsize else f"{first}-{last}")
+        print(f"excluded {glob} {where}: {excluded[reason]} points")
 
     print()
     missed = []
