@@ -506,6 +506,15 @@ The target fails when lines or branches of ``rtl/`` are under 90%, when a
 cover point below is missed, or when a build, a test or the data of a run is
 missing.
 
+make coverage is not part of CI because of its cost. On the shared
+eight-core machine, with two compiler jobs and two simulation jobs, one run
+took 28 minutes, 10 of them for the simulator build. With the simulator
+already built and four simulation jobs, the unit testbenches (built one after
+another) and the system tests took 11 minutes, of which the system tests took
+under 3 (4 with two jobs). The coverage simulator takes two to three times as
+long to build as the plain one, and a system test runs 1.2 to 2 times as
+long.
+
 The figures count Verilator's coverage points. A line is covered when a point
 on it, or on the statements it opens, was hit, which gives the same line count
 as Verilator's own lcov export. A branch is each arm of an if (the implicit
