@@ -30,7 +30,7 @@ Missed targets
   brings a collector's three same-bank operands and a queued scrub of that
   bank into one cycle (same_bank_sources_scrub), or has all 16 barriers
   holding arrivals at once (barriers_16_in_use). Lines (99.7%) and branches
-  (99.2%) of rtl/ are above the 90% limit.
+  (99.0%) of rtl/ are above the 90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 

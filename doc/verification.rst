@@ -517,8 +517,9 @@ long.
 
 The figures count Verilator's coverage points. A line is covered when a point
 on it, or on the statements it opens, was hit, which gives the same line count
-as Verilator's own lcov export. A branch is each arm of an if (the implicit
-else included), each side of a ``?:`` and each case item. Points are merged
+as Verilator's own lcov export. A branch is each arm of an if or an
+if-else-if chain (the implicit else of a lone if included), each side of a
+``?:`` and each case item. Points are merged
 over instances, so a line of a per-slice module is covered once any slice runs
 it. Constants and constant functions of the packages carry no points and are
 not counted. The two-slice list is not run, because on the two-slice build it
@@ -528,19 +529,19 @@ reached no line, branch or cover point that the CI list misses.
 Figure                              Result                Make target
 =================================== ===================== ============
 lines of ``rtl/``                   4,500 of 4,514, 99.7% coverage
-branches of ``rtl/``                1,562 of 1,574, 99.2% coverage
+branches of ``rtl/``                1,725 of 1,742, 99.0% coverage
 cover points                        39 of 42 hit          coverage
 =================================== ===================== ============
 
-The least covered files are ``gsc_core.sv`` (88% of lines, because no test
-invalidates the caches), ``gsc_lsu.sv`` (96% of lines, 95% of branches, a
-second L1 error held behind the first) and ``gsc_coll_arb.sv`` (90% of
+The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
+branches, because no test invalidates the caches), ``gsc_lsu.sv`` (96% and
+94%, a second L1 error held behind the first) and ``gsc_coll_arb.sv`` (91% of
 branches, a scrub granted because it has aged). The annotated sources show
 every missed line.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
 and the report counts the points each one removes. Without the last two rows
-the figures are 98.8% of lines and 96.7% of branches.
+the figures are 98.8% of lines and 96.6% of branches.
 
 =============================== ================================================
 Points                          Reason

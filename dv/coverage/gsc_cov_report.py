@@ -8,11 +8,14 @@ import os
 import re
 import sys
 
-# Verilator gives every if its else arm, taken or implicit, and both sides of
-# every ?: as branch points. Case items are line points, and we count them as
-# branches as well.
+# Verilator gives a lone if both arms, the implicit else included, and both
+# sides of every ?: as branch points. The arms of an if-else-if chain and the
+# case items come as line points, and we count them as branches as well.
+CHAIN_ARMS = {"if", "elsif", "else", "case"}
+
+
 def is_branch(fields):
-    return fields.get("t") == "branch" or (fields.get("t") == "line" and fields.get("o") == "case")
+    return fields.get("t") == "branch" or (fields.get("t") == "line" and fields.get("o") in CHAIN_ARMS)
 
 
 def parse_points(path):
