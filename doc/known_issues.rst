@@ -79,6 +79,15 @@ Missed targets
   synth-reduced gives the figures in the README. Place and route has not
   been run.
 
+* Cover points of the verification plan: make coverage hits 39 of 42 and
+  fails. No test fills a register-file write queue (rf_write_queue_full),
+  brings a collector's three same-bank operands and a queued scrub of that
+  bank into one cycle (same_bank_sources_scrub), or has all 16 barriers
+  holding arrivals at once (barriers_16_in_use). Lines (99.7%) and branches
+  (99.0%) of rtl/ are above the 90% limit.
+* Verilator counts no hit on an arm whose statement is a return, so make
+  coverage leaves such arms out and cannot see a real miss among them.
+
 Mutant survivors
 ----------------
 
@@ -114,6 +123,8 @@ Features not built
   run, but is not part of CI yet.
 * The formal properties run in Verilator only (make formal-sim), not yet in
   the team's simulator.
+* Formal proofs are not set up yet. CI runs lint, elab, test and the mutants,
+  but not make coverage.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * PERF_LSPLITS reads zero, because its input from the divergence unit is tied
