@@ -172,7 +172,7 @@ module gsc_core
       .core_rst_no     (core_rst_request_n),
       .err_i           (err),
       .perf_i          (perf),
-      .perf_lsplit_i   (1'b0),
+      .perf_lsplit_i   (lsplit_res.valid && lsplit_res.split),
       .watchdog_limit_o(watchdog_limit),
       .resident_i      (resident)
   );
@@ -356,9 +356,6 @@ module gsc_core
       .warp_busy_i   (warp_busy),
       .lsplit_i      (lsplit_res)
   );
-
-  // No load-split decision comes from the LSU yet
-  assign lsplit_res = '0;
 
   gsc_gang #(
       .Cfg(Cfg)
@@ -597,7 +594,7 @@ module gsc_core
       .mem_pass_o       (mem_pass),
       /* verilator lint_off PINCONNECTEMPTY */
       // The divergence unit has no input for the decision yet
-      .lsplit_o         (),
+      .lsplit_o         (lsplit_res),
       /* verilator lint_on PINCONNECTEMPTY */
       .bar_arrive_o     (bar_arrive),
       .fault_o          (fault[1]),
