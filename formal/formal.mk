@@ -23,9 +23,6 @@ FV_TOP_coll_arb := gsc_coll_arb_fv
 FV_TOP_gang := gsc_gang_fv
 FV_TOP_diverge := gsc_diverge_table_fv
 
-# The gang run keeps a member's initialization out of its CTA's kill cycle,
-# which the gang:table proof shows to fail
-FV_DEFS_gang := -DFV_INIT_APART
 
 .PHONY: formal-proofs formal-sim $(addprefix formal-sim-,$(FV_SIM_UNITS))
 
