@@ -506,14 +506,13 @@ The target fails when lines or branches of ``rtl/`` are under 90%, when a
 cover point below is missed, or when a build, a test or the data of a run is
 missing.
 
-make coverage is not part of CI because of its cost. On the shared
-eight-core machine, with two compiler jobs and two simulation jobs, one run
-took 28 minutes, 10 of them for the simulator build. With the simulator
-already built and four simulation jobs, the unit testbenches (built one after
-another) and the system tests took 11 minutes, of which the system tests took
-under 3 (4 with two jobs). The coverage simulator takes two to three times as
-long to build as the plain one, and a system test runs 1.2 to 2 times as
-long.
+make coverage is not part of CI yet. With two compiler jobs and two simulation
+jobs, one run took 13 minutes on the shared eight-core machine: 3 for the
+simulator build, 5 for the unit testbenches, which are built one after
+another, and 4 for the system tests, which four simulation jobs bring under 3.
+Under heavy load from other jobs the same run took 28 minutes. The coverage
+simulator builds in about the time of the plain one, and a system test runs
+1.2 to 2 times as long.
 
 The figures count Verilator's coverage points. A line is covered when a point
 on it, or on the statements it opens, was hit, which gives the same line count
