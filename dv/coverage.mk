@@ -62,4 +62,5 @@ coverage-report:
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/coverage.dat
 	python3 dv/coverage/gsc_cov_report.py $(COV_BUILD)/coverage.dat --rtl $(RTL) \
 	  --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
+	  --known-missed dv/coverage/known_missed.txt \
 	  > $(COV_BUILD)/report.txt; status=$$?; cat $(COV_BUILD)/report.txt; exit $$status

@@ -120,6 +120,7 @@ def main():
     parser.add_argument("--rtl", default="rtl", help="folder whose files are reported")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known-missed", help="cover points reported but not failed, each with a reason")
     parser.add_argument("--min-lines", type=float, default=90.0)
     parser.add_argument("--min-branches", type=float, default=90.0)
     args = parser.parse_args()
@@ -127,6 +128,7 @@ def main():
     root = os.path.abspath(args.root)
     rules = read_exclusions(args.exclusions)
     wanted = read_cover_points(args.cover_points)
+    known = read_cover_points(args.known_missed) if args.known_missed else {}
 
     # Points are merged over instances: a point counts once hit in any of them
     line_hits = collections.defaultdict(dict)
@@ -198,7 +200,14 @@ def main():
     for label in unknown:
         print(f"cover {label:<32} not in {args.cover_points}")
     hit = len(wanted) - len(missed)
-    print(f"cover points: {hit} of {len(wanted)} hit")
+    for label in known:
+        if label not in wanted:
+            print(f"cover {label:<32} listed as known missed but not in {args.cover_points}")
+        elif label not in missed:
+            print(f"cover {label:<32} now hit: take it off {args.known_missed}")
+    known_missed = [label for label in missed if label in known]
+    missed = [label for label in missed if label not in known]
+    print(f"cover points: {hit} of {len(wanted)} hit, {len(known_missed)} missed as listed")
 
     failures = []
     if lt == 0:
