@@ -8,7 +8,8 @@ reading of the plan added cases 14 to 16, and the review of the move of the
 split and merge tables into RAM added cases 17 to 21. The review of the
 containment changes (tagged writebacks, freeing by presence, poison, the
 storage moves of the LSU and the resets) added cases 22 to 31, and the review
-of the ordered-path limit at issue added cases 32 to 37. Each fix below is part of the
+of the ordered-path limit at issue added cases 32 to 37. The review of the
+load split added cases 38 to 48. Each fix below is part of the
 specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -44,7 +45,7 @@ fail today.
      - high
      - a joined gang issues no branch while an earlier load still waits for
        its L1 lookup
-     - cannot arise yet, because the load split is not built
+     - case:lsplit_branch, also @gang=2
    * - 4
      - st then exit: the report goes out before the write is answered; ld
        then exit: late data lands in a new CTA
@@ -289,7 +290,7 @@ fail today.
      - medium
      - a gang's ordered instruction also needs every member slice below the
        limit, with the same claim
-     - none at the top level yet
+     - unit fe ordered-limit case; store_stream_gang4
    * - 35
      - a looping warp's branch waits for an ordered slot behind stores, so
        the freed collectors stay idle
@@ -307,3 +308,96 @@ fail today.
      - the figure is collector stalls over slice issues, both summed over
        slices from the performance counters
      - case:sys_collector reads both counters over APB
+   * - 38
+     - an AXI error on a split-check load halts one member when another
+       member's line was warm (split) and both when it was cold, so the
+       halted set depends on the cache
+     - high
+     - in precise mode a split-check load faults per member, split or not:
+       the members with a lane in a failed line halt at the load and every
+       other member's part is written back; imprecise mode halts the group
+     - case:sys_lsplit_fault, sys_lsplit_fault_shfl,
+       sys_lsplit_fault_bra (warm and cold lines, leader and other member,
+       also @gang=2); case:sys_axi_piece, also @gang=4; unit lsu AXI
+       error cases
+   * - 39
+     - a fault, a store or a load between members inside the split region
+       halts or orders differently from the joined gang
+     - high
+     - a load-split member parks at its next ordered-path instruction
+       (memory, shuffle, barrier, branch, exit), at an invalid instruction
+       and at a fill error, so the split region holds only INT, FMA and SFU
+       work
+     - case:sys_lsplit_misaligned, sys_lsplit_store_err (also
+       @gang=2), sys_lsplit_invalid, sys_lsplit_fill; unit fe decode
+       load-split testbench
+   * - 40
+     - a member that halts while its gang is joined leaves the gang's head
+       unissuable, and a halted leader drops the gang's buffered pair
+     - high
+     - the load-split re-join waits until every live member is parked with
+       an empty buffer and nothing pending, and decode treats a halted
+       member of a joined gang like an exited one
+     - case:sys_lsplit_fault_shfl, sys_lsplit_fault_bra;
+       case:sys_branch_leader_fault, also @gang=2; unit diverge re-join
+       cases
+   * - 41
+     - a decision that arrives after a kill, or reaches a new CTA in the
+       same slots, is taken by the wrong load
+     - medium
+     - the LSU drops a killed load's tally and keeps the CTA busy until the
+       decision is sent or dropped, and the divergence unit takes a
+       decision only for a member that issued a split-check load
+     - lsplit_kill_4, lsplit_kill_2, lsplit_kill_reuse; unit lsu
+       kills around a split-check load; unit diverge decision latch with
+       kill and halt
+   * - 42
+     - the load return keeps one piece count and one error per
+       instruction, so members cannot finish on their own
+     - medium
+     - a piece count and an error flag per member, one writeback and one
+       pass per member, the slot freed when every member has finished
+     - unit lsu (pieces shared by two members, errors on two
+       members, a double-bit flip in a waiting member's row)
+   * - 43
+     - a piece that stalls in the L1 has no first outcome, so the decision
+       could wait for a fill
+     - low
+     - a piece counts as a miss at its first lookup, stall and replay
+       included
+     - unit lsu (every MSHR taken, a fifth merge)
+   * - 44
+     - the fetch stop after every split-check load costs issue rate, and no
+       measured kernel has ganged loads
+     - medium
+     - only loads with lanes in two or more members are marked, and a kernel
+       with ganged loads is measured with the policy bit set and clear
+     - case:perf_fma and case:perf_fma@lsplit=0 (0.974 and
+       0.973 of peak)
+   * - 45
+     - a stop-PC park at the decision would mix the two re-joins
+     - low
+     - the decision never parks, and an assertion checks that no member has
+       a stop PC when a split-check load issues
+     - the assertion in gsc_diverge, in unit-diverge and every
+       top-level test
+   * - 46
+     - a parked member shown as waiting at a barrier lets the CTA be killed
+       as stuck
+     - low
+     - a load-split park is never blocked and never ready for the watchdog
+     - case:lsplit_barrier, also @gang=2 (the other gangs already
+       wait at the barrier)
+   * - 47
+     - counting splits per member counts each split two to four times
+     - low
+     - PERF_LSPLITS counts each decision with a split once, in the LSU
+     - every load-split test compares PERF_LSPLITS with the
+       model's count, and reads zero with the policy clear
+   * - 48
+     - the load split is not covered by the same-PC invariant of gangs
+     - low
+     - assertions: no ganged issue while a member is load-split, the two
+       split flags never both set, one PC and empty buffers at the re-join
+     - the assertions in gsc_diverge, in unit-diverge and every
+       top-level test; the formal gang proofs leave the load split out

@@ -10,48 +10,6 @@ Failing tests
 -------------
 
 * case:store_scatter@ctas=16: scattered single-word stores from 128 warps
-  raise WATCHDOG records in a fault-free run. Warps whose next ALU
-  instruction is ready (the ADD at the top of the loop, after their store has
-  completed) go unissued for more than 4,096 cycles. The store_scatter figure
-  is measured with 32 warps, which stay under the limit.
-* The load-split tests (case:lsplit_shfl, lsplit_branch, lsplit_barrier,
-  lsplit_exit and lsplit_loop in gangs of four and two, the sys_lsplit_misaligned,
-  sys_lsplit_store_err, sys_lsplit_invalid and sys_lsplit_fill cases,
-  lsplit_kill_4, lsplit_kill_2 and lsplit_kill_reuse) fail because the load split and PERF_LSPLITS are not built.
-  Their results already match the model, because a load split never changes
-  a result, but the register at 0x0a8 answers PSLVERR and the kill tests see
-  the FADD after the load issue ganged.
-* case:sys_lsplit_fault, sys_lsplit_fault_shfl and sys_lsplit_fault_bra (in
-  gangs of four and two) and case:sys_axi_piece (also @gang=4 and @l2=stall):
-  a ganged global load that fails on one member's line halts the whole gang.
-  In precise mode such a load must fault per member, so only the narrow
-  warps that hold the failing line halt and the others run on.
-* case:sys_branch_leader_fault (also @gang=2) hangs. A branch splits the
-  gang, the leader halts alone on its own load, and the other members,
-  parked at the reconvergence PC, never re-join, so the CTA never reports.
-* kill_fill and poison_lds at seed 1: the collector's check that a granted
-  ordered instruction is taken fires when the CTA's kill arrives in the grant
-  cycle itself. The collector drops the instruction as it should, but the
-  check allows only for a kill one or two cycles before the grant. The
-  five-cycle table events line the kill up with a grant in both tests, and
-  poison_lds meets the same case at other seeds with four-cycle events.
-
-* Formal proof gang:table fails, with a counterexample of ten cycles. A
-  member's warp_init in the cycle in which its own CTA is killed creates a
-  gang entry that the kill does not clear, because the kill compares the
-  entry's owner from before the initialization. The entry stays forming for
-  good under the dead CTA's number and keeps claiming the member's slice. In
-  the counterexample a gang of four is killed during its first member's
-  initialization (slice 3, slot 0), and a gang of two placed later in slices
-  2 and 3 of slot 0 joins, but slice 3 also shows the stale entry's hold, so
-  its fetch stays held. From the code, a gang placed later under the same CTA
-  number in the same slot and pair would merge into the stale entry and could
-  join with a member missing. The placement unit does present an
-  initialization in its CTA's kill cycle. gang:table_apart proves the same
-  properties when the two never meet.
-* Formal proof coll_arb:busy_rewrite fails. The collectors' busy output is
-  low in the cycle in which a bank commits a scrub rewrite (see Design
-  weaknesses).
   raise WATCHDOG records in a fault-free run. The records name the store of
   the loop (PC 0x1030), whose warps wait in the instruction buffer, held by
   the ordered-path limit, and a held head counts as waiting for the
@@ -64,27 +22,31 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
+* Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
+  busy output is low in the cycle in which a bank commits a scrub rewrite
+  (see Design weaknesses).
 
 Missed targets
 --------------
 
 * 400 MHz at the slow corner. make synth gives a worst setup slack of
-  -876 ps on the path report and -601 ps on the tool's layout estimate. The
-  worst path runs from the CTA unit's killed flags (u_cta/killed) into
-  decode's warp_busy_o, and the LSU's error record of the load return
-  follows at -791 ps. The report's 20,000 worst endpoints (down to -203 ps)
-  include none of the divergence unit. Synthesized alone (make synth-unit
-  UNIT=gsc_diverge), that unit fails only on paths from its advance input,
-  which such a run sees 500 ps after the clock (-230 ps). make
-  synth-reduced gives the figures in the README. Place and route has not
-  been run.
-
-* Cover points of the verification plan: make coverage hits 39 of 42 and
-  fails. No test fills a register-file write queue (rf_write_queue_full),
-  brings a collector's three same-bank operands and a queued scrub of that
-  bank into one cycle (same_bank_sources_scrub), or has all 16 barriers
-  holding arrivals at once (barriers_16_in_use). Lines (99.7%) and branches
-  (99.0%) of rtl/ are above the 90% limit.
+  -806 ps on the path report and -697 ps on the tool's layout estimate
+  (-984 ps and -505 ps before the second round of timing fixes). The worst
+  paths run from the collectors' ordered-instruction flags through the
+  slice's ordered-path limit into decode's issue decision (warp_busy_o,
+  pc_q, sb_q), from the CTA unit's killed flags into decode, and from the
+  load return's picked slot into its finish flags (-704 ps). The divergence
+  unit's table write stage, the former worst path, now delivers the context
+  load from registers, and none of its paths is among the worst 20,000
+  endpoints. make synth-reduced gives -569 ps and -197 ps. Place and route
+  has not been run.
+* Cover points of the verification plan: make coverage hits 39 of 42. No
+  test fills a register-file write queue (rf_write_queue_full), brings a
+  collector's three same-bank operands and a queued scrub of that bank into
+  one cycle (same_bank_sources_scrub), or has all 16 barriers holding
+  arrivals at once (barriers_16_in_use). dv/coverage/known_missed.txt lists
+  them, so make coverage reports them without failing. Lines (99.7%) and
+  branches (99.0%) of rtl/ are above the 90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
@@ -113,22 +75,10 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
-* Formal proofs and line and branch coverage are not set up yet. CI runs
-  lint, elab, test and the mutants.
-* The load split of joined gangs is not built. A ganged load that hits for
-  some members and misses for others keeps the gang joined, which is correct
-  but slower.
-* Line and branch coverage is not set up yet. CI runs lint, elab, test and
-  the mutants. make formal runs the formal proofs and their random simulation
-  run, but is not part of CI yet.
 * The formal properties run in Verilator only (make formal-sim), not yet in
   the team's simulator.
-* Formal proofs are not set up yet. CI runs lint, elab, test and the mutants,
-  but not make coverage.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
-* PERF_LSPLITS reads zero, because its input from the divergence unit is tied
-  low until the load split is built.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
@@ -139,16 +89,15 @@ Design weaknesses
 -----------------
 
 * The collector-stall figure of the three-source FMA kernel
-  (case:sys_collector, seed 1) is 125 stalls in 72,096 slice issues (0.17%)
+  (case:sys_collector, seed 1) is 162 stalls in 72,096 slice issues (0.22%)
   only because the ordered-path limit keeps four collectors of a slice free.
-  In 25,849 slice cycles every eligible head was an ordered instruction held
-  by the limit, and counting those cycles as stalls the figure would be
-  36.0%, against 29.2% before the limit. The run takes 42,429 cycles against
-  43,406 before. Its tail is bound by the kernel's 768 final global stores,
-  which precise mode drains at the AXI write rate (32 writes outstanding
-  against a 200-cycle L2, 0.16 stores per cycle). The banks are not the
-  bottleneck (39% busy, no cycle in which a bank idled while a collector
-  waited on it).
+  In 26,700 slice cycles every eligible head was an ordered instruction held
+  by the limit (PERF_HOLDS), and counting those cycles as stalls the figure
+  would be 37.3%, against 29.2% before the limit. The run takes 42,239
+  cycles against 43,406 before. Its tail is bound by the kernel's 768 final
+  global stores, which precise mode drains at the AXI write rate (32 writes
+  outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
+  not the bottleneck.
 * While four collectors of a slice hold ordered instructions, the other four
   cannot keep up with one three-source FMA per cycle. In the collector
   testbench's spread-register stream with four stores held in collectors,
@@ -172,12 +121,6 @@ Design weaknesses
   The worst paths run from the L1's decision stage into the MSHR it
   allocates (mshr_has_way, mshr_line). The load return's worst path, from its
   picked slot into the memory pass, is at -294 ps.
-* A table event of the divergence unit takes four cycles before fetch can use
-  the warp again, three more than the flop tables took, and a warp no longer
-  fetches another split while its branch resolves.
-  the layout estimate with 77 ps to spare, but its path report shows -915 ps.
-  The worst paths are in the load return: the lane RAM read, SECDED decode
-  and first failing lane into the error record.
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
@@ -231,9 +174,6 @@ Design weaknesses
 * case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
   with IRQ_STATUS.overflow set, although only corrected errors were logged,
   whose records are never dropped.
-* poison_lds fails with seeds 4 and 5 (CI runs seed 1). A few cycles after
-  the kill, the collector's assertion that a granted ordered slot holds an
-  ordered instruction fires in one slice.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

@@ -79,16 +79,17 @@ make test           every unit testbench, the harness checks, the CI list on the
 make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
 make formal         the formal proofs of ``formal``, then their properties in a
-                    random Verilator run (make formal-sim), outside CI
+                    random Verilator run (make formal-sim)
 make coverage       coverage builds of the system simulator and the unit
                     testbenches, the CI list and the unit tests on them, and the
                     line, branch and cover-point report of ``rtl/``
 =================== =============================================================
 
-CI runs lint, elab, test and mutants in that order, and builds the full and
-two-slice simulators side by side before the tests. One such run took 22
-minutes on an eight-core machine shared with other jobs, with two compiler
-jobs per build and two mutants at a time:
+CI runs lint, elab, test, mutants, formal and coverage in that order, and
+builds the full and two-slice simulators side by side before the tests.
+Before formal and coverage joined it, one such run took 22 minutes on an
+eight-core machine shared with other jobs, with two compiler jobs per build
+and two mutants at a time:
 
 ========================== ==========
 Step                       Wall time
@@ -102,10 +103,10 @@ mutants                    602 s
 
 CI itself gives the mutants half the cores. A test named in
 ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
-reported, and the Known issues document gives its reason. Coverage is not set
-up yet.
-reported, and the Known issues document gives its reason. Formal proofs are
-not set up yet. CI does not run make coverage, which is described below.
+reported, and the Known issues document gives its reason. The same holds for
+a proof named in ``formal/known_failing.txt`` and a cover point named in
+``dv/coverage/known_missed.txt``. make formal and make coverage take about 3
+and 13 minutes (see below).
 
 Features
 --------
@@ -155,7 +156,7 @@ means the test runs and is listed in the known-issues document.
      - unit cta barrier tests; unit diverge barrier programs; case:barrier_exit,
        case:barrier_exit@gang=2, case:sys_prodcons
      - unit-cta, unit-diverge, test-top
-     - case:barrier_exit@gang=2 known failing
+     - passes
    * - Branches with their reconvergence PC
      - unit diverge random programs; case:branch_uniform, case:branch_divergent,
        case:nested_divergence, case:loops
@@ -178,11 +179,17 @@ means the test runs and is listed in the known-issues document.
      - unit gang formation; unit diverge gang phase; case:sys_gang_split,
        case:gang_member_exit, case:sys_divergence@gang=2
      - unit-gang, unit-diverge, test-top
-     - case:sys_divergence@gang=2 known failing
+     - passes
    * - Load split of a gang
-     - none, the load split is not built
-     - none
-     - not built
+     - unit lsu split-check cases; unit diverge load-split phase; unit fe
+       decode load-split testbench; case:lsplit_shfl, lsplit_branch,
+       lsplit_barrier, lsplit_exit, lsplit_loop (gangs of four and two, policy
+       set and clear), sys_lsplit_fault, sys_lsplit_fault_shfl,
+       sys_lsplit_fault_bra, sys_lsplit_misaligned, sys_lsplit_store_err,
+       sys_lsplit_invalid, sys_lsplit_fill, lsplit_kill_4, lsplit_kill_2,
+       lsplit_kill_reuse, perf_fma
+     - unit-lsu, unit-diverge, unit-fe, test-top
+     - passes
    * - Gang and split table parity
      - unit diverge parity phase
      - unit-diverge
@@ -262,7 +269,7 @@ means the test runs and is listed in the known-issues document.
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe
      - unit-collector, unit-lsu, test-top
-     - case:sys_collector@sbe known failing
+     - passes
    * - I-cache and L1 parity: invalidate, refetch, replay
      - unit fe parity faults; unit lsu L1 data parity
      - unit-fe, unit-lsu
@@ -271,7 +278,7 @@ means the test runs and is listed in the known-issues document.
      - unit collector single and double in one row; unit cta fault and kill;
        double_bit
      - unit-collector, unit-cta, test-top
-     - double_bit known failing
+     - passes
    * - SLVERR and DECERR give a precise fault
      - case:fault_axi_read, case:fault_axi_write, case:sys_axi_piece,
        fault_fetch; random_errors in the long run
@@ -280,7 +287,7 @@ means the test runs and is listed in the known-issues document.
    * - Stuck barrier reported
      - unit cta deadlock test; case:barrier_deadlock
      - unit-cta, test-top
-     - case:barrier_deadlock known failing
+     - passes
    * - The two-slice build
      - the tests of ``dv/tests/reduced_tests.txt``; unit cta reduced build
      - test-top, unit-cta
@@ -308,15 +315,15 @@ Targets
    * - Collector stalls at most 5% of issue cycles
      - case:sys_collector; the collector testbench's own stream
      - test-top, unit-collector
-     - known failing at the top level
+     - passes
    * - Bit-exact with a single-bit error every 1,000 cycles
      - case:sys_prodcons@sbe, case:sys_collector@sbe
      - test-top
-     - case:sys_collector@sbe known failing
+     - passes
    * - A double-bit error killed and reported within 200 cycles, others exact
      - double_bit
      - test-top
-     - known failing
+     - passes
 
 Invariants
 ----------
@@ -425,8 +432,8 @@ context does, and leaves out gangs and re-joins.
    * - gang:table
      - The same, with a member's initialization allowed in its CTA's kill
        cycle.
-     - fails at 10 cycles
-     - known failing
+     - unbounded (PDR)
+     - passes
    * - diverge:bmc
      - Every row written back has disjoint split masks and parked lanes that
        cover the live threads, and never needs a ninth split or merge entry.
@@ -468,10 +475,10 @@ Corner cases
      - case:eight_splits_exit; unit diverge eight-split programs
      - test-top, unit-diverge
    * - A ganged member taking a double-bit error
-     - double_bit (known failing)
+     - double_bit
      - test-top
    * - A barrier with exited threads
-     - case:barrier_exit; case:barrier_exit@gang=2 (known failing); unit
+     - case:barrier_exit; case:barrier_exit@gang=2; unit
        diverge exit-before-barrier programs
      - test-top, unit-diverge
    * - Three same-bank sources colliding with a scrub write
@@ -513,11 +520,12 @@ The cases are those of the design review document.
      - model, unit-lsu, test-top
    * - 3
      - branch splits a gang before a load split decides
-     - none, the load split is not built
-     - none
+     - case:lsplit_branch (a divergent branch right after the split-check
+       load), also @gang=2
+     - test-top
    * - 4
      - report before the store is answered, late data in a new CTA
-     - unit cta drain; case:sys_exit_reuse (known failing);
+     - unit cta drain; case:sys_exit_reuse;
        case:sys_exit_store_err@l2=slow
      - unit-cta, test-top
    * - 5
@@ -572,8 +580,8 @@ The cases are those of the design review document.
      - unit-lsu
    * - 34
      - ganged ordered instructions exempt from the ordered-path limit
-     - unit fe issue test, ordered-limit case
-     - unit-fe
+     - unit fe issue test, ordered-limit case; store_stream_gang4
+     - unit-fe, test-top
 
 Resets
 ------
@@ -622,10 +630,10 @@ unit is built by its own make rule, with only the Verilator command changed.
 The report lists every file of ``rtl/`` and the total, and lands in
 ``build/cov/report.txt``, with annotated sources in ``build/cov/annotated``.
 The target fails when lines or branches of ``rtl/`` are under 90%, when a
-cover point below is missed, or when a build, a test or the data of a run is
-missing.
+cover point below is missed and not listed in ``dv/coverage/known_missed.txt``
+with its reason, or when a build, a test or the data of a run is missing.
 
-make coverage is not part of CI yet. With two compiler jobs and two simulation
+With two compiler jobs and two simulation
 jobs, one run took 13 minutes on the shared eight-core machine: 3 for the
 simulator build, 5 for the unit testbenches, which are built one after
 another, and 4 for the system tests, which four simulation jobs bring under 3.

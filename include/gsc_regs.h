@@ -19,7 +19,9 @@
 #define GSC_REG_PERF_LANES     0x090u
 #define GSC_REG_PERF_GANG      0x098u
 #define GSC_REG_PERF_STALLS    0x0a0u
+#define GSC_REG_PERF_LSPLITS   0x0a8u
 #define GSC_REG_PERF_CTRL      0x0b0u
+#define GSC_REG_PERF_HOLDS     0x0b8u
 
 /* Each counter is a low word at the offset and a high word 4 bytes above.
    Reading the low word latches the high word of the same counter. */
