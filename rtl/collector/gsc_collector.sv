@@ -24,6 +24,7 @@ module gsc_collector
     input  cta_vec_t                                   cta_dead_i,
     output slot_vec_t                                  busy_slots_o,
     output logic       [         3:0]                  ord_held_o,
+    output logic       [         3:0]                  ord_held_next_o,
     output ord_req_t                                   ord_req_o,
     input  ord_gnt_t                                   ord_gnt_i,
     output ord_lane_t                                  ord_lane_o,
@@ -702,24 +703,27 @@ module gsc_collector
   assign coll_free_o = coll_free_q;
 
   // Collectors holding ordered-path instructions, for the issue throttle.
-  // We register one flag per collector from its next state, so the
-  // scheduler's throttle starts from flops and not from the decoded pipes.
+  // We register one flag per collector from its next state, and the next
+  // count also goes to the scheduler, which registers its limit from it.
+  logic [Colls-1:0] ord_flag_d;
   logic [Colls-1:0] ord_flag_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_flag_q <= '0;
-    end else begin
-      for (int coll = 0; coll < Colls; coll++) begin
-        if (issue_take && alloc == coll_idx_t'(coll)) begin
-          ord_flag_q[coll] <= busy_next[coll] && (issue_i.dec.pipe == PipeMem || issue_i.dec.pipe == PipeCtrl);
-        end else begin
-          ord_flag_q[coll] <= busy_next[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
-        end
+  always_comb begin
+    for (int coll = 0; coll < Colls; coll++) begin
+      if (issue_take && alloc == coll_idx_t'(coll)) begin
+        ord_flag_d[coll] = busy_next[coll] && (issue_i.dec.pipe == PipeMem || issue_i.dec.pipe == PipeCtrl);
+      end else begin
+        ord_flag_d[coll] = busy_next[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ord_flag_q <= '0;
+    else ord_flag_q <= ord_flag_d;
+  end
+
+  assign ord_held_next_o = 4'($countones(ord_flag_d));
   assign ord_held_o = 4'($countones(ord_flag_q));
 
   // Slot presence, registered. The dispatch registers count as well.

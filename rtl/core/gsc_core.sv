@@ -397,7 +397,7 @@ module gsc_core
       wb_t int_wb;
       wb_t fma_wb;
       wb_t sfu_wb;
-      logic [3:0] ord_held;
+      logic [3:0] ord_held_next;
 
       gsc_sched #(
           .Cfg  (Cfg),
@@ -407,7 +407,7 @@ module gsc_core
           .rst_ni          (core_rst_n),
           .issue_o         (issue[slice]),
           .coll_free_i     (coll_free[slice]),
-          .ord_held_i      (ord_held),
+          .ord_held_i      (ord_held_next),
           .ord_full_o      (sched_ord_full[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
           .quiesce_i       (quiesce),
@@ -446,7 +446,8 @@ module gsc_core
           .kill_i           (kill),
           .cta_dead_i       (cta_dead),
           .busy_slots_o     (coll_busy_slots[slice]),
-          .ord_held_o       (ord_held),
+          .ord_held_o       (),
+          .ord_held_next_o  (ord_held_next),
           .ord_req_o        (ord_req[slice]),
           .ord_gnt_i        (ord_gnt),
           .ord_lane_o       (ord_lane[slice]),

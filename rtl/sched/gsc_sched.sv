@@ -15,6 +15,7 @@ module gsc_sched #(
 
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
+    // Collectors that hold ordered-path instructions in the next cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_o,
     input  logic                      ord_claim_i,
@@ -107,12 +108,22 @@ module gsc_sched #(
   slot_vec_t eligible;
   slot_vec_t held;
 
+  // The limit is registered from the collectors' next count and the next
+  // issue stage, so a head picked now counts toward the next cycle's limit
+  // exactly as it would from the stage register.
+  logic ord_throttle_d;
+
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
       ordered_head[i] = head_i[i].dec.pipe == PipeMem || head_i[i].dec.pipe == PipeCtrl;
     end
-    ord_throttle = 5'(ord_held_i) + 5'(stage_q.valid && (stage_q.dec.pipe == PipeMem || stage_q.dec.pipe == PipeCtrl))
-                 >= 5'(OrdLimit);
+    ord_throttle_d = 5'(ord_held_i) + 5'(stage_d.valid && (stage_d.dec.pipe == PipeMem || stage_d.dec.pipe == PipeCtrl))
+                   >= 5'(OrdLimit);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ord_throttle <= 1'b0;
+    else ord_throttle <= ord_throttle_d;
   end
 
   assign eligible = ready_i & slot_used;
