@@ -137,11 +137,17 @@ module gsc_decode #(
 
   // Warps of a CTA that is being killed or is dead. An init can land in the
   // kill cycle, so the dead bit is checked in every cycle, not only at the kill.
+  // The dead bit is looked up a cycle ahead at each warp's next CTA and
+  // registered, which keeps the CTA index off the issue path. A CTA that dies
+  // in the next cycle is still caught, because its dead bit rises with kill_i.
+  // A dead bit only falls when the CTA slot is placed again, and no live warp
+  // names that slot then, so the late fall changes nothing.
   warp_vec_t killing;
+  warp_vec_t dead_q;
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
-      killing[w] = (kill_i.valid && cta_q[w] == kill_i.cta) || cta_dead_i[cta_q[w]];
+      killing[w] = (kill_i.valid && cta_q[w] == kill_i.cta) || dead_q[w];
     end
   end
 
@@ -850,6 +856,7 @@ module gsc_decode #(
       advpend_q <= '0;
       lsplit_en_q <= '0;
       leader_q <= '0;
+      dead_q <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
         ent_valid_q[w] <= ent_valid_d[w];
@@ -866,6 +873,7 @@ module gsc_decode #(
       advpend_q <= advpend_d;
       lsplit_en_q <= lsplit_en_d;
       leader_q <= leader_d;
+      for (int w = 0; w < MaxWarps; w++) dead_q[w] <= cta_dead_i[cta_d[w]];
     end
   end
 
@@ -950,6 +958,11 @@ module gsc_decode #(
   end
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
   else $error("gsc_decode: park advance marked as a control stop");
+  for (genvar w = 0; w < MaxWarps; w++) begin : g_dead_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     live_q[w] |-> killing[w] == (cta_dead_i[cta_q[w]] || (kill_i.valid && cta_q[w] == kill_i.cta)))
+    else $error("gsc_decode: registered dead bit of warp %0d out of step", w);
+  end
 `endif
 
 endmodule
