@@ -199,7 +199,9 @@ module gsc_lsu_return
   // slot release directly. Whether the picked slot is whole and whether its
   // CTA is dead are registered with it. A kill in between is seen by the
   // writeback and fault states. The pick leaves out the slot in the finish
-  // stage and the one that this cycle's pick hands over.
+  // stage and the one that this cycle's pick hands over. That slot is kept
+  // as a registered one-hot mask, set up from the next finish state, so the
+  // pick does not decode a slot number or wait for the finish state.
   smask_slots_t                  whole_slots;
   smask_slots_t                  dead_slots;
   smask_t       [InstrSlots-1:0] ready_members;
@@ -211,6 +213,8 @@ module gsc_lsu_return
   logic                          done_whole;
   logic                          done_killed;
   islot_t                        pick_slot;
+  smask_slots_t                  skip_q;
+  logic                          finish_busy_d;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
@@ -220,11 +224,9 @@ module gsc_lsu_return
       ready_members[index] = slot_group[index] & ~slot_finished[index] & ~slot_failed[index] &
           member_clear[index];
       done_slots[index] = (whole_slots[index] || (slot_valid[index] && slot_lsplit[index] &&
-          !slot_owed[index] && !dead_slots[index] && ready_members[index] != '0)) &&
-          !(finish_state != FinishIdle && finish_slot == islot_t'(index));
+          !slot_owed[index] && !dead_slots[index] && ready_members[index] != '0));
     end
-    pick_slots = done_slots;
-    if (finish_state == FinishIdle && done_any) pick_slots[done_slot] = 1'b0;
+    pick_slots = done_slots & ~skip_q;
     pick_first = pick_slots & (~pick_slots + 1'b1);
     pick_slot = '0;
     for (int index = InstrSlots - 1; index >= 0; index--) begin
@@ -238,11 +240,13 @@ module gsc_lsu_return
       done_slot   <= '0;
       done_whole  <= 1'b0;
       done_killed <= 1'b0;
+      skip_q      <= '0;
     end else begin
       done_any    <= pick_slots != '0;
       done_slot   <= pick_slot;
       done_whole  <= (pick_first & whole_slots) != '0;
       done_killed <= (pick_first & dead_slots) != '0;
+      skip_q      <= finish_busy_d ? skip_q : pick_first;
     end
   end
 
@@ -331,6 +335,15 @@ module gsc_lsu_return
   assign wb_done = finish_state == FinishWriteback && (killed_i[slot_cta[finish_slot]] || wb_taken);
   assign done_members = slot_lsplit[done_slot] ? ready_members[done_slot] : slot_group[done_slot];
   assign done_rest = slot_group[done_slot] & ~slot_finished[done_slot] & ~done_members;
+
+  // Finish stage busy in the next cycle. While it is busy, the slot it holds
+  // is the one in the skip mask.
+  always_comb begin
+    finish_busy_d = finish_state != FinishIdle && !finish_free;
+    if (finish_state == FinishIdle && done_any && !done_killed) begin
+      finish_busy_d = slot_lsplit[done_slot] || slot_error[done_slot] || !slot_store[done_slot];
+    end
+  end
 
   always_comb begin
     finish_free = 1'b0;
@@ -647,6 +660,16 @@ module gsc_lsu_return
   assign idle_o = slot_valid == '0;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      skip_q == (finish_state != FinishIdle ? smask_slots_t'(1) << finish_slot :
+                 done_any ? smask_slots_t'(1) << done_slot : '0))
+  else $error("gsc_lsu_return: skip mask differs from the finishing and picked slots");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      finish_busy_d |=> finish_state != FinishIdle)
+  else $error("gsc_lsu_return: finish stage expected busy");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !finish_busy_d |=> finish_state == FinishIdle)
+  else $error("gsc_lsu_return: finish stage expected idle");
   assert property (@(posedge clk) disable iff (!rst_ni)
       finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && (whole_slots[done_slot]
       || (slot_lsplit[done_slot] && !slot_owed[done_slot])))
