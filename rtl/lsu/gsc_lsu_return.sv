@@ -337,11 +337,12 @@ module gsc_lsu_return
   assign done_rest = slot_group[done_slot] & ~slot_finished[done_slot] & ~done_members;
 
   // Finish stage busy in the next cycle. While it is busy, the slot it holds
-  // is the one in the skip mask.
+  // is the one in the skip mask. In the idle state with a pick, the skip mask
+  // is that pick, so it selects the slot's kind without decoding done_slot.
   always_comb begin
     finish_busy_d = finish_state != FinishIdle && !finish_free;
     if (finish_state == FinishIdle && done_any && !done_killed) begin
-      finish_busy_d = slot_lsplit[done_slot] || slot_error[done_slot] || !slot_store[done_slot];
+      finish_busy_d = ((slot_lsplit | slot_error | ~slot_store) & skip_q) != '0;
     end
   end
 
