@@ -23,7 +23,6 @@ module gsc_collector
     input  kill_t                                      kill_i,
     input  cta_vec_t                                   cta_dead_i,
     output slot_vec_t                                  busy_slots_o,
-    output logic       [         3:0]                  ord_held_o,
     output logic       [         3:0]                  ord_held_next_o,
     output ord_req_t                                   ord_req_o,
     input  ord_gnt_t                                   ord_gnt_i,
@@ -724,7 +723,6 @@ module gsc_collector
   end
 
   assign ord_held_next_o = 4'($countones(ord_flag_d));
-  assign ord_held_o = 4'($countones(ord_flag_q));
 
   // Slot presence, registered. The dispatch registers count as well.
   slot_vec_t busy_slots_d;

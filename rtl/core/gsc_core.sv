@@ -446,7 +446,6 @@ module gsc_core
           .kill_i           (kill),
           .cta_dead_i       (cta_dead),
           .busy_slots_o     (coll_busy_slots[slice]),
-          .ord_held_o       (),
           .ord_held_next_o  (ord_held_next),
           .ord_req_o        (ord_req[slice]),
           .ord_gnt_i        (ord_gnt),
