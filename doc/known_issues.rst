@@ -29,24 +29,28 @@ Failing tests
 Missed targets
 --------------
 
-* 400 MHz at the slow corner. make synth gives a worst setup slack of
-  -806 ps on the path report and -697 ps on the tool's layout estimate
-  (-984 ps and -505 ps before the second round of timing fixes). The worst
-  paths run from the collectors' ordered-instruction flags through the
-  slice's ordered-path limit into decode's issue decision (warp_busy_o,
-  pc_q, sb_q), from the CTA unit's killed flags into decode, and from the
-  load return's picked slot into its finish flags (-704 ps). The divergence
-  unit's table write stage, the former worst path, now delivers the context
-  load from registers, and none of its paths is among the worst 20,000
-  endpoints. make synth-reduced gives -569 ps and -197 ps. Place and route
-  has not been run.
+* 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
+  make synth gives a worst setup slack of -694 ps on the path report and
+  -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
+  -133 ps. Before the second round the full build gave -984 ps and -505 ps;
+  the layout estimate of the full build is worse now, because the load
+  split added logic to decode, the divergence unit and the load return while
+  the fixes shortened the worst paths. The worst paths run from the load
+  return's picked slot into its skip mask and finish state (-694 ps, a fan-out
+  that the estimate's buffering mostly absorbs), and from the schedulers'
+  registered ordered-path limit through the ordered-head claim and the pick
+  into decode's warp_busy_o, pc_q and sb_q (-657 ps). The two-slice build's
+  worst path is the FMA pipe's second stage. The divergence unit's table
+  write stage, the former worst path, now delivers the context load from
+  registers and has no path among the worst 20,000 endpoints. Place and
+  route has not been run.
 * Cover points of the verification plan: make coverage hits 39 of 42. No
   test fills a register-file write queue (rf_write_queue_full), brings a
   collector's three same-bank operands and a queued scrub of that bank into
   one cycle (same_bank_sources_scrub), or has all 16 barriers holding
   arrivals at once (barriers_16_in_use). dv/coverage/known_missed.txt lists
-  them, so make coverage reports them without failing. Lines (99.7%) and
-  branches (99.0%) of rtl/ are above the 90% limit.
+  them, so make coverage reports them without failing. Lines (99.6%) and
+  branches (98.9%) of rtl/ are above the 90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
