@@ -261,51 +261,32 @@ module gsc_diverge
         // own instructions may still sit in decode behind a long-latency
         // source after it parked, and the gang's next instruction must not
         // pass them, so the re-join also waits for those entries to drain.
-        always_comb begin
-          logic   any_live;
-          logic   all_parked;
-          slice_t member;
-          any_live   = 1'b0;
-          all_parked = 1'b1;
-          member     = leader;
-          for (int m = 0; m < MaxSlices; m++) begin
-            member = slice_t'(leader + slice_t'(m));
-            if (int'(leader) + m < NumSlices && (gang_width_i[Warp] == GangFour || m < 2) &&
-                gang_joined_i[warp_id(
-                    member, slot_t'(t)
-                )] && live_w[member][t] != '0) begin
-              any_live   = 1'b1;
-              all_parked = all_parked && parked_w[member][t] &&
-                  ibuf_empty_i[warp_id(member, slot_t'(t))];
-            end
-          end
-          gang_rejoin = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;
-        end
-
         // The load split re-joins in front of the ordered instruction, also
         // with merge disabled, so that a shuffle always sees the whole gang.
-        // Each member's own work must be done first, so that a fault of the
-        // split region still lands while the gang is split.
+        // There each member's own work must be done first, so that a fault of
+        // the split region still lands while the gang is split.
         always_comb begin
           logic   any_live;
           logic   all_parked;
+          logic   all_done;
           slice_t member;
+          warp_t  member_warp;
           any_live   = 1'b0;
           all_parked = 1'b1;
-          member     = leader;
+          all_done   = 1'b1;
           for (int m = 0; m < MaxSlices; m++) begin
             member = slice_t'(leader + slice_t'(m));
+            member_warp = warp_id(member, slot_t'(t));
             if (int'(leader) + m < NumSlices && (gang_width_i[Warp] == GangFour || m < 2) &&
-                gang_joined_i[warp_id(
-                    member, slot_t'(t)
-                )] && live_w[member][t] != '0) begin
+                gang_joined_i[member_warp] && live_w[member][t] != '0) begin
               any_live   = 1'b1;
-              all_parked = all_parked && lsplit_parked_w[member][t] &&
-                  ibuf_empty_i[warp_id(member, slot_t'(t))] &&
-                  !warp_busy_i[warp_id(member, slot_t'(t))];
+              all_parked = all_parked && parked_w[member][t] && ibuf_empty_i[member_warp];
+              all_done   = all_done && lsplit_parked_w[member][t] && ibuf_empty_i[member_warp] &&
+                  !warp_busy_i[member_warp];
             end
           end
-          lsplit_rejoin = lsplit_w[s][t] && gang_joined_i[Warp] && any_live && all_parked;
+          gang_rejoin   = gang_split_q && gang_joined_i[Warp] && any_live && all_parked;
+          lsplit_rejoin = lsplit_w[s][t] && gang_joined_i[Warp] && any_live && all_done;
         end
 
         always_ff @(posedge clk or negedge rst_ni) begin
