@@ -654,13 +654,13 @@ reached no line, branch or cover point that the CI list misses.
 =================================== ===================== ============
 Figure                              Result                Make target
 =================================== ===================== ============
-lines of ``rtl/``                   4,500 of 4,514, 99.7% coverage
-branches of ``rtl/``                1,725 of 1,742, 99.0% coverage
+lines of ``rtl/``                   4,831 of 4,848, 99.6% coverage
+branches of ``rtl/``                1,821 of 1,842, 98.9% coverage
 cover points                        39 of 42 hit          coverage
 =================================== ===================== ============
 
 The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
-branches, because no test invalidates the caches), ``gsc_lsu.sv`` (96% and
+branches, because no test invalidates the caches), ``gsc_lsu.sv`` (97% and
 94%, a second L1 error held behind the first) and ``gsc_coll_arb.sv`` (91% of
 branches, a scrub granted because it has aged). The annotated sources show
 every missed line.
