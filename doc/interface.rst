@@ -114,10 +114,9 @@ Class Name                    Raised by
 ===== ======================= ===========================================
 1     RF_CORRECTED            single-bit error in the register file
 2     RF_UNCORRECTED          double-bit error in a consumed lane
-3     SMEM_CORRECTED          single-bit error in shared memory or in a
-                              load return buffer
-4     SMEM_UNCORRECTED        double-bit error in shared memory or in a
-                              load return buffer (consumed lane)
+3     SMEM_CORRECTED          single-bit error in shared memory
+4     SMEM_UNCORRECTED        double-bit error in shared memory (consumed
+                              lane)
 5     ICACHE_PARITY           I-cache tag or instruction parity
 6     L1_PARITY               L1 tag or data parity
 7     TABLE_PARITY            gang table parity, or a double-bit error in a
@@ -134,6 +133,11 @@ Class Name                    Raised by
 17    RF_UNCONSUMED           double-bit error in a lane not consumed
 18    TABLE_CORRECTED         single-bit error in a split and merge table
                               row, corrected
+19    RET_CORRECTED           single-bit error in a load return buffer
+20    RET_UNCORRECTED         double-bit error in a load return buffer
+                              (consumed lane)
+21    AXI_STALL               AXI request waiting for its handshake, or
+                              transaction unanswered, for the watchdog limit
 ===== ======================= ===========================================
 
 Two classes fill the fields in their own way. A BARRIER record names the
@@ -146,9 +150,10 @@ narrow warp k. For example, if threads 13 and 14 (narrow warp 1) and 20 to 23
 TABLE_PARITY record of the gang table names the gang's leader in warp and the
 entry in addr ({pair, slot}, where a gang of four uses pair 0).
 
-A load return buffer error names the instruction slot (0 to 31) in addr and
-the lane in lane. SMEM_UNCORRECTED of either source kills the CTA of the
-consuming instruction, whose destination register is not written.
+A load return buffer error (RET_CORRECTED, RET_UNCORRECTED) names the
+instruction slot (0 to 31) in addr and the lane in lane. SMEM_UNCORRECTED and
+RET_UNCORRECTED kill the CTA of the consuming instruction, whose destination
+register is not written.
 
 AXI4 master
 -----------

@@ -13,7 +13,8 @@ Offset      Name         Access Reset      Fields
 0x018       WATCHDOG     RW     4096       [15:0] limit in cycles
 0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
                                            shared corrected, shared uncorrected, I-cache
-                                           parity, L1 parity, AXI, other (wrap around)
+                                           parity, L1 parity, AXI, other (wrap around);
+                                           RET classes count as shared, AXI_STALL as AXI
 0x040       REC_STATUS   RO     0          [4:0] records held, [31:16] records dropped
 0x044       REC_WORD0    RO     0          head record [29:25] class, [24:18] warp,
                                            [17:14] CTA, [13:9] lane, [8:2] syndrome, [1:0] resp
@@ -25,8 +26,9 @@ Offset      Name         Access Reset      Fields
                                            joined-gang issues, collector stalls; low word at
                                            0x080 + 8n, high word at 0x084 + 8n
 0x0a8-0x0ac PERF_LSPLITS RO     0          64-bit load splits of joined gangs
-0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the seven counters
+0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the eight counters
 0x0b8-0x0bc PERF_HOLDS   RO     0          64-bit ordered-path holds
+0x0c0-0x0c4 PERF_MEMSTLS RO     0          64-bit memory stalls
 =========== ============ ====== ========== ==================================================
 
 Every access completes without a wait state, and unlisted bits read as zero.
@@ -49,10 +51,11 @@ is dropped, moves the dropped count and sets the overflow bit.
 ================ ===========================================================
 IRQ_STATUS bit   Classes that set it
 ================ ===========================================================
-0 kill           RF_UNCORRECTED, SMEM_UNCORRECTED, TABLE_PARITY
+0 kill           RF_UNCORRECTED, SMEM_UNCORRECTED, RET_UNCORRECTED,
+                 TABLE_PARITY
 1 fault          AXI_READ, AXI_WRITE, AXI_FILL, MISALIGNED, SMEM_RANGE,
                  INVALID_OP
-2 watchdog       WATCHDOG
+2 watchdog       WATCHDOG, AXI_STALL
 3 barrier        BARRIER
 4 launch         LAUNCH
 5 overflow       any record that was dropped

@@ -22,6 +22,7 @@
 #define GSC_REG_PERF_LSPLITS   0x0a8u
 #define GSC_REG_PERF_CTRL      0x0b0u
 #define GSC_REG_PERF_HOLDS     0x0b8u
+#define GSC_REG_PERF_MEMSTALLS 0x0c0u
 
 /* Each counter is a low word at the offset and a high word 4 bytes above.
    Reading the low word latches the high word of the same counter. */
@@ -103,6 +104,10 @@
 #define GSC_CLASS_BARRIER          15
 #define GSC_CLASS_LAUNCH           16
 #define GSC_CLASS_RF_UNCONSUMED    17
+#define GSC_CLASS_TABLE_CORRECTED  18
+#define GSC_CLASS_RET_CORRECTED    19
+#define GSC_CLASS_RET_UNCORRECTED  20
+#define GSC_CLASS_AXI_STALL        21
 
 /* Syndrome bits of a launch-error record */
 #define GSC_LAUNCH_THREADS     (1u << 0)

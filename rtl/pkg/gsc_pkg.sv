@@ -280,7 +280,10 @@ package gsc_pkg;
     ErrBarrier = 5'd15,
     ErrLaunch = 5'd16,
     ErrRfUnconsumed = 5'd17,
-    ErrTableCorrected = 5'd18
+    ErrTableCorrected = 5'd18,
+    ErrRetCorrected = 5'd19,
+    ErrRetUncorrected = 5'd20,
+    ErrAxiStall = 5'd21
   } err_class_e;
 
   // Error record, also the first-error field of a completion report
