@@ -14,8 +14,8 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/dv.mk
 include dv/coverage.mk
 include dv/mutants/mutants.mk
-include tools/tools.mk
 include formal/formal.mk
+include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit model formal clean
 
