@@ -25,4 +25,18 @@ unit-exec-sim:
 	cd $(BUILD)/unit/exec-sim && $(POPPY) sim $(abspath $(EXEC_SOURCES) $(EXEC_MODEL)) \
 	  --top tb_exec --seed 1 +vectors=100000 +seed=1
 
+# The formal wrappers' concurrent properties in the simulator, one random run
+# per unit; a run that does not end, or that reports an error, fails
+.PHONY: formal-sim-poppy
+formal: formal-sim-poppy
+formal-sim-poppy: $(addprefix formal-poppy-,$(FV_SIM_UNITS))
+
+formal-poppy-%:
+	@mkdir -p $(BUILD)/formal-poppy/$*
+	cd $(BUILD)/formal-poppy/$* && $(POPPY) sim -DFV_TOP=$(FV_TOP_$*) $(FV_DEFS_$*) --top gsc_fv_tb \
+	  --seed 1 $(abspath $(FV_SIM_$*) formal/gsc_fv_tb.sv) +runs=40 +seed=1 > run.log 2>&1 \
+	  || { tail -n 20 run.log; exit 1; }
+	@! grep -q '^ERROR' $(BUILD)/formal-poppy/$*/run.log
+	@tail -n 1 $(BUILD)/formal-poppy/$*/run.log | grep 'runs of .* no assertion failed$$'
+
 include tools/synth.mk
