@@ -57,10 +57,10 @@ Missed targets
 Mutant survivors
 ----------------
 
-No row of the mutant table survives its test. Rows 29 and 31 are waived,
-because their changes cannot be seen at the core's ports. The RTL mutants
-document gives the argument for each under Results, and the one for row 29
-has not been confirmed by an equivalence run.
+No row of the mutant table survives its test. Row 31 is waived, because its
+change cannot be seen at the core's ports, and the RTL mutants document gives
+the argument under Results. Row 29 is proved equivalent in every run of make
+mutants.
 
 The unit tests that killed the last two survivors reach their faults only in
 directed cases, so the random traffic around them still leaves gaps:

@@ -274,7 +274,14 @@ def run_test(test, tree, log, timeout):
     """Returns survived, killed, build error or time-out."""
     build = tree / "build"
     command = ["make", "--no-print-directory", f"BUILD={build}", "JOBS=2", "TOP_JOBS=2"]
-    if test.startswith("top:"):
+    if test.startswith("equiv:"):
+        # The mutant tree is the gate and this tree the gold
+        build.mkdir(parents=True, exist_ok=True)
+        config = (ROOT / test[6:]).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(tree))
+        (build / "equiv.eqy").write_text(config)
+        binaries = []
+        steps = [["eqy", "-f", "-j", "2", "-d", str(build / "equiv"), str(build / "equiv.eqy")]]
+    elif test.startswith("top:"):
         binaries = [build / "top" / "gsc_sim"]
         steps = [command + ["build-top"], [str(binaries[0]), "--test", test[4:], "--seed", "1"]]
     else:
@@ -298,6 +305,12 @@ def run_test(test, tree, log, timeout):
             return "time-out"
         if status != 0:
             break
+    if test.startswith("equiv:"):
+        log.flush()
+        text = Path(log.name).read_text(errors="replace")
+        if status == 0 and "DONE (PASS" in text:
+            return "equivalent"
+        return "survived" if "DONE (FAIL" in text else "undecided"
     if not all(path.exists() for path in binaries):
         return "build error"
     if status == 0 and test.startswith("top:"):
@@ -330,7 +343,7 @@ def run(args, rows):
         note = "" if index == target else f"line moved to {index + 1}"
         with open(work / "run.log", "w") as log:
             outcome = run_test(row["test"], tree, log, args.timeout)
-        if outcome in ("killed", "survived"):
+        if outcome in ("killed", "survived", "equivalent"):
             shutil.rmtree(tree / "build", ignore_errors=True)
     (work / "outcome").write_text(f"{row['id']}\t{row['test']}\t{outcome}\t{note}\n")
     print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}", flush=True)
@@ -346,7 +359,7 @@ def report(args, rows):
         recorded = row["result"].split(" ")[0]
 
         # Like a known failure, a recorded survivor is reported but does not fail the run
-        if outcome == "killed" or recorded in ("waived", "equivalent"):
+        if outcome == "killed" or recorded == "waived" or (recorded == "equivalent" and outcome == "equivalent"):
             status = "PASS"
             passed += 1
         elif recorded in ("survived", "time-out") and outcome in ("survived", "time-out"):
