@@ -10,7 +10,7 @@ FORMAL_JOBS ?= 2
 FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:busy_rewrite gang:arb \
   gang:table_apart gang:table diverge:bmc diverge:sched
 
-FV_SIM_UNITS := coll_arb gang diverge
+FV_SIM_UNITS := coll_arb gang diverge diverge_sched
 FV_SIM_coll_arb := $(RTL)/pkg/gsc_pkg.sv $(RTL)/regfile/gsc_rf_pkg.sv $(RTL)/common/gsc_fifo.sv \
   $(RTL)/collector/gsc_coll_arb.sv formal/coll_arb/gsc_coll_arb_fv.sv
 FV_SIM_gang := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/gang/gsc_gang_arb.sv \
@@ -19,9 +19,12 @@ FV_SIM_diverge := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/dive
   $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv $(RTL)/common/gsc_secded_enc.sv \
   $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_table.sv \
   formal/diverge/gsc_diverge_table_fv.sv
+FV_SIM_diverge_sched := $(FV_SIM_diverge)
+FV_DEFS_diverge_sched := -DFV_SCHED
 FV_TOP_coll_arb := gsc_coll_arb_fv
 FV_TOP_gang := gsc_gang_fv
 FV_TOP_diverge := gsc_diverge_table_fv
+FV_TOP_diverge_sched := gsc_diverge_table_fv
 
 
 .PHONY: formal-proofs formal-sim $(addprefix formal-sim-,$(FV_SIM_UNITS))

@@ -365,6 +365,21 @@ module gsc_diverge_table_fv
 `endif
 
 `ifndef FORMAL
+`ifdef FV_SCHED
+  // Any event may come in this environment, so the table's own checks are
+  // off, as they are in the proof
+  initial $assertoff(0, u_table);
+
+  assert property (@(posedge clk) disable iff (!rst_ni) answer |-> inflight_q[answer_slot])
+  else $error("slot %0d: answer without an event", answer_slot);
+
+  for (genvar index = 0; index < Slots; index++) begin : g_seq_sched
+    assert property (@(posedge clk) disable iff (!rst_ni) $rose(
+        inflight_q[index]
+    ) |-> ##[0:LoadBound] (answer && answer_slot == index[0]) || !inflight_q[index])
+    else $error("slot %0d: event not answered in time", index);
+  end
+`else
   // The same properties as sequences, for the simulator
   assert property (@(posedge clk) disable iff (!rst_ni)
                    write |-> !overlap && covered == live_q[write_slot])
@@ -393,6 +408,7 @@ module gsc_diverge_table_fv
     ) |-> ##[0:LoadBound] (load.valid && load.slot[0] == index[0]) || !inflight_q[index])
     else $error("slot %0d: event lost", index);
   end
+`endif
 `endif
 
 endmodule
