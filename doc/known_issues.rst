@@ -79,8 +79,6 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
-* The formal properties run in Verilator only (make formal-sim), not yet in
-  the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
 * The Murphi message model does not yet contain the drop of a killed CTA's

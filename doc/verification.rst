@@ -79,7 +79,8 @@ make test           every unit testbench, the harness checks, the CI list on the
 make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
 make formal         the formal proofs of ``formal``, then their properties in a
-                    random Verilator run (make formal-sim)
+                    random run in Verilator (make formal-sim) and in the
+                    simulator (make formal-sim-poppy)
 make coverage       coverage builds of the system simulator and the unit
                     testbenches, the CI list and the unit tests on them, and the
                     line, branch and cover-point report of ``rtl/``
@@ -368,9 +369,14 @@ allows. Every property is written twice in the harness: once as a clocked
 assertion of one expression, which the proof reads, and once as a concurrent
 assertion with sequences. Only the lemmas that help an induction are written
 once. make formal-sim runs both forms, and the RTL's own assertions, in
-Verilator under random stimulus (40 runs of 2,000 cycles per harness). make
+Verilator under random stimulus (40 runs of 2,000 cycles per harness), and
+make formal-sim-poppy runs the same harnesses in the team's simulator. The
+divergence table runs twice, once in the environment of its row proofs and
+once in the looser one of its scheduling proof, where any event may come and
+the table's own assertions are switched off, as they are in that proof. make
 formal fails on a proof that fails, ends undecided or does not run, unless
-``formal/known_failing.txt`` lists it.
+``formal/known_failing.txt`` lists it, and on a simulation run of either kind
+that reports an error or does not reach its end.
 
 The sizes are two collectors for the arbiter (four banks, the package's age
 limits and queue depths unchanged), four slices of two warp slots with two
