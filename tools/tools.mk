@@ -27,16 +27,16 @@ unit-exec-sim:
 
 # The formal wrappers' concurrent properties in the simulator, one random run
 # per unit; a run that does not end, or that reports an error, fails
-.PHONY: formal-sim-poppy
-formal: formal-sim-poppy
-formal-sim-poppy: $(addprefix formal-poppy-,$(FV_SIM_UNITS))
+.PHONY: formal-sim-team
+formal: formal-sim-team
+formal-sim-team: $(addprefix formal-team-,$(FV_SIM_UNITS))
 
-formal-poppy-%:
-	@mkdir -p $(BUILD)/formal-poppy/$*
-	cd $(BUILD)/formal-poppy/$* && $(POPPY) sim -DFV_TOP=$(FV_TOP_$*) $(FV_DEFS_$*) --top gsc_fv_tb \
+formal-team-%:
+	@mkdir -p $(BUILD)/formal-team/$*
+	cd $(BUILD)/formal-team/$* && $(POPPY) sim -DFV_TOP=$(FV_TOP_$*) $(FV_DEFS_$*) --top gsc_fv_tb \
 	  --seed 1 $(abspath $(FV_SIM_$*) formal/gsc_fv_tb.sv) +runs=40 +seed=1 > run.log 2>&1 \
 	  || { tail -n 20 run.log; exit 1; }
-	@! grep -q '^ERROR' $(BUILD)/formal-poppy/$*/run.log
-	@tail -n 1 $(BUILD)/formal-poppy/$*/run.log | grep 'runs of .* no assertion failed$$'
+	@! grep -q '^ERROR' $(BUILD)/formal-team/$*/run.log
+	@tail -n 1 $(BUILD)/formal-team/$*/run.log | grep 'runs of .* no assertion failed$$'
 
 include tools/synth.mk
