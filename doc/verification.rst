@@ -80,7 +80,7 @@ make test-top-long  the long list with six seeds, outside CI
 make mutants        the 30 one-line RTL faults of ``dv/mutants``
 make formal         the formal proofs of ``formal``, then their properties in a
                     random run in Verilator (make formal-sim) and in the
-                    simulator (make formal-sim-poppy)
+                    simulator (make formal-sim-team)
 make coverage       coverage builds of the system simulator and the unit
                     testbenches, the CI list and the unit tests on them, and the
                     line, branch and cover-point report of ``rtl/``
@@ -370,7 +370,7 @@ assertion of one expression, which the proof reads, and once as a concurrent
 assertion with sequences. Only the lemmas that help an induction are written
 once. make formal-sim runs both forms, and the RTL's own assertions, in
 Verilator under random stimulus (40 runs of 2,000 cycles per harness), and
-make formal-sim-poppy runs the same harnesses in the team's simulator. The
+make formal-sim-team runs the same harnesses in the team's simulator. The
 divergence table runs twice, once in the environment of its row proofs and
 once in the looser one of its scheduling proof, where any event may come and
 the table's own assertions are switched off, as they are in that proof. make
