@@ -22,9 +22,6 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
-* Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
-  busy output is low in the cycle in which a bank commits a scrub rewrite
-  (see Design weaknesses).
 
 Missed targets
 --------------
@@ -71,10 +68,9 @@ directed cases, so the random traffic around them still leaves gaps:
   starvation claim, and no unit test checks a gang's claim of its member
   slices.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
-  and the local reset's wait for idle. Only one directed case of the
-  collector testbench checks it around a scrub with the collector otherwise
-  empty, and no system test reads the idle bit or quiesces while a scrub is
-  queued.
+  and the local reset's wait for idle. The collector testbench checks it
+  through the held and rewrite cycles of every scrub, but no system test
+  reads the idle bit or quiesces while a scrub is queued.
 
 Features not built
 ------------------
@@ -171,10 +167,6 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
-* The collectors' busy output drops in the cycle in which a bank commits a
-  scrub rewrite, two cycles after the scrub command, so the core idle bit
-  can rise one cycle before that write lands. Whether a local reset can cut
-  such a write off has not been checked.
 * case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
   with IRQ_STATUS.overflow set, although only corrected errors were logged,
   whose records are never dropped.

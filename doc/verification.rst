@@ -395,7 +395,7 @@ context does, and leaves out gangs and re-joins.
        write. Writes and scrubs come only from queued entries. A write queue
        more than half full is served within 3 cycles and any queued write
        within 20. busy_o is high exactly while a scrub is queued, a command is
-       in a bank or a bank is held.
+       in a bank, a bank is held or a scrubbed row is rewritten.
      - unbounded (PDR)
      - passes
    * - coll_arb:calm
@@ -413,8 +413,8 @@ context does, and leaves out gangs and re-joins.
    * - coll_arb:busy_rewrite
      - busy_o stays high in the cycle in which a bank commits a scrub
        rewrite.
-     - fails at 6 cycles
-     - known failing
+     - unbounded (PDR)
+     - passes
    * - gang:arb
      - An ordered-path grant goes only to a group whose member slices all
        request it with that slice set, whose warps are not dead, while the

@@ -264,8 +264,8 @@ module gsc_coll_arb_fv
     end
   end
 
-  // Busy as the arbiter sees it: a scrub queued, a command in the bank, or the
-  // port held for a locked sequence's next cycle
+  // Busy as the arbiter sees it: a scrub queued, a command in the bank, the
+  // port held for a locked sequence's next cycle, or a scrub's rewrite
   logic busy_expect;
   logic busy_rewrite;
   logic [NumBanks-1:0] scrub_tail_q;
@@ -282,7 +282,8 @@ module gsc_coll_arb_fv
     busy_expect  = 1'b0;
     busy_rewrite = 1'b0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (scrub_count[bank] != '0 || rf_cmd[bank].op != RfIdle || lock_q[bank] == 2'd2) begin
+      if (scrub_count[bank] != '0 || rf_cmd[bank].op != RfIdle || lock_q[bank] == 2'd2 ||
+          scrub_tail_q[bank]) begin
         busy_expect = 1'b1;
       end
       if (scrub_tail_q[bank]) busy_rewrite = 1'b1;

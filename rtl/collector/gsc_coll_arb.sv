@@ -32,6 +32,7 @@ module gsc_coll_arb
 
   rf_cmd_t [NumBanks-1:0] cmd_q;
   logic [NumBanks-1:0][1:0] block_q;
+  logic [NumBanks-1:0] rewrite_q;
   logic [NumBanks-1:0] scrub_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,8 +165,9 @@ module gsc_coll_arb
     // and a scrub for two.
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        cmd_q[bank]   <= '0;
-        block_q[bank] <= '0;
+        cmd_q[bank]     <= '0;
+        block_q[bank]   <= '0;
+        rewrite_q[bank] <= 1'b0;
       end else begin
         cmd_q[bank].op <= grant_op;
         case (grant_op)
@@ -177,6 +179,11 @@ module gsc_coll_arb
         if (grant_op == RfWrite && wq_head_partial_i[bank]) block_q[bank] <= 2'd1;
         else if (grant_op == RfScrub) block_q[bank] <= 2'd2;
         else if (block_q[bank] != '0) block_q[bank] <= block_q[bank] - 1'b1;
+
+        // The bank rewrites a scrubbed row after the port is free again, so
+        // busy must cover that cycle. Only a scrub's last held cycle has a
+        // block count of one and no command.
+        rewrite_q[bank] <= (block_q[bank] == 2'd1) && (cmd_q[bank].op == RfIdle);
       end
     end
 
@@ -198,6 +205,7 @@ module gsc_coll_arb
     busy_o = 1'b0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (scrub_valid[bank] || block_q[bank] != '0 || cmd_q[bank].op != RfIdle) busy_o = 1'b1;
+      if (rewrite_q[bank]) busy_o = 1'b1;
     end
   end
 

@@ -900,9 +900,9 @@ module tb_collector;
   end
 
   // Scrub locks, as seen on the bank commands. A scrub reads its row in the
-  // cycle after the command and rewrites it in the next, and the arbiter
-  // holds the bank for the cycle between, so the collector must show busy
-  // there even when no other work is left.
+  // cycle after the command and rewrites it two cycles after the command, so
+  // the collector must show busy through both even when no other work is
+  // left.
   logic [NumBanks-1:0] scrub_cmd_last;
   logic [NumBanks-1:0] scrub_cmd_prior;
 
@@ -916,6 +916,8 @@ module tb_collector;
               $sformatf("bank %0d rewrote a row without a scrub command", bank));
         check(!scrub_cmd_last[bank] || coll_busy,
               $sformatf("collector idle while bank %0d is held for a scrub", bank));
+        check(!scrub_cmd_prior[bank] || coll_busy,
+              $sformatf("collector idle while bank %0d rewrites a scrubbed row", bank));
       end
       scrub_cmd_prior = scrub_cmd_last;
       for (int bank = 0; bank < NumBanks; bank++) scrub_cmd_last[bank] = rf_cmd[bank].op == RfScrub;
@@ -1415,7 +1417,7 @@ module tb_collector;
               "idle scrub: no rewrite two cycles after the scrub command");
         rewrite_at = step;
       end
-      if (accepted_at >= 0 && rewrite_at < 0) begin
+      if (accepted_at >= 0 && (rewrite_at < 0 || rewrite_at == step)) begin
         check(coll_busy, $sformatf("idle scrub: collector idle %0d cycles after the store, before the rewrite",
                                    step - accepted_at));
       end
