@@ -177,12 +177,11 @@ Design weaknesses
   (seed 1), because the gang stores keep the ordered path busy for the
   whole stream. store_stream_gang4 runs 16 gangs that store twice, and its
   lone warps reach their stores as the stream ends.
-* The bank arbiter's read bound is proved only while the bank's write queue
-  is at most half full. Above that, writes go first, and from the code a
-  stream of partial writes (each holding the port for a second cycle) can
-  take every cycle of the bank for as long as the queue stays over half
-  full. Whether the pipes and the LSU can keep a queue that full has not
-  been checked.
+* A queued scrub has a proved bound only while the bank's write queue is at
+  most half full. Above that, urgent writes go ahead of an aged scrub, and a
+  stream of partial writes can take every cycle that starved reads leave, so
+  the scrub waits for as long as the queue stays over half full. The
+  collector testbench keeps a queue that full in its fill phase.
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots

@@ -14,10 +14,14 @@ module gsc_coll_arb_fv
   localparam int unsigned CollBits = 1;
   localparam int unsigned ScrubBits = $clog2(ScrubDepth + 1);
 
-  // Cycles a request may wait for its command
+  // Cycles a request may wait for its command. A read of the oldest
+  // collector may queue behind two more of its own sources in the same bank,
+  // each taking up to ReadAgeLimit cycles plus a scrub's two held cycles.
   localparam int unsigned ReadBound = 8;
-  localparam int unsigned UrgentBound = 3;
-  localparam int unsigned WriteBound = WriteAgeLimit + 4;
+  localparam int unsigned HeadBound = ReadAgeLimit + 2;
+  localparam int unsigned StarveBound = 3 * (HeadBound + 1) - 1;
+  localparam int unsigned UrgentBound = 4;
+  localparam int unsigned WriteBound = WriteAgeLimit + 5;
   localparam int unsigned ScrubBound = ScrubAgeLimit + 6;
   localparam int unsigned WaitBits = 7;
 
@@ -81,9 +85,9 @@ module gsc_coll_arb_fv
   );
 
   // Run mode, picked in the first cycle after reset. A calm run never fills a
-  // write queue past half. Reads and scrubs have a bound only there, because
-  // above half full the writes go first and partial writes can take every
-  // cycle of the bank.
+  // write queue past half. Scrubs have a bound only there, because above half
+  // full the writes go first and partial writes can take every cycle that a
+  // starved read leaves. Reads have a tighter bound there.
   logic started_q;
   logic calm_q;
 
@@ -330,6 +334,45 @@ module gsc_coll_arb_fv
     end
   end
 
+  // Waiting time of a bank's oldest read, restarted by every read grant of
+  // the bank. It reaches ReadAgeLimit only while the bank serves writes or
+  // scrubs, and the bank held for a locked sequence adds up to two cycles.
+  logic [NumBanks-1:0] read_pending;
+  logic [NumBanks-1:0] bank_held;
+  logic [NumBanks-1:0][WaitBits-1:0] head_wait_q;
+
+  always_comb begin
+    read_pending = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_held[bank] = scrub_cmd[bank] || lock_q[bank] == 2'd2 || (write_cmd[bank] && partial_q[bank]);
+      for (int coll = 0; coll < Colls; coll++) begin
+        for (int src = 0; src < 3; src++) begin
+          if (req_q[coll][src] && bank_q[coll][src] == bank_t'(bank)) read_pending[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        head_wait_q[bank] <= count_up(head_wait_q[bank], read_pending[bank] && !gnt_valid[bank]);
+      end
+    end
+  end
+
+  // Sources of a collector that precede a source in its bank and are no
+  // longer pending, each of which took one read grant at most
+  function automatic logic [1:0] served_before(int coll, int src);
+    logic [1:0] count = '0;
+    for (int other = 0; other < src; other++) begin
+      if (bank_q[coll][other] == bank_q[coll][src] && !req_q[coll][other]) count += 1'b1;
+    end
+    return count;
+  endfunction
+
 `ifdef FORMAL
   // Reset in the first cycle only
   logic init_q = 1'b0;
@@ -343,11 +386,17 @@ module gsc_coll_arb_fv
 `ifndef FORMAL
   `define FV_CALM_PROPS
   `define FV_ORDER_PROPS
+  `define FV_READ_PROPS
+  `define FV_LOCK_LEMMAS
   `define FV_BASE_PROPS
 `elsif FV_CALM
   `define FV_CALM_PROPS
+  `define FV_LOCK_LEMMAS
 `elsif FV_ORDER
   `define FV_ORDER_PROPS
+`elsif FV_READ
+  `define FV_READ_PROPS
+  `define FV_LOCK_LEMMAS
 `else
   `define FV_BASE_PROPS
 `endif
@@ -399,11 +448,6 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].u_scrub.count == scrub_count[bank]);
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
     assert property (@(posedge clk) !rst_ni || scrub_base_q[bank] <= ScrubBits'(ScrubDepth));
-    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd2) == scrub_cmd[bank]);
-    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd1) ==
-                     (lock_q[bank] == 2'd2 || (write_cmd[bank] && partial_q[bank])));
-    assert property (@(posedge clk) !rst_ni || u_arb.block_q[bank] != 2'd3);
-    assert property (@(posedge clk) !rst_ni || lock_q[bank] != 2'd3);
     assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAgeLimit));
     assert property (@(posedge clk) !rst_ni || scrub_cmd[bank] ||
                      u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAgeLimit) ||
@@ -411,13 +455,58 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || !calm_q || wq_count_q[bank] <= WqCountBits'(WqUrgent));
   end
 
-  assert property (@(posedge clk) !rst_ni || req_q[0] == '0 || req_q[1] == '0 ||
-                   older_q[0][1] != older_q[1][0]);
-
   for (genvar coll = 0; coll < Colls; coll++) begin : g_read
     for (genvar src = 0; src < 3; src++) begin : g_src
       assert property (@(posedge clk) !rst_ni || !calm_q ||
                        read_wait_q[coll][src] <= WaitBits'(ReadBound));
+    end
+  end
+`endif
+
+`ifdef FV_LOCK_LEMMAS
+  // Lemmas of the bank locks and the collectors' age order
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lock
+    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd2) == scrub_cmd[bank]);
+    assert property (@(posedge clk) !rst_ni || (u_arb.block_q[bank] == 2'd1) ==
+                     (lock_q[bank] == 2'd2 || (write_cmd[bank] && partial_q[bank])));
+    assert property (@(posedge clk) !rst_ni || u_arb.block_q[bank] != 2'd3);
+    assert property (@(posedge clk) !rst_ni || lock_q[bank] != 2'd3);
+  end
+
+  assert property (@(posedge clk) !rst_ni || req_q[0] == '0 || req_q[1] == '0 ||
+                   older_q[0][1] != older_q[1][0]);
+`endif
+
+`ifdef FV_READ_PROPS
+  // Reads whatever the write queues do. A bank's oldest read that has waited
+  // ReadAgeLimit cycles takes the bank's next free cycle.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_head
+    assert property (@(posedge clk) !rst_ni || head_wait_q[bank] < WaitBits'(ReadAgeLimit) ||
+                     !read_pending[bank] || bank_held[bank] || gnt_valid[bank]);
+    assert property (@(posedge clk) !rst_ni || head_wait_q[bank] <= WaitBits'(HeadBound));
+
+    // Lemmas
+    assert property (@(posedge clk) !rst_ni || 9'(head_wait_q[bank]) + 9'(u_arb.block_q[bank]) <=
+                     9'(HeadBound));
+    assert property (@(posedge clk) !rst_ni || 32'(u_arb.g_bank[bank].read_age_q) ==
+                     ((head_wait_q[bank] < WaitBits'(ReadAgeLimit)) ? 32'(head_wait_q[bank]) :
+                     32'(ReadAgeLimit)));
+  end
+
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_starve
+    for (genvar src = 0; src < 3; src++) begin : g_src
+      assert property (@(posedge clk) !rst_ni || read_wait_q[coll][src] <= WaitBits'(StarveBound));
+
+      // Lemmas
+      logic [1:0] served;
+      logic [8:0] wait_limit;
+      assign served = served_before(coll, src);
+      assign wait_limit = 9'(head_wait_q[bank_q[coll][src]]) + 9'(served) * 9'(HeadBound + 1);
+
+      assert property (@(posedge clk) !rst_ni || read_wait_q[coll][src] == '0 ||
+                       (req_q[coll][src] && oldest[coll][src]));
+      assert property (@(posedge clk) !rst_ni || !req_q[coll][src] || !oldest[coll][src] ||
+                       9'(read_wait_q[coll][src]) <= wait_limit);
     end
   end
 `endif
@@ -491,7 +580,23 @@ module gsc_coll_arb_fv
                        calm_q && oldest[coll][src] |->
                        ##[0:ReadBound] (granted[coll][src] || choice.flush[coll]))
       else $error("collector %0d source %0d: oldest read not granted", coll, src);
+
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       oldest[coll][src] |->
+                       ##[0:StarveBound] (granted[coll][src] || choice.flush[coll]))
+      else $error("collector %0d source %0d: read starved by writes or scrubs", coll, src);
     end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_seq_head
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     read_pending[bank] && head_wait_q[bank] >= WaitBits'(ReadAgeLimit) &&
+                     !bank_held[bank] |-> gnt_valid[bank])
+    else $error("bank %0d: starved read passed over", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     read_pending[bank] |-> ##[0:HeadBound] (gnt_valid[bank] || !read_pending[bank]))
+    else $error("bank %0d: oldest read waited past its bound", bank);
   end
 
   assert property (@(posedge clk) disable iff (!rst_ni) busy == busy_expect)

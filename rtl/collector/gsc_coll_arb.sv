@@ -1,8 +1,8 @@
 // Bank arbiter of one slice. Every cycle each bank grants one access: the
 // oldest collector's pending read, the head of its write queue or a queued
 // scrub. A nearly full write queue goes first, and a scrub waits behind reads
-// until it has aged. The grant is registered and the bank executes it in the
-// next cycle.
+// until it has aged, but a read that has waited ReadAgeLimit cycles beats
+// both. The grant is registered and the bank executes it in the next cycle.
 module gsc_coll_arb
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -29,6 +29,7 @@ module gsc_coll_arb
 );
 
   localparam int unsigned AgeBits = $clog2(ScrubAgeLimit + 1);
+  localparam int unsigned ReadAgeBits = $clog2(ReadAgeLimit + 1);
 
   rf_cmd_t [NumBanks-1:0] cmd_q;
   logic [NumBanks-1:0][1:0] block_q;
@@ -59,6 +60,8 @@ module gsc_coll_arb
     logic [CollBits-1:0] read_coll;
     logic [1:0] read_src;
 
+    logic read_starved;
+    logic [ReadAgeBits-1:0] read_age_q;
     logic write_ok;
     logic write_urgent;
     logic scrub_aged;
@@ -146,9 +149,25 @@ module gsc_coll_arb
       end
     end
 
+    // Age of the oldest read, counted while the bank grants something else.
+    // Without it a stream of partial writes above half full would hold the
+    // bank for as long as the queue stays that full.
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_age_q <= '0;
+      end else if (grant_op == RfRead || !read_valid) begin
+        read_age_q <= '0;
+      end else if (!read_starved) begin
+        read_age_q <= read_age_q + 1'b1;
+      end
+    end
+
+    assign read_starved = (read_age_q == ReadAgeBits'(ReadAgeLimit));
+
     always_comb begin
       grant_op = RfIdle;
       if (block_q[bank] != '0) grant_op = RfIdle;
+      else if (read_valid && read_starved) grant_op = RfRead;
       else if (write_ok && write_urgent) grant_op = RfWrite;
       else if (scrub_valid[bank] && scrub_aged) grant_op = RfScrub;
       else if (read_valid) grant_op = RfRead;
@@ -195,6 +214,12 @@ module gsc_coll_arb
     assert property (@(posedge clk) disable iff (!rst_ni) read_valid && block_q[bank] == '0
                      |-> grant_op != RfIdle)
     else $error("gsc_coll_arb: bank %0d idle with a read pending", bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) read_valid && read_starved &&
+                     block_q[bank] == '0 |-> grant_op == RfRead)
+    else $error("gsc_coll_arb: bank %0d passed over a starved read", bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) read_valid |->
+                     ##[0:ReadAgeLimit+2] (grant_op == RfRead || !read_valid))
+    else $error("gsc_coll_arb: bank %0d left a read waiting past its bound", bank);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end
