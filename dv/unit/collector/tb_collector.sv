@@ -11,6 +11,7 @@ module tb_collector;
   localparam int RowsPerWarp = 16;
   localparam int RandomCycles = 12000;
   localparam int StreamCycles = 6000;
+  localparam int FillCycles = 3000;
   localparam int IntLat = 3;
   localparam int FmaLat = 4;
   localparam int SfuLat = 9;
@@ -184,6 +185,15 @@ module tb_collector;
     endcase
   endfunction
 
+  function automatic int queue_count(int bank);
+    case (bank)
+      0: return int'(u_rf.g_bank[0].u_queue.count);
+      1: return int'(u_rf.g_bank[1].u_queue.count);
+      2: return int'(u_rf.g_bank[2].u_queue.count);
+      default: return int'(u_rf.g_bank[3].u_queue.count);
+    endcase
+  endfunction
+
   function automatic bit row_is_valid(int bank, int row);
     case (bank)
       0: return u_rf.g_bank[0].u_bank.row_valid[row];
@@ -284,6 +294,7 @@ module tb_collector;
     PhaseIdle,
     PhaseRandom,
     PhaseStream,
+    PhaseFill,
     PhaseDirected
   } phase_e;
   phase_e phase = PhaseIdle;
@@ -323,6 +334,8 @@ module tb_collector;
   bit ord_dead_last = 0;
   int last_progress = 0;
   int scrub_writes = 0;
+  int fill_peak = 0;
+  int fill_full = 0;
   int bank_idle[NumBanks];
   logic [MaxCtas-1:0] kill_seen = '0;
 
@@ -430,6 +443,41 @@ module tb_collector;
     dec.rd = reg_t'(4 * rand_range(8, 15) + 3);
     dec.imm = rand_word();
     return make_issue(slot, dec, '1);
+  endfunction
+
+  // Traffic aimed at bank 0: readers of three bank-0 sources, and INT and FMA
+  // writers into bank 0 whose sources sit in the other banks
+  function automatic reg_t fill_reg(int slot, int bank, int index);
+    return reg_t'(4 * index + (bank - slot % 4 + 4) % 4);
+  endfunction
+
+  function automatic issue_t fill_issue_for(int slot);
+    dec_t dec;
+    int kind = rand_range(0, 99);
+    lmask_t mask = 8'h0f;
+    if (kind < 25) begin
+      int first = rand_range(0, 3);
+      dec = base_dec(OpFfma, PipeFma);
+      {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+      dec.ra = fill_reg(slot, 0, first);
+      dec.rb = fill_reg(slot, 0, first + 1);
+      dec.rc = fill_reg(slot, 0, first + 2);
+      dec.rd = fill_reg(slot, 1, rand_range(0, 5));
+      mask = '1;
+    end else if (kind < 60) begin
+      dec = base_dec(OpMovi, PipeInt);
+      {dec.imm_b, dec.wr_rd} = 2'b11;
+      dec.rd = fill_reg(slot, 0, rand_range(6, 15));
+    end else begin
+      dec = base_dec(OpFfma, PipeFma);
+      {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+      dec.ra = fill_reg(slot, 1, rand_range(0, 5));
+      dec.rb = fill_reg(slot, 2, rand_range(0, 5));
+      dec.rc = fill_reg(slot, 3, rand_range(0, 5));
+      dec.rd = fill_reg(slot, 0, rand_range(6, 15));
+    end
+    dec.imm = rand_word();
+    return make_issue(slot, dec, mask);
   endfunction
 
   function automatic bit uses(issue_t instr, int index);
@@ -780,6 +828,15 @@ module tb_collector;
               break;
             end
           end
+        end else if (phase == PhaseFill) begin
+          for (int attempt = 0; attempt < 8; attempt++) begin
+            issue_t candidate;
+            candidate = fill_issue_for(rand_range(0, TrafficWarps - 1));
+            if (!warp_dead[candidate.slot] && !hazard(candidate, taken, taken_valid)) begin
+              next = candidate;
+              break;
+            end
+          end
         end else if (phase == PhaseDirected && directed_queue.size() != 0) begin
           if (!hazard(directed_queue[0], taken, taken_valid)) next = directed_queue[0];
         end
@@ -827,6 +884,32 @@ module tb_collector;
       if (lsu_pieces.size() != 0 && lsu_pieces[0].ready_cycle <= cycle + 1)
         lsu_wb <= #1 lsu_pieces[0].wb;
       else lsu_wb <= #1'0;
+
+      // Partial LSU writes into bank 0 beside the fill traffic
+      if (phase == PhaseFill && lsu_pieces.size() < 2 && random_bit(30)) begin
+        int slot;
+        int register_index;
+        slot = rand_range(0, TrafficWarps - 1);
+        register_index = fill_reg(slot, 0, rand_range(6, 15));
+        if (!warp_dead[slot] && !reg_pending[slot][register_index]) begin
+          piece_t piece;
+          piece.wb = '0;
+          piece.wb.valid = 1'b1;
+          piece.wb.slot = slot_t'(slot);
+          piece.wb.cta = cta_t'(warp_cta[slot]);
+          piece.wb.rd = reg_t'(register_index);
+          piece.wb.mask = 8'hf0;
+          piece.wb.sb_clear = 1'b1;
+          for (int lane = 0; lane < Lanes; lane++) piece.wb.data[lane] = rand_word();
+          piece.ready_cycle = cycle + 1;
+          reg_pending[slot][register_index] = 1;
+          lsu_pieces.push_back(piece);
+        end
+      end
+      if (phase == PhaseFill) begin
+        if (queue_count(0) > fill_peak) fill_peak = queue_count(0);
+        if (queue_count(0) == WqDepth) fill_full++;
+      end
 
       // Random single-bit upsets
       if (phase == PhaseRandom && random_inject != 0 && random_bit(1)) inject_single();
@@ -1083,6 +1166,112 @@ module tb_collector;
     check(count_corrected == corrected_before + 1, "same-bank case: corrected record missing");
     stored = ram_row(bank_index(0, 12), row_index(0, 12));
     check(syndrome_of(stored[3]) == '0, "same-bank case: r12 was not scrubbed");
+  endtask
+
+  // Three reads of one bank allocated while a scrub of that bank is queued.
+  // A stream of partial LSU writes into the bank keeps it from taking the
+  // scrub at once, and the third source is the row being scrubbed, so its
+  // read still sees the upset.
+  task automatic directed_same_bank_scrub();
+    dec_t dec;
+    wb_t wb;
+    piece_t piece;
+    int slot = 0;
+    int sources[3] = '{4, 8, 12};
+    word_t values[3] = '{32'h0400_1111, 32'h0800_2222, 32'h0c00_3333};
+    int bank = bank_index(slot, 12);
+    int row = row_index(slot, 12);
+    int writer = 1;
+    int targets[5] = '{47, 51, 55, 59, 63};
+    int destination = 17;
+    int corrected_before;
+    int waited;
+    bit collided = 0;
+    bit dispatched = 0;
+    bit rewritten = 0;
+    code_row_t stored;
+
+    foreach (sources[index]) begin
+      check(bank_index(slot, sources[index]) == bank, "same-bank scrub: sources in different banks");
+      write_reg(slot, sources[index], values[index]);
+    end
+    foreach (targets[index]) write_reg(writer, targets[index], 32'h4700_0000 + 32'(index));
+    corrected_before = count_corrected;
+    flip_bit(bank, row, 5 * CodeBits + 11);
+
+    // Partial writes of warp 1 into the same bank, none into a source row
+    for (int index = 0; index < 12; index++) begin
+      int target = targets[index % 5];
+      check(bank_index(writer, target) == bank, "same-bank scrub: LSU write outside the bank");
+      reg_pending[writer][target] = 1;
+      wb = '0;
+      wb.valid = 1'b1;
+      wb.slot = slot_t'(writer);
+      wb.cta = cta_t'(warp_cta[writer]);
+      wb.rd = reg_t'(target);
+      wb.mask = (index % 2 == 0) ? 8'hc3 : 8'h18;
+      wb.sb_clear = 1'b1;
+      for (int lane = 0; lane < Lanes; lane++) wb.data[lane] = 32'h6600_0000 + 32'(index * 16 + lane);
+      piece.wb = wb;
+      piece.ready_cycle = 0;
+      lsu_pieces.push_back(piece);
+    end
+
+    // A read of the upset row queues the scrub
+    dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+    dec.ra = 12;
+    dec.rd = 13;
+    dec.imm = 32'd7;
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+    waited = 0;
+    while (count_corrected == corrected_before && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 200, "same-bank scrub: no corrected record for the upset row");
+
+    dec = base_dec(OpFfma, PipeFma);
+    {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+    dec.ra = reg_t'(sources[0]);
+    dec.rb = reg_t'(sources[1]);
+    dec.rc = reg_t'(sources[2]);
+    dec.rd = reg_t'(destination);
+    directed_queue.push_back(make_issue(slot, dec, '1));
+    directed_die.push_back(0);
+
+    // Values of the cycle that just ended. Operands are compared with the
+    // values written above, the rewrite with the row's address.
+    for (int step = 0; step < 300 && !(dispatched && rewritten); step++) begin
+      @(posedge clk);
+      for (int coll = 0; coll < 8; coll++) begin
+        if (u_coll.pending_q[coll] == 3'b111 && u_coll.slot_q[coll] == slot_t'(slot)
+            && u_coll.src_bank_q[coll][0] == bank_t'(bank) && u_coll.src_bank_q[coll][1] == bank_t'(bank)
+            && u_coll.src_bank_q[coll][2] == bank_t'(bank) && u_coll.u_arb.scrub_valid[bank])
+          collided = 1;
+      end
+      if (fma_req.valid && int'(fma_req.slot) == slot && int'(fma_req.rd) == destination) begin
+        dispatched = 1;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          check(fma_req.a[lane] == values[0] && fma_req.b[lane] == values[1] && fma_req.c[lane] == values[2],
+                $sformatf("same-bank scrub: lane %0d operands wrong", lane));
+        end
+      end
+      if (u_rf.bank_scrub[bank] && u_rf.bank_scrub_row[bank] == row_t'(row)) rewritten = 1;
+    end
+    drain(2000);
+
+    check(collided, "same-bank scrub: three reads and the scrub never pending together");
+    check(dispatched, "same-bank scrub: the FMA never dispatched");
+    check(rewritten, "same-bank scrub: the scrubbed row was never rewritten");
+    check(count_corrected >= corrected_before + 1 && count_corrected <= corrected_before + 2,
+          "same-bank scrub: one corrected record per read of the upset row expected");
+    stored = ram_row(bank, row);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      check(syndrome_of(stored[lane]) == '0 && stored[lane] == encode(values[2]), $sformatf(
+            "same-bank scrub: lane %0d of the scrubbed row wrong", lane));
+    end
   endtask
 
   // A partial write racing a scrub of one row
@@ -1556,9 +1745,18 @@ module tb_collector;
     check(stream_stall * 100 <= StallLimitPercent * stream_cycles,
           "stream: collector stalls above 5%");
 
+    // Writes aimed at one bank, with its reads in the way
+    phase = PhaseFill;
+    wait_cycles(FillCycles);
+    phase = PhaseIdle;
+    drain(4000);
+    $display("fill: bank 0 write queue peaked at %0d entries, full in %0d cycles", fill_peak, fill_full);
+    check(fill_full != 0, "fill: bank 0 write queue never full");
+
     // Directed corner cases
     phase = PhaseDirected;
     directed_same_bank();
+    directed_same_bank_scrub();
     directed_partial_vs_scrub(2);
     directed_partial_vs_scrub(5);
     directed_single_double();
