@@ -41,13 +41,14 @@ Missed targets
   write stage, the former worst path, now delivers the context load from
   registers and has no path among the worst 20,000 endpoints. Place and
   route has not been run.
-* Cover points of the verification plan: make coverage hits 39 of 42. No
-  test fills a register-file write queue (rf_write_queue_full), brings a
-  collector's three same-bank operands and a queued scrub of that bank into
-  one cycle (same_bank_sources_scrub), or has all 16 barriers holding
-  arrivals at once (barriers_16_in_use). dv/coverage/known_missed.txt lists
-  them, so make coverage reports them without failing. Lines (99.6%) and
-  branches (98.9%) of rtl/ are above the 90% limit.
+* Cover points of the verification plan: make coverage hit 39 of 42 in its
+  last full run. Since then the collector testbench reaches
+  rf_write_queue_full and same_bank_sources_scrub (make coverage-unit
+  COV_UNITS=unit-collector), and the full run has not been repeated. No
+  test has all 16 barriers holding arrivals at once (barriers_16_in_use).
+  dv/coverage/known_missed.txt lists it, so make coverage reports it
+  without failing. Lines (99.6%) and branches (98.9%) of rtl/ are above the
+  90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 

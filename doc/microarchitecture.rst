@@ -168,6 +168,26 @@ scrubs go last with aging. A collector reads each distinct source register
 once, so a three-source FMA costs three reads and one write of the four bank
 accesses per cycle.
 
+Reads age too. Each bank counts the cycles in which its oldest read waits
+while the bank grants something else, and once that count reaches
+ReadAgeLimit (8) the read takes the next grant that no locked sequence
+holds, ahead of urgent writes and aged scrubs. Every read grant restarts
+the count. Without this rule a stream of partial writes could hold a bank
+that is more than half full for as long as the pipes keep it there, because
+each read-merge-write holds the port for two cycles. With it, the bank's
+oldest read is granted within 10 cycles (8, plus the two held cycles of a
+scrub granted just before), and the third of three same-bank sources of the
+oldest collector within 32. For example, a bank that serves partial writes
+back to back grants a waiting read in its ninth cycle, then four more writes,
+then the next read.
+
+The rule does not change how full a write queue can get. The pipes reserve
+a queue slot at dispatch from six credits per bank, which come back when the
+bank pops the entry, and the LSU writes only into its own two entries, so a
+queue never holds more than its eight entries whatever the arbiter grants.
+A starved read only slows the drain, and a bank that serves partial writes
+still pops at least four in every nine cycles.
+
 A collector with all operands dispatches to its pipe after reserving a slot
 in the destination bank's write queue, because the pipes never stall.
 
@@ -232,6 +252,13 @@ only codewords that still show a single-bit error, keeps every other codeword
 raw, and skips the write when none is left. A scrub queued on stale data can
 therefore never overwrite a newer value or give an uncorrectable lane valid
 check bits. The scoreboard bit clears when the row is written.
+
+The arbiter's busy output covers every scrub from the cycle it is queued to
+the cycle in which the bank rewrites the row, two cycles after the scrub
+command. The last of those cycles has no command and no held port, so the
+arbiter keeps a flag per bank for it. The collectors' busy output, and with
+it the core's idle bit, STATUS.quiesced and the local reset's wait for idle,
+therefore never runs ahead of a scrub's write.
 
 Divergence and gangs
 --------------------

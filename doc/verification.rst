@@ -393,8 +393,8 @@ context does, and leaves out gangs and re-joins.
        bank's command in the next cycle is exactly that read. A bank gets no
        command in the two cycles after a scrub or the cycle after a partial
        write. Writes and scrubs come only from queued entries. A write queue
-       more than half full is served within 3 cycles and any queued write
-       within 20. busy_o is high exactly while a scrub is queued, a command is
+       more than half full is served within 4 cycles and any queued write
+       within 21. busy_o is high exactly while a scrub is queued, a command is
        in a bank, a bank is held or a scrubbed row is rewritten.
      - unbounded (PDR)
      - passes
@@ -403,6 +403,14 @@ context does, and leaves out gangs and re-joins.
        collector is granted within 8 cycles and a queued scrub within 70
        (its aging limit of 64 plus the bank's locks).
      - unbounded (induction at 12)
+     - passes
+   * - coll_arb:read_bound
+     - Whatever the write queues hold, a bank's oldest read that has waited
+       8 cycles gets the bank's next cycle that no locked sequence holds, and
+       it is granted within 10 cycles. A read of the oldest collector, which
+       can wait behind two more of its own sources in the same bank, is
+       granted within 32 cycles.
+     - unbounded (induction at 4)
      - passes
    * - coll_arb:order
      - Scrubs leave their queue in order, and a scrub that finds it full is
@@ -482,7 +490,14 @@ Corner cases
        diverge exit-before-barrier programs
      - test-top, unit-diverge
    * - Three same-bank sources colliding with a scrub write
-     - unit collector directed case
+     - unit collector same-bank scrub case: the three reads of one bank and
+       the queued scrub of that bank in one cycle, the operands compared
+       with the values written, and the scrubbed row compared with their
+       codewords
+     - unit-collector
+   * - A full register-file write queue
+     - unit collector fill phase, which aims INT, FMA and LSU writes and
+       three-source reads at bank 0
      - unit-collector
    * - A scrub while the collector is otherwise empty, which must keep the
        core from showing idle until the rewrite
@@ -659,6 +674,12 @@ branches of ``rtl/``                1,821 of 1,842, 98.9% coverage
 cover points                        39 of 42 hit          coverage
 =================================== ===================== ============
 
+These figures predate the collector testbench's same-bank scrub case and
+fill phase. Those reach rf_write_queue_full (14 cycles) and
+same_bank_sources_scrub (2 cycles) in the collector unit's coverage run
+alone (make coverage-unit COV_UNITS=unit-collector, then make
+coverage-report), so a full run should hit 41 of 42.
+
 The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
 branches, because no test invalidates the caches), ``gsc_lsu.sv`` (97% and
 94%, a second L1 error held behind the first) and ``gsc_coll_arb.sv`` (91% of
@@ -729,13 +750,13 @@ lists every label, and a label that is not built fails the report as a miss.
      - hit
    * - A full register-file write queue
      - rf_write_queue_full
-     - missed
+     - hit
    * - All eight collectors of a slice busy
      - collectors_all_busy
      - hit
    * - Three same-bank sources and a scrub in one bank in one cycle
      - same_bank_sources_scrub
-     - missed
+     - hit
    * - A 32-way shared-memory bank conflict and a broadcast
      - smem_conflict_32way, smem_broadcast
      - hit
