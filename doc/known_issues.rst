@@ -94,7 +94,7 @@ Design weaknesses
   only because the ordered-path limit keeps four collectors of a slice free.
   In 26,700 slice cycles every eligible head was an ordered instruction held
   by the limit (PERF_HOLDS), and counting those cycles as stalls the figure
-  would be 37.3%, against 29.2% before the limit. The run takes 42,239
+  would be 37.3%, against 29.2% before the limit. The run takes 42,195
   cycles against 43,406 before. Its tail is bound by the kernel's 768 final
   global stores, which precise mode drains at the AXI write rate (32 writes
   outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
