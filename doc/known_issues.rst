@@ -22,9 +22,6 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
-* Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
-  busy output is low in the cycle in which a bank commits a scrub rewrite
-  (see Design weaknesses).
 
 Missed targets
 --------------
@@ -44,13 +41,14 @@ Missed targets
   write stage, the former worst path, now delivers the context load from
   registers and has no path among the worst 20,000 endpoints. Place and
   route has not been run.
-* Cover points of the verification plan: make coverage hits 39 of 42. No
-  test fills a register-file write queue (rf_write_queue_full), brings a
-  collector's three same-bank operands and a queued scrub of that bank into
-  one cycle (same_bank_sources_scrub), or has all 16 barriers holding
-  arrivals at once (barriers_16_in_use). dv/coverage/known_missed.txt lists
-  them, so make coverage reports them without failing. Lines (99.6%) and
-  branches (98.9%) of rtl/ are above the 90% limit.
+* Cover points of the verification plan: make coverage hit 39 of 42 in its
+  last full run. Since then the collector testbench reaches
+  rf_write_queue_full and same_bank_sources_scrub (make coverage-unit
+  COV_UNITS=unit-collector), and the full run has not been repeated. No
+  test has all 16 barriers holding arrivals at once (barriers_16_in_use).
+  dv/coverage/known_missed.txt lists it, so make coverage reports it
+  without failing. Lines (99.6%) and branches (98.9%) of rtl/ are above the
+  90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
@@ -71,10 +69,9 @@ directed cases, so the random traffic around them still leaves gaps:
   starvation claim, and no unit test checks a gang's claim of its member
   slices.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
-  and the local reset's wait for idle. Only one directed case of the
-  collector testbench checks it around a scrub with the collector otherwise
-  empty, and no system test reads the idle bit or quiesces while a scrub is
-  queued.
+  and the local reset's wait for idle. The collector testbench checks it
+  through the held and rewrite cycles of every scrub, but no system test
+  reads the idle bit or quiesces while a scrub is queued.
 
 Features not built
 ------------------
@@ -95,7 +92,7 @@ Design weaknesses
   only because the ordered-path limit keeps four collectors of a slice free.
   In 26,700 slice cycles every eligible head was an ordered instruction held
   by the limit (PERF_HOLDS), and counting those cycles as stalls the figure
-  would be 37.3%, against 29.2% before the limit. The run takes 42,239
+  would be 37.3%, against 29.2% before the limit. The run takes 42,195
   cycles against 43,406 before. Its tail is bound by the kernel's 768 final
   global stores, which precise mode drains at the AXI write rate (32 writes
   outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
@@ -169,10 +166,6 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
-* The collectors' busy output drops in the cycle in which a bank commits a
-  scrub rewrite, two cycles after the scrub command, so the core idle bit
-  can rise one cycle before that write lands. Whether a local reset can cut
-  such a write off has not been checked.
 * case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
   with IRQ_STATUS.overflow set, although only corrected errors were logged,
   whose records are never dropped.
@@ -183,12 +176,11 @@ Design weaknesses
   (seed 1), because the gang stores keep the ordered path busy for the
   whole stream. store_stream_gang4 runs 16 gangs that store twice, and its
   lone warps reach their stores as the stream ends.
-* The bank arbiter's read bound is proved only while the bank's write queue
-  is at most half full. Above that, writes go first, and from the code a
-  stream of partial writes (each holding the port for a second cycle) can
-  take every cycle of the bank for as long as the queue stays over half
-  full. Whether the pipes and the LSU can keep a queue that full has not
-  been checked.
+* A queued scrub has a proved bound only while the bank's write queue is at
+  most half full. Above that, urgent writes go ahead of an aged scrub, and a
+  stream of partial writes can take every cycle that starved reads leave, so
+  the scrub waits for as long as the queue stays over half full. The
+  collector testbench keeps a queue that full in its fill phase.
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots
