@@ -20,6 +20,9 @@ FV_SIM_diverge := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/dive
   $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_table.sv \
   formal/diverge/gsc_diverge_table_fv.sv
 FV_SIM_diverge_sched := $(FV_SIM_diverge)
+# Every property group of the arbiter's proof tasks, in one form and the other
+FV_DEFS_coll_arb := -DFV_BASE_PROPS -DFV_ORDER_PROPS -DFV_CALM_PROPS -DFV_READ_PROPS \
+  -DFV_BUSY_REWRITE -DFV_LOCK_LEMMAS
 FV_DEFS_diverge_sched := -DFV_SCHED
 FV_TOP_coll_arb := gsc_coll_arb_fv
 FV_TOP_gang := gsc_gang_fv
