@@ -294,7 +294,8 @@ without a barrier
 CTRL policy bits written while CTAs run      CTAs dispatched after the write use the new bits
 a kill and the normal completion of one CTA  the CTA reports KILLED if the kill came before its
                                              report was offered, otherwise the kill is ignored
-a record arrives with the FIFO full          it is dropped and the overflow count moves
+an interrupting record arrives with the FIFO it is dropped and the overflow count moves
+full
 a non-interrupting record with four or fewer only its counter moves, so a kill or fault record
 free FIFO entries                            always finds room
 ============================================ ========================================================

@@ -44,9 +44,10 @@ A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty
 FIFO reads as zero. A record that raises the interrupt takes any free entry.
-Corrected and unconsumed errors raise no interrupt, and their records are
-kept only while more than four entries are free. A record that finds no room
-is dropped, moves the dropped count and sets the overflow bit.
+When none is free it is dropped, which moves the dropped count and sets the
+overflow bit. Corrected and unconsumed errors raise no interrupt. Their
+records are kept only while more than four entries are free, and otherwise
+only their class counters move, so they are never counted as dropped.
 
 ================ ===========================================================
 IRQ_STATUS bit   Classes that set it
@@ -58,5 +59,5 @@ IRQ_STATUS bit   Classes that set it
 2 watchdog       WATCHDOG, AXI_STALL
 3 barrier        BARRIER
 4 launch         LAUNCH
-5 overflow       any record that was dropped
+5 overflow       any interrupting record that was dropped
 ================ ===========================================================

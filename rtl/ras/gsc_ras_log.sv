@@ -1,8 +1,8 @@
 // Error log of the RAS block, with per-class counters and the record FIFO.
 // All events of a cycle move their counters and are written to the FIFO
-// together. Records with irq set may take any free entry, the others only
-// while more than four stay free, and whatever is not written counts as
-// overflow.
+// together. Records with irq set may take any free entry and count as
+// overflow when none is left. The others are kept only while more than four
+// entries stay free, and otherwise only their counters move.
 module gsc_ras_log
   import gsc_pkg::*;
 #(
@@ -33,19 +33,20 @@ module gsc_ras_log
     unique case (cls)
       ErrRfCorrected: return 3'd0;
       ErrRfUncorrected, ErrRfUnconsumed: return 3'd1;
-      ErrSmemCorrected: return 3'd2;
-      ErrSmemUncorrected: return 3'd3;
+      ErrSmemCorrected, ErrRetCorrected: return 3'd2;
+      ErrSmemUncorrected, ErrRetUncorrected: return 3'd3;
       ErrIcacheParity: return 3'd4;
       ErrL1Parity: return 3'd5;
-      ErrAxiRead, ErrAxiWrite, ErrAxiFill: return 3'd6;
+      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrAxiStall: return 3'd6;
       default: return 3'd7;
     endcase
   endfunction
 
   function automatic logic [2:0] irq_index(err_class_e cls);
     unique case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRfUnconsumed, ErrTableParity: return 3'(IrqKill);
-      ErrWatchdog: return 3'(IrqWatchdog);
+      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
+      return 3'(IrqKill);
+      ErrWatchdog, ErrAxiStall: return 3'(IrqWatchdog);
       ErrBarrier: return 3'(IrqBarrier);
       ErrLaunch: return 3'(IrqLaunch);
       default: return 3'(IrqFault);
@@ -120,7 +121,7 @@ module gsc_ras_log
     end
 
     accepted = 5'($countones(accept));
-    dropped  = RankBits'($countones((urgent | plain) & ~accept));
+    dropped  = RankBits'($countones(urgent & ~accept));
   end
 
   // Counters and interrupt bits

@@ -137,19 +137,20 @@ module tb_ras;
     case (cls)
       ErrRfCorrected: return 0;
       ErrRfUncorrected, ErrRfUnconsumed: return 1;
-      ErrSmemCorrected: return 2;
-      ErrSmemUncorrected: return 3;
+      ErrSmemCorrected, ErrRetCorrected: return 2;
+      ErrSmemUncorrected, ErrRetUncorrected: return 3;
       ErrIcacheParity: return 4;
       ErrL1Parity: return 5;
-      ErrAxiRead, ErrAxiWrite, ErrAxiFill: return 6;
+      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrAxiStall: return 6;
       default: return 7;
     endcase
   endfunction
 
   function automatic int irq_bit_of(err_class_e cls);
     case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRfUnconsumed, ErrTableParity: return IrqKill;
-      ErrWatchdog: return IrqWatchdog;
+      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
+      return IrqKill;
+      ErrWatchdog, ErrAxiStall: return IrqWatchdog;
       ErrBarrier: return IrqBarrier;
       ErrLaunch: return IrqLaunch;
       default: return IrqFault;
@@ -194,7 +195,7 @@ module tb_ras;
         if (free > FreeReserveModel) begin
           fifo.push_back(record_t'{irq: 1'b0, rec: events[i].rec});
           free--;
-        end else overflow++;
+        end
       end
     end
     if (overflow != dropped_before) irq_expected[IrqOverflow] = 1'b1;
@@ -393,6 +394,7 @@ module tb_ras;
       send(ev);
     end
     check(fifo.size() == Depth - FreeReserveModel, "model keeps four entries free");
+    check(overflow == 0, "model drops no plain record");
     check_log("plain records");
     // Records with irq take the reserve
     for (int i = 0; i < 6; i++) begin
@@ -432,7 +434,7 @@ module tb_ras;
   // Every class once, for the counter mapping
   task automatic test_classes();
     err_evt_t ev[$];
-    for (int c = int'(ErrRfCorrected); c <= int'(ErrRfUnconsumed); c++) begin
+    for (int c = int'(ErrRfCorrected); c <= int'(ErrAxiStall); c++) begin
       ev.delete();
       ev.push_back('{valid: 1'b1, irq: 1'b0, rec: make_rec(err_class_e'(c), c)});
       send(ev);
