@@ -1,13 +1,22 @@
 #!/bin/sh
 # Runs a test list with gsc_sim: run_tests.sh BIN LIST KNOWN RESULTS JOBS "SEEDS" [REDUCED_BIN]
-# A list line holds a test name and, optionally, "reduced" for the two-slice build.
+# A list line holds a test name and, optionally, "reduced" for the two-slice build
+# and "seeds=N,M" to run that line with its own seeds in place of SEEDS.
 # A line of the known-failure list holds a test name, then "#" and the reason.
 bin=$1 list=$2 known=$3 results=$4 jobs=$5 seeds=$6 reduced_bin=${7:-}
 mkdir -p "$results"
 rm -f "$results"/*.log "$results"/jobs
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test build; do
-  for seed in $seeds; do
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test fields; do
+  build= line_seeds=$seeds
+  for field in $fields; do
+    case $field in
+      reduced) build=reduced ;;
+      seeds=[0-9]*) line_seeds=$(echo "${field#seeds=}" | tr , ' ') ;;
+      *) echo "run_tests.sh: unknown field '$field' in the line of $test" >&2; exit 1 ;;
+    esac
+  done
+  for seed in $line_seeds; do
     if [ "$build" = reduced ]; then
       [ -n "$reduced_bin" ] || continue
       echo "$reduced_bin --reduced $test $seed"
@@ -15,7 +24,7 @@ grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test build; do
       echo "$bin - $test $seed"
     fi
   done
-done > "$results/jobs"
+done > "$results/jobs" || exit 1
 
 # shellcheck disable=SC2016
 xargs -P "$jobs" -L 1 sh -c '
