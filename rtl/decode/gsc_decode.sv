@@ -902,7 +902,11 @@ module gsc_decode #(
       for (int w = 0; w < MaxWarps; w++) begin
         ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !advpend_d[w] && live_d[w] &&
             (!halted_d[w] || leader_q[w]);
-        warp_busy_o[w]  <= (sb_d[w] != '0) || memwait_d[w] || stage_holds[w] || collector_holds[w];
+        // A halted warp's scoreboard can hold the destination of a faulted load
+        // that no writeback will clear (precise mode off), so it is left out.
+        // Its work still in flight shows in the pipes' and the LSU's busy.
+        warp_busy_o[w]  <= (sb_d[w] != '0 && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
+            collector_holds[w];
       end
     end
   end

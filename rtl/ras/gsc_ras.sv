@@ -160,6 +160,7 @@ module gsc_ras
   local_state_e local_state;
   logic [4:0] local_count;
   logic quiesced;
+  logic core_idle_q;
 
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
@@ -168,7 +169,7 @@ module gsc_ras
   // the cost of one wait state
   assign capture = setup || (access && !apb_rsp_o.pready);
   assign addr = apb_req_i.paddr;
-  assign quiesced = quiesce_o && core_idle_i;
+  assign quiesced = quiesce_o && core_idle_i && core_idle_q;
 
   always_comb begin
     read_data = '0;
@@ -296,6 +297,13 @@ module gsc_ras
   // ---------------------------------------------------------------------------
   // Quiesce and local reset
   // ---------------------------------------------------------------------------
+
+  // Idle must hold for two cycles, because a hand-off between two units can
+  // leave one cycle in which neither shows the work as busy
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) core_idle_q <= 1'b0;
+    else core_idle_q <= core_idle_i;
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,5 +1,6 @@
 // Decode test of the load split: split-check marking, pair truncation, park
-// advances and the halted members of a joined gang
+// advances, the halted members of a joined gang and the busy bit of a halted
+// warp
 module tb_decode_lsplit;
 
   import gsc_pkg::*;
@@ -42,6 +43,8 @@ module tb_decode_lsplit;
   logic [MaxSlices-1:0][MaxSlots-1:0] kill_slots;
   logic [MaxSlices-1:0] can_take;
   logic [MaxSlices-1:0] ord_claim;
+  logic [MaxSlices-1:0] pick_valid;
+  slot_t [MaxSlices-1:0] pick_slot;
 
   gsc_decode #(
       .Cfg(Cfg)
@@ -72,8 +75,8 @@ module tb_decode_lsplit;
       .sched_init_valid_o (init_valid),
       .sched_init_slot_o  (init_slot),
       .sched_kill_slots_o (kill_slots),
-      .sched_pick_valid_i ('0),
-      .sched_pick_slot_i  ('0),
+      .sched_pick_valid_i (pick_valid),
+      .sched_pick_slot_i  (pick_slot),
       .sched_can_take_i   (can_take),
       .sched_coll_free_i  ('1),
       .sched_stage_i      ('0),
@@ -217,6 +220,8 @@ module tb_decode_lsplit;
     mem_pass = '0;
     ord_gnt = '0;
     can_take = '0;
+    pick_valid = '0;
+    pick_slot = '0;
     for (int w = 0; w < MaxWarps; w++) last_adv[w].seen = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
@@ -357,6 +362,54 @@ module tb_decode_lsplit;
     step(2);
     check("lone warp's entries dropped at its halt", dut.ent_valid_q[wid(1, 26)] == 2'b00);
     check("halted lone warp closed to fetch", !ibuf_empty[wid(1, 26)]);
+
+    // Precise mode off: the first of two loads faults on AXI after the
+    // second has issued. The LSU's halt clears the second load's destination
+    // only, so the first one's stays set in the scoreboard, and the halted
+    // warp must not keep the core busy (quiesce would never complete).
+    begin
+      warp_t w = wid(2, 27);
+      logic [63:0] first_load = make(OpLdg, 10, 11, 0, 32'h40);
+      logic [63:0] second_load = make(OpLdg, 20, 21, 0, 32'h80);
+      place(w, GangOne, 1'b0);
+      send(w, Base, first_load, second_load, GangOne, 32'h0000_00ff, 1'b0);
+      for (int k = 0; k < 2; k++) begin
+        int waited = 0;
+        while (!ready[2][27] && waited < 20) begin
+          step();
+          waited++;
+        end
+        check($sformatf("load %0d ready to issue", k), ready[2][27]);
+        pick_valid[2] = 1'b1;
+        pick_slot[2] = slot_t'(27);
+        @(negedge clk);
+        pick_valid = '0;
+        ord_gnt.valid = 1'b1;
+        ord_gnt.slot = slot_t'(27);
+        ord_gnt.group = 4'b0100;
+        mem_pass[w] = 1'b1;
+        @(negedge clk);
+        ord_gnt = '0;
+        mem_pass = '0;
+      end
+      step(2);
+      check("two loads pending before the fault", dut.sb_q[w][10] && dut.sb_q[w][20]);
+      check("warp busy with its loads pending", warp_busy[w]);
+      lsu_fault.valid = 1'b1;
+      lsu_fault.slot = slot_t'(27);
+      lsu_fault.group = 4'b0100;
+      lsu_fault.cta = Cta;
+      step();
+      step(2);
+      check("first load's destination left pending by the halt", dut.sb_q[w][10]);
+      check("halted warp with a stale pending bit is not busy", !warp_busy[w]);
+      cta_freed.valid = 1'b1;
+      cta_freed.cta = Cta;
+      step();
+      cta_freed = '0;
+      step(2);
+      check("freed CTA clears the stale pending bit", !dut.sb_q[w][10]);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "load-split decode test failed");
