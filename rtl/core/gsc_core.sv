@@ -33,7 +33,7 @@ module gsc_core
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumErrSources = 7 + 2 * MaxSlices;
+  localparam int unsigned NumErrSources = 5 + FetchErrSources + 3 * MaxSlices + AxiChannels;
 
   // Resets
   logic ras_rst_n;
@@ -138,6 +138,15 @@ module gsc_core
 
   // Error sources
   err_evt_t [NumErrSources-1:0] err;
+  err_evt_t cta_err;
+  fetch_err_t fetch_err;
+  err_evt_t [MaxSlices-1:0] diverge_err;
+  err_evt_t gang_err;
+  err_evt_t lsu_err;
+  err_evt_t [1:0] fault_err;
+  err_evt_t [MaxSlices-1:0] sched_err;
+  err_evt_t [MaxSlices-1:0] coll_err;
+  axi_stall_t axi_stall_err;
   logic [MaxSlices-1:0][MaxCtas-1:0] coll_kill_req;
   logic [MaxCtas-1:0] diverge_kill_req;
   logic [MaxCtas-1:0] gang_kill_req;
@@ -252,7 +261,7 @@ module gsc_core
       .exit_i           (exit_evt),
       .fault_i          (fault),
       .kill_req_i       (kill_req),
-      .kill_err_i       ({err[7+2*MaxSlices-1:7+MaxSlices], err[4], err[3], err[2]}),
+      .kill_err_i       ({coll_err, lsu_err, gang_err, diverge_err}),
       .kill_o           (kill),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
@@ -261,7 +270,7 @@ module gsc_core
       .slot_busy_i      (slot_busy),
       .event_busy_i     (event_busy),
       .lsu_busy_i       (lsu_cta_busy),
-      .err_o            (err[0]),
+      .err_o            (cta_err),
       .resident_o       (resident)
   );
 
@@ -286,7 +295,7 @@ module gsc_core
       .fill_req_o  (fill_req),
       .fill_ready_i(fill_ready),
       .fill_rsp_i  (fill_rsp),
-      .err_o       (err[1]),
+      .err_o       (fetch_err),
       .busy_o      (ifetch_busy)
   );
 
@@ -345,7 +354,7 @@ module gsc_core
       .exit_o        (exit_evt),
       .warp_live_o   (warp_live),
       .warp_blocked_o(warp_blocked),
-      .err_o         (err[2]),
+      .err_o         (diverge_err),
       .kill_req_o    (diverge_kill_req),
       .event_busy_o  (event_busy),
       .gang_joined_i (gang_joined),
@@ -369,7 +378,7 @@ module gsc_core
       .lsu_ready_i  (lsu_ready),
       .ord_gnt_o    (ord_gnt),
       .ord_i        (ord_group),
-      .err_o        (err[3]),
+      .err_o        (gang_err),
       .kill_req_o   (gang_kill_req),
       .warp_live_i  (warp_live),
       .br_res_i     (br_res),
@@ -413,7 +422,7 @@ module gsc_core
           .quiesce_i       (quiesce),
           .perf_o          (perf[slice]),
           .watchdog_limit_i(watchdog_limit),
-          .err_o           (err[7+slice]),
+          .err_o           (sched_err[slice]),
           .ready_i         (sched_ready[slice]),
           .gang_ready_i    (sched_gang_ready[slice]),
           .head_i          (sched_head[slice]),
@@ -454,7 +463,7 @@ module gsc_core
           .fma_o            (fma_req),
           .sfu_o            (sfu_req),
           .sfu_ready_i      (sfu_ready),
-          .err_o            (err[7+MaxSlices+slice]),
+          .err_o            (coll_err[slice]),
           .kill_req_o       (coll_kill_req[slice]),
           .busy_o           (coll_busy[slice]),
           .rf_cmd_o         (rf_cmd),
@@ -522,8 +531,8 @@ module gsc_core
       assign rf_busy_slots[slice] = '0;
       assign exec_busy_slots[slice] = '0;
       assign coll_kill_req[slice] = '0;
-      assign err[7+slice] = '0;
-      assign err[7+MaxSlices+slice] = '0;
+      assign sched_err[slice] = '0;
+      assign coll_err[slice] = '0;
       assign sched_pick_valid[slice] = 1'b0;
       assign sched_pick_slot[slice] = '0;
       assign sched_can_take[slice] = 1'b0;
@@ -609,13 +618,27 @@ module gsc_core
       .axi_rsp_i        (axi_rsp_i),
       .cta_busy_o       (lsu_cta_busy),
       .kill_req_o       (lsu_kill_req),
-      .err_o            (err[4]),
+      .err_o            (lsu_err),
+      .watchdog_limit_i (watchdog_limit),
+      .stall_err_o      (axi_stall_err),
       .idle_o           (lsu_idle)
   );
 
   // Faults go to RAS as records
-  assign err[5] = '{valid: fault[0].valid, irq: 1'b1, rec: fault[0].rec};
-  assign err[6] = '{valid: fault[1].valid, irq: 1'b1, rec: fault[1].rec};
+  assign fault_err[0] = '{valid: fault[0].valid, irq: 1'b1, rec: fault[0].rec};
+  assign fault_err[1] = '{valid: fault[1].valid, irq: 1'b1, rec: fault[1].rec};
+
+  assign err = {
+    axi_stall_err,
+    coll_err,
+    sched_err,
+    fault_err,
+    lsu_err,
+    gang_err,
+    diverge_err,
+    fetch_err,
+    cta_err
+  };
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) ord_group.valid |-> ord_group.group != '0)

@@ -32,7 +32,7 @@ module gsc_cta
     input  exit_evt_t   [MaxSlices-1:0] exit_i,
     input  fault_t      [          1:0] fault_i,
     input  logic        [  MaxCtas-1:0] kill_req_i,
-    input  err_evt_t    [MaxSlices+2:0] kill_err_i,
+    input  kill_err_t                   kill_err_i,
     output kill_t                       kill_o,
     output cta_vec_t                    cta_dead_o,
     output kill_t                       cta_freed_o,
@@ -530,7 +530,7 @@ module gsc_cta
 
       // Records of the units that request kills. They can trail the request
       // by a few cycles, so we take them apart from it.
-      for (int k = MaxSlices + 2; k >= 0; k--) begin
+      for (int k = KillErrSources - 1; k >= 0; k--) begin
         automatic cta_t c = kill_err_i[k].rec.cta;
         if (kill_err_i[k].valid && kill_err_i[k].irq && (phase[c] == CtaPrep || phase[c] == CtaRun ||
             phase[c] == CtaReport) && !first_valid[c] && !(barrier_error_any && barrier_error_pick == c))

@@ -29,7 +29,7 @@ module gsc_diverge
     output exit_evt_t  [MaxSlices-1:0] exit_o,
     output warp_vec_t                  warp_live_o,
     output warp_vec_t                  warp_blocked_o,
-    output err_evt_t                   err_o,
+    output err_evt_t   [MaxSlices-1:0] err_o,
     output logic       [  MaxCtas-1:0] kill_req_o,
     output warp_vec_t                  event_busy_o,
     // gsc_gang
@@ -668,34 +668,24 @@ module gsc_diverge
   end
 
   // Table ECC: an uncorrectable row kills its CTA and raises the interrupt, a
-  // corrected one is logged only. One record per cycle, uncorrectable first.
-  err_evt_t               err_d;
-  logic     [MaxCtas-1:0] kill_req_d;
+  // corrected one is logged only. Every slice has its own record output, so
+  // errors of several slices in one cycle each get their record.
+  err_evt_t [MaxSlices-1:0] err_d;
+  logic     [  MaxCtas-1:0] kill_req_d;
 
   always_comb begin
     err_d      = '0;
     kill_req_d = '0;
-    for (int s = MaxSlices - 1; s >= 0; s--) begin
-      if (table_err_s[s].valid && !table_err_s[s].uncorrectable && !err_d.irq) begin
-        err_d.valid        = 1'b1;
-        err_d.rec.cls      = ErrTableCorrected;
-        err_d.rec.warp     = warp_id(slice_t'(s), table_err_s[s].slot);
-        err_d.rec.cta      = cta_w[s][table_err_s[s].slot];
-        err_d.rec.syndrome = table_err_s[s].syndrome;
-        err_d.rec.pc       = ctx_pc_w[s][table_err_s[s].slot];
-        err_d.rec.addr     = addr_t'(table_err_s[s].slot);
-      end
-    end
-    for (int s = MaxSlices - 1; s >= 0; s--) begin
+    for (int s = 0; s < MaxSlices; s++) begin
+      err_d[s].valid        = table_err_s[s].valid;
+      err_d[s].irq          = table_err_s[s].uncorrectable;
+      err_d[s].rec.cls      = table_err_s[s].uncorrectable ? ErrTableParity : ErrTableCorrected;
+      err_d[s].rec.warp     = warp_id(slice_t'(s), table_err_s[s].slot);
+      err_d[s].rec.cta      = cta_w[s][table_err_s[s].slot];
+      err_d[s].rec.syndrome = table_err_s[s].syndrome;
+      err_d[s].rec.pc       = ctx_pc_w[s][table_err_s[s].slot];
+      err_d[s].rec.addr     = addr_t'(table_err_s[s].slot);
       if (table_err_s[s].valid && table_err_s[s].uncorrectable) begin
-        err_d.valid                               = 1'b1;
-        err_d.irq                                 = 1'b1;
-        err_d.rec.cls                             = ErrTableParity;
-        err_d.rec.warp                            = warp_id(slice_t'(s), table_err_s[s].slot);
-        err_d.rec.cta                             = cta_w[s][table_err_s[s].slot];
-        err_d.rec.syndrome                        = table_err_s[s].syndrome;
-        err_d.rec.pc                              = ctx_pc_w[s][table_err_s[s].slot];
-        err_d.rec.addr                            = addr_t'(table_err_s[s].slot);
         kill_req_d[cta_w[s][table_err_s[s].slot]] = 1'b1;
       end
     end

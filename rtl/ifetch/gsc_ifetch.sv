@@ -33,8 +33,8 @@ module gsc_ifetch #(
     input  logic                fill_ready_i,
     input  gsc_pkg::ifill_rsp_t fill_rsp_i,
 
-    output gsc_pkg::err_evt_t err_o,
-    output logic              busy_o
+    output gsc_pkg::fetch_err_t err_o,
+    output logic                busy_o
 );
 
   import gsc_pkg::*;
@@ -539,6 +539,8 @@ module gsc_ifetch #(
   // Parity records and invalidate handshake
   // ---------------------------------------------------------------------------
 
+  // Each lookup has its own tag and data record, so that a tag error and a
+  // data error of one cycle both reach RAS
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
@@ -546,24 +548,22 @@ module gsc_ifetch #(
     end else begin
       inv_done_o <= inv_req_i;
       err_o <= '0;
-      for (int lane = Lanes2 - 1; lane >= 0; lane--) begin
+      for (int lane = 0; lane < Lanes2; lane++) begin
         if (tag_error[lane] != '0) begin
-          err_o.valid <= 1'b1;
-          err_o.rec.cls <= ErrIcacheParity;
-          err_o.rec.warp <= s1_q[lane].warp;
-          err_o.rec.pc <= s1_q[lane].ctx.pc;
-          err_o.rec.syndrome <= 7'(tag_error[lane]);
-          err_o.rec.addr <= addr_t'(set_of(s1_q[lane].ctx.pc));
+          err_o[lane].valid <= 1'b1;
+          err_o[lane].rec.cls <= ErrIcacheParity;
+          err_o[lane].rec.warp <= s1_q[lane].warp;
+          err_o[lane].rec.pc <= s1_q[lane].ctx.pc;
+          err_o[lane].rec.syndrome <= 7'(tag_error[lane]);
+          err_o[lane].rec.addr <= addr_t'(set_of(s1_q[lane].ctx.pc));
         end
-      end
-      for (int lane = Lanes2 - 1; lane >= 0; lane--) begin
         if (data_error[lane]) begin
-          err_o.valid <= 1'b1;
-          err_o.rec.cls <= ErrIcacheParity;
-          err_o.rec.warp <= s3_q[lane].warp;
-          err_o.rec.pc <= s3_q[lane].ctx.pc;
-          err_o.rec.syndrome <= 7'd0;
-          err_o.rec.addr <= addr_t'({
+          err_o[Lanes2+lane].valid <= 1'b1;
+          err_o[Lanes2+lane].rec.cls <= ErrIcacheParity;
+          err_o[Lanes2+lane].rec.warp <= s3_q[lane].warp;
+          err_o[Lanes2+lane].rec.pc <= s3_q[lane].ctx.pc;
+          err_o[Lanes2+lane].rec.syndrome <= 7'd0;
+          err_o[Lanes2+lane].rec.addr <= addr_t'({
             set_of(s3_q[lane].ctx.pc), s3_q[lane].way, s3_q[lane].ctx.pc[5+:BlockBits]
           });
         end

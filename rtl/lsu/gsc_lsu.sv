@@ -42,6 +42,8 @@ module gsc_lsu
     output logic        [  MaxCtas-1:0] cta_busy_o,
     output logic        [  MaxCtas-1:0] kill_req_o,
     output err_evt_t                    err_o,
+    input  logic        [         15:0] watchdog_limit_i,
+    output axi_stall_t                  stall_err_o,
     output logic                        idle_o
 );
 
@@ -278,6 +280,8 @@ module gsc_lsu
       .quiesce_i        (quiesce_i),
       .axi_req_o        (axi_req_o),
       .axi_rsp_i        (axi_rsp_i),
+      .watchdog_limit_i (watchdog_limit_i),
+      .stall_err_o      (stall_err_o),
       .idle_o           (axi_idle)
   );
 

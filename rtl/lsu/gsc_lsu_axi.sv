@@ -3,7 +3,9 @@
 // AR carries one request at a time from a register, instruction fills first.
 // Read data is always accepted and routed by ID, so the read path takes a
 // beat every cycle. A write sends its address and four data beats, and
-// responses pass straight back to the write table.
+// responses pass straight back to the write table. A stall counter per
+// channel raises one AXI_STALL record when a request waits for its handshake,
+// or a transaction for its answer, for the watchdog limit.
 module gsc_lsu_axi
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -12,25 +14,27 @@ module gsc_lsu_axi
     parameter type axi_req_t = gsc_pkg::axi_req_t,
     parameter type axi_rsp_t = gsc_pkg::axi_rsp_t
 ) (
-    input  logic             clk,
-    input  logic             rst_ni,
-    input  logic             read_req_valid_i,
-    output logic             read_req_ready_o,
-    input  read_req_t        read_req_i,
-    input  ifill_req_t       fill_req_i,
-    output logic             fill_ready_o,
-    output ifill_rsp_t       fill_rsp_o,
-    output read_beat_t       read_beat_o,
-    input  logic             write_req_valid_i,
-    output logic             write_req_ready_o,
-    input  write_req_t       write_req_i,
-    output logic             b_valid_o,
-    output logic       [1:0] b_resp_o,
-    input  logic             b_ready_i,
-    input  logic             quiesce_i,
-    output axi_req_t         axi_req_o,
-    input  axi_rsp_t         axi_rsp_i,
-    output logic             idle_o
+    input  logic              clk,
+    input  logic              rst_ni,
+    input  logic              read_req_valid_i,
+    output logic              read_req_ready_o,
+    input  read_req_t         read_req_i,
+    input  ifill_req_t        fill_req_i,
+    output logic              fill_ready_o,
+    output ifill_rsp_t        fill_rsp_o,
+    output read_beat_t        read_beat_o,
+    input  logic              write_req_valid_i,
+    output logic              write_req_ready_o,
+    input  write_req_t        write_req_i,
+    output logic              b_valid_o,
+    output logic       [ 1:0] b_resp_o,
+    input  logic              b_ready_i,
+    input  logic              quiesce_i,
+    output axi_req_t          axi_req_o,
+    input  axi_rsp_t          axi_rsp_i,
+    input  logic       [15:0] watchdog_limit_i,
+    output axi_stall_t        stall_err_o,
+    output logic              idle_o
 );
 
   localparam int unsigned FillIds = 4;
@@ -212,6 +216,74 @@ module gsc_lsu_axi
 
   assign idle_o = !ar_valid && reads_outstanding == '0 && !write_active && writes_outstanding == '0;
 
+  // Stall watchdog
+  logic [AxiChannels-1:0] stalled;
+  logic [AxiChannels-1:0][15:0] stall_count;
+  logic [AxiChannels-1:0] at_limit_q;
+  logic [AxiChannels-1:0] reported_q;
+  logic [AxiChannels-1:0] report;
+  logic [15:0] limit_less_one;
+  addr_t [AxiChannels-1:0] stall_addr;
+
+  always_comb begin
+    stalled = '0;
+    stalled[AxiChanAr] = ar_valid && !axi_rsp_i.ar_ready;
+    stalled[AxiChanAw] = aw_pending && !axi_rsp_i.aw_ready;
+    stalled[AxiChanW] = w_pending && !axi_rsp_i.w_ready;
+    stalled[AxiChanR] = reads_outstanding != '0 && !(running && axi_rsp_i.r_valid);
+    stalled[AxiChanB] = writes_outstanding != '0 && !(axi_rsp_i.b_valid && b_ready_i);
+
+    stall_addr = '0;
+    stall_addr[AxiChanAr] = ar.addr;
+    stall_addr[AxiChanAw] = {write.line, 7'd0};
+    stall_addr[AxiChanW] = {write.line, 7'd0};
+  end
+
+  // As in the schedulers, the limit is compared against the count before its
+  // increment, so at_limit_q is a flop. A limit of zero turns the check off.
+  assign limit_less_one = watchdog_limit_i - 16'd1;
+  assign report = at_limit_q & ~reported_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_count <= '0;
+      at_limit_q  <= '0;
+      reported_q  <= '0;
+    end else begin
+      for (int c = 0; c < AxiChannels; c++) begin
+        if (!stalled[c]) stall_count[c] <= '0;
+        else if (stall_count[c] != '1) stall_count[c] <= stall_count[c] + 16'd1;
+        at_limit_q[c] <= watchdog_limit_i != '0 && stalled[c] && stall_count[c] >= limit_less_one;
+      end
+      reported_q <= (reported_q | report) & stalled;
+    end
+  end
+
+  // The record leaves with the address of the cycle that reached the limit,
+  // which is still the waiting request's because the channel has not moved
+  addr_t [AxiChannels-1:0] stall_addr_q;
+
+  always_ff @(posedge clk) begin
+    stall_addr_q <= stall_addr;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_err_o <= '0;
+    end else begin
+      for (int c = 0; c < AxiChannels; c++) begin
+        stall_err_o[c] <= '0;
+        if (report[c]) begin
+          stall_err_o[c].valid <= 1'b1;
+          stall_err_o[c].irq <= 1'b1;
+          stall_err_o[c].rec.cls <= ErrAxiStall;
+          stall_err_o[c].rec.lane <= 5'(c);
+          stall_err_o[c].rec.addr <= stall_addr_q[c];
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
@@ -235,6 +307,8 @@ module gsc_lsu_axi
   assert property (@(posedge clk) disable iff (!rst_ni)
       axi_rsp_i.b_valid && b_ready_i |-> writes_outstanding != '0)
   else $error("gsc_lsu_axi: write response with no write outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni) (report & reported_q) == '0)
+  else $error("gsc_lsu_axi: second stall record in one episode");
 `endif
 
 endmodule

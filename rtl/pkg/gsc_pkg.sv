@@ -314,6 +314,16 @@ package gsc_pkg;
 
   typedef logic [AxiIdBits-1:0] axi_id_t;
 
+  // Channel numbers of an AXI_STALL record (its lane field)
+  typedef enum logic [2:0] {
+    AxiChanAr = 3'd0,
+    AxiChanAw = 3'd1,
+    AxiChanW  = 3'd2,
+    AxiChanR  = 3'd3,
+    AxiChanB  = 3'd4
+  } axi_chan_e;
+  localparam int unsigned AxiChannels = 5;
+
   typedef struct packed {
     axi_id_t id;
     logic [AxiAddrBits-1:0] addr;
@@ -682,6 +692,18 @@ package gsc_pkg;
     logic     irq;    // raises the interrupt; otherwise a record only while room is left
     err_rec_t rec;
   } err_evt_t;
+
+  // AXI_STALL events, one per channel
+  typedef err_evt_t [AxiChannels-1:0] axi_stall_t;
+
+  // Records of the units that request kills, for the CTAs' first error: the
+  // divergence unit per slice, the gang manager, the LSU and the collectors
+  localparam int unsigned KillErrSources = 2 * MaxSlices + 2;
+  typedef err_evt_t [KillErrSources-1:0] kill_err_t;
+
+  // I-cache parity events of one cycle: tag and data check of both lookups
+  localparam int unsigned FetchErrSources = 4;
+  typedef err_evt_t [FetchErrSources-1:0] fetch_err_t;
 
   // Per-slice performance events
   typedef struct packed {

@@ -9,7 +9,7 @@ module gsc_ras
     parameter gsc_cfg_t Cfg = GscFullCfg,
     parameter type apb_req_t = gsc_pkg::apb_req_t,
     parameter type apb_rsp_t = gsc_pkg::apb_rsp_t,
-    parameter int unsigned NumErrSources = 14
+    parameter int unsigned NumErrSources = 26
 ) (
     input  logic                          clk,
     input  logic                          rst_ni,

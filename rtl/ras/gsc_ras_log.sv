@@ -6,7 +6,7 @@
 module gsc_ras_log
   import gsc_pkg::*;
 #(
-    parameter int unsigned NumErrSources = 14
+    parameter int unsigned NumErrSources = 26
 ) (
     input  logic                               clk,
     input  logic                               rst_ni,
@@ -63,14 +63,21 @@ module gsc_ras_log
   logic [4:0] urgent_total;
   logic [4:0] urgent_total_q;
 
+  logic [NumErrSources-1:0] urgent_in;
+  logic [NumErrSources-1:0] plain_in;
+
+  // Every rank is a count of the sources below it, which keeps the ranks
+  // parallel rather than a chain through all sources
   always_comb begin
-    automatic logic [4:0] plain_total = '0;
-    urgent_total = '0;
     for (int i = 0; i < NumErrSources; i++) begin
-      rank[i] = err_i[i].irq ? urgent_total : plain_total;
-      if (err_i[i].valid && err_i[i].irq) urgent_total = urgent_total + 5'd1;
-      if (err_i[i].valid && !err_i[i].irq) plain_total = plain_total + 5'd1;
+      urgent_in[i] = err_i[i].valid && err_i[i].irq;
+      plain_in[i]  = err_i[i].valid && !err_i[i].irq;
     end
+    for (int i = 0; i < NumErrSources; i++) begin
+      automatic logic [NumErrSources-1:0] below = (NumErrSources'(1) << i) - NumErrSources'(1);
+      rank[i] = err_i[i].irq ? 5'($countones(urgent_in & below)) : 5'($countones(plain_in & below));
+    end
+    urgent_total = 5'($countones(urgent_in));
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin

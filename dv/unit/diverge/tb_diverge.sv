@@ -56,7 +56,7 @@ module tb_diverge;
   exit_evt_t  [MaxSlices-1:0] exit_evt;
   warp_vec_t                  warp_live;
   warp_vec_t                  warp_blocked;
-  err_evt_t                   err;
+  err_evt_t   [MaxSlices-1:0] err;
   logic       [  MaxCtas-1:0] kill_req;
   br_res_t    [MaxSlices-1:0] br_res;
   warp_vec_t                  event_busy;
@@ -962,7 +962,10 @@ module tb_diverge;
     end
     drive_idle();
     monitor_exits();
-    if (!ecc_expected) check(!err.valid && kill_req == '0, "table error reported");
+    if (!ecc_expected) begin
+      for (int s = 0; s < MaxSlices; s++) check(!err[s].valid, "table error reported");
+      check(kill_req == '0, "table error killed a CTA");
+    end
   endtask
 
   // Run the current program on a set of warps until every thread has ended
@@ -1414,9 +1417,9 @@ module tb_diverge;
     lane_u[0].dec.imm = {16'd2, 16'd3};
     for (int k = 0; k < 10; k++) begin
       tick();
-      if (err.valid) begin
+      if (err[0].valid) begin
         seen_err = 1'b1;
-        seen     = err;
+        seen     = err[0];
       end
       seen_kill |= kill_req;
     end
@@ -1467,6 +1470,97 @@ module tb_diverge;
     tick();
     tick();
     check(!warp_live[warp_of(EccWarp)] && !event_busy[warp_of(EccWarp)], "killed warp still live");
+    ecc_expected = 1'b0;
+    tick();
+  endtask
+
+  // A ganged branch finds a table error in both member slices in one cycle,
+  // a corrected one in the leader's row and an uncorrectable one in the
+  // member's, and each slice's error gets its own record
+  task automatic ecc_gang_phase();
+    warp_t leader = warp_of(EccWarp);
+    warp_t member = warp_of(EccWarp + NumSlots);
+    fetch_ctx_t c;
+    bit [1:0] seen = '0;
+    err_evt_t [1:0] got;
+    logic [MaxCtas-1:0] seen_kill = '0;
+
+    ecc_expected = 1'b1;
+    exits_expected.delete();
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    foreach (got[m]) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = cta_t'(EccCta);
+      warp_init.pc = BasePc;
+      warp_init.live = 8'hff;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = 1'b1;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+    repeat (6) tick();
+    c = ctx_u[leader];
+    check(c.valid && c.width == GangTwo, "gang for the two-slice ECC test not presented");
+
+    dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    dut.g_slice[1].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
+    dut.g_slice[1].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 9);
+    adv.valid   = 1'b1;
+    adv.warp    = leader;
+    adv.split   = c.split;
+    adv.next_pc = c.pc + 8;
+    adv.ctrl    = 1'b1;
+    tick();
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(EccWarp);
+    ord_grp   = 4'b0011;
+    for (int m = 0; m < 2; m++) begin
+      lane_u[m].valid   = 1'b1;
+      lane_u[m].slot    = slot_t'(EccWarp);
+      lane_u[m].split   = c.split;
+      lane_u[m].cta     = cta_t'(EccCta);
+      lane_u[m].pc      = c.pc;
+      lane_u[m].mask    = 8'hff;
+      lane_u[m].dec.op  = OpBra;
+      lane_u[m].dec.rb  = reg_t'(int'(CondAlways) << 4);
+      lane_u[m].dec.imm = {16'd2, 16'd3};
+    end
+    for (int k = 0; k < 10; k++) begin
+      tick();
+      for (int m = 0; m < 2; m++) begin
+        check(!(seen[m] && err[m].valid), $sformatf("second table record of slice %0d", m));
+        if (err[m].valid) begin
+          seen[m] = 1'b1;
+          got[m]  = err[m];
+        end
+      end
+      for (int s = 2; s < MaxSlices; s++) check(!err[s].valid, "table record outside the gang");
+      seen_kill |= kill_req;
+    end
+    check(seen == 2'b11, $sformatf("two-slice table errors gave records of slices %b", seen));
+    check(got[0].rec.cls == ErrTableCorrected && !got[0].irq && got[0].rec.warp == leader &&
+          got[0].rec.cta == cta_t'(EccCta) && got[0].rec.addr == addr_t'(EccWarp), $sformatf(
+          "leader's record: class %0d irq %0d warp %h", got[0].rec.cls, got[0].irq,
+          got[0].rec.warp));
+    check(got[1].rec.cls == ErrTableParity && got[1].irq && got[1].rec.warp == member &&
+          got[1].rec.cta == cta_t'(EccCta) && got[1].rec.addr == addr_t'(EccWarp), $sformatf(
+          "member's record: class %0d irq %0d warp %h", got[1].rec.cls, got[1].irq,
+          got[1].rec.warp));
+    check(seen_kill == 16'(1 << EccCta), "two-slice table error killed the wrong CTA");
+
+    kill.valid = 1'b1;
+    kill.cta   = cta_t'(EccCta);
+    tick();
+    tick();
+    check(!warp_live[leader] && !warp_live[member], "killed gang still live");
+    gang_joined = '0;
+    gang_width  = '0;
     ecc_expected = 1'b0;
     tick();
   endtask
@@ -2046,6 +2140,7 @@ module tb_diverge;
     gang_split_phase(1'b0);
     gang_left_phase();
     ecc_phase();
+    ecc_gang_phase();
     drop_phase(1'b0);
     drop_phase(1'b1);
     bypass_phase();

@@ -26,7 +26,7 @@ module tb_ifetch;
   ifill_req_t fill_req;
   logic fill_ready;
   ifill_rsp_t fill_rsp;
-  err_evt_t err;
+  fetch_err_t err;
   logic busy;
 
   gsc_ifetch #(
@@ -177,6 +177,120 @@ module tb_ifetch;
   int quiet_from = -1;
   int inv_cycle = -1;
 
+  // ---------------------------------------------------------------------------
+  // Parity errors that meet in one cycle
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    pc_t pc;
+    int  way;
+  } cached_t;
+
+  // Lines held with an OKAY fill, at block 0 of the given bank
+  function automatic void cached_lines(bit bank, output cached_t found[$]);
+    found.delete();
+    for (int set = 0; set < 32; set++) begin
+      for (int way = 0; way < 4; way++) begin
+        if (dut.tag_valid_q[set][way] && dut.tag_q[set][way].resp == AxiOkay) begin
+          found.push_back('{pc: {dut.tag_q[set][way].tag, 5'(set), 2'b00, bank, 4'b0000}, way: way});
+        end
+      end
+    end
+  endfunction
+
+  task automatic present(int index, pc_t at);
+    warp_t w = warp_of(index);
+    ctx[w] = '0;
+    ctx[w].valid = 1'b1;
+    ctx[w].pc = at;
+    ctx[w].split = split_t'(index);
+    ctx[w].mask = gmask_t'(index + 1);
+    ctx[w].width = GangOne;
+    ibuf_empty[w] = 1'b1;
+  endtask
+
+  // Runs the planted errors through and returns the records' PCs and the
+  // number of cycles with more than one record
+  task automatic collect_records(int cycles, output pc_t seen[$], output int shared_cycles);
+    seen.delete();
+    shared_cycles = 0;
+    repeat (cycles) begin
+      int in_cycle = 0;
+      @(negedge clk);
+      ctx = '0;
+      ibuf_empty = '0;
+      foreach (err[k]) begin
+        if (err[k].valid) begin
+          seen.push_back(err[k].rec.pc);
+          in_cycle++;
+        end
+      end
+      if (in_cycle > 1) shared_cycles++;
+    end
+  endtask
+
+  task automatic same_cycle_phase();
+    cached_t bank0[$];
+    cached_t bank1[$];
+    cached_t tag_line;
+    cached_t data_line;
+    cached_t odd_line;
+    pc_t seen[$];
+    int shared_cycles;
+    int row;
+
+    ctx = '0;
+    ibuf_empty = '0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      warp_init = '0;
+      warp_init.valid = 1'b1;
+      warp_init.warp = warp_of(i);
+    end
+    @(negedge clk);
+    warp_init = '0;
+    repeat (20) @(negedge clk);
+
+    // A data error and a tag error in lane 0: the data line is looked up two
+    // cycles ahead, so its parity check meets the tag check of the other
+    cached_lines(1'b0, bank0);
+    check("two cached lines in bank 0", bank0.size() >= 2);
+    if (bank0.size() < 2) return;
+    data_line = bank0[0];
+    tag_line  = bank0[$];
+    check("lines in two sets", data_line.pc[11:7] != tag_line.pc[11:7]);
+    row = (int'(data_line.pc[11:7]) * 4 + data_line.way) * 4;
+    dut.g_bank[0].u_ram.mem[row][70] = ~dut.g_bank[0].u_ram.mem[row][70];
+    dut.tag_q[tag_line.pc[11:7]][tag_line.way].parity ^= 1'b1;
+    present(0, data_line.pc);
+    @(negedge clk);
+    ctx = '0;
+    ibuf_empty = '0;
+    @(negedge clk);
+    present(1, tag_line.pc);
+    collect_records(12, seen, shared_cycles);
+    check($sformatf("tag and data record of one cycle: %0d records", seen.size()),
+          seen.size() == 2 && shared_cycles == 1 && data_line.pc inside {seen} &&
+          tag_line.pc inside {seen});
+
+    // Tag errors in both lanes at once
+    cached_lines(1'b0, bank0);
+    cached_lines(1'b1, bank1);
+    check("cached lines in both banks", bank0.size() >= 1 && bank1.size() >= 1);
+    if (bank0.size() < 1 || bank1.size() < 1) return;
+    tag_line = bank0[0];
+    odd_line = bank1[$];
+    check("lines in two sets", tag_line.pc[11:7] != odd_line.pc[11:7]);
+    dut.tag_q[tag_line.pc[11:7]][tag_line.way].parity ^= 1'b1;
+    dut.tag_q[odd_line.pc[11:7]][odd_line.way].parity ^= 1'b1;
+    present(2, tag_line.pc);
+    present(3, odd_line.pc);
+    collect_records(12, seen, shared_cycles);
+    check($sformatf("tag records of both lanes: %0d records", seen.size()),
+          seen.size() == 2 && shared_cycles == 1 && tag_line.pc inside {seen} &&
+          odd_line.pc inside {seen});
+  endtask
+
   initial begin
     void'($urandom(32'd4242));
     ctx = '0;
@@ -205,9 +319,11 @@ module tb_ifetch;
       check("lane 0 carries bank 0", !fetch.valid || !fetch.pc[4]);
       check("lane 1 carries bank 1", !fetch_odd.valid || fetch_odd.pc[4]);
       if (fetch.valid && !fetch.fault && outstanding > 0) hit_packets++;
-      if (err.valid) begin
-        parity_records++;
-        check("parity record class", err.rec.cls == ErrIcacheParity);
+      foreach (err[k]) begin
+        if (err[k].valid) begin
+          parity_records++;
+          check("parity record class", err[k].rec.cls == ErrIcacheParity);
+        end
       end
       if (inv_cycle >= 0 && cycle == inv_cycle + 1) check("invalidate done", inv_done);
 
@@ -312,6 +428,8 @@ module tb_ifetch;
         ibuf_empty[w] = (state[i] == WarpFetching);
       end
     end
+
+    same_cycle_phase();
 
     check("four fills outstanding at once", max_outstanding == 4);
     check("warps placed again while waiting", reinits > 10);

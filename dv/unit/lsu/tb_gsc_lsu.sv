@@ -42,6 +42,8 @@ module tb_gsc_lsu;
   logic        [  MaxCtas-1:0] cta_busy;
   logic        [  MaxCtas-1:0] kill_req;
   err_evt_t                    err;
+  logic        [         15:0] watchdog_limit = 16'd4096;
+  axi_stall_t                  stall_err;
   logic                        idle;
 
   gsc_lsu #(
@@ -74,6 +76,8 @@ module tb_gsc_lsu;
       .cta_busy_o       (cta_busy),
       .kill_req_o       (kill_req),
       .err_o            (err),
+      .watchdog_limit_i (watchdog_limit),
+      .stall_err_o      (stall_err),
       .idle_o           (idle)
   );
 
@@ -2260,6 +2264,60 @@ module tb_gsc_lsu;
     end
     drain(20000);
 
+    // Stall watchdog at a limit of 64 cycles. AW and then AR are held low
+    // past the limit, then the L2 answers a read after 300 cycles, and last
+    // W is held low, which leaves the write unanswered as well.
+    check_stalls("traffic at the reset limit", '0, '0);
+    begin
+      logic [31:0] line;
+      warp = 5;
+      line = global_region(warp) + 1024;
+      fills_allowed = 0;
+      latency_min = 10;
+      latency_max = 20;
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_pct = 100;
+      b_pct = 100;
+      watchdog_limit = 16'd64;
+      drain(5000);
+      check_stalls("before the stall cases", '0, '0);
+
+      aw_ready_pct = 0;
+      send(warp, global_instr(warp, OpStg, line, 32'hbbbb_0000, 32'hff));
+      wait_cycles(300);
+      aw_ready_pct = 100;
+      drain(5000);
+      check_stalls("AWREADY held low", 5'b00010, line);
+
+      ar_ready_pct = 0;
+      send(warp, global_instr(warp, OpLdg, line, 0, 32'hff));
+      wait_cycles(300);
+      ar_ready_pct = 100;
+      drain(5000);
+      check_stalls("ARREADY held low", 5'b00001, line);
+
+      send(warp, global_instr(warp, OpStg, line, 32'hcccc_0000, 32'hff));
+      drain(5000);
+      check_stalls("store with a fast L2", '0, line);
+      latency_min = 300;
+      latency_max = 300;
+      send(warp, global_instr(warp, OpLdg, line, 0, 32'hff));
+      drain(5000);
+      check_stalls("read answered after 300 cycles", 5'b01000, line);
+
+      latency_min = 10;
+      latency_max = 20;
+      w_ready_pct = 0;
+      send(warp, global_instr(warp, OpStg, line, 32'hdddd_0000, 32'hff));
+      wait_cycles(300);
+      w_ready_pct = 100;
+      drain(5000);
+      check_stalls("WREADY held low", 5'b10100, line);
+      watchdog_limit = 16'd4096;
+    end
+
     // Everything answered once
     wait_cycles(20);
     check(ar_count == r_last_count, $sformatf("reads answered %0d of %0d", r_last_count, ar_count));
@@ -2278,6 +2336,40 @@ module tb_gsc_lsu;
     if (failed != 0) $fatal(1, "failures");
     $finish;
   end
+
+  // AXI_STALL records, checked per stall episode
+  err_evt_t stall_records[$];
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      foreach (stall_err[channel]) begin
+        if (stall_err[channel].valid) stall_records.push_back(stall_err[channel]);
+      end
+    end
+  end
+
+  // Expects one record of each channel in the mask and none of the others
+  function automatic void check_stalls(string what, logic [AxiChannels-1:0] channels,
+                                       logic [31:0] line);
+    int count[AxiChannels];
+    foreach (count[channel]) count[channel] = 0;
+    foreach (stall_records[k]) begin
+      err_evt_t record = stall_records[k];
+      int channel = int'(record.rec.lane);
+      logic [31:0] addr = (channel == AxiChanR || channel == AxiChanB) ? 32'd0 : line;
+      check(record.irq && record.rec.cls == ErrAxiStall && record.rec.warp == '0 &&
+            record.rec.cta == '0 && record.rec.syndrome == '0 && record.rec.resp == '0 &&
+            record.rec.pc == '0 && channel < AxiChannels && record.rec.addr == addr,
+            $sformatf("%s: stall record class %0d channel %0d addr %h", what, record.rec.cls,
+                      channel, record.rec.addr));
+      if (channel < AxiChannels) count[channel]++;
+    end
+    foreach (count[channel]) begin
+      check(count[channel] == int'(channels[channel]), $sformatf(
+            "%s: %0d stall records of channel %0d", what, count[channel], channel));
+    end
+    stall_records.delete();
+  endfunction
 
   // Cycle watchdog. A normal run takes about 50,000 cycles, so a run past the
   // limit has hung, for example on a write that never completes.

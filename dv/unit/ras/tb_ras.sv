@@ -6,7 +6,7 @@ module tb_ras;
   import gsc_pkg::*;
 
   localparam gsc_cfg_t Cfg = GscFullCfg;
-  localparam int NumErrSources = 6 + 2 * MaxSlices;
+  localparam int NumErrSources = 5 + FetchErrSources + 3 * MaxSlices + AxiChannels;
   localparam int Depth = 16;
   localparam int FreeReserveModel = 4;
 
