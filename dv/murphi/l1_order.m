@@ -1,14 +1,16 @@
 -- L1 ordering and replay rules at message level
 --
 -- One line, requests entering the LSU in age order, two MSHRs, an L2 that
--- serves reads in any order and writes in order on one ID, and error
--- responses. A load must return exactly the newest write older than it.
+-- serves reads in any order and writes in order on one ID, error responses,
+-- and kills that drop stores still held in the LSU. A load must return
+-- exactly the newest write older than it that was neither dropped nor failed.
 
 const
   NumReqs: 6;        -- requests entering the LSU over the run
   NumMshrs: 2;
   NumValues: 7;      -- 0 is the initial value, store i writes i
   HeldMark: true;    -- a store marks older reads still held
+  DropRetires: true; -- a dropped store leaves the write table as if answered
 
 type
   ReqIndex: 1..NumReqs;
@@ -24,6 +26,7 @@ type
     marked: boolean;     -- a younger store entered while this read was held
     mshr: 0..NumMshrs;
     failed: boolean;
+    dropped: boolean;    -- a held store of a killed CTA, never sent
   end;
 
   Mshr: record
@@ -55,7 +58,7 @@ var result: Value;
 begin
   result := 0;
   for i: ReqIndex do
-    if i < r & reqs[i].kind = Store & !write_error[i] then
+    if i < r & reqs[i].kind = Store & !write_error[i] & !reqs[i].dropped then
       result := i;
     endif;
   endfor;
@@ -163,11 +166,24 @@ ruleset r: ReqIndex do
 
   -- A held write leaves once every older read has its data
   rule "store send"
-    reqs[r].kind = Store & reqs[r].state = Held & !older_read_pending(r)
+    reqs[r].kind = Store & reqs[r].state = Held & !reqs[r].dropped & !older_read_pending(r)
   ==>
   begin
     reqs[r].state := Sent;
     write_sent[r] := true;
+  end;
+
+  -- A kill drops a store that has not reached AXI. Any held store may be
+  -- dropped at any time, whatever its CTA's other requests do.
+  rule "kill drops a held store"
+    reqs[r].kind = Store & reqs[r].state = Held & !reqs[r].dropped
+  ==>
+  begin
+    reqs[r].dropped := true;
+    if DropRetires then
+      reqs[r].state := Done;
+      write_applied[r] := true;
+    endif;
   end;
 
   -- The L2 applies writes in order on one ID
@@ -250,6 +266,7 @@ begin
     reqs[r].marked := false;
     reqs[r].mshr := 0;
     reqs[r].failed := false;
+    reqs[r].dropped := false;
     write_sent[r] := false;
     write_applied[r] := false;
     write_error[r] := false;
@@ -289,7 +306,7 @@ invariant "reads answered once"
 invariant "progress"
   (exists r: ReqIndex do reqs[r].state = Held | reqs[r].state = Sent endexists)
   -> (exists r: ReqIndex do
-        (reqs[r].state = Held & reqs[r].kind = Store & !older_read_pending(r))
+        (reqs[r].state = Held & reqs[r].kind = Store & !reqs[r].dropped & !older_read_pending(r))
       | (reqs[r].state = Held & reqs[r].kind = Load & !older_write_pending(r)
          & (l1_valid | (!reqs[r].marked & open_mshr() != 0) | free_mshr() != 0))
       | (reqs[r].state = Sent & reqs[r].kind = Store)
