@@ -218,8 +218,8 @@ fail today.
      - a dropped store retires from the write table as if answered, with no
        record
      - kill_held_store; LSU unit test (kill with stores held behind AW and
-       W backpressure). The Murphi message model does not yet contain the
-       drop
+       W backpressure); make model (l1_order finds a read that waits for
+       ever without the retirement)
    * - 26
      - a warp waits on a fill when its CTA is killed; the slot is placed
        again and the fill's SLVERR halts the new CTA's warp

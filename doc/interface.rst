@@ -155,6 +155,28 @@ instruction slot (0 to 31) in addr and the lane in lane. SMEM_UNCORRECTED and
 RET_UNCORRECTED kill the CTA of the consuming instruction, whose destination
 register is not written.
 
+The AXI master keeps one stall counter per channel. For AR, AW and W it
+counts the cycles in which the master holds VALID while READY is low. For R
+it counts the cycles in which at least one read (data or fill) is outstanding
+and no R beat arrives, and for B the cycles in which at least one write is
+outstanding and no B response arrives. A counter clears on a handshake of its
+channel and whenever its channel has nothing waiting or outstanding. When a
+counter reaches the WATCHDOG limit, one AXI_STALL record is written and
+IRQ_STATUS.watchdog is set. The counter then holds until it clears, so one
+stall episode gives exactly one record per channel. No CTA is killed or
+halted by it.
+
+============ ===============================================================
+Field        AXI_STALL record
+============ ===============================================================
+lane         channel: 0 AR, 1 AW, 2 W, 3 R, 4 B
+addr         AxADDR of the waiting request (AR, AW), AWADDR of the burst
+             whose data waits (W), 0 (R, B)
+warp, cta,   0
+syndrome,
+resp, pc
+============ ===============================================================
+
 AXI4 master
 -----------
 

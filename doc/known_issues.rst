@@ -83,11 +83,11 @@ Features not built
   the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
   been run.
-* The Murphi message model does not yet contain the drop of a killed CTA's
-  held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
-  the line. An I-cache tag error and data error in the same cycle produce one
-  record only.
+  the line.
+* No system test raises an AXI_STALL record, a table error in two slices in
+  one cycle, or an I-cache tag and data error in one cycle. The LSU, the
+  divergence and the I-cache testbenches cover them.
 
 Design weaknesses
 -----------------
@@ -131,9 +131,6 @@ Design weaknesses
   registered context load, which the unit needs to meet 400 MHz.
 * Under a resolution in every cycle of one slice, parks, initializations and
   re-joins of that slice get through only once per burst (one skid entry).
-* When two slices find a table ECC error in one cycle, only one record is
-  written (an uncorrectable one first). Every uncorrectable error still kills
-  its CTA.
 * The LSU input takes at most two groups in three cycles, because its buffer
   has two entries and a granted group arrives up to two cycles after ready_o.
   A stream of shuffles reaches 0.664 groups per cycle, against 0.995 with the
@@ -157,8 +154,20 @@ Design weaknesses
 * A killed CTA's misses that already hold an MSHR still send their reads when
   older writes of the line have completed, possibly after the kill.
 * With precise mode off, an AXI error on a load that is not the warp's last
-  memory instruction leaves that load's pending bit in decode until the CTA
-  is freed, so STATUS.quiesced and the core idle bit stay low until then.
+  memory instruction still leaves that load's pending bit in decode until
+  the CTA is freed. Decode leaves a halted warp's scoreboard out of the idle
+  bit, so the idle bit then relies on the busy outputs of the collectors,
+  pipes, write queues and LSU, sampled in two consecutive cycles. A hand-off
+  that none of them shows for two cycles would let STATUS.quiesced rise
+  early. No such hand-off is known, and none has been searched for beyond
+  the system tests of quiesce and local reset.
+* RAS now takes 26 record sources in one cycle (it took 15). Its rank counts
+  were rewritten as parallel counts, but make synth has not been run on
+  this change, so its timing at 400 MHz is not known.
+* make coverage has not been run on this change. Corrected records turned
+  away by the four-free rule no longer count as dropped, so the cover point
+  record_dropped_overflow now needs a dropped interrupting record, and
+  whether the system tests still reach it has not been checked.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
@@ -175,9 +184,6 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
-* case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
-  with IRQ_STATUS.overflow set, although only corrected errors were logged,
-  whose records are never dropped.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

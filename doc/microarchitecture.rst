@@ -483,14 +483,24 @@ Together these rules make every load return exactly the newest older write of
 its line, and keep every valid line equal to the L2's copy. Two Murphi models
 check them (make model, outside CI). The message model (dv/murphi/l1_order.m)
 has one line, six requests, two MSHRs, an L2 that serves reads in any order
-and fails reads and writes at will. It explores 358,503 states in about a
-second and finds no error. Without the marking of held older reads it finds
-the stale line of a held load that installs its fill after a younger store
-had nothing to invalidate. The pipeline model (dv/murphi/l1_pipe.m) runs the
-lookup (S1 reads tags, data and the MSHR state, S2 acts) and the fill (F1
-reads the mark, F2 installs) cycle by cycle with seven requests and three
-MSHRs, 4.4 million states in about 25 seconds. It settled two choices that the
-plan leaves open:
+and fails reads and writes at will, and kills that drop any store still held
+in the LSU. It explores 1,217,201 states in 26 seconds (make model) and finds
+no error. Without the marking of held older reads it finds the stale line of
+a held load that installs its fill after a younger store had nothing to
+invalidate. Without the retirement of a dropped store from the write table
+it finds a younger read that waits for ever for the dropped store's answer.
+The model has no CTAs, so a drop stands for the kill of the store's CTA
+while every other request runs on. It leaves out the rest of a kill (the
+CTA's loads and its stores already on AXI, dropped writebacks and the reads
+that a killed CTA's misses may still send), other lines, more requests and
+MSHRs than above, and the AW and W channels apart.
+
+The pipeline model (dv/murphi/l1_pipe.m) runs the lookup (S1 reads tags,
+data and the MSHR state, S2 acts) and the fill (F1 reads the mark, F2
+installs) cycle by cycle with seven requests and three MSHRs. It explores
+4,441,914 states (make model), which took 225 seconds in the last run with
+other jobs on the machine, against the five-minute limit of the run. It
+settled two choices that the plan leaves open:
 
 * the install in F2 checks the MSHR mark as it stands in that cycle, because
   a store that enters while its fill is in F2 must still stop the install
@@ -609,6 +619,8 @@ misaligned or out-of-range address,      as an AXI error                        
 invalid opcode
 ready warp unissued for the watchdog     none                                          record, interrupt
 limit
+AXI request unaccepted or transaction    none                                          record, interrupt
+unanswered for the watchdog limit
 barrier that cannot complete             CTA killed                                    record, interrupt
 ======================================== ============================================= ==================
 
@@ -641,12 +653,40 @@ that arrives after the CTA drained still ends in a KILLED report. When a
 CTA is freed, decode clears whatever its warps still show as pending.
 
 When a warp halts on a fault, decode clears its memory wait and the pending
-bit that the faulting load set, so STATUS.quiesced and the idle bit can rise
-while the CTA runs on. With precise mode off, an AXI error on a load that is
-not the warp's last memory instruction leaves that load's bit set until the
-CTA is freed.
+bit of its last memory instruction. With precise mode off, the faulting load
+need not be that last one, and its own bit then stays set until the CTA is
+freed. Decode therefore leaves the scoreboard of a halted warp out of its
+busy output, so STATUS.quiesced and the idle bit can rise while the CTA runs
+on or waits under quiesce. Whatever the halted warp still has in flight shows
+in the collectors', pipes', write queues' and LSU's busy outputs. RAS asks
+for the idle bit in two consecutive cycles before it reports quiesced or
+starts the abort of a local reset, which covers a hand-off (a load result
+passing from the LSU to a write queue, say) that no busy output shows for
+one cycle.
+
+Every unit that can find several errors in one cycle has a record output for
+each of them, and RAS takes all 26 sources of a cycle at once: gsc_cta, the
+two fault ports, the gang manager, the LSU, a tag and a data check for each
+of the two I-cache lookups, the divergence table of each slice, the watchdog
+and the collector of each slice, and the five AXI channels. For example, a
+ganged branch that reads a correctable row in one member slice and an
+uncorrectable row in another gives a TABLE_CORRECTED and a TABLE_PARITY
+record in the same cycle. RAS ranks the records of a cycle by counting, for
+each source, the valid sources below it, so that the ranks come out of
+parallel counts rather than a chain through all sources.
 
 Records that raise no interrupt (corrected errors, unconsumed double-bit
 errors) enter the 16-entry record FIFO only while more than four entries are
-free, and otherwise only their counters move, so the record of a kill or a
-fault always finds room.
+free. Otherwise only their class counters move, and they do not count as
+dropped. A record that raises the interrupt takes any free entry, and only
+when none is left is it dropped, which moves the dropped count and sets
+IRQ_STATUS.overflow.
+
+The AXI master (gsc_lsu_axi) keeps the stall counter of each channel that
+the interface describes for AXI_STALL records. Each 16-bit counter saturates,
+and as in the schedulers the limit is compared one cycle ahead against the
+count before its increment, so the compare result is a flop. A reported bit per
+channel holds off a second record until the counter clears. The five
+channels have their own record outputs, so stalls of several channels in one
+cycle each get their record. Note that WREADY held low also leaves the write
+unanswered, so it gives a W and a B record.

@@ -10,7 +10,8 @@ Offset      Name         Access Reset      Fields
 0x010       IRQ_STATUS   W1C    0          0 kill, 1 fault, 2 watchdog, 3 barrier, 4 launch,
                                            5 overflow (a new event wins over a clear)
 0x014       IRQ_ENABLE   RW     0          bits as IRQ_STATUS, irq_o = OR(status AND enable)
-0x018       WATCHDOG     RW     4096       [15:0] limit in cycles
+0x018       WATCHDOG     RW     4096       [15:0] limit in cycles of the warp watchdog and
+                                           the AXI stall counters, 0 turns both off
 0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
                                            shared corrected, shared uncorrected, I-cache
                                            parity, L1 parity, AXI, other (wrap around);

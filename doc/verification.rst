@@ -262,8 +262,24 @@ means the test runs and is listed in the known-issues document.
      - unit-fe
      - passes at unit level only
    * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce; local_reset
-     - unit-ras, unit-lsu, test-top
+     - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
+       warp halted with a stale pending load (precise mode off); local_reset
+     - unit-ras, unit-lsu, unit-fe, test-top
+     - passes
+   * - AXI stall watchdog
+     - unit lsu: AWREADY and ARREADY held low, a read answered after 300
+       cycles and WREADY held low, at a limit of 64, one record per channel
+       and episode; no record in the rest of the run at the reset limit
+     - unit-lsu
+     - passes at unit level only
+   * - Every error event of a cycle gets its record or moves the overflow
+       count
+     - unit ras, every source in one cycle against the log model, and the
+       four-free rule; unit diverge, a ganged branch with table errors in
+       both member slices; unit fe, a tag and a data error of one lookup lane
+       in one cycle and tag errors of both lanes; case:sys_collector@sbe with
+       seeds 1 to 3
+     - unit-ras, unit-diverge, unit-fe, test-top
      - passes
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
