@@ -832,7 +832,8 @@ module tb_issue;
 
     // A load that passes its check but never writes back, as with precise mode
     // off, leaves a pending bit after the next load faults and halts the warp.
-    // Only the free of the CTA clears it.
+    // Only the free of the CTA clears it, and the halted warp must not show
+    // busy for it meanwhile.
     // It is placed after the watchdog window and draws no random numbers in its
     // setup, so the other warps keep their random streams up to the window.
     stuck_warp = wid(1, 7);
@@ -953,7 +954,9 @@ module tb_issue;
 
       cta_freed   = '0;
       if (cycle == FreeCycle) begin
-        check("stuck warp busy before its CTA is freed", warp_busy[stuck_warp]);
+        check("stuck warp keeps its first load pending until its CTA is freed",
+              dut_decode.sb_q[stuck_warp][3]);
+        check("halted stuck warp not busy for its stale pending bit", !warp_busy[stuck_warp]);
         check("stuck warp halted at its second load",
               stuck_index == 5 && next_index[stuck_warp] == 8 && halted[stuck_warp]);
         cta_freed = '{valid: 1'b1, cta: 4'd4};
