@@ -161,9 +161,12 @@ Design weaknesses
   that none of them shows for two cycles would let STATUS.quiesced rise
   early. No such hand-off is known, and none has been searched for beyond
   the system tests of quiesce and local reset.
-* RAS now takes 26 record sources in one cycle (it took 15). Its rank counts
-  were rewritten as parallel counts, but make synth has not been run on
-  this change, so its timing at 400 MHz is not known.
+* RAS now takes 26 record sources in one cycle (it took 15), with its rank
+  counts rewritten as parallel counts. make synth-unit UNIT=gsc_ras gives
+  -84 ps on the path report and +5 ps on the layout estimate, against -90 ps
+  and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
+  in both runs is the error counters' add of the registered events. make
+  synth of the whole core has not been run on this change.
 * make coverage has not been run on this change. Corrected records turned
   away by the four-free rule no longer count as dropped, so the cover point
   record_dropped_overflow now needs a dropped interrupting record, and
