@@ -25,4 +25,23 @@ unit-exec-sim:
 	cd $(BUILD)/unit/exec-sim && $(POPPY) sim $(abspath $(EXEC_SOURCES) $(EXEC_MODEL)) \
 	  --top tb_exec --seed 1 +vectors=100000 +seed=1
 
+# The RAS and LSU testbenches in the simulator, beside their Verilator runs.
+# Each run must end with its own summary line and no failure.
+UNIT_TESTS += unit-ras-sim unit-lsu-sim
+
+.PHONY: unit-ras-sim unit-lsu-sim
+unit-ras-sim:
+	@mkdir -p $(BUILD)/unit/ras-sim
+	cd $(BUILD)/unit/ras-sim && $(POPPY) sim $(abspath $(RAS_SOURCES)) --top tb_ras --seed 3 \
+	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/ras-sim/run.log
+	@grep '^[0-9]* passed' $(BUILD)/unit/ras-sim/run.log
+
+unit-lsu-sim:
+	@mkdir -p $(BUILD)/unit/lsu-sim
+	cd $(BUILD)/unit/lsu-sim && $(POPPY) sim $(abspath $(LSU_SOURCES)) --top tb_gsc_lsu --seed 1 \
+	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/lsu-sim/run.log
+	@grep '^[0-9]* passed' $(BUILD)/unit/lsu-sim/run.log
+
 include tools/synth.mk
