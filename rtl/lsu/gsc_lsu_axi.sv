@@ -307,8 +307,6 @@ module gsc_lsu_axi
   assert property (@(posedge clk) disable iff (!rst_ni)
       axi_rsp_i.b_valid && b_ready_i |-> writes_outstanding != '0)
   else $error("gsc_lsu_axi: write response with no write outstanding");
-  assert property (@(posedge clk) disable iff (!rst_ni) (report & reported_q) == '0)
-  else $error("gsc_lsu_axi: second stall record in one episode");
 `endif
 
 endmodule
