@@ -78,11 +78,11 @@ Features not built
 
 * Place and route and the equivalence check of the routed netlist have not
   been run.
-* The Murphi message model does not yet contain the drop of a killed CTA's
-  held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
-  the line. An I-cache tag error and data error in the same cycle produce one
-  record only.
+  the line.
+* No system test raises an AXI_STALL record, a table error in two slices in
+  one cycle, or an I-cache tag and data error in one cycle. The LSU, the
+  divergence and the I-cache testbenches cover them.
 
 Design weaknesses
 -----------------
@@ -126,9 +126,6 @@ Design weaknesses
   registered context load, which the unit needs to meet 400 MHz.
 * Under a resolution in every cycle of one slice, parks, initializations and
   re-joins of that slice get through only once per burst (one skid entry).
-* When two slices find a table ECC error in one cycle, only one record is
-  written (an uncorrectable one first). Every uncorrectable error still kills
-  its CTA.
 * The LSU input takes at most two groups in three cycles, because its buffer
   has two entries and a granted group arrives up to two cycles after ready_o.
   A stream of shuffles reaches 0.664 groups per cycle, against 0.995 with the
@@ -152,8 +149,23 @@ Design weaknesses
 * A killed CTA's misses that already hold an MSHR still send their reads when
   older writes of the line have completed, possibly after the kill.
 * With precise mode off, an AXI error on a load that is not the warp's last
-  memory instruction leaves that load's pending bit in decode until the CTA
-  is freed, so STATUS.quiesced and the core idle bit stay low until then.
+  memory instruction still leaves that load's pending bit in decode until
+  the CTA is freed. Decode leaves a halted warp's scoreboard out of the idle
+  bit, so the idle bit then relies on the busy outputs of the collectors,
+  pipes, write queues and LSU, sampled in two consecutive cycles. A hand-off
+  that none of them shows for two cycles would let STATUS.quiesced rise
+  early. No such hand-off is known, and none has been searched for beyond
+  the system tests of quiesce and local reset.
+* RAS now takes 26 record sources in one cycle (it took 15), with its rank
+  counts rewritten as parallel counts. make synth-unit UNIT=gsc_ras gives
+  -84 ps on the path report and +5 ps on the layout estimate, against -90 ps
+  and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
+  in both runs is the error counters' add of the registered events. make
+  synth of the whole core has not been run on this change.
+* make coverage has not been run on this change. Corrected records turned
+  away by the four-free rule no longer count as dropped, so the cover point
+  record_dropped_overflow now needs a dropped interrupting record, and
+  whether the system tests still reach it has not been checked.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
@@ -166,9 +178,6 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
-* case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
-  with IRQ_STATUS.overflow set, although only corrected errors were logged,
-  whose records are never dropped.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

@@ -10,7 +10,8 @@ Offset      Name         Access Reset      Fields
 0x010       IRQ_STATUS   W1C    0          0 kill, 1 fault, 2 watchdog, 3 barrier, 4 launch,
                                            5 overflow (a new event wins over a clear)
 0x014       IRQ_ENABLE   RW     0          bits as IRQ_STATUS, irq_o = OR(status AND enable)
-0x018       WATCHDOG     RW     4096       [15:0] limit in cycles
+0x018       WATCHDOG     RW     4096       [15:0] limit in cycles of the warp watchdog and
+                                           the AXI stall counters, 0 turns both off
 0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
                                            shared corrected, shared uncorrected, I-cache
                                            parity, L1 parity, AXI, other (wrap around);
@@ -44,9 +45,10 @@ A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty
 FIFO reads as zero. A record that raises the interrupt takes any free entry.
-Corrected and unconsumed errors raise no interrupt, and their records are
-kept only while more than four entries are free. A record that finds no room
-is dropped, moves the dropped count and sets the overflow bit.
+When none is free it is dropped, which moves the dropped count and sets the
+overflow bit. Corrected and unconsumed errors raise no interrupt. Their
+records are kept only while more than four entries are free, and otherwise
+only their class counters move, so they are never counted as dropped.
 
 ================ ===========================================================
 IRQ_STATUS bit   Classes that set it
@@ -58,5 +60,5 @@ IRQ_STATUS bit   Classes that set it
 2 watchdog       WATCHDOG, AXI_STALL
 3 barrier        BARRIER
 4 launch         LAUNCH
-5 overflow       any record that was dropped
+5 overflow       any interrupting record that was dropped
 ================ ===========================================================

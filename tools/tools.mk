@@ -39,4 +39,23 @@ formal-team-%:
 	@! grep -q '^ERROR' $(BUILD)/formal-team/$*/run.log
 	@tail -n 1 $(BUILD)/formal-team/$*/run.log | grep 'runs of .* no assertion failed$$'
 
+# The RAS and LSU testbenches in the simulator, beside their Verilator runs.
+# Each run must end with its own summary line and no failure.
+UNIT_TESTS += unit-ras-sim unit-lsu-sim
+
+.PHONY: unit-ras-sim unit-lsu-sim
+unit-ras-sim:
+	@mkdir -p $(BUILD)/unit/ras-sim
+	cd $(BUILD)/unit/ras-sim && $(POPPY) sim $(abspath $(RAS_SOURCES)) --top tb_ras --seed 3 \
+	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/ras-sim/run.log
+	@grep '^[0-9]* passed' $(BUILD)/unit/ras-sim/run.log
+
+unit-lsu-sim:
+	@mkdir -p $(BUILD)/unit/lsu-sim
+	cd $(BUILD)/unit/lsu-sim && $(POPPY) sim $(abspath $(LSU_SOURCES)) --top tb_gsc_lsu --seed 1 \
+	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/lsu-sim/run.log
+	@grep '^[0-9]* passed' $(BUILD)/unit/lsu-sim/run.log
+
 include tools/synth.mk
