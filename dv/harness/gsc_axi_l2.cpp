@@ -203,7 +203,7 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
       if (!eligible.empty())
         active_read_ = eligible[std::uniform_int_distribution<size_t>(0, eligible.size() - 1)(rng_)];
     }
-    if (active_read_ >= 0 && percent(config_.r_valid_pct)) {
+    if (active_read_ >= 0 && !stalled(kL2R, cycle) && percent(config_.r_valid_pct)) {
       const Read& read = reads_[static_cast<size_t>(active_read_)];
       if (read.epoch != epoch_ && read.beats_sent == 0)
         error(cycle, "read ID " + std::to_string(read.ax.id) + " of " + hex(read.ax.addr) +
@@ -220,7 +220,7 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
 
   // Write responses leave in order
   if (!next.b_valid && !writes_.empty() && writes_.front().complete && writes_.front().due <= cycle &&
-      percent(config_.b_valid_pct)) {
+      !stalled(kL2B, cycle) && percent(config_.b_valid_pct)) {
     if (writes_.front().epoch != epoch_)
       error(cycle, "write to " + hex(writes_.front().ax.addr) + " from before the local reset answered after it");
     next.b_valid = true;
@@ -229,9 +229,21 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
     if (next.b_resp) stats_.error_responses++;
   }
 
-  next.ar_ready = percent(config_.ar_ready_pct);
-  next.aw_ready = percent(config_.aw_ready_pct);
-  next.w_ready = percent(config_.w_ready_pct);
+  next.ar_ready = percent(config_.ar_ready_pct) && !stalled(kL2Ar, cycle + 1);
+  next.aw_ready = percent(config_.aw_ready_pct) && !stalled(kL2Aw, cycle + 1);
+  next.w_ready = percent(config_.w_ready_pct) && !stalled(kL2W, cycle + 1);
+
+  // Requests left waiting inside the window
+  if (stalled(kL2Ar, cycle) && req.ar_valid && !driven_.ar_ready && !stall_.ar_waited) {
+    stall_.ar_waited = true;
+    stall_.ar_addr = req.ar.addr;
+    stall_.ar_wait_cycle = cycle;
+  }
+  if (stalled(kL2Aw, cycle) && req.aw_valid && !driven_.aw_ready && !stall_.aw_waited) {
+    stall_.aw_waited = true;
+    stall_.aw_addr = req.aw.addr;
+    stall_.aw_wait_cycle = cycle;
+  }
 
   waiting_ar_ = req.ar_valid && !driven_.ar_ready;
   waiting_aw_ = req.aw_valid && !driven_.aw_ready;

@@ -33,6 +33,26 @@ struct L2ErrorRegion {
   bool on_read, on_write, on_fetch;
 };
 
+// Channels a scripted stall window can hold
+enum L2Channel : unsigned {
+  kL2Ar = 1u << 0,
+  kL2Aw = 1u << 1,
+  kL2W = 1u << 2,
+  kL2R = 1u << 3,
+  kL2B = 1u << 4,
+};
+
+// From start to end (exclusive) the channels in the mask stop: AR, AW and W
+// keep READY low, R and B offer no new response. The first request seen
+// waiting on each address channel is kept for the test.
+struct L2Stall {
+  uint64_t start = 0, end = 0;
+  unsigned channels = 0;
+  bool ar_waited = false, aw_waited = false;
+  uint32_t ar_addr = 0, aw_addr = 0;
+  uint64_t ar_wait_cycle = 0, aw_wait_cycle = 0;
+};
+
 struct L2Stats {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0, error_responses = 0;
   unsigned max_reads_outstanding = 0;
@@ -57,6 +77,14 @@ class AxiL2 {
     forbidden_.clear();
     slow_lines_.clear();
   }
+
+  void stall(uint64_t start, uint64_t end, unsigned channels) {
+    stall_ = L2Stall{};
+    stall_.start = start;
+    stall_.end = end;
+    stall_.channels = channels;
+  }
+  const L2Stall& stall_window() const { return stall_; }
 
   // Reads and writes of this line take the given cycles on top of the latency
   void slow_line(uint32_t addr, unsigned cycles) { slow_lines_[addr / 128] = cycles; }
@@ -122,6 +150,9 @@ class AxiL2 {
   void accept_write(const AxiAx& ax, uint64_t cycle);
   void absorb_beats(uint64_t cycle);
   void check_stable(const AxiReq& req, uint64_t cycle);
+  bool stalled(unsigned channel, uint64_t cycle) const {
+    return (stall_.channels & channel) && cycle >= stall_.start && cycle < stall_.end;
+  }
   bool percent(unsigned pct) { return std::uniform_int_distribution<unsigned>(0, 99)(rng_) < pct; }
 
   L2Config config_;
@@ -131,6 +162,7 @@ class AxiL2 {
   std::vector<L2ErrorRegion> regions_;
   std::set<uint32_t> forbidden_;
   std::map<uint32_t, unsigned> slow_lines_;
+  L2Stall stall_;
   unsigned epoch_ = 0;
   std::vector<std::string> errors_;
 

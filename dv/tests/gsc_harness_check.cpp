@@ -286,6 +286,61 @@ void check_l2_violations() {
         std::to_string(epoch.errors().size()) + " errors");
 }
 
+// A scripted window holds AWREADY low and then write responses back
+void check_l2_stall() {
+  gsc::AxiL2 l2(11);
+  l2.config().aw_ready_pct = 100;
+  l2.config().w_ready_pct = 100;
+  l2.config().b_valid_pct = 100;
+  l2.config().latency = 10;
+  l2.config().jitter = 0;
+  l2.stall(0, 100, gsc::kL2Aw);
+  gsc::AxiReq aw;
+  aw.aw.addr = 0x300;
+  aw.aw.len = 3;
+  aw.aw.size = 5;
+  aw.aw.burst = 1;
+  aw.aw_valid = true;
+  aw.b_ready = true;
+  gsc::AxiRsp rsp;
+  uint64_t accepted = 0;
+  for (uint64_t cycle = 0; cycle < 200 && !accepted; cycle++) {
+    if (rsp.aw_ready && cycle > 0) accepted = cycle;
+    rsp = l2.step(aw, cycle);
+  }
+  const gsc::L2Stall& window = l2.stall_window();
+  check(accepted >= 100 && window.aw_waited && window.aw_addr == 0x300,
+        "L2: AWREADY low through the stall window, waiting address kept",
+        "accepted at " + std::to_string(accepted) + ", address " + std::to_string(window.aw_addr));
+
+  gsc::AxiL2 quiet(12);
+  quiet.config().aw_ready_pct = 100;
+  quiet.config().w_ready_pct = 100;
+  quiet.config().b_valid_pct = 100;
+  quiet.config().latency = 10;
+  quiet.config().jitter = 0;
+  quiet.stall(0, 300, gsc::kL2B);
+  gsc::AxiReq req;
+  req.b_ready = true;
+  uint64_t response = 0;
+  unsigned beats = 0;
+  bool address_taken = false;
+  rsp = quiet.step(req, 0);
+  for (uint64_t cycle = 1; cycle < 500 && !response; cycle++) {
+    if (rsp.b_valid) response = cycle;
+    address_taken |= req.aw_valid && rsp.aw_ready;
+    beats += req.w_valid && rsp.w_ready;
+    req.aw = aw.aw;
+    req.aw_valid = !address_taken;
+    req.w_valid = beats < 4;
+    req.w_strb = 0xffffffffu;
+    req.w_last = beats == 3;
+    rsp = quiet.step(req, cycle);
+  }
+  check(response >= 300 && quiet.errors().empty(), "L2: write response held until the stall window ends",
+        "response at " + std::to_string(response));
+}
+
 // A register file behind APB with random wait states
 void check_apb() {
   gsc::ApbDriver driver;
@@ -376,6 +431,7 @@ int main() {
   check_layouts();
   check_l2();
   check_l2_violations();
+  check_l2_stall();
   check_apb();
   check_distributor();
   std::printf("%d passed, %d failed\n", passed, failed);
