@@ -371,6 +371,7 @@ class CtaRun {
                        const std::vector<uint32_t>& addr, const std::vector<bool>& failed);
   std::set<uint32_t> l1_lines_;
   uint64_t load_splits_ = 0;
+  std::map<unsigned, std::set<uint32_t>> warp_pcs_;
 };
 
 // The split decision of a joined gang's global load with lanes in at least
@@ -777,6 +778,8 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
   }
 
   for (const Lane& lane : lanes) threads_[lane.thread].retired++;
+  if (config_.trace_pcs)
+    for (const Part& part : parts) warp_pcs_[part.warp].insert(pc);
   if (consume_poison(in, lanes, pc)) return;
 
   // Operands
@@ -1059,6 +1062,11 @@ CtaResult CtaRun::run() {
   result.has_error = has_error_;
   result.first_error = first_error_;
   result.load_splits = load_splits_;
+  if (config_.trace_pcs) {
+    result.warp_pcs.resize((desc_.threads + kLanes - 1) / kLanes);
+    for (auto& [warp, pcs] : warp_pcs_)
+      if (warp < result.warp_pcs.size()) result.warp_pcs[warp] = pcs;
+  }
   for (const Thread& thread : threads_) {
     result.regs.push_back(thread.regs);
     result.retired.push_back(thread.retired);

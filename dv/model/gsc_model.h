@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -12,6 +13,7 @@ namespace gsc {
 struct ModelConfig {
   unsigned num_slices = 4, warps_per_slice = 32;
   bool merge_en = true, loadsplit_en = true, precise = true;
+  bool trace_pcs = false;  // fills CtaResult::warp_pcs
 };
 
 struct CtaDesc {
@@ -40,6 +42,7 @@ struct CtaResult {
   std::vector<uint64_t> retired;
   std::vector<uint8_t> halted;
   uint64_t load_splits = 0;  // ganged loads that split by the L1 residency of their lines
+  std::vector<std::set<uint32_t>> warp_pcs;  // PCs each narrow warp retired, with trace_pcs
 };
 
 class Memory {
