@@ -1,13 +1,23 @@
 #!/bin/sh
 # Runs a test list with gsc_sim: run_tests.sh BIN LIST KNOWN RESULTS JOBS "SEEDS" [REDUCED_BIN]
-# A list line holds a test name and, optionally, "reduced" for the two-slice build.
-# A line of the known-failure list holds a test name, then "#" and the reason.
+# A list line holds a test name and, optionally, "reduced" for the two-slice build
+# and "seeds=N,M" to run those seeds in place of SEEDS.
+# A line of the known-failure list holds a test name, optionally "seeds=N,M" when
+# only those seeds fail, then "#" and the reason.
 bin=$1 list=$2 known=$3 results=$4 jobs=$5 seeds=$6 reduced_bin=${7:-}
 mkdir -p "$results"
-rm -f "$results"/*.log "$results"/jobs
+rm -f "$results"/*.log "$results"/jobs "$results"/list_error
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test build; do
-  for seed in $seeds; do
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test options; do
+  build= line_seeds=$seeds
+  for option in $options; do
+    case $option in
+      reduced) build=reduced ;;
+      seeds=*) line_seeds=$(echo "${option#seeds=}" | tr , ' ') ;;
+      *) echo "run_tests.sh: unknown option '$option' for $test" >&2; touch "$results/list_error" ;;
+    esac
+  done
+  for seed in $line_seeds; do
     if [ "$build" = reduced ]; then
       [ -n "$reduced_bin" ] || continue
       echo "$reduced_bin --reduced $test $seed"
@@ -16,6 +26,7 @@ grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test build; do
     fi
   done
 done > "$results/jobs"
+[ -e "$results/list_error" ] && exit 1
 
 # shellcheck disable=SC2016
 xargs -P "$jobs" -L 1 sh -c '
@@ -35,7 +46,12 @@ while read -r bin flag test seed; do
     pass=$((pass + 1))
     echo "PASS $name"
     grep -E '^(lane|collector|kill reported|scattered)' "$log" | sed 's/^/     /'
-  elif sed 's/#.*//' "$known" 2>/dev/null | awk '{print $1}' | grep -qxF "$test"; then
+  elif sed 's/#.*//' "$known" 2>/dev/null | awk -v test="$test" -v seed="$seed" '
+         $1 == test { if (NF == 1) found = 1
+                      for (i = 2; i <= NF; i++) if ($i ~ /^seeds=/) {
+                        n = split(substr($i, 7), list, ",")
+                        for (j = 1; j <= n; j++) if (list[j] == seed) found = 1 } }
+         END { exit !found }'; then
     known_fail=$((known_fail + 1))
     echo "KNOWN FAIL $name"
   else
