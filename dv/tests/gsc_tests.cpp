@@ -105,6 +105,8 @@ struct Scenario {
   bool corrected_allowed = false;
   std::set<unsigned> allowed_classes;  // further record classes the run may log
   bool compare_all_memory = true;
+  bool expect_irq = false;             // a record class in allowed_classes raises the interrupt
+  bool trace_pcs = false;              // the model keeps each narrow warp's PCs
   std::function<void()> after_launch;  // runs once the CTAs are queued
 };
 
@@ -287,7 +289,9 @@ class Test {
   // with the reference model
   bool run(const Scenario& scenario, RunResult& result) {
     // The model runs first so its retired counts can bound a runaway core
-    Model model(model_config(scenario.merge, scenario.loadsplit));
+    ModelConfig config = model_config(scenario.merge, scenario.loadsplit);
+    config.trace_pcs = scenario.trace_pcs;
+    Model model(config);
     model.memory().load64(kCaseCodeBase, scenario.code);
     for (const auto& region : scenario.regions) model.add_error_region(region);
     for (const auto& poison : scenario.poisons) model.add_poison(poison);
@@ -498,6 +502,7 @@ class Test {
       allowed.insert(kErrRfUnconsumed);
     }
     if (!scenario.poisons.empty()) allowed.insert(kErrRfUnconsumed);
+    errors_expected |= scenario.expect_irq;
     allowed.insert(scenario.allowed_classes.begin(), scenario.allowed_classes.end());
     if (scenario.corrected_allowed)
       for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected})
@@ -695,7 +700,9 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
                   static_cast<unsigned long long>(delta.issues), static_cast<unsigned long long>(delta.lanes),
                   static_cast<unsigned long long>(delta.gang), static_cast<unsigned long long>(delta.stalls));
     if (options.verbose || !kernel.header.perf.empty()) test.note(text);
-    if (variant.single_bit) test.note(kernel.name + ": " + std::to_string(bench.faults.log().size()) + " bits flipped");
+    if (variant.single_bit)
+      test.note(kernel.name + ": " + std::to_string(bench.faults.log().size()) + " bits flipped, " +
+                std::to_string(bench.apb_read(kRegRecStatus).data >> 16) + " records dropped");
 
     if (kernel.header.perf == "fma") {
       Counters window = window_end - window_start;
@@ -2329,6 +2336,513 @@ int run_store_stream(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Write responses held back for 3,000 cycles while lone warps loop on FMAs
+// ---------------------------------------------------------------------------
+
+constexpr uint64_t kStoreStallCycles = 3000;
+
+int run_store_stall_loop(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("store_stall_loop", kernel)) return test.finish();
+
+  // CTA 0 stores, CTAs 1 and 2 loop
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  uint32_t loop_entry = pc_of(kernel, kOpExit) + 8;
+  for (size_t cta = 1; cta < scenario.ctas.size(); cta++) {
+    scenario.ctas[cta].entry_pc = loop_entry;
+    scenario.ctas[cta].threads = 64;
+  }
+  const uint64_t store_groups = 6 * ((scenario.ctas[0].threads + 7) / 8);
+
+  // The window opens at the first write the L2 takes
+  uint64_t window_start = 0;
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (window_start || bench.l2.stats().writes == 0) return;
+    window_start = cycle;
+    bench.l2.stall(cycle, cycle + kStoreStallCycles, kL2B);
+  };
+
+  // Store progress at every exit of a looping warp
+  struct LoopExit {
+    uint64_t cycle;
+    unsigned writes_open;
+    uint64_t stores_issued;
+  };
+  std::vector<LoopExit> exits;
+  uint64_t stores_issued = 0, loop_ffmas = 0, ffmas_in_window = 0, first_ffma = 0;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid) return;
+    if (warp.cta_id == 0) {
+      stores_issued += issue.op == kOpStg;
+      return;
+    }
+    if (issue.op == kOpFfma) {
+      if (!first_ffma) first_ffma = cycle;
+      loop_ffmas++;
+      ffmas_in_window += window_start && cycle < window_start + kStoreStallCycles;
+    }
+    if (issue.op == kOpExit) exits.push_back({cycle, bench.l2.writes_outstanding(), stores_issued});
+  };
+  RunResult result;
+  test.run(scenario, result);
+  bench.every_cycle = nullptr;
+  bench.issue_hook = nullptr;
+
+  if (!window_start) {
+    test.fail(kernel.name, "a write to open the stall window", "none");
+    return test.finish();
+  }
+  uint64_t window_end = window_start + kStoreStallCycles;
+  if (exits.empty()) {
+    test.fail(kernel.name, "exits of the looping warps", "none");
+    return test.finish();
+  }
+  const LoopExit& last = exits.back();
+  test.note(kernel.name + ": writes held from cycle " + std::to_string(window_start) + " to " +
+            std::to_string(window_end) + ", loop FMAs from cycle " + std::to_string(first_ffma) +
+            ", last loop exit at cycle " + std::to_string(last.cycle) + " with " +
+            std::to_string(last.writes_open) + " writes open and " + std::to_string(last.stores_issued) + " of " +
+            std::to_string(store_groups) + " store groups issued, " + std::to_string(ffmas_in_window) + " of " +
+            std::to_string(loop_ffmas) + " loop FMAs inside the window");
+  if (last.cycle >= window_end)
+    test.fail(kernel.name, "every looping warp exits before the writes resume at cycle " + std::to_string(window_end),
+              "last exit at cycle " + std::to_string(last.cycle));
+  if (ffmas_in_window * 2 < loop_ffmas)
+    test.fail(kernel.name, "most loop FMAs issued while the writes are held",
+              std::to_string(ffmas_in_window) + " of " + std::to_string(loop_ffmas));
+  if (last.writes_open == 0 || last.stores_issued >= store_groups)
+    test.fail(kernel.name, "stores still waiting when the loops end",
+              std::to_string(last.writes_open) + " writes open, " + std::to_string(last.stores_issued) + " of " +
+                  std::to_string(store_groups) + " store groups issued");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// AWREADY or ARREADY held low past a short watchdog limit: one AXI_STALL
+// record, the interrupt, and then an exact run
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kRegWatchdog = 0x018;
+constexpr unsigned kRegErrCount = 0x020;
+constexpr unsigned kErrCountAxi = 6;
+constexpr unsigned kErrAxiRead = 8;
+constexpr unsigned kErrAxiStall = 21;
+constexpr uint32_t kIrqWatchdog = 1u << 2;
+constexpr uint32_t kStallLimit = 512;
+constexpr uint64_t kStallWindow = 2000;
+// The counter may have started a few cycles before the window on a random
+// not-ready cycle, and the record takes some cycles to reach irq_o
+constexpr uint64_t kStallEarly = 8;
+constexpr uint64_t kStallLate = 200;
+
+unsigned count_class(const std::vector<Record>& records, unsigned cls) {
+  return static_cast<unsigned>(
+      std::count_if(records.begin(), records.end(), [cls](const Record& record) { return record.cls == cls; }));
+}
+
+int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("axi_stall", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "fast");
+  const std::string label = kernel.name + (write ? " AW" : " AR");
+  const unsigned channel = write ? kL2Aw : kL2Ar;
+  const unsigned lane = write ? 1 : 0;
+
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrAxiStall};
+  scenario.expect_irq = true;
+  uint32_t limit = 0;
+  scenario.after_launch = [&] {
+    bench.apb_write(kRegWatchdog, kStallLimit);
+    limit = bench.apb_read(kRegWatchdog).data;
+  };
+
+  // Writes or reads taken before the window opens; reads count the fills too
+  const uint64_t trigger = write ? 8 : 24;
+  bool opened = false;
+  bench.every_cycle = [&](uint64_t cycle) {
+    const L2Stats& stats = bench.l2.stats();
+    if (opened || (write ? stats.writes : stats.reads) < trigger) return;
+    opened = true;
+    bench.l2.stall(cycle, cycle + kStallWindow, channel);
+  };
+  RunResult result;
+  test.run(scenario, result);
+  bench.every_cycle = nullptr;
+
+  if (limit != kStallLimit) test.fail(label, "WATCHDOG " + std::to_string(kStallLimit), std::to_string(limit));
+  const L2Stall& window = bench.l2.stall_window();
+  bool waited = write ? window.aw_waited : window.ar_waited;
+  uint32_t addr = write ? window.aw_addr : window.ar_addr;
+  uint64_t wait_cycle = write ? window.aw_wait_cycle : window.ar_wait_cycle;
+  if (!opened || !waited) {
+    test.fail(label, "a request waiting in the stall window", opened ? "none waited" : "window never opened");
+    return test.finish();
+  }
+  if (window.end - wait_cycle < kStallLimit + kStallLate)
+    test.fail(label, "a wait of more than " + std::to_string(kStallLimit + kStallLate) + " cycles",
+              std::to_string(window.end - wait_cycle) + " cycles");
+  test.note(label + ": request to " + hex(addr) + " waiting from cycle " + std::to_string(wait_cycle) +
+            ", ready again at cycle " + std::to_string(window.end) + ", irq_o at cycle " +
+            std::to_string(bench.irq_rise()));
+
+  // Exactly one record, with the channel in lane and the waiting address
+  if (count_class(result.records, kErrAxiStall) != 1)
+    test.fail(label, "exactly one AXI_STALL record", std::to_string(count_class(result.records, kErrAxiStall)));
+  for (const auto& record : result.records) {
+    if (record.cls != kErrAxiStall) continue;
+    if (record.lane != lane || record.addr != addr || record.warp || record.cta || record.syndrome || record.resp ||
+        record.pc)
+      test.fail(label,
+                "AXI_STALL lane " + std::to_string(lane) + " addr " + hex(addr) + ", warp, cta, syndrome, resp, pc 0",
+                "lane " + std::to_string(record.lane) + " addr " + hex(record.addr) + " warp " +
+                    std::to_string(record.warp) + " cta " + std::to_string(record.cta) + " syndrome " +
+                    std::to_string(record.syndrome) + " resp " + std::to_string(record.resp) + " pc " +
+                    hex(record.pc));
+  }
+  uint64_t rise = bench.irq_rise();
+  if (!rise || rise + kStallEarly < wait_cycle + kStallLimit || rise > wait_cycle + kStallLimit + kStallLate)
+    test.fail(label, "irq_o between " + std::to_string(wait_cycle + kStallLimit - kStallEarly) + " and " +
+                         std::to_string(wait_cycle + kStallLimit + kStallLate),
+              rise ? "cycle " + std::to_string(rise) : std::string("never"));
+  uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
+  if (!(irq_status & kIrqWatchdog)) test.fail(label, "IRQ_STATUS.watchdog set", hex(irq_status));
+  uint32_t axi_count = bench.apb_read(kRegErrCount + 4 * kErrCountAxi).data;
+  if (axi_count != 1) test.fail(label, "ERR_COUNT6 1", std::to_string(axi_count));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// A watchdog limit of a few dozen cycles with 32 ready warps per slice: the
+// watchdog still fires, on real warps at PCs of their own path
+// ---------------------------------------------------------------------------
+
+constexpr uint32_t kShortWatchdog = 40;
+
+int run_watchdog_fires(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("watchdog_alu", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrWatchdog};
+  scenario.expect_irq = true;
+  scenario.trace_pcs = true;
+  uint32_t limit = 0;
+  scenario.after_launch = [&] {
+    bench.apb_write(kRegWatchdog, kShortWatchdog);
+    limit = bench.apb_read(kRegWatchdog).data;
+  };
+  RunResult result;
+  test.run(scenario, result);
+  if (limit != kShortWatchdog)
+    test.fail(kernel.name, "WATCHDOG " + std::to_string(kShortWatchdog), std::to_string(limit));
+
+  unsigned records = count_class(result.records, kErrWatchdog);
+  test.note(kernel.name + ": " + std::to_string(records) + " WATCHDOG records held at the end");
+  if (!records) test.fail(kernel.name, "WATCHDOG records with a limit of " + std::to_string(kShortWatchdog), "none");
+
+  // A record names a warp that some launched CTA had in that slot, at a PC
+  // the model retired for that warp
+  unsigned bad = 0;
+  for (const auto& record : result.records) {
+    if (record.cls != kErrWatchdog) continue;
+    bool warp_found = false, pc_found = false;
+    for (const auto& [cta_id, trace] : bench.monitor.traces()) {
+      if (trace.cta_slot != record.cta) continue;
+      auto base = trace.tid_base.find(record.warp);
+      if (base == trace.tid_base.end()) continue;
+      warp_found = true;
+      auto model = result.model.find(cta_id);
+      if (model == result.model.end()) continue;
+      unsigned narrow = base->second / kLanes;
+      pc_found |= narrow < model->second.warp_pcs.size() && model->second.warp_pcs[narrow].count(record.pc);
+    }
+    if ((!warp_found || !pc_found) && bad++ < 4)
+      test.fail(kernel.name, "a WATCHDOG record on a resident warp at a PC of its path",
+                "warp " + hex(record.warp) + " CTA slot " + std::to_string(record.cta) + " pc " + hex(record.pc) +
+                    (warp_found ? " (PC off the path)" : " (no such warp)"));
+  }
+  uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
+  if (!(irq_status & kIrqWatchdog)) test.fail(kernel.name, "IRQ_STATUS.watchdog set", hex(irq_status));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Branch-dense gangs beside barrier arrivals queued behind scattered stores
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kOpBar = 0x61;
+
+int run_branch_barrier_scatter(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("branch_barrier_scatter", kernel)) return test.finish();
+
+  // CTA 0 stores and waits at barriers, CTA 1 branches in gangs of four
+  // and CTA 2 in gangs of two. The two-slice build takes gangs of two and
+  // half the warps, so that all three CTAs are resident together.
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  uint32_t branch_entry = pc_of(kernel, kOpExit) + 8;
+  scenario.ctas[1].entry_pc = branch_entry;
+  scenario.ctas[1].gang_size = bench.num_slices() >= 4 ? 4 : 2;
+  scenario.ctas[2].entry_pc = branch_entry;
+  scenario.ctas[2].gang_size = 2;
+  scenario.ctas[2].threads = 128;
+  if (bench.num_slices() < 4) {
+    scenario.ctas[0].threads = 128;
+    scenario.ctas[1].threads = 128;
+  }
+
+  uint64_t first_bar = 0, last_bar = 0;
+  std::vector<uint64_t> branches;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid) return;
+    if (warp.cta_id == 0 && issue.op == kOpBar) {
+      if (!first_bar) first_bar = cycle;
+      last_bar = cycle;
+    }
+    if (warp.cta_id != 0 && issue.op == kOpBra) branches.push_back(cycle);
+  };
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+
+  uint64_t beside = static_cast<uint64_t>(std::count_if(
+      branches.begin(), branches.end(), [&](uint64_t cycle) { return cycle >= first_bar && cycle <= last_bar; }));
+  test.note(kernel.name + ": barriers issued from cycle " + std::to_string(first_bar) + " to " +
+            std::to_string(last_bar) + ", " + std::to_string(beside) + " of " + std::to_string(branches.size()) +
+            " gang branch issues in that span");
+  if (!first_bar || beside == 0)
+    test.fail(kernel.name, "gang branches issued while barrier arrivals queue", std::to_string(beside));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// A single-bit register error whose scrub is queued as quiesce starts, then
+// a local reset and a new CTA
+// ---------------------------------------------------------------------------
+
+constexpr uint64_t kQuiesceLimit = 5000;
+constexpr unsigned kScrubPrologue = 9;  // instructions before the loop of quiesce_scrub
+constexpr uint64_t kCorrectionWait = 2000;
+
+// Polls STATUS until quiesced; returns the cycles it took, or 0
+uint64_t quiesce(Test& test, Bench& bench, const std::string& kernel, uint32_t policy) {
+  bench.apb_write(kRegCtrl, policy | kCtrlQuiesce);
+  uint64_t start = bench.cycle();
+  uint32_t status = 0;
+  while (!(status & kStatusQuiesced) && bench.cycle() - start < kQuiesceLimit)
+    status = bench.apb_read(kRegStatus).data;
+  if (!(status & kStatusQuiesced)) {
+    test.fail(kernel, "STATUS.quiesced within " + std::to_string(kQuiesceLimit) + " cycles of quiesce",
+              "STATUS " + hex(status) + ", " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
+    return 0;
+  }
+  uint64_t took = bench.cycle() - start;
+  if (!bench.l2.idle())
+    test.fail(kernel, "nothing outstanding on AXI with STATUS.quiesced",
+              std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes");
+  uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
+  uint64_t issues = bench.monitor.slice_issues();
+  bench.run(200);
+  if (bench.l2.stats().reads + bench.l2.stats().writes != requests || bench.monitor.slice_issues() != issues)
+    test.fail(kernel, "no issue and no AXI request while quiesced", "activity");
+  return took;
+}
+
+// The shadow registers that the model gives for every thread that retired
+// past the instructions writing them
+void compare_early_registers(Test& test, Bench& bench, const Kernel& kernel, const CtaDesc& desc,
+                             const CtaResult& expected, const std::vector<unsigned>& regs, uint64_t retired_at_least) {
+  const CtaTrace* trace = bench.monitor.trace(desc.cta_id);
+  if (!trace) {
+    test.fail(kernel.name, "CTA " + std::to_string(desc.cta_id) + " placed", "no warp_init seen");
+    return;
+  }
+  unsigned mismatches = 0, checked = 0;
+  for (uint32_t t = 0; t < desc.threads && t < trace->thread.size() && mismatches < 4; t++) {
+    const ThreadTrace& thread = trace->thread[t];
+    if (thread.retired < retired_at_least) continue;
+    checked++;
+    for (unsigned r : regs)
+      if (thread.regs[r] != expected.regs[t][r] && mismatches++ < 4)
+        test.fail(kernel.name, "CTA " + std::to_string(desc.cta_id) + " thread " + std::to_string(t) + " r" +
+                                   std::to_string(r) + " = " + hex(expected.regs[t][r]),
+                  hex(thread.regs[r]));
+  }
+  if (!checked)
+    test.fail(kernel.name, "threads of CTA " + std::to_string(desc.cta_id) + " past " +
+                               std::to_string(retired_at_least) + " instructions",
+              "none");
+}
+
+void check_aborted(Test& test, Bench& bench, const std::string& kernel, const std::vector<CtaDesc>& ctas) {
+  for (const auto& desc : ctas) {
+    auto report = bench.distributor.reports().find(desc.cta_id);
+    if (report == bench.distributor.reports().end() ||
+        report->second.done.status != static_cast<unsigned>(Status::Aborted))
+      test.fail(kernel, "CTA " + std::to_string(desc.cta_id) + " reported ABORTED",
+                report == bench.distributor.reports().end() ? std::string("no report")
+                                                            : "status " + std::to_string(report->second.done.status));
+  }
+}
+
+int run_quiesce_scrub_reset(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  Scenario first;
+  if (!start_traffic(test, bench, "quiesce_scrub", false, kernel, first)) return test.finish();
+  Model model(test.model_config(true));
+  model.memory().load64(kCaseCodeBase, kernel.code);
+  std::map<uint32_t, CtaResult> expected;
+  for (const auto& desc : first.ctas) expected[desc.cta_id] = model.run_cta(desc);
+
+  // Every thread of both CTAs inside the loop
+  auto in_loop = [&] {
+    for (const auto& desc : first.ctas) {
+      const CtaTrace* trace = bench.monitor.trace(desc.cta_id);
+      if (!trace || trace->thread.size() < desc.threads) return false;
+      for (uint32_t t = 0; t < desc.threads; t++)
+        if (trace->thread[t].retired < kScrubPrologue + 4) return false;
+    }
+    return true;
+  };
+  if (!bench.run_until(in_loop, 50000)) {
+    test.fail(kernel.name, "every thread inside the loop", "not within 50000 cycles");
+    return test.finish();
+  }
+
+  // One bit of r5 in lane 0 of every warp of CTA 0. We quiesce as soon as
+  // ERR_COUNT0 shows the first correction, so its scrub is likely still queued.
+  const unsigned reg = 5;
+  unsigned flips = 0;
+  for (unsigned slice = 0; slice < bench.num_slices(); slice++)
+    for (unsigned slot = 0; slot < bench.warps_per_slice(); slot++) {
+      const WarpSlot& warp = bench.monitor.warp(slice, slot);
+      if (!warp.valid || warp.cta_id != 0) continue;
+      int ram = regfile_ram(slice, (reg + slot) % kBanks);
+      if (ram < 0) {
+        test.fail(kernel.name, "the register bank RAM", "none found");
+        return test.finish();
+      }
+      bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + reg / 4), 3, bench.cycle());
+      flips++;
+    }
+  uint64_t flip_cycle = bench.cycle();
+  uint32_t corrected_count = 0;
+  while (!corrected_count && bench.cycle() - flip_cycle < kCorrectionWait)
+    corrected_count = bench.apb_read(kRegErrCount).data;
+  if (!corrected_count) {
+    test.fail(kernel.name, "ERR_COUNT0 moving within " + std::to_string(kCorrectionWait) + " cycles of the flips",
+              "0");
+    return test.finish();
+  }
+  uint64_t found = bench.cycle() - flip_cycle;
+  uint64_t took = quiesce(test, bench, kernel.name, kCtrlPolicy);
+  if (took)
+    test.note(kernel.name + ": " + std::to_string(flips) + " bits flipped, first correction counted after " +
+              std::to_string(found) + " cycles, quiesced " + std::to_string(took) + " cycles later");
+
+  // Registers set before the loop are final and must hold the model's values
+  for (const auto& desc : first.ctas)
+    compare_early_registers(test, bench, kernel, desc, expected[desc.cta_id], {1, 2, 5, 6, 7, 8},
+                            kScrubPrologue);
+
+  CtaDesc after = case_desc(kernel.header, 100);
+  LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
+  check_aborted(test, bench, kernel.name, first.ctas);
+  if (!reset.accepted) return test.finish();
+  run_after_reset(test, bench, kernel, after);
+
+  // The flips were found and corrected, which queues the scrubs
+  std::vector<Record> records = test.drain_records(kernel.name);
+  unsigned corrected = count_class(records, kErrRfCorrected);
+  if (!corrected) test.fail(kernel.name, "RF_CORRECTED records of the flipped rows", "none");
+  for (const auto& record : records)
+    if (record.cls != kErrRfCorrected)
+      test.fail(kernel.name, "only RF_CORRECTED records", "class " + std::to_string(record.cls));
+  test.note(kernel.name + ": " + std::to_string(corrected) + " RF_CORRECTED records");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// CTRL.precise clear, SLVERR on a load that a later load and store follow,
+// then quiesce and local reset
+// ---------------------------------------------------------------------------
+
+constexpr uint32_t kCtrlImprecise = 0x3;
+constexpr unsigned kImprecisePrologue = 4;
+
+int run_imprecise_axi_quiesce(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("imprecise_axi", kernel)) return test.finish();
+  Scenario first = case_scenario(kernel, Variant{}, true);
+  Model model(test.model_config(true));
+  model.memory().load64(kCaseCodeBase, kernel.code);
+  for (const auto& region : kernel.header.errors) model.add_error_region(region);
+  CtaResult expected = model.run_cta(first.ctas[0]);
+  if (!expected.has_error || expected.first_error.cls != kErrAxiRead) {
+    test.fail(kernel.name, "an AXI_READ fault in the model", "class " + std::to_string(expected.first_error.cls));
+    return test.finish();
+  }
+
+  test.load_memory(first);
+  bench.reset(10);
+  test.setup(kernel.name, true);
+  bench.apb_write(kRegCtrl, kCtrlImprecise);
+  for (const auto& desc : first.ctas) bench.distributor.push(Test::to_bits(desc));
+
+  if (!bench.run_until([&] { return bench.irq(); }, 20000)) {
+    test.fail(kernel.name, "irq_o from the SLVERR halt", "never");
+    return test.finish();
+  }
+  bench.run(100);
+  if (!bench.distributor.reports().empty()) {
+    test.fail(kernel.name, "CTA 0 still running when quiesce starts", "already reported");
+    return test.finish();
+  }
+  uint64_t took = quiesce(test, bench, kernel.name, kCtrlImprecise);
+  if (took) test.note(kernel.name + ": quiesced after " + std::to_string(took) + " cycles");
+  compare_early_registers(test, bench, kernel, first.ctas[0], expected, {1, 2, 3}, kImprecisePrologue);
+
+  CtaDesc after = case_desc(kernel.header, 100);
+  LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
+  check_aborted(test, bench, kernel.name, first.ctas);
+  if (reset.accepted) run_after_reset(test, bench, kernel, after);
+
+  // One AXI_READ record, the one the model gives
+  std::vector<Record> records = test.drain_records(kernel.name);
+  const CtaTrace* trace = bench.monitor.trace(first.ctas[0].cta_id);
+  const ErrorRecord& want = expected.first_error;
+  if (records.size() != 1 || !trace) {
+    std::string classes;
+    for (const auto& record : records) classes += " " + std::to_string(record.cls);
+    test.fail(kernel.name, "one record", std::to_string(records.size()) + " records, classes" + classes);
+    return test.finish();
+  }
+  const Record& got = records[0];
+  auto base = trace->tid_base.find(got.warp);
+  uint32_t thread = base == trace->tid_base.end() ? 0xffffffffu : base->second + got.lane;
+  if (got.cls != want.cls || got.pc != want.pc || got.addr != want.addr || got.resp != want.resp ||
+      thread != want.thread || got.cta != trace->cta_slot || got.syndrome)
+    test.fail(kernel.name,
+              "record class " + std::to_string(want.cls) + " pc " + hex(want.pc) + " addr " + hex(want.addr) +
+                  " resp " + std::to_string(want.resp) + " thread " + std::to_string(want.thread) + " CTA slot " +
+                  std::to_string(trace->cta_slot),
+              "class " + std::to_string(got.cls) + " pc " + hex(got.pc) + " addr " + hex(got.addr) + " resp " +
+                  std::to_string(got.resp) + " thread " + std::to_string(static_cast<int32_t>(thread)) +
+                  " CTA slot " + std::to_string(got.cta) + " syndrome " + std::to_string(got.syndrome));
+  return test.finish();
+}
+
 using Runner = std::function<int(Bench&, const SimOptions&)>;
 
 Runner poison_runner(PoisonCase poison_case) {
@@ -2380,6 +2894,13 @@ const std::map<std::string, Runner>& registry() {
       {"local_reset_64", run_local_reset_64},
       {"store_scatter", run_store_scatter},
       {"store_stream_gang4", run_store_stream},
+      {"store_stall_loop", run_store_stall_loop},
+      {"axi_stall_aw", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, true); }},
+      {"axi_stall_ar", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, false); }},
+      {"watchdog_fires", run_watchdog_fires},
+      {"branch_barrier_scatter", run_branch_barrier_scatter},
+      {"quiesce_scrub_reset", run_quiesce_scrub_reset},
+      {"imprecise_axi_quiesce", run_imprecise_axi_quiesce},
   };
   return tests;
 }
