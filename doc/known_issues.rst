@@ -22,6 +22,29 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
+* store_stall_loop: the looping warps issue their first trip and then stop
+  at the branch until the held write responses come back. With responses
+  held from cycle 445 to 3,445 (seed 1), 32 of the 1,024 loop FMAs issue
+  inside the window and the last loop exit comes at cycle 8,511, where the
+  test expects it before cycle 3,445. Seed 2 and the two-slice build fail
+  the same way. This is the branch path weakness below.
+* axi_stall_aw and axi_stall_ar: with WATCHDOG at 512, an AW request left
+  waiting for 1,995 cycles (seed 1, address 0x100400 from cycle 643) and an
+  AR request left waiting for 1,998 cycles (address 0x103380 from cycle 238)
+  raise no AXI_STALL record, no interrupt and no ERR_COUNT6 count. The runs
+  then finish exactly. Seed 2 and the two-slice build fail the same way.
+* imprecise_axi_quiesce: with CTRL.precise clear, warp 0's first load fails
+  with SLVERR while its second load and a store follow. STATUS.quiesced is
+  still low 5,000 cycles after the quiesce request (cycle 5,719, seed 1),
+  although the L2 has nothing outstanding, and the local reset is still busy
+  30,000 cycles later, so the CTA gets no ABORTED report. This is the
+  pending-bit weakness below. Seed 2 and the two-slice build fail the same
+  way.
+* case:sys_collector@sbe fails with seed 3 and passes with seeds 1 and 2.
+  irq_o rises with IRQ_STATUS.overflow set and REC_STATUS counts 6 records
+  dropped, although only corrected errors were logged, whose records are
+  never dropped (only their counters move when four or fewer entries are
+  free). The known-failing list names seed 3 alone.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).
@@ -73,8 +96,9 @@ directed cases, so the random traffic around them still leaves gaps:
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. Only one directed case of the
   collector testbench checks it around a scrub with the collector otherwise
-  empty, and no system test reads the idle bit or quiesces while a scrub is
-  queued.
+  empty. quiesce_scrub_reset quiesces as soon as ERR_COUNT0 shows the first
+  correction of its planted errors, but it cannot see from the ports
+  whether that scrub is still queued, and no system test reads the idle bit.
 
 Features not built
 ------------------
@@ -110,7 +134,7 @@ Design weaknesses
 * Branches need the LSU input to be ready on the ordered path, like memory
   instructions, so a warp looping over ALU work waits for a slot behind
   stores during a store burst. The limit only frees collectors for straight
-  ALU code.
+  ALU code. store_stall_loop fails on it.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
 * A gang instruction held in the issue stages of its member slices waits
@@ -159,6 +183,13 @@ Design weaknesses
 * With precise mode off, an AXI error on a load that is not the warp's last
   memory instruction leaves that load's pending bit in decode until the CTA
   is freed, so STATUS.quiesced and the core idle bit stay low until then.
+  imprecise_axi_quiesce fails on it.
+* The warp watchdog keeps counting while quiesce holds issue, so a quiesce
+  that lasts past the limit logs WATCHDOG records for warps that are only
+  held by the quiesce. While the quiesce of imprecise_axi_quiesce hangs, each
+  of the seven other warps gets one, at the ALU instruction after its loop
+  load (PC 0x1050), whose load has returned. The interface does not say
+  whether quiesced cycles count.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
@@ -175,9 +206,6 @@ Design weaknesses
   scrub rewrite, two cycles after the scrub command, so the core idle bit
   can rise one cycle before that write lands. Whether a local reset can cut
   such a write off has not been checked.
-* case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
-  with IRQ_STATUS.overflow set, although only corrected errors were logged,
-  whose records are never dropped.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

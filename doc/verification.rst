@@ -257,14 +257,27 @@ means the test runs and is listed in the known-issues document.
      - unit-ras, test-top
      - passes
    * - Per-warp watchdog
-     - unit fe issue test (watchdog window); no system test expects a
-       WATCHDOG record
-     - unit-fe
-     - passes at unit level only
-   * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce; local_reset
-     - unit-ras, unit-lsu, test-top
+     - unit fe issue test (watchdog window); watchdog_fires (WATCHDOG records
+       on real warps at PCs of their path with a 40-cycle limit)
+     - unit-fe, test-top
      - passes
+   * - AXI port watchdog (AXI_STALL records)
+     - axi_stall_aw, axi_stall_ar
+     - test-top
+     - known failing
+   * - Branches that do not wait for the LSU
+     - store_stall_loop (looping warps finish while write responses are
+       held); branch_barrier_scatter (branch-dense gangs beside barrier
+       arrivals queued behind scattered stores)
+     - test-top
+     - store_stall_loop known failing, branch_barrier_scatter passes
+   * - Quiesce and local reset
+     - unit ras local reset; unit lsu quiesce; local_reset;
+       quiesce_scrub_reset (scrubs queued as quiesce starts);
+       imprecise_axi_quiesce (precise mode off, a failed load that is not the
+       warp's last memory instruction)
+     - unit-ras, unit-lsu, test-top
+     - imprecise_axi_quiesce known failing, the rest pass
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe
@@ -317,9 +330,9 @@ Targets
      - test-top, unit-collector
      - passes
    * - Bit-exact with a single-bit error every 1,000 cycles
-     - case:sys_prodcons@sbe, case:sys_collector@sbe
+     - case:sys_prodcons@sbe, case:sys_collector@sbe (seeds 1, 2 and 3)
      - test-top
-     - passes
+     - seed 3 of case:sys_collector@sbe known failing, the rest pass
    * - A double-bit error killed and reported within 200 cycles, others exact
      - double_bit
      - test-top
@@ -491,6 +504,20 @@ Corner cases
    * - An AXI error on one piece of a coalesced load
      - case:sys_axi_piece; unit lsu directed case
      - test-top, unit-lsu
+   * - A write channel held for 3,000 cycles while other warps loop on ALU
+       and FMA work with a branch per trip
+     - store_stall_loop
+     - test-top
+   * - AWREADY, then ARREADY, held low past the WATCHDOG limit
+     - axi_stall_aw, axi_stall_ar
+     - test-top
+   * - Quiesce while a scrub is queued, then local reset
+     - quiesce_scrub_reset
+     - test-top
+   * - Quiesce with precise mode off after a failed load that later memory
+       instructions follow
+     - imprecise_axi_quiesce
+     - test-top
    * - Local reset with 64 reads outstanding
      - local_reset waits for at least four reads, not 64. Unit lsu reaches 64
        reads but resets with rst_ni. No test resets with 64 outstanding yet.
