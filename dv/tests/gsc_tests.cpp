@@ -2823,9 +2823,10 @@ int run_imprecise_axi_quiesce(Bench& bench, const SimOptions& options) {
   const CtaTrace* trace = bench.monitor.trace(first.ctas[0].cta_id);
   const ErrorRecord& want = expected.first_error;
   if (records.size() != 1 || !trace) {
-    std::string classes;
-    for (const auto& record : records) classes += " " + std::to_string(record.cls);
-    test.fail(kernel.name, "one record", std::to_string(records.size()) + " records, classes" + classes);
+    std::string listed;
+    for (const auto& record : records)
+      listed += " (class " + std::to_string(record.cls) + " warp " + hex(record.warp) + " pc " + hex(record.pc) + ")";
+    test.fail(kernel.name, "one record", std::to_string(records.size()) + " records:" + listed);
     return test.finish();
   }
   const Record& got = records[0];
