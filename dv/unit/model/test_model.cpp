@@ -5,6 +5,7 @@
 #include <cstring>
 #include <functional>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -750,6 +751,31 @@ void test_launch() {
 
 }  // namespace
 
+// With trace_pcs, each narrow warp lists the PCs of its own path only
+void test_pc_trace() {
+  const char* source =
+      "    s2r r1, tid\n"
+      "    shr r2, r1, 3\n"
+      "    bra.nz r2, other, join\n"
+      "    add r3, r1, 1\n"
+      "    bra join, join\n"
+      "other:\n"
+      "    add r3, r1, 2\n"
+      "join:\n"
+      "    exit\n";
+  gsc::ModelConfig config;
+  config.trace_pcs = true;
+  Kernel kernel(config);
+  run(kernel, source, desc(16));
+  const std::vector<std::set<uint32_t>> want = {{0x1000, 0x1008, 0x1010, 0x1018, 0x1020, 0x1030},
+                                                {0x1000, 0x1008, 0x1010, 0x1028, 0x1030}};
+  expect(kernel.result.warp_pcs == want, "PC trace of two warps on different paths");
+
+  Kernel plain;
+  run(plain, source, desc(16));
+  expect(plain.result.warp_pcs.empty(), "no PC trace unless asked for");
+}
+
 void test_model() {
   test_int_ops();
   test_fp16();
@@ -766,4 +792,5 @@ void test_model() {
   test_launch();
   test_memory();
   test_sfu();
+  test_pc_trace();
 }
