@@ -40,11 +40,12 @@ Failing tests
   30,000 cycles later, so the CTA gets no ABORTED report. This is the
   pending-bit weakness below. Seed 2 and the two-slice build fail the same
   way.
-* case:sys_collector@sbe fails with seed 3 and passes with seeds 1 and 2.
-  irq_o rises with IRQ_STATUS.overflow set and REC_STATUS counts 6 records
-  dropped, although only corrected errors were logged, whose records are
-  never dropped (only their counters move when four or fewer entries are
-  free). The known-failing list names seed 3 alone.
+* case:sys_collector@sbe fails with seeds 3 and 6 and passes with seeds 1,
+  2, 4 and 5. irq_o rises with IRQ_STATUS.overflow set and REC_STATUS counts
+  6 records dropped (seed 3) or 1 (seed 6), although only corrected errors
+  were logged, whose records are never dropped (only their counters move
+  when four or fewer entries are free). CI runs seeds 1 to 3, the long list
+  seeds 1 to 6, and the known-failing list names seeds 3 and 6 alone.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).

@@ -332,7 +332,7 @@ Targets
    * - Bit-exact with a single-bit error every 1,000 cycles
      - case:sys_prodcons@sbe, case:sys_collector@sbe (seeds 1, 2 and 3)
      - test-top
-     - seed 3 of case:sys_collector@sbe known failing, the rest pass
+     - seeds 3 and 6 of case:sys_collector@sbe known failing, the rest pass
    * - A double-bit error killed and reported within 200 cycles, others exact
      - double_bit
      - test-top
