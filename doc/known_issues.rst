@@ -23,29 +23,30 @@ Failing tests
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
 * store_stall_loop: the looping warps issue their first trip and then stop
-  at the branch until the held write responses come back. With responses
-  held from cycle 445 to 3,445 (seed 1), 32 of the 1,024 loop FMAs issue
-  inside the window and the last loop exit comes at cycle 8,511, where the
-  test expects it before cycle 3,445. Seed 2 and the two-slice build fail
-  the same way. This is the branch path weakness below.
+  at the branch until the held write responses come back. In make test-top
+  (seed 1) the responses are held from cycle 445 to 3,445, 32 of the 1,024
+  loop FMAs issue inside that window, and the last loop exit comes at cycle
+  8,511, where the test expects it before cycle 3,445. Seeds 2 to 4 and the
+  two-slice build fail the same way. This is the branch path weakness below.
 * axi_stall_aw and axi_stall_ar: with WATCHDOG at 512, an AW request left
-  waiting for 1,995 cycles (seed 1, address 0x100400 from cycle 643) and an
-  AR request left waiting for 1,998 cycles (address 0x103380 from cycle 238)
-  raise no AXI_STALL record, no interrupt and no ERR_COUNT6 count. The runs
-  then finish exactly. Seed 2 and the two-slice build fail the same way.
+  waiting for 1,995 cycles (address 0x100400 from cycle 643) and an AR
+  request left waiting for 1,998 cycles (address 0x103380 from cycle 238)
+  raise no AXI_STALL record, no interrupt and no ERR_COUNT6 count in make
+  test-top (seed 1). The runs then finish exactly. Seeds 2 to 4 and the
+  two-slice build fail the same way.
 * imprecise_axi_quiesce: with CTRL.precise clear, warp 0's first load fails
-  with SLVERR while its second load and a store follow. STATUS.quiesced is
-  still low 5,000 cycles after the quiesce request (cycle 5,719, seed 1),
-  although the L2 has nothing outstanding, and the local reset is still busy
-  30,000 cycles later, so the CTA gets no ABORTED report. This is the
-  pending-bit weakness below. Seed 2 and the two-slice build fail the same
-  way.
+  with SLVERR while its second load and a store follow. In make test-top
+  (seed 1) STATUS.quiesced is still low 5,000 cycles after the quiesce
+  request (at cycle 5,719), although the L2 has nothing outstanding, and the
+  local reset is still busy 30,000 cycles later, so the CTA gets no ABORTED
+  report. This is the pending-bit weakness below. Seed 2 and the two-slice
+  build fail the same way.
 * case:sys_collector@sbe fails with seeds 3 and 6 and passes with seeds 1,
-  2, 4 and 5. irq_o rises with IRQ_STATUS.overflow set and REC_STATUS counts
-  6 records dropped (seed 3) or 1 (seed 6), although only corrected errors
-  were logged, whose records are never dropped (only their counters move
-  when four or fewer entries are free). CI runs seeds 1 to 3, the long list
-  seeds 1 to 6, and the known-failing list names seeds 3 and 6 alone.
+  2, 4 and 5. irq_o rises with IRQ_STATUS.overflow set, and REC_STATUS
+  counts 6 records dropped with seed 3 (make test-top) and 1 with seed 6
+  (make test-top-long), although only corrected errors were logged, whose
+  records are never dropped (only their counters move when four or fewer
+  entries are free). The known-failing list names seeds 3 and 6 alone.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).
@@ -187,10 +188,10 @@ Design weaknesses
   imprecise_axi_quiesce fails on it.
 * The warp watchdog keeps counting while quiesce holds issue, so a quiesce
   that lasts past the limit logs WATCHDOG records for warps that are only
-  held by the quiesce. While the quiesce of imprecise_axi_quiesce hangs, each
-  of the seven other warps gets one, at the ALU instruction after its loop
-  load (PC 0x1050), whose load has returned. The interface does not say
-  whether quiesced cycles count.
+  held by the quiesce. While the quiesce of imprecise_axi_quiesce hangs in
+  make test-top, each of the seven other warps gets one, at the ALU
+  instruction after its loop load (PC 0x1050), whose load has returned. The
+  interface does not say whether quiesced cycles count.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
