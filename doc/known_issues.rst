@@ -22,6 +22,12 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
+* store_stall_loop: the looping warps issue their first trip and then stop
+  at the branch until the held write responses come back. In make test-top
+  (seed 1) the responses are held from cycle 445 to 3,445, 32 of the 1,024
+  loop FMAs issue inside that window, and the last loop exit comes at cycle
+  8,511, where the test expects it before cycle 3,445. Seeds 2 to 4 and the
+  two-slice build fail the same way. This is the branch path weakness below.
 
 Missed targets
 --------------
@@ -70,8 +76,10 @@ directed cases, so the random traffic around them still leaves gaps:
   slices.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. The collector testbench checks it
-  through the held and rewrite cycles of every scrub, but no system test
-  reads the idle bit or quiesces while a scrub is queued.
+  through the held and rewrite cycles of every scrub. quiesce_scrub_reset
+  quiesces as soon as ERR_COUNT0 shows the first correction of its planted
+  errors, but it cannot see from the ports whether that scrub is still
+  queued, and no system test reads the idle bit.
 
 Features not built
 ------------------
@@ -105,7 +113,7 @@ Design weaknesses
 * Branches need the LSU input to be ready on the ordered path, like memory
   instructions, so a warp looping over ALU work waits for a slot behind
   stores during a store burst. The limit only frees collectors for straight
-  ALU code.
+  ALU code. store_stall_loop fails on it.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
 * A gang instruction held in the issue stages of its member slices waits
@@ -166,6 +174,10 @@ Design weaknesses
   away by the four-free rule no longer count as dropped, so the cover point
   record_dropped_overflow now needs a dropped interrupting record, and
   whether the system tests still reach it has not been checked.
+* The warp watchdog keeps counting while quiesce holds issue, so a quiesce
+  that lasts past the limit logs WATCHDOG records for warps that are only
+  held by the quiesce. The interface does not say whether quiesced cycles
+  count.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
