@@ -100,13 +100,13 @@ The same record is kept in the RAS record FIFO and in ``first_error``.
 Field      Bits  Meaning
 ========== ===== ==================================================================
 cls        5     error class (table below)
-warp       7     {slice, slot} of the narrow warp, or the gang's leader
+warp       7     {slice, slot} of a narrow warp
 cta        4     CTA slot
-lane       5     lane in the issuing group (8m + l for member m, lane l)
-syndrome   7     SECDED syndrome, or the parity position
+lane       5     lane, numbered within the issuing group
+syndrome   7     SECDED syndrome, parity position or launch reasons
 resp       2     AXI response
 pc         32    PC of the instruction
-addr       32    memory address, or the RAM row for array errors
+addr       32    memory address, RAM location or AXI address
 ========== ===== ==================================================================
 
 ===== ======================= ===========================================
@@ -140,20 +140,167 @@ Class Name                    Raised by
                               transaction unanswered, for the watchdog limit
 ===== ======================= ===========================================
 
-Two classes fill the fields in their own way. A BARRIER record names the
-first waiting thread of the CTA: warp is the narrow warp with the lowest index
-within the CTA that has a thread waiting at the barrier, lane is its lowest
-waiting lane (0 to 7), and pc is the PC of the barrier instruction that this
-thread waits at. Thread 8k + l of the CTA is therefore reported as lane l of
-narrow warp k. For example, if threads 13 and 14 (narrow warp 1) and 20 to 23
-(narrow warp 2) wait, the record names lane 5 of narrow warp 1. A
-TABLE_PARITY record of the gang table names the gang's leader in warp and the
-entry in addr ({pair, slot}, where a gang of four uses pair 0).
+Most records are raised by one instruction, and they name it by its issuing
+group. For a lone warp, or a gang member that issues on its own, warp is that
+narrow warp and lane is the lane (0 to 7). For a joined gang, warp is the
+gang's member 0 (the member in the lowest slice, whether or not it still has
+live threads) and lane is 8m + l for lane l of member m. Thread 8k + l of the
+CTA is lane l of its narrow warp k, so warp and lane always name exactly one
+thread. The cta field is the CTA slot of that warp. A field that the table
+below does not give is 0.
 
-A load return buffer error (RET_CORRECTED, RET_UNCORRECTED) names the
-instruction slot (0 to 31) in addr and the lane in lane. SMEM_UNCORRECTED and
-RET_UNCORRECTED kill the CTA of the consuming instruction, whose destination
-register is not written.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 12 14 12 12 20
+
+   * - Classes
+     - warp
+     - lane
+     - syndrome
+     - resp
+     - pc
+     - addr
+   * - RF_CORRECTED, RF_UNCORRECTED, RF_UNCONSUMED
+     - issuing group of the instruction that read the row
+     - the word's lane
+     - of the word
+     - 0
+     - that instruction
+     - bank × 256 + row, the bank (0 to 3) and RAM row in the slice of the
+       word's member
+   * - SMEM_CORRECTED, SMEM_UNCORRECTED
+     - issuing group of the load
+     - lowest lane that read the word
+     - of the word
+     - 0
+     - the load
+     - that lane's shared address
+   * - RET_CORRECTED, RET_UNCORRECTED
+     - issuing group of the load
+     - the word's lane
+     - of the word
+     - 0
+     - the load
+     - instruction slot (0 to 31)
+   * - ICACHE_PARITY
+     - the group whose fetch found it
+     - 0
+     - 0 for the tag, 1 + n for instruction n of the line
+     - 0
+     - the fetched PC
+     - the line's address
+   * - L1_PARITY
+     - issuing group of the load
+     - lowest lane in the line
+     - 0 for the tag, 1 + n for word n of the line
+     - 0
+     - the load
+     - the line's address
+   * - TABLE_PARITY, TABLE_CORRECTED (split and merge table)
+     - the narrow warp of the row
+     - 0
+     - of the word
+     - 0
+     - the branch, barrier or exit whose event read the row
+     - word × 256 + row, the word of the row (0 to 24) and the row (the
+       warp's slot)
+   * - TABLE_PARITY (gang table)
+     - the gang's member 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - pair × 32 + slot of the entry, where a gang of four uses pair 0
+   * - AXI_READ, AXI_WRITE
+     - issuing group
+     - lowest lane of the access in a failed line
+     - 0
+     - the response
+     - the instruction
+     - that lane's address
+   * - AXI_FILL, INVALID_OP
+     - issuing group
+     - lowest active lane
+     - 0
+     - the response (AXI_FILL), 0 (INVALID_OP)
+     - the instruction that could not be fetched or decoded
+     - the same PC
+   * - MISALIGNED, SMEM_RANGE
+     - issuing group
+     - lowest lane whose address fails the check
+     - 0
+     - 0
+     - the instruction
+     - that lane's address (global, or shared)
+   * - WATCHDOG
+     - the waiting group
+     - 0
+     - 0
+     - 0
+     - its head instruction
+     - 0
+   * - BARRIER
+     - narrow warp of the lowest waiting thread
+     - that thread's lane (0 to 7)
+     - 0
+     - 0
+     - the barrier it waits at
+     - 0
+   * - LAUNCH
+     - 0 (cta is 0 as well)
+     - 0
+     - launch reasons
+     - 0
+     - entry_pc of the descriptor
+     - cta_id of the descriptor
+   * - AXI_STALL
+     - 0 (cta is 0 as well)
+     - the channel (0 AR, 1 AW, 2 W, 3 R, 4 B)
+     - 0
+     - 0
+     - 0
+     - AxADDR of the waiting request (AR, AW), AWADDR of the burst whose data
+       waits (W), 0 (R, B)
+
+A shared address is the byte address the lane computed, which lies inside
+the CTA's allocation (0x10c for the word at byte 0x10c of the CTA's shared
+memory, wherever the allocation sits in the core). We report it rather than
+the RAM row because it is what the kernel used. The RAM row of a
+register-file word is reported instead, because a register number alone
+cannot tell a failing cell apart, so for example row 1 of bank 1 reads 0x101.
+
+The syndrome of a SECDED word is its stored check bits XOR the check bits
+computed again from its stored data. A flip of check bit j therefore gives
+1 << j, and a flip of data bit i gives column i of the code's matrix (the
+``DataColumn`` constant of ``gsc_secded_pkg``). Two flips give the XOR of
+their columns, which is non-zero and differs from every column. The launch reasons are
+the bits 0 threads, 1 regs, 2 gang_size, 3 smem_bytes and 4 placement (the
+CTA fits no empty core), several of which can be set.
+
+When one read finds errors in several lanes, the record names the lowest
+lane of its class. RF_UNCORRECTED and SMEM_UNCORRECTED name a consumed lane,
+RF_UNCONSUMED a lane that the instruction does not consume.
+
+A BARRIER record names the first waiting thread of the CTA. For example, if
+threads 13 and 14 (narrow warp 1) and 20 to 23 (narrow warp 2) wait, the
+record names lane 5 of narrow warp 1. A split-check load that fails per
+member in precise mode (see AXI4 master) names the narrow warp of its lowest
+failed lane and that lane (0 to 7), because only that member halts.
+
+SMEM_UNCORRECTED and RET_UNCORRECTED kill the CTA of the consuming
+instruction, whose destination register is not written.
+
+An AXI_STALL record comes from one of five stall counters, one per AXI
+channel. The AR, AW and W counters count the cycles in which the master holds
+VALID while READY is low. The R counter counts the cycles in which at least
+one read (data or fill) is outstanding and no R beat arrives, and the B
+counter the cycles in which at least one write is outstanding and no B
+response arrives. A counter clears on a handshake of its channel and
+whenever its channel has nothing waiting or outstanding. When a counter
+reaches the WATCHDOG limit, one AXI_STALL record is written and
+IRQ_STATUS.watchdog is set, and the counter then holds until it clears. One
+stall episode therefore gives one record per channel. No CTA is killed or
+halted by it.
 
 AXI4 master
 -----------
