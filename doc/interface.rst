@@ -265,17 +265,20 @@ below does not give is 0.
 A shared address is the byte address the lane computed, which lies inside
 the CTA's allocation (0x10c for the word at byte 0x10c of the CTA's shared
 memory, wherever the allocation sits in the core). We report it rather than
-the RAM row because it is what the kernel used. The RAM row of a
-register-file word is reported instead, because a register number alone
-cannot tell a failing cell apart, so for example row 1 of bank 1 reads 0x101.
+the RAM row because it is what the kernel used. For the register file we
+report the RAM location, because that is what shows a weak cell when errors
+repeat, and the register follows from the warp's placement. Row 1 of bank 1,
+for example, reads 0x101.
 
 The syndrome of a SECDED word is its stored check bits XOR the check bits
 computed again from its stored data. A flip of check bit j therefore gives
 1 << j, and a flip of data bit i gives column i of the code's matrix (the
 ``DataColumn`` constant of ``gsc_secded_pkg``). Two flips give the XOR of
-their columns, which is non-zero and differs from every column. The launch reasons are
-the bits 0 threads, 1 regs, 2 gang_size, 3 smem_bytes and 4 placement (the
-CTA fits no empty core), several of which can be set.
+their columns, which is non-zero and differs from every column. The launch
+reasons are the bits 0 threads, 1 regs, 2 gang_size, 3 smem_bytes and 4
+placement, and several can be set. Bit 4 means that the placement rule cannot
+place the CTA's warps in an empty core. It is judged only when threads and
+regs are in range, and with lone warps when gang_size is invalid.
 
 When one read finds errors in several lanes, the record names the lowest
 lane of its class. RF_UNCORRECTED and SMEM_UNCORRECTED name a consumed lane,
