@@ -336,8 +336,10 @@ class CtaRun {
   bool killed_ = false;
   bool has_error_ = false;
   ErrorRecord first_error_{};
+  bool group_ganged_ = false;  // the group in step() is a joined gang
 
-  bool launch_fits() const;
+  bool places(unsigned gang_size) const;
+  uint8_t launch_reasons() const;
   void setup();
   Split* find_split(unsigned warp, uint64_t id);
   uint8_t live_mask(unsigned warp) const;
@@ -351,8 +353,9 @@ class CtaRun {
                    uint32_t rpc);
   void exit_threads(const std::vector<Part>& parts, const std::vector<Lane>& lanes);
   void halt(const std::vector<Part>& parts, uint8_t cls, unsigned thread, uint32_t pc,
-            uint32_t addr, uint8_t resp);
-  void record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp);
+            uint32_t addr, uint8_t resp, bool narrow = false);
+  void record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp,
+              bool narrow = false);
   void settle(unsigned warp);
   void check_gang(int gang);
   void check_barrier();
@@ -410,16 +413,26 @@ CtaRun::LoadSplit CtaRun::load_split(const std::vector<Part>& parts, bool ganged
   return split;
 }
 
+// Why a descriptor can never run, as the bits of a LAUNCH record's syndrome.
+// Placement is judged only with a valid thread and register count, and with
+// lone warps when the gang size is invalid.
+uint8_t CtaRun::launch_reasons() const {
+  const CtaDesc& d = desc_;
+  uint8_t reasons = 0;
+  if (d.threads < 1 || d.threads > 1024) reasons |= kLaunchThreads;
+  if (d.regs < 1 || d.regs > kRegs) reasons |= kLaunchRegs;
+  bool gang_ok = (d.gang_size == 1 || d.gang_size == 2 || d.gang_size == 4) && d.gang_size <= config_.num_slices;
+  if (!gang_ok) reasons |= kLaunchGang;
+  if (d.smem_bytes > 65536) reasons |= kLaunchSmem;
+  if (!(reasons & (kLaunchThreads | kLaunchRegs)) && !places(gang_ok ? d.gang_size : 1)) reasons |= kLaunchFit;
+  return reasons;
+}
+
 // Places the CTA in an empty core by the placement rule: a gang takes one
 // slot index in every member slice, the leftover warps form the widest full
 // gang that fits and then lone warps, which go to the least loaded slice
-bool CtaRun::launch_fits() const {
+bool CtaRun::places(unsigned gang_size) const {
   const CtaDesc& d = desc_;
-  if (d.threads < 1 || d.threads > 1024) return false;
-  if (d.regs < 1 || d.regs > kRegs) return false;
-  if (d.gang_size != 1 && d.gang_size != 2 && d.gang_size != 4) return false;
-  if (d.gang_size > config_.num_slices) return false;
-  if (d.smem_bytes > 65536) return false;
   unsigned warps = (d.threads + kLanes - 1) / kLanes;
   unsigned rows = (d.regs + 3) / 4;
   unsigned slices = config_.num_slices, slots = config_.warps_per_slice;
@@ -449,7 +462,7 @@ bool CtaRun::launch_fits() const {
 
   for (unsigned w = 0; w < warps;) {
     unsigned left = warps - w;
-    unsigned width = d.gang_size == 4 && left >= 4 ? 4 : d.gang_size >= 2 && left >= 2 ? 2 : 1;
+    unsigned width = gang_size == 4 && left >= 4 ? 4 : gang_size >= 2 && left >= 2 ? 2 : 1;
     std::vector<std::vector<unsigned>> choices;
     if (width == 4) {
       choices = {{0, 1, 2, 3}};
@@ -558,10 +571,20 @@ void CtaRun::arm_poison(const std::vector<Lane>& lanes, uint32_t pc) {
   }
 }
 
-void CtaRun::record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp) {
+// A joined gang's record names its member 0 and numbers the lane across the
+// members, anything else the thread's own narrow warp
+void CtaRun::record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp, bool narrow) {
   if (has_error_) return;
   has_error_ = true;
   first_error_ = ErrorRecord{cls, thread, pc, addr, resp};
+  unsigned warp = thread / kLanes;
+  first_error_.warp = warp;
+  first_error_.lane = uint8_t(thread % kLanes);
+  int gang = warp < warps_.size() ? warps_[warp].gang : -1;
+  if (!narrow && group_ganged_ && gang >= 0) {
+    first_error_.warp = gangs_[size_t(gang)].members[0];
+    first_error_.lane = uint8_t(warps_[warp].position * kLanes + thread % kLanes);
+  }
 }
 
 // Parking and merging until nothing changes
@@ -722,8 +745,8 @@ void CtaRun::exit_threads(const std::vector<Part>& parts, const std::vector<Lane
 }
 
 void CtaRun::halt(const std::vector<Part>& parts, uint8_t cls, unsigned thread, uint32_t pc,
-                  uint32_t addr, uint8_t resp) {
-  record(cls, thread, pc, addr, resp);
+                  uint32_t addr, uint8_t resp, bool narrow) {
+  record(cls, thread, pc, addr, resp, narrow);
   faulted_ = true;
   int gang = warps_[parts[0].warp].gang;
   for (const Part& part : parts) {
@@ -740,6 +763,7 @@ void CtaRun::halt(const std::vector<Part>& parts, uint8_t cls, unsigned thread, 
 
 void CtaRun::step(std::vector<Part> parts, bool ganged) {
   steps_++;
+  group_ganged_ = ganged;
   const Split& lead = *find_split(parts[0].warp, parts[0].split_id);
   uint32_t pc = lead.pc;
 
@@ -895,7 +919,7 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
             threads_[lanes[i].thread].poisoned &= ~(uint64_t{1} << in.rd);
           }
           size_t f = size_t(fault);
-          halt(faulting, kErrAxiRead, lanes[f].thread, pc, addr[f], fault_region->resp);
+          halt(faulting, kErrAxiRead, lanes[f].thread, pc, addr[f], fault_region->resp, true);
           break;
         }
       }
@@ -1002,10 +1026,11 @@ CtaResult CtaRun::run() {
   result.status = Status::Ok;
   result.has_error = false;
 
-  if (!launch_fits()) {
+  if (uint8_t reasons = launch_reasons()) {
     result.status = Status::LaunchError;
     result.has_error = true;
-    result.first_error = ErrorRecord{kErrLaunch, 0, desc_.entry_pc, 0, 0};
+    result.first_error = ErrorRecord{kErrLaunch, 0, desc_.entry_pc, desc_.cta_id, 0};
+    result.first_error.syndrome = reasons;
     return result;
   }
   setup();
@@ -1045,7 +1070,7 @@ CtaResult CtaRun::run() {
           found = true;
           break;
         }
-    record(kErrBarrier, waiting_thread, barrier_pc, 0, 0);
+    record(kErrBarrier, waiting_thread, barrier_pc, 0, 0, true);
     killed_ = true;
     break;
   }

@@ -22,14 +22,26 @@ struct CtaDesc {
 
 enum class Status : uint8_t { Ok = 0, Fault = 1, Killed = 2, LaunchError = 3, Aborted = 4 };
 
-// cls holds an err_class_e value, thread the index in the CTA of the lane named
+// cls holds an err_class_e value and thread the index in the CTA of the lane
+// named. warp is the narrow warp within the CTA that the record names (the
+// group's member 0 for a joined gang) and lane is numbered within that group.
 struct ErrorRecord {
-  uint8_t cls;
-  uint32_t thread;
-  uint32_t pc;
-  uint32_t addr;
-  uint8_t resp;
+  uint8_t cls = 0;
+  uint32_t thread = 0;
+  uint32_t pc = 0;
+  uint32_t addr = 0;
+  uint8_t resp = 0;
+  uint32_t warp = 0;
+  uint8_t lane = 0;
+  uint8_t syndrome = 0;
 };
+
+// Launch reason bits of a LAUNCH record's syndrome
+constexpr uint8_t kLaunchThreads = 1u << 0;
+constexpr uint8_t kLaunchRegs = 1u << 1;
+constexpr uint8_t kLaunchGang = 1u << 2;
+constexpr uint8_t kLaunchSmem = 1u << 3;
+constexpr uint8_t kLaunchFit = 1u << 4;
 
 struct CtaResult {
   uint32_t cta_id;

@@ -60,9 +60,10 @@ int main(int argc, char** argv) {
       std::printf("merge=%d cta=%u status=%s retired=%llu", merge, cta, status_name(result.status),
                   static_cast<unsigned long long>(retired));
       if (result.has_error)
-        std::printf(" error cls=%u thread=%u pc=0x%x addr=0x%x resp=%u", result.first_error.cls,
-                    result.first_error.thread, result.first_error.pc, result.first_error.addr,
-                    result.first_error.resp);
+        std::printf(" error cls=%u thread=%u warp=%u lane=%u syndrome=0x%x pc=0x%x addr=0x%x resp=%u",
+                    result.first_error.cls, result.first_error.thread, result.first_error.warp,
+                    result.first_error.lane, result.first_error.syndrome, result.first_error.pc,
+                    result.first_error.addr, result.first_error.resp);
       if (!model.diagnostic().empty()) std::printf(" (%s)", model.diagnostic().c_str());
       std::printf("\n");
       if (result.status != header.expect) failures++;

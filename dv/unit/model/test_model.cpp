@@ -633,6 +633,9 @@ void test_barrier() {
       desc(16));
   expect(stuck.result.status == gsc::Status::Killed && stuck.result.first_error.cls == 15,
          "barrier inside a divergent branch kills the CTA");
+  const gsc::ErrorRecord& waiting = stuck.result.first_error;
+  expect(waiting.warp == 0 && waiting.lane == 1 && waiting.thread == 1 && waiting.pc == kCode + 40,
+         "barrier record names lane 1 of narrow warp 0 at the barrier");
 }
 
 // Misaligned load in a joined gang, store into an error line, invalid opcode
@@ -647,6 +650,7 @@ void test_faults() {
   expect(m.first_error.cls == 11 && m.first_error.thread == 13 && m.first_error.pc == kCode + 40 &&
              m.first_error.addr == 13 * 4 + 1 + 0x100,
          "misaligned record");
+  expect(m.first_error.warp == 0 && m.first_error.lane == 13, "gang record names member 0 and lane 8 + 5");
   for (uint32_t t = 0; t < 32 && t < m.regs.size(); t++) {
     bool in_gang = t < 16;
     expect(m.halted[t] == (in_gang ? 1 : 0), "halted flag thread " + std::to_string(t));
@@ -695,6 +699,7 @@ void test_poison() {
   expect(r.status == gsc::Status::Killed && r.has_error && r.first_error.cls == 2 && r.first_error.thread == 10 &&
              r.first_error.pc == kCode + 32,
          "poisoned source kills at its consumer");
+  expect(r.first_error.warp == 0 && r.first_error.lane == 10, "poison record names member 0 and lane 8 + 2");
   expect(r.retired[10] == 5 && r.regs[10][8] == 0 && r.regs[10][7] == 17, "consumer retires and writes nothing");
 
   Kernel rewritten;
@@ -745,6 +750,26 @@ void test_launch() {
     bool launched = kernel.result.status != gsc::Status::LaunchError;
     expect(launched == c.fits, "launch check threads " + std::to_string(c.threads) + " regs " +
                                    std::to_string(c.regs) + " gang " + std::to_string(c.gang));
+  }
+
+  // Reason bits: threads 1, regs 2, gang 4, smem 8, placement 16
+  struct Reasons {
+    uint32_t threads, regs, gang, smem;
+    uint8_t bits;
+  };
+  const Reasons reasons[] = {
+      {0, 8, 1, 0, 1},   {64, 65, 1, 0, 2},       {64, 8, 3, 0, 4},  {64, 8, 1, 65537, 8},
+      {1024, 40, 1, 0, 16}, {0, 8, 3, 65537, 13}, {0, 0, 8, 0, 7},   {1024, 40, 3, 0, 20},
+  };
+  for (const Reasons& c : reasons) {
+    Kernel kernel;
+    gsc::CtaDesc d = desc(c.threads, c.gang, c.smem);
+    d.regs = c.regs;
+    run(kernel, "    exit\n", d);
+    const gsc::ErrorRecord& record = kernel.result.first_error;
+    expect(kernel.result.status == gsc::Status::LaunchError && record.cls == 16 && record.syndrome == c.bits &&
+               record.pc == kCode && record.addr == d.cta_id && record.warp == 0 && record.lane == 0,
+           "launch record reasons " + std::to_string(c.bits));
   }
 }
 
