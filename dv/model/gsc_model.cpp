@@ -283,6 +283,7 @@ struct Gang {
   bool joined;
   bool has_rpc;
   uint32_t rpc;
+  bool members_alone = false;  // split by a load, members issue alone until the next ordered instruction
 };
 
 struct Thread {
@@ -337,6 +338,7 @@ class CtaRun {
   bool has_error_ = false;
   ErrorRecord first_error_{};
   bool group_ganged_ = false;  // the group in step() is a joined gang
+  bool group_alone_ = false;   // its members issue one by one after a load split
 
   bool places(unsigned gang_size) const;
   uint8_t launch_reasons() const;
@@ -500,7 +502,7 @@ void CtaRun::setup() {
       unsigned left = warp_count - w;
       gang_base = w;
       gang_width = (desc_.gang_size == 4 && left >= 4) ? 4 : left >= 2 ? 2 : 1;
-      gangs_.push_back(Gang{{}, gang_width, true, false, 0});
+      gangs_.push_back(Gang{{}, gang_width, true, false, 0, false});
     }
     warp.gang = ganged ? int(gangs_.size()) - 1 : -1;
     warp.position = ganged ? w - gang_base : 0;
@@ -581,7 +583,7 @@ void CtaRun::record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, ui
   first_error_.warp = warp;
   first_error_.lane = uint8_t(thread % kLanes);
   int gang = warp < warps_.size() ? warps_[warp].gang : -1;
-  if (!narrow && group_ganged_ && gang >= 0) {
+  if (!narrow && group_ganged_ && !group_alone_ && gang >= 0) {
     first_error_.warp = gangs_[size_t(gang)].members[0];
     first_error_.lane = uint8_t(warps_[warp].position * kLanes + thread % kLanes);
   }
@@ -800,6 +802,16 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
     return;
   }
 
+  // A gang split by a load re-joins at its next ordered instruction (memory,
+  // shuffle, branch, barrier or exit), and until then each member issues alone
+  group_alone_ = false;
+  if (ganged) {
+    Gang& gang = gangs_[size_t(warps_[parts[0].warp].gang)];
+    bool ordered = (in.opcode >= kLdg && in.opcode <= kShflXor) || (in.opcode >= kBra && in.opcode <= kExit);
+    if (ordered) gang.members_alone = false;
+    group_alone_ = gang.members_alone;
+  }
+
   for (const Lane& lane : lanes) threads_[lane.thread].retired++;
   if (consume_poison(in, lanes, pc)) return;
 
@@ -904,6 +916,7 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
         for (size_t i = 0; i < count; i++) l1_lines_.erase(addr[i] & ~kLineMask);
       } else {
         LoadSplit split = load_split(parts, ganged, lanes, addr, failed);
+        if (split.split) gangs_[size_t(warps_[parts[0].warp].gang)].members_alone = true;
         for (size_t i = 0; i < count; i++)
           if (!failed[i]) l1_lines_.insert(addr[i] & ~kLineMask);
 
