@@ -22,6 +22,18 @@ Failing tests
   they started to starve, in place of round robin, gave 5,900 to 6,500
   cycles. The store_scatter figure is measured with 32 warps, which stay
   under the limit.
+* table_sbe and table_dbe (seed 1) give the PC of the branch's
+  reconvergence point in a split and merge table record, not the branch
+  whose event read the row. The row of the warp in slot 2 of slice 1 is
+  flipped when it issues the SUB at 0x1060, and the next event is the
+  branch at 0x1068 (reconvergence 0x1070). Both records (TABLE_CORRECTED at
+  cycle 9639, TABLE_PARITY at cycle 8331) carry pc 0x1070, and every other
+  field is as expected.
+* case:sys_collector@sbe (seed 1) gets a TABLE_CORRECTED record with addr
+  0x3 for a flip of bit 150 (word 3, check bit 1) in row 3 of the split and
+  merge table of slice 0, where 0x303 (word 3, row 3) is expected. Warp
+  (0x03), lane and syndrome (0x02) are as expected, and every result is
+  exact. The table tests flip word 0, where the two forms agree.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).
@@ -151,9 +163,6 @@ Design weaknesses
   its own member's result, while for any other ganged load it drops the
   whole group's result. The CTA is killed in both cases, so only the
   registers of the killed CTA differ.
-* The load return buffers report their SECDED errors with the shared-memory
-  classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
-  their own.
 * A killed CTA's misses that already hold an MSHR still send their reads when
   older writes of the line have completed, possibly after the kill.
 * With precise mode off, an AXI error on a load that is not the warp's last
@@ -163,11 +172,23 @@ Design weaknesses
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
   pc are zero.
-* The interface gives the address of a register-file error record as the
-  RAM row, but not how the bank is numbered above it. The design reports
-  {bank, row} (0x101 for row 1 of bank 1), and the tests check the low eight
-  bits only. The address of a SMEM_UNCORRECTED record is not specified, so
-  the tests do not check it.
+* The record checks take a data bit's SECDED column from the design's own
+  code table (``DataColumn`` of ``gsc_secded_pkg``), as the collector and LSU
+  testbenches do, so a wrong column in that table goes unnoticed by them.
+* For a record raised by a random flip, the tests check every field that the
+  flip fixes, but the PC only as an instruction that names the register (or
+  a shared or global load). ICACHE_PARITY and L1_PARITY records are checked
+  for class, line alignment and syndrome range only, because the layout of
+  those RAMs is not specified. No test plants an I-cache or L1 parity error
+  at the top level, and no test raises an AXI_STALL record on the AW, W, R or
+  B channel.
+* Three L1 RAMs have widths with no room for check or parity bits: the line
+  buffers (64 x 256), the fill targets (256 x 197) and the write data
+  (64 x 1152, 128 bytes and their strobes), as ``gsc_sim --rams`` lists them.
+  A flip there would reach an installed line or a store unnoticed, unless
+  they are protected in a way the widths do not show. The ``sbe`` runs flip
+  bits in them in proportion to their size. This was found from the widths
+  only, and the RTL was not read.
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.

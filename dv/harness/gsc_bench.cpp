@@ -5,6 +5,7 @@
 #include <stdexcept>
 
 extern "C" int gsc_tb_gang_flip(int pair, int slot, int bit_index);
+extern "C" int gsc_tb_secded_column(int bit_index);
 
 namespace gsc {
 
@@ -17,6 +18,19 @@ bool Bench::gang_table_flip(unsigned pair, unsigned slot, unsigned bit) {
   if (!g_tb_scope) return false;
   svSetScope(g_tb_scope);
   return gsc_tb_gang_flip(static_cast<int>(pair), static_cast<int>(slot), static_cast<int>(bit)) != 0;
+}
+
+unsigned Bench::syndrome_of(std::initializer_list<unsigned> bits) const {
+  unsigned syndrome = 0;
+  for (unsigned bit : bits) {
+    if (bit >= kSecdedDataBits) {
+      syndrome ^= 1u << (bit - kSecdedDataBits);
+    } else if (g_tb_scope) {
+      svSetScope(g_tb_scope);
+      syndrome ^= static_cast<unsigned>(gsc_tb_secded_column(static_cast<int>(bit))) & 0x7fu;
+    }
+  }
+  return syndrome;
 }
 
 Bench* current_bench() { return g_bench; }

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <initializer_list>
 #include <string>
 #include <vector>
 
@@ -63,6 +64,11 @@ class Bench {
   // Flips one bit of the gang table entry of a slice pair and warp slot;
   // false when the testbench was built without the hook
   bool gang_table_flip(unsigned pair, unsigned slot, unsigned bit);
+
+  // SECDED syndrome of the flipped bits of one codeword ({check, data}, data
+  // in bits 31:0). A data bit's column comes from the design's code table.
+  static constexpr unsigned kSecdedDataBits = 32;
+  unsigned syndrome_of(std::initializer_list<unsigned> bits) const;
 
   ApbResult apb_read(unsigned addr);
   void apb_write(unsigned addr, uint32_t data);

@@ -24,6 +24,8 @@ constexpr unsigned kRegCtrl = 0x008;
 constexpr unsigned kRegStatus = 0x00c;
 constexpr unsigned kRegIrqStatus = 0x010;
 constexpr unsigned kRegIrqEnable = 0x014;
+constexpr unsigned kRegWatchdog = 0x018;
+constexpr unsigned kRegErrCount = 0x020;
 constexpr unsigned kRegRecStatus = 0x040;
 constexpr unsigned kRegRecWord = 0x044;
 constexpr unsigned kRegRecPop = 0x054;
@@ -44,16 +46,24 @@ constexpr uint32_t kStatusResetBusy = 1u << 1;
 constexpr unsigned kErrRfCorrected = 1;
 constexpr unsigned kErrRfUncorrected = 2;
 constexpr unsigned kErrSmemCorrected = 3;
+constexpr unsigned kErrSmemUncorrected = 4;
 constexpr unsigned kErrIcacheParity = 5;
 constexpr unsigned kErrL1Parity = 6;
 constexpr unsigned kErrTableParity = 7;
 constexpr unsigned kErrAxiWrite = 9;
 constexpr unsigned kErrAxiFill = 10;
+constexpr unsigned kErrWatchdog = 14;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
 constexpr unsigned kErrTableCorrected = 18;
+constexpr unsigned kErrRetCorrected = 19;
+constexpr unsigned kErrRetUncorrected = 20;
+constexpr unsigned kErrAxiStall = 21;
 
 constexpr unsigned kCodewordBits = 39;
+constexpr unsigned kSharedBanks = 32;
+constexpr unsigned kOpLdg = 0x50;
+constexpr unsigned kOpLds = 0x52;
 constexpr uint64_t kDefaultTimeout = 1500000;
 constexpr uint64_t kQuietLimit = 20000;  // cycles with no issue, AXI transfer or report
 
@@ -73,13 +83,74 @@ struct Counters {
 struct Record {
   unsigned cls = 0, warp = 0, cta = 0, lane = 0, syndrome = 0, resp = 0;
   uint32_t pc = 0, addr = 0;
+  bool operator==(const Record& o) const {
+    return cls == o.cls && warp == o.warp && cta == o.cta && lane == o.lane && syndrome == o.syndrome &&
+           resp == o.resp && pc == o.pc && addr == o.addr;
+  }
 };
+
+Record to_record(const ErrRec& rec) {
+  Record record;
+  record.cls = rec.cls;
+  record.warp = rec.warp;
+  record.cta = rec.cta;
+  record.lane = rec.lane;
+  record.syndrome = rec.syndrome;
+  record.resp = rec.resp;
+  record.pc = rec.pc;
+  record.addr = rec.addr;
+  return record;
+}
+
+std::string describe(const Record& record) {
+  char text[160];
+  std::snprintf(text, sizeof text, "class %u warp 0x%02x cta %u lane %u syndrome 0x%02x resp %u pc 0x%x addr 0x%x",
+                record.cls, record.warp, record.cta, record.lane, record.syndrome, record.resp, record.pc,
+                record.addr);
+  return text;
+}
 
 // Corrected, parity and unconsumed errors are logged without an interrupt
 bool raises_interrupt(unsigned cls) {
   return cls != kErrRfCorrected && cls != kErrSmemCorrected && cls != kErrIcacheParity && cls != kErrL1Parity &&
-         cls != kErrRfUnconsumed && cls != kErrTableCorrected && cls != 0;
+         cls != kErrRfUnconsumed && cls != kErrTableCorrected && cls != kErrRetCorrected && cls != 0;
 }
+
+// The RAM kinds that the fault injector can flip
+enum class RamKind { RegFile, Shared, Return, Table, Icache, L1, Other };
+
+// Index of a generate block in a RAM instance path, for example 2 for g_bank[2]
+unsigned path_index(const std::string& path, const std::string& block) {
+  size_t at = path.find(block + "[");
+  return at == std::string::npos ? 0 : static_cast<unsigned>(std::stoul(path.substr(at + block.size() + 1)));
+}
+
+RamKind ram_kind(const std::string& path) {
+  if (path.find("u_regfile") != std::string::npos) return RamKind::RegFile;
+  if (path.find("u_smem") != std::string::npos) return RamKind::Shared;
+  if (path.find("u_return") != std::string::npos) return RamKind::Return;
+  if (path.find("u_diverge") != std::string::npos) return RamKind::Table;
+  if (path.find("u_ifetch") != std::string::npos) return RamKind::Icache;
+  if (path.find("u_l1") != std::string::npos) return RamKind::L1;
+  return RamKind::Other;
+}
+
+// A flipped bit and, for a register or shared word, who owned it when it flipped
+struct FlipSite {
+  Flip flip;
+  RamKind kind = RamKind::Other;
+  unsigned slice = 0, index = 0;  // slice, and the bank or lane of the RAM
+  bool owned = false;
+  unsigned slot = 0, cta_slot = 0, reg = 0;
+  uint32_t smem_offset = 0;  // byte address in the owning CTA's allocation
+};
+
+// Expected record fields that only the testbench knows, for a planted error
+struct Planted {
+  bool has_addr = false;
+  uint32_t addr = 0;
+  unsigned syndrome = 0;
+};
 
 struct Kernel {
   std::string name;
@@ -99,11 +170,11 @@ struct Scenario {
   std::set<uint32_t> not_modelled;  // CTAs hit by an injected fault
   std::vector<Poison> poisons;      // planted errors the model follows
   std::set<uint32_t> status_only;   // killed CTAs: status and first error only
-  std::map<uint32_t, uint32_t> error_addr;  // first-error address the model cannot know (a RAM row)
-  std::set<uint32_t> skip_error_addr;       // first-error address not given by the interface
+  std::map<uint32_t, Planted> planted;  // first-error fields the model cannot know (RAM location, syndrome)
   bool check_write_cta = false;             // register writes must carry their row's CTA slot
   bool corrected_allowed = false;
   std::set<unsigned> allowed_classes;  // further record classes the run may log
+  bool irq_expected = false;           // one of those raises the interrupt
   bool compare_all_memory = true;
   std::function<void()> after_launch;  // runs once the CTAs are queued
 };
@@ -232,6 +303,7 @@ class Test {
                          std::to_string(record.cls), hex(word3));
       if (word3 & 0x7fff0000u) fail(kernel, "REC_WORD3 [30:16] zero", hex(word3));
       bench_.apb_write(kRegRecPop, 1);
+      if (options_.verbose) std::printf("record %s\n", describe(record).c_str());
       records.push_back(record);
     }
     return records;
@@ -384,39 +456,20 @@ class Test {
     }
 
     const CtaTrace* trace = bench_.monitor.trace(desc.cta_id);
+    Record got = to_record(done.first_error);
+    if (expected.status == Status::Ok && !(got == Record{}))
+      fail(kernel, cta + " first error all zero with OK", describe(got));
+    if (expected.has_error && expected.status != Status::Ok) {
+      Record want;
+      if (!expected_record(scenario, desc, expected.first_error, want))
+        fail(kernel, cta + " first error naming its narrow warp " + std::to_string(expected.first_error.warp),
+             "that warp never placed, record " + describe(got));
+      else if (!(got == want))
+        fail(kernel, cta + " first error " + describe(want), describe(got));
+    }
     if (expected.status == Status::LaunchError) {
       if (trace) fail(kernel, cta + " never placed", std::to_string(trace->warps) + " warps placed");
-      if (done.first_error.cls != kErrLaunch)
-        fail(kernel, cta + " first error class LAUNCH", std::to_string(done.first_error.cls));
       return;
-    }
-    if (expected.status == Status::Ok && done.first_error.cls != 0)
-      fail(kernel, cta + " first error all zero with OK", "class " + std::to_string(done.first_error.cls));
-    if (expected.has_error && expected.status != Status::Ok) {
-      ErrorRecord want = expected.first_error;
-      const ErrRec& got = done.first_error;
-      uint32_t got_addr = got.addr;
-      auto addr = scenario.error_addr.find(desc.cta_id);
-      if (addr != scenario.error_addr.end()) {
-        // The interface names the RAM row but not how the bank is encoded above it
-        want.addr = addr->second;
-        got_addr &= 0xffu;
-      }
-      if (scenario.skip_error_addr.count(desc.cta_id)) want.addr = got_addr;
-      if (got.cls != want.cls || got.pc != want.pc || got_addr != want.addr || got.resp != want.resp)
-        fail(kernel,
-             cta + " first error class " + std::to_string(want.cls) + " pc " + hex(want.pc) + " addr " +
-                 hex(want.addr) + " resp " + std::to_string(want.resp),
-             "class " + std::to_string(got.cls) + " pc " + hex(got.pc) + " addr " + hex(got.addr) + " resp " +
-                 std::to_string(got.resp));
-      if (trace) {
-        auto base = trace->tid_base.find(got.warp);
-        uint32_t thread = base == trace->tid_base.end() ? 0xffffffffu : base->second + got.lane;
-        if (thread != want.thread)
-          fail(kernel, cta + " first error on thread " + std::to_string(want.thread),
-               "warp " + hex(got.warp) + " lane " + std::to_string(got.lane) + " (thread " +
-                   std::to_string(static_cast<int32_t>(thread)) + ")");
-      }
     }
     if (!trace) {
       fail(kernel, cta + " placed", "no warp_init seen");
@@ -448,6 +501,172 @@ class Test {
     }
   }
 
+  // The record of a model error in the core's terms: the model's narrow warp
+  // index becomes the {slice, slot} it was placed at, and a planted error
+  // brings its RAM location and syndrome
+  bool expected_record(const Scenario& scenario, const CtaDesc& desc, const ErrorRecord& error, Record& want) const {
+    want = Record{};
+    want.cls = error.cls;
+    want.lane = error.lane;
+    want.syndrome = error.syndrome;
+    want.resp = error.resp;
+    want.pc = error.pc;
+    want.addr = error.addr;
+    if (error.cls == kErrLaunch) return true;
+    auto planted = scenario.planted.find(desc.cta_id);
+    if (planted != scenario.planted.end()) {
+      if (planted->second.has_addr) want.addr = planted->second.addr;
+      want.syndrome = planted->second.syndrome;
+    }
+    const CtaTrace* trace = bench_.monitor.trace(desc.cta_id);
+    if (!trace) return false;
+    want.cta = trace->cta_slot;
+    for (const auto& [warp, base] : trace->tid_base)
+      if (base == error.warp * kLanes) {
+        want.warp = warp;
+        return true;
+      }
+    return false;
+  }
+
+  // Takes the injector's new flips with the owner of each flipped word, which
+  // must be looked up before the row is freed or placed again
+  void note_flips() {
+    const auto& log = bench_.faults.log();
+    const auto& rams = ram_instances();
+    for (size_t i = sites_.size(); i < log.size(); i++) {
+      FlipSite site;
+      site.flip = log[i];
+      const std::string& path = rams.at(site.flip.ram).path;
+      site.kind = ram_kind(path);
+      if (site.kind == RamKind::RegFile) {
+        site.slice = path_index(path, "g_slice");
+        site.index = path_index(path, "g_bank");
+        unsigned row = static_cast<unsigned>(site.flip.row);
+        for (unsigned slot = 0; slot < kMaxSlots && !site.owned; slot++) {
+          const WarpSlot& warp = bench_.monitor.warp(site.slice, slot);
+          if (!warp.valid || row < warp.row_base || row >= warp.row_base + warp.row_count) continue;
+          site.owned = true;
+          site.slot = slot;
+          site.cta_slot = warp.cta_slot;
+          unsigned warp_id = site.slice * kMaxSlots + slot;
+          site.reg = 4 * (row - warp.row_base) + (site.index + kBanks - warp_id % kBanks) % kBanks;
+        }
+      } else if (site.kind == RamKind::Shared) {
+        site.index = path_index(path, "g_bank");
+        unsigned word = static_cast<unsigned>(site.flip.row) * kSharedBanks + site.index;
+        unsigned owner_base = 0;
+        for (const auto& entry : bench_.monitor.traces()) {
+          const CtaTrace& trace = entry.second;
+          unsigned base = trace.smem_base * 256;
+          if (trace.reported || word < base || (site.owned && base < owner_base)) continue;
+          site.owned = true;
+          owner_base = base;
+          site.cta_slot = trace.cta_slot;
+          site.smem_offset = 4 * (word - base);
+        }
+      } else if (site.kind == RamKind::Return) {
+        site.index = path_index(path, "g_lane");
+      } else if (site.kind == RamKind::Table) {
+        site.slice = path_index(path, "g_slice");
+      }
+      sites_.push_back(site);
+    }
+  }
+
+  const std::vector<FlipSite>& flip_sites() const { return sites_; }
+
+  // Syndrome of every flip in the codeword of this site
+  unsigned site_syndrome(const FlipSite& site) const {
+    unsigned word = static_cast<unsigned>(site.flip.bit) / kCodewordBits;
+    unsigned syndrome = 0;
+    for (const auto& other : sites_)
+      if (other.flip.ram == site.flip.ram && other.flip.row == site.flip.row &&
+          static_cast<unsigned>(other.flip.bit) / kCodewordBits == word)
+        syndrome ^= bench_.syndrome_of({static_cast<unsigned>(other.flip.bit) % kCodewordBits});
+    return syndrome;
+  }
+
+  // A record that a flipped bit raised must give that bit's place in every
+  // field the flip fixes. The reading instruction is known only to name the
+  // register, or to be a shared or global load.
+  void check_flip_record(const Scenario& scenario, const Record& record) {
+    static const std::set<unsigned> from_flips = {kErrRfCorrected, kErrRfUncorrected, kErrRfUnconsumed,
+                                                  kErrSmemCorrected, kErrSmemUncorrected, kErrRetCorrected,
+                                                  kErrRetUncorrected, kErrIcacheParity, kErrL1Parity,
+                                                  kErrTableCorrected};
+    if (!from_flips.count(record.cls)) return;
+    auto instr = [&](uint32_t pc) -> uint64_t {
+      uint32_t index = (pc - kCaseCodeBase) / 8;
+      if (pc < kCaseCodeBase || pc % 8 || index >= scenario.code.size()) return ~uint64_t{0};
+      return scenario.code[index];
+    };
+    auto opcode = [&](uint32_t pc) { return static_cast<unsigned>((instr(pc) >> 56) & 0x7f); };
+    auto names_register = [&](uint32_t pc, unsigned reg) {
+      uint64_t word = instr(pc);
+      if (word == ~uint64_t{0}) return false;
+      bool imm_b = (word >> 63) & 1;
+      return ((word >> 50) & 0x3f) == reg || ((word >> 44) & 0x3f) == reg ||
+             (!imm_b && ((word >> 38) & 0x3f) == reg) || ((word >> 32) & 0x3f) == reg;
+    };
+    unsigned record_slice = record.warp / kMaxSlots, record_slot = record.warp % kMaxSlots;
+    for (const auto& site : sites_) {
+      unsigned word = static_cast<unsigned>(site.flip.bit) / kCodewordBits;
+      unsigned row = static_cast<unsigned>(site.flip.row);
+      bool common = record.resp == 0 && (record.syndrome == site_syndrome(site));
+      bool match = false;
+      switch (site.kind) {
+        case RamKind::RegFile:
+          match = (record.cls == kErrRfCorrected || record.cls == kErrRfUncorrected ||
+                   record.cls == kErrRfUnconsumed) &&
+                  common && site.owned && record.addr == site.index * 256 + row && record.lane % kLanes == word &&
+                  record_slice + record.lane / kLanes == site.slice && record_slot == site.slot &&
+                  record.cta == site.cta_slot && names_register(record.pc, site.reg);
+          break;
+        case RamKind::Shared:
+          match = (record.cls == kErrSmemCorrected || record.cls == kErrSmemUncorrected) && common && site.owned &&
+                  record.addr == site.smem_offset && record.cta == site.cta_slot && opcode(record.pc) == kOpLds;
+          break;
+        case RamKind::Return:
+          match = (record.cls == kErrRetCorrected || record.cls == kErrRetUncorrected) && common &&
+                  record.addr == row && record.lane == site.index && opcode(record.pc) == kOpLdg;
+          break;
+        case RamKind::Table:
+          match = record.cls == kErrTableCorrected && common && record.warp == site.slice * kMaxSlots + row &&
+                  record.lane == 0 && record.addr == word * 256 + row;
+          break;
+        case RamKind::Icache:
+          match = record.cls == kErrIcacheParity && record.resp == 0 && record.lane == 0 &&
+                  record.addr == (record.pc & ~uint32_t{127}) && record.syndrome <= 16;
+          break;
+        case RamKind::L1:
+          match = record.cls == kErrL1Parity && record.resp == 0 && record.addr % 128 == 0 &&
+                  record.syndrome <= 32 && opcode(record.pc) == kOpLdg;
+          break;
+        case RamKind::Other:
+          break;
+      }
+      if (match) return;
+    }
+    // Name the flips of the RAM kind the class points at, to show how close they came
+    RamKind kind = record.cls == kErrSmemCorrected || record.cls == kErrSmemUncorrected ? RamKind::Shared
+                   : record.cls == kErrRetCorrected || record.cls == kErrRetUncorrected ? RamKind::Return
+                   : record.cls == kErrTableCorrected                                  ? RamKind::Table
+                   : record.cls == kErrIcacheParity                                    ? RamKind::Icache
+                   : record.cls == kErrL1Parity                                        ? RamKind::L1
+                                                                                       : RamKind::RegFile;
+    std::string flips;
+    unsigned listed = 0;
+    for (const auto& site : sites_) {
+      if (site.kind != kind || listed++ >= 4) continue;
+      flips += "; slice " + std::to_string(site.slice) + " index " + std::to_string(site.index) + " row " +
+               std::to_string(site.flip.row) + " bit " + std::to_string(site.flip.bit) + " syndrome " +
+               hex(site_syndrome(site)) + (site.owned ? " slot " + std::to_string(site.slot) : std::string());
+    }
+    fail(scenario.kernel, "a record that matches one of " + std::to_string(sites_.size()) + " flipped bits",
+         describe(record) + flips);
+  }
+
   void compare_memory(const Scenario& scenario, Model& model) {
     std::set<uint32_t> addrs;
     for (const auto& word : model.memory().words()) addrs.insert(word.first);
@@ -477,30 +696,40 @@ class Test {
 
   void check_records(const Scenario& scenario, const RunResult& result) {
     std::set<unsigned> allowed;
+    std::vector<Record> expected_records;
     bool errors_expected = false;
-    for (const auto& entry : result.model) {
-      if (!entry.second.has_error || entry.second.status == Status::Ok) continue;
+    for (const auto& desc : scenario.ctas) {
+      const CtaResult& model = result.model.at(desc.cta_id);
+      if (!model.has_error || model.status == Status::Ok) continue;
       errors_expected = true;
-      allowed.insert(entry.second.first_error.cls);
-      bool present = std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
-        return record.cls == entry.second.first_error.cls &&
-               (record.cls == kErrLaunch || record.pc == entry.second.first_error.pc);
-      });
-      if (!present && (!scenario.not_modelled.count(entry.first) || scenario.status_only.count(entry.first)))
-        fail(scenario.kernel,
-             "a record of class " + std::to_string(entry.second.first_error.cls) + " at " +
-                 hex(entry.second.first_error.pc) + " for CTA " + std::to_string(entry.first),
-             std::to_string(result.records.size()) + " records");
+      allowed.insert(model.first_error.cls);
+      if (scenario.not_modelled.count(desc.cta_id) && !scenario.status_only.count(desc.cta_id)) continue;
+      Record want;
+      if (!expected_record(scenario, desc, model.first_error, want)) continue;  // compare_cta says why
+      expected_records.push_back(want);
+      bool present = std::find(result.records.begin(), result.records.end(), want) != result.records.end();
+      if (!present) {
+        auto near = std::find_if(result.records.begin(), result.records.end(),
+                                 [&](const Record& record) { return record.cls == want.cls && record.cta == want.cta; });
+        fail(scenario.kernel, "a record " + describe(want) + " for CTA " + std::to_string(desc.cta_id),
+             near == result.records.end() ? std::to_string(result.records.size()) + " records of other classes"
+                                          : describe(*near));
+      }
     }
+    for (const auto& record : result.records)
+      if (std::find(expected_records.begin(), expected_records.end(), record) == expected_records.end())
+        check_flip_record(scenario, record);
     if (!scenario.not_modelled.empty()) {
       errors_expected = true;
       allowed.insert(kErrRfUncorrected);
       allowed.insert(kErrRfUnconsumed);
     }
     if (!scenario.poisons.empty()) allowed.insert(kErrRfUnconsumed);
+    errors_expected |= scenario.irq_expected;
     allowed.insert(scenario.allowed_classes.begin(), scenario.allowed_classes.end());
     if (scenario.corrected_allowed)
-      for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected})
+      for (unsigned cls :
+           {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected, kErrRetCorrected})
         allowed.insert(cls);
     for (const auto& record : result.records)
       if (!allowed.count(record.cls))
@@ -536,6 +765,7 @@ class Test {
   bool failed_ = false;
   std::vector<std::string> failures_;
   std::vector<std::string> notes_;
+  std::vector<FlipSite> sites_;
 };
 
 // ---------------------------------------------------------------------------
@@ -662,8 +892,8 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
     if (!loadsplit) scenario.kernel += "@lsplit=0";
     if (variant.single_bit) {
       scenario.corrected_allowed = true;
-      bench.every_cycle = [&bench](uint64_t cycle) {
-        if (cycle % 1000 == 0 && bench.initialized()) bench.faults.flip_random(cycle);
+      bench.every_cycle = [&bench, &test](uint64_t cycle) {
+        if (cycle % 1000 == 0 && bench.initialized() && bench.faults.flip_random(cycle)) test.note_flips();
       };
     }
 
@@ -1017,6 +1247,7 @@ int run_double_bit(Bench& bench, const SimOptions& options) {
       bench.faults.flip(ram, chosen, 7, bench.cycle());
       banks++;
     }
+    test.note_flips();
     flip_cycle = bench.cycle();
     test.note("double-bit error in row " + std::to_string(chosen) + " of " + std::to_string(banks) +
               " register banks at cycle " + std::to_string(flip_cycle));
@@ -1195,7 +1426,6 @@ int run_mixed(Bench& bench, const SimOptions& options) {
 // Containment: planted double-bit errors, the kill and the drain behind it
 // ---------------------------------------------------------------------------
 
-constexpr unsigned kErrSmemUncorrected = 4;
 constexpr unsigned kKillLimit = 200;
 constexpr uint32_t kCtrlPolicy = 0x7;
 constexpr uint32_t kCtrlQuiesce = 1u << 4;
@@ -1210,7 +1440,6 @@ constexpr unsigned kOpSub = 0x02;
 constexpr unsigned kOpAnd = 0x03;
 constexpr unsigned kOpMovi = 0x19;
 constexpr unsigned kOpRcp = 0x40;
-constexpr unsigned kOpLds = 0x52;
 constexpr unsigned kOpStg = 0x51;
 constexpr unsigned kOpShflXor = 0x57;
 constexpr unsigned kOpBra = 0x60;
@@ -1278,7 +1507,7 @@ class Planter {
   Planter(Test& test, Bench& bench, const std::string& kernel, const Plant& plant)
       : test_(test), bench_(bench), kernel_(kernel), plant_(plant) {}
 
-  std::function<void(uint32_t)> on_row;  // RAM row of a register error, once known
+  std::function<void(const Planted&)> on_planted;  // the record fields of the error, once placed
 
   void arm() {
     bench_.write_hook = [this](unsigned slice, const RegWrite& write, uint64_t cycle) {
@@ -1325,20 +1554,38 @@ class Planter {
                               std::to_string(kKillLimit) + " cycles after the read",
                  "an issue at cycle " + std::to_string(last_cta_issue));
     const CtaTrace* trace = bench_.monitor.trace(plant_.cta);
-    bool recorded = trace && std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
-                      return record.cls == cls && record.cta == trace->cta_slot && record.pc == plant_.consumer_pc;
-                    });
-    if (!recorded)
-      test_.fail(kernel_, "a record of class " + std::to_string(cls) + " for CTA slot " +
-                              (trace ? std::to_string(trace->cta_slot) : std::string("?")) + " at " +
-                              hex(plant_.consumer_pc),
-                 std::to_string(result.records.size()) + " records");
+    if (!trace) return;
+
+    // The consumer's issuing group names member 0 of a joined gang, which
+    // sits at the same slot in the lowest slice of the group
+    Record want;
+    want.cls = cls;
+    want.cta = trace->cta_slot;
+    want.pc = plant_.consumer_pc;
+    want.syndrome = bench_.syndrome_of({3, 7});
+    unsigned first_slice = read_slice;
+    if (__builtin_popcount(read_group) > 1) first_slice = read_gang == 2 ? 0 : read_slice & ~1u;
+    want.warp = first_slice * kMaxSlots + read_slot;
+    want.lane = (read_slice - first_slice) * kLanes + lane();
+    want.addr = plant_.shared ? plant_.smem_addr : (plant_.reg + slot_) % kBanks * 256 + static_cast<uint32_t>(row);
+    if (std::find(result.records.begin(), result.records.end(), want) == result.records.end()) {
+      auto near = std::find_if(result.records.begin(), result.records.end(),
+                               [&](const Record& record) { return record.cls == cls && record.cta == want.cta; });
+      test_.fail(kernel_, "a record " + describe(want),
+                 near == result.records.end() ? std::to_string(result.records.size()) + " records of other classes"
+                                              : describe(*near));
+    }
+    auto report = bench_.distributor.reports().find(plant_.cta);
+    if (report != bench_.distributor.reports().end() && !(to_record(report->second.done.first_error) == want))
+      test_.fail(kernel_, "first error " + describe(want), describe(to_record(report->second.done.first_error)));
   }
 
   bool flipped = false;
   uint64_t flip_cycle = 0;
   uint64_t read_cycle = 0;
   unsigned read_group = 0;  // slices of the group that issued the consumer
+  unsigned read_slice = 0, read_slot = 0;  // the victim thread's narrow warp at that issue
+  unsigned read_gang = 0;                  // its gang width code (0 lone, 1 two, 2 four)
   uint64_t last_cta_issue = 0;
   unsigned reads_at_read = 0;
   int row = -1;
@@ -1360,6 +1607,9 @@ class Planter {
     if (issue.pc == plant_.consumer_pc && !read_cycle) {
       read_cycle = cycle;
       read_group = issue.group;
+      read_slice = slice;
+      read_slot = issue.slot;
+      read_gang = warp.gang;
       reads_at_read = bench_.l2.reads_outstanding();
     }
     if (std::find(plant_.never_pcs.begin(), plant_.never_pcs.end(), issue.pc) != plant_.never_pcs.end())
@@ -1388,7 +1638,14 @@ class Planter {
     }
     bench_.faults.flip(static_cast<unsigned>(ram), row, bit + 3, cycle);
     bench_.faults.flip(static_cast<unsigned>(ram), row, bit + 7, cycle);
-    if (!plant_.shared && on_row) on_row(static_cast<uint32_t>(row));
+    test_.note_flips();
+    Planted planted;
+    planted.syndrome = bench_.syndrome_of({3, 7});
+    if (!plant_.shared) {
+      planted.has_addr = true;
+      planted.addr = (plant_.reg + slot_) % kBanks * 256 + static_cast<uint32_t>(row);
+    }
+    if (on_planted) on_planted(planted);
   }
 
   Test& test_;
@@ -1446,7 +1703,6 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   scenario.status_only = {victim};
   scenario.not_modelled = {victim};
   scenario.check_write_cta = true;
-  if (plant.shared) scenario.skip_error_addr.insert(victim);
 
   // The victim's group never reaches these stores
   const CtaDesc& desc = scenario.ctas[victim];
@@ -1457,7 +1713,7 @@ int run_poison(Bench& bench, const SimOptions& options, const PoisonCase& poison
   scenario.check_lsplits = poison_case.split;
 
   Planter planter(test, bench, kernel.name, plant);
-  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.on_planted = [&](const Planted& planted) { scenario.planted[victim] = planted; };
   planter.arm();
   RunResult result;
   test.run(scenario, result);
@@ -1570,7 +1826,7 @@ int run_kill_quiesce(Bench& bench, const SimOptions& options) {
   scenario.status_only = {victim};
   scenario.not_modelled = {victim};
   Planter planter(test, bench, kernel.name, plant);
-  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.on_planted = [&](const Planted& planted) { scenario.planted[victim] = planted; };
 
   const uint64_t quiesce_limit = 5000;
   scenario.after_launch = [&] {
@@ -1630,7 +1886,7 @@ int run_kill_held_store(Bench& bench, const SimOptions& options) {
   uint64_t store_issue = 0, load_issue = 0;
   bool read_open = false;
   Planter planter(test, bench, kernel.name, plant);
-  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.on_planted = [&](const Planted& planted) { scenario.planted[victim] = planted; };
   planter.arm();
   auto planter_hook = bench.issue_hook;
   bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
@@ -1806,7 +2062,7 @@ int run_kill_drain(Bench& bench, const SimOptions& options) {
   scenario.check_write_cta = true;
 
   Planter planter(test, bench, kernel.name, plant);
-  planter.on_row = [&](uint32_t row) { scenario.error_addr[victim] = row; };
+  planter.on_planted = [&](const Planted& planted) { scenario.planted[victim] = planted; };
   planter.arm();
   RunResult result;
   test.run(scenario, result);
@@ -1860,12 +2116,16 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   unsigned slice = 0, slot = 0;
   bool found = false, flipped = false, armed = false, plant_due = false;
   uint64_t arm_cycle = 0, flip_cycle = 0, read_cycle = 0;
+  uint32_t read_pc = 0;
   const uint32_t join_pc = pc_of(kernel, kOpSub);
   bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t cycle) {
     if (issue_slice != slice || issue.slot != slot) return;
     if (armed && !flipped && issue.pc == join_pc) plant_due = true;
     if (!flipped || read_cycle) return;
-    if (gang_table || issue.op == kOpBra || issue.op == kOpExit) read_cycle = cycle;
+    if (gang_table || issue.op == kOpBra || issue.op == kOpExit) {
+      read_cycle = cycle;
+      read_pc = issue.pc;
+    }
   };
 
   // We flip the row in the cycle the warp issues the SUB at its join, when no
@@ -1876,6 +2136,7 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
     if (!plant_due || flipped) return;
     bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 0, cycle);
     if (double_bit) bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(slot), 1, cycle);
+    test.note_flips();
     flipped = true;
     flip_cycle = cycle;
   };
@@ -1921,12 +2182,27 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
     test.fail(kernel.name, "an issue of " + hex(join_pc) + " by the warp after cycle " + std::to_string(arm_cycle),
               "none");
   if (!flipped) return test.finish();
-  if (!double_bit) {
-    bool corrected = std::any_of(result.records.begin(), result.records.end(),
-                                 [](const Record& record) { return record.cls == kErrTableCorrected; });
-    if (!corrected) test.fail(kernel.name, "a TABLE_CORRECTED record", std::to_string(result.records.size()) + " records");
-    return test.finish();
+
+  // A gang table record names member 0 of the gang, in slice 0 for pair 0,
+  // and the entry. A table row record names the warp, the branch or exit
+  // that read the row, and word 0 of the row, which holds the flipped bits.
+  const CtaTrace* trace = bench.monitor.trace(victim);
+  Record want;
+  want.cls = double_bit ? kErrTableParity : kErrTableCorrected;
+  want.cta = trace ? trace->cta_slot : 0;
+  want.warp = (gang_table ? 0 : slice) * kMaxSlots + slot;
+  want.addr = slot;
+  if (!gang_table) {
+    want.syndrome = double_bit ? bench.syndrome_of({0, 1}) : bench.syndrome_of({0});
+    want.pc = read_pc;
   }
+  if (std::find(result.records.begin(), result.records.end(), want) == result.records.end()) {
+    auto near = std::find_if(result.records.begin(), result.records.end(),
+                             [&](const Record& record) { return record.cls == want.cls; });
+    test.fail(kernel.name, "a record " + describe(want),
+              near == result.records.end() ? "no record of class " + std::to_string(want.cls) : describe(*near));
+  }
+  if (!double_bit) return test.finish();
   test.note("table error planted at cycle " + std::to_string(flip_cycle) + " in slot " + std::to_string(slot) +
             " of slice " + std::to_string(slice));
 
@@ -1939,11 +2215,8 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   if (done.status != static_cast<unsigned>(Status::Killed) || done.first_error.cls != kErrTableParity)
     test.fail(kernel.name, "CTA 1 KILLED with first error TABLE_PARITY",
               "status " + std::to_string(done.status) + ", class " + std::to_string(done.first_error.cls));
-  const CtaTrace* trace = bench.monitor.trace(victim);
-  bool recorded = trace && std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
-                    return record.cls == kErrTableParity && record.cta == trace->cta_slot;
-                  });
-  if (!recorded) test.fail(kernel.name, "a TABLE_PARITY record for the CTA slot of CTA 1", "none");
+  if (!(to_record(done.first_error) == want))
+    test.fail(kernel.name, "CTA 1 first error " + describe(want), describe(to_record(done.first_error)));
   // The gang table is checked in every cycle, a table row at the warp's next
   // event, which its next branch or exit brings unless another event comes first
   uint64_t rise = bench.irq_rise();
@@ -2263,7 +2536,6 @@ int run_store_scatter(Bench& bench, const SimOptions& options) {
 // the stores take every collector and the lone warps' ALU work stops
 // ---------------------------------------------------------------------------
 
-constexpr unsigned kErrWatchdog = 14;
 
 // With at least four collectors of a slice left to ALU work, a ready lone
 // warp waits for the 64-cycle claim and a turn of each claimant ahead of it.
