@@ -34,6 +34,15 @@ Failing tests
   merge table of slice 0, where 0x303 (word 3, row 3) is expected. Warp
   (0x03), lane and syndrome (0x02) are as expected, and every result is
   exact. The table tests flip word 0, where the two forms agree.
+* ret_sbe and ret_dbe (seed 1) get SMEM_CORRECTED (3) and SMEM_UNCORRECTED
+  (4) for errors in the load return buffer of lane 0, where RET_CORRECTED
+  (19) and RET_UNCORRECTED (20) are expected. Warp, lane, syndrome, PC and
+  the slot in the address are as expected (slot 0, syndrome 0x07 for one
+  flip of data bit 0, 0x0c for data bits 0 and 1), so only the class is
+  wrong. ret_dbe kills the CTA as it should.
+* axi_stall (seed 1) gets no AXI_STALL record. ARVALID waits 784 cycles
+  against a WATCHDOG limit of 300, and IRQ_STATUS.watchdog and ERR_COUNT6
+  stay 0, so the stall counters of the specification are not there yet.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).

@@ -2232,6 +2232,229 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
 }
 
 // ---------------------------------------------------------------------------
+// Single-bit flips in the rows of r0, r4 and r8, which share a bank, while
+// every FFMA reads all three: the scrub of the first corrected read meets
+// other collectors asking for three sources in that bank
+// ---------------------------------------------------------------------------
+
+int run_scrub_same_bank(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("scrub_same_bank", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.corrected_allowed = true;
+  const unsigned flip_warps = 4;
+
+  // Each flip goes in kFlipDelay cycles after the register's write, in a
+  // different lane and data bit for every warp and register
+  struct Due {
+    uint64_t cycle;
+    unsigned slice, slot, reg;
+  };
+  std::vector<Due> due;
+  std::set<std::pair<unsigned, unsigned>> chosen;
+  unsigned flips = 0;
+  bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t cycle) {
+    if (write.rd != 0 && write.rd != 4 && write.rd != 8) return;
+    std::pair<unsigned, unsigned> warp{slice, write.slot};
+    if (!chosen.count(warp)) {
+      if (chosen.size() >= flip_warps) return;
+      chosen.insert(warp);
+    }
+    due.push_back({cycle + kFlipDelay, slice, write.slot, write.rd});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    for (auto next = due.begin(); next != due.end();) {
+      if (cycle < next->cycle) {
+        ++next;
+        continue;
+      }
+      const WarpSlot& warp = bench.monitor.warp(next->slice, next->slot);
+      int ram = regfile_ram(next->slice, (next->reg + next->slot) % kBanks);
+      if (warp.valid && ram >= 0) {
+        unsigned lane = (next->slot + next->reg) % kLanes;
+        unsigned bit = (3 * next->reg + next->slot) % 32;
+        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + next->reg / 4),
+                          static_cast<int>(lane * kCodewordBits + bit), cycle);
+        test.note_flips();
+        flips++;
+      }
+      next = due.erase(next);
+    }
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.write_hook = nullptr;
+  bench.every_cycle = nullptr;
+  unsigned corrected = static_cast<unsigned>(std::count_if(
+      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrRfCorrected; }));
+  test.note(kernel.name + ": " + std::to_string(flips) + " bits flipped, " + std::to_string(corrected) +
+            " RF_CORRECTED records");
+  if (flips != 3 * flip_warps)
+    test.fail(kernel.name, std::to_string(3 * flip_warps) + " flips in the rows of r0, r4 and r8", std::to_string(flips));
+  if (!corrected) test.fail(kernel.name, "an RF_CORRECTED record", "none");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Load return buffer errors: the load waits in its return slot for a slow
+// second line while bits of lane 0 are flipped in every row of that lane's
+// buffer. Row n takes data bit n (and n + 1 for a double-bit error), so the
+// syndrome tells which row the record must name.
+// ---------------------------------------------------------------------------
+
+int run_ret_error(Bench& bench, const SimOptions& options, bool double_bit) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("ret_buffer", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 0;
+  const uint32_t far_line = scenario.ctas[victim].param_addr + 0x1000;
+  const uint32_t load_pc = pc_of(kernel, kOpLdg);
+  const unsigned rows = 32;
+  if (double_bit) {
+    scenario.not_modelled = {victim};
+    scenario.allowed_classes = {kErrRetUncorrected};
+  } else {
+    scenario.corrected_allowed = true;
+  }
+  int ram = find_ram({"u_return", indexed("g_lane", 0)});
+
+  uint64_t issued = 0;
+  unsigned load_slice = 0, load_slot = 0;
+  bool flipped = false;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    if (issue.pc != load_pc || issued) return;
+    issued = cycle;
+    load_slice = slice;
+    load_slot = issue.slot;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (!issued || flipped || cycle < issued + 600 || ram < 0) return;
+    for (unsigned row = 0; row < rows; row++) {
+      bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(row), static_cast<int>(row % 32), cycle);
+      if (double_bit)
+        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(row), static_cast<int>((row + 1) % 32), cycle);
+    }
+    test.note_flips();
+    flipped = true;
+  };
+  scenario.after_launch = [&] { bench.l2.slow_line(far_line, 2000); };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (ram < 0) {
+    test.fail(kernel.name, "the load return buffer RAM of lane 0", "none in this build");
+    return test.finish();
+  }
+  if (!flipped) {
+    test.fail(kernel.name, "the load waiting 600 cycles after its issue", "never issued");
+    return test.finish();
+  }
+  if (!double_bit) {
+    bool corrected = std::any_of(result.records.begin(), result.records.end(),
+                                 [](const Record& record) { return record.cls == kErrRetCorrected; });
+    if (!corrected) test.fail(kernel.name, "a RET_CORRECTED record", std::to_string(result.records.size()) + " records");
+    return test.finish();
+  }
+
+  auto report = bench.distributor.reports().find(victim);
+  if (report == bench.distributor.reports().end()) {
+    test.fail(kernel.name, "a report for CTA 0", "none");
+    return test.finish();
+  }
+  const CtaTrace* trace = bench.monitor.trace(victim);
+  Record got = to_record(report->second.done.first_error);
+  Record want;
+  want.cls = kErrRetUncorrected;
+  want.warp = load_slice * kMaxSlots + load_slot;
+  want.cta = trace ? trace->cta_slot : 0;
+  want.pc = load_pc;
+  want.addr = got.addr < rows ? got.addr : 0;
+  want.syndrome = bench.syndrome_of({want.addr % 32, (want.addr + 1) % 32});
+  if (report->second.done.status != static_cast<unsigned>(Status::Killed))
+    test.fail(kernel.name, "CTA 0 KILLED", "status " + std::to_string(report->second.done.status));
+  if (!(got == want)) test.fail(kernel.name, "CTA 0 first error " + describe(want), describe(got));
+  if (std::find(result.records.begin(), result.records.end(), want) == result.records.end())
+    test.fail(kernel.name, "a record " + describe(want), std::to_string(result.records.size()) + " records");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// AXI stall: ARREADY held low from the issue of a load for longer than the
+// WATCHDOG limit gives one AXI_STALL record for the AR channel, and the CTA
+// still finishes exactly
+// ---------------------------------------------------------------------------
+
+int run_axi_stall(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("axi_stall", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "fast");
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.allowed_classes = {kErrAxiStall};
+  scenario.irq_expected = true;
+  const uint32_t limit = 300;
+  const uint64_t hold = 800;
+  const uint32_t load_pc = pc_of(kernel, kOpLdg);
+  const unsigned ready_pct = bench.l2.config().ar_ready_pct;
+
+  uint64_t held_from = 0, waiting = 0, longest = 0;
+  bench.issue_hook = [&](unsigned, const Issue& issue, uint64_t cycle) {
+    if (issue.pc != load_pc || held_from) return;
+    held_from = cycle;
+    bench.l2.config().ar_ready_pct = 0;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (held_from && cycle >= held_from + hold) bench.l2.config().ar_ready_pct = ready_pct;
+    waiting = bench.ports().ar_valid && bench.l2.config().ar_ready_pct == 0 ? waiting + 1 : 0;
+    longest = std::max(longest, waiting);
+  };
+  scenario.after_launch = [&] {
+    bench.apb_write(kRegWatchdog, limit);
+    uint32_t readback = bench.apb_read(kRegWatchdog).data;
+    if (readback != limit) test.fail(kernel.name, "WATCHDOG " + std::to_string(limit), std::to_string(readback));
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  bench.l2.config().ar_ready_pct = ready_pct;
+  if (!held_from) {
+    test.fail(kernel.name, "an issue of the load at " + hex(load_pc), "none");
+    return test.finish();
+  }
+
+  test.note(kernel.name + ": ARVALID waited " + std::to_string(longest) + " cycles against a limit of " +
+            std::to_string(limit));
+  if (longest < limit) test.fail(kernel.name, "ARVALID waiting at least " + std::to_string(limit) + " cycles",
+                                 std::to_string(longest));
+  Record want;
+  want.cls = kErrAxiStall;
+  want.lane = 0;
+  want.addr = scenario.ctas[0].param_addr & ~uint32_t{127};
+  unsigned stalls = 0;
+  for (const auto& record : result.records) {
+    if (record.cls != kErrAxiStall) continue;
+    stalls++;
+    if (!(record == want)) test.fail(kernel.name, "the AR stall record " + describe(want), describe(record));
+  }
+  if (stalls != 1) test.fail(kernel.name, "one AXI_STALL record", std::to_string(stalls));
+  uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
+  if (!(irq_status & (1u << 2))) test.fail(kernel.name, "IRQ_STATUS.watchdog set", hex(irq_status));
+  uint32_t axi_count = bench.apb_read(kRegErrCount + 4 * 6).data;
+  if (axi_count != 1) test.fail(kernel.name, "ERR_COUNT6 1", std::to_string(axi_count));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // Local reset with the next CTA offered from the first ABORTED report on,
 // so it is on the launch port in the first cycle after the core reset
 // ---------------------------------------------------------------------------
@@ -2648,6 +2871,10 @@ const std::map<std::string, Runner>& registry() {
       {"table_dbe", table_runner(false, true)},
       {"table_sbe", table_runner(false, false)},
       {"gang_table_parity", table_runner(true, true)},
+      {"scrub_same_bank", run_scrub_same_bank},
+      {"ret_sbe", [](Bench& bench, const SimOptions& options) { return run_ret_error(bench, options, false); }},
+      {"ret_dbe", [](Bench& bench, const SimOptions& options) { return run_ret_error(bench, options, true); }},
+      {"axi_stall", run_axi_stall},
       {"reset_mid_64", run_reset_64},
       {"local_reset_64", run_local_reset_64},
       {"store_scatter", run_store_scatter},
