@@ -43,6 +43,12 @@ Failing tests
 * axi_stall (seed 1) gets no AXI_STALL record. ARVALID waits 784 cycles
   against a WATCHDOG limit of 300, and IRQ_STATUS.watchdog and ERR_COUNT6
   stay 0, so the stall counters of the specification are not there yet.
+* rf_queue_scrub (seed 1) flips one bit of r1 or r62 in lane 0 of 16 warps
+  every 40 cycles for 3,000 cycles (1,200 flips). The results are exact and
+  the 12 RF_CORRECTED records kept match their flips, but irq_o rises with
+  IRQ_STATUS.overflow set (0x20) although only corrected errors were logged.
+  This is the fault seen with case:sys_collector@sbe and seed 3 (see Design
+  weaknesses), here with seed 1 in CI.
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).
@@ -65,13 +71,15 @@ Missed targets
   write stage, the former worst path, now delivers the context load from
   registers and has no path among the worst 20,000 endpoints. Place and
   route has not been run.
-* Cover points of the verification plan: make coverage hits 39 of 42. No
-  test fills a register-file write queue (rf_write_queue_full), brings a
-  collector's three same-bank operands and a queued scrub of that bank into
-  one cycle (same_bank_sources_scrub), or has all 16 barriers holding
-  arrivals at once (barriers_16_in_use). dv/coverage/known_missed.txt lists
-  them, so make coverage reports them without failing. Lines (99.6%) and
-  branches (98.9%) of rtl/ are above the 90% limit.
+* Cover points of the verification plan: make coverage hit 39 of 42 in its
+  last full run. Since then case:barrier_all_ctas and scrub_same_bank hit
+  barriers_16_in_use and same_bank_sources_scrub on the coverage build (each
+  run alone, not in a whole make coverage). No test fills a register-file
+  write queue (rf_write_queue_full). case:rf_queue_fill and rf_queue_scrub
+  keep bank 0 of each slice busy with partial writes, but issue falls to the
+  queue's drain rate first. dv/coverage/known_missed.txt lists it, so make
+  coverage reports it without failing. Lines (99.6%) and branches (98.9%) of
+  rtl/ are above the 90% limit.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 

@@ -576,14 +576,17 @@ class Test {
 
   const std::vector<FlipSite>& flip_sites() const { return sites_; }
 
-  // Syndrome of every flip in the codeword of this site
+  // Syndrome of the bits flipped in the codeword of this site. A bit flipped
+  // again after a scrub counts once, because the scrub rewrote it in between.
   unsigned site_syndrome(const FlipSite& site) const {
     unsigned word = static_cast<unsigned>(site.flip.bit) / kCodewordBits;
-    unsigned syndrome = 0;
+    std::set<unsigned> bits;
     for (const auto& other : sites_)
       if (other.flip.ram == site.flip.ram && other.flip.row == site.flip.row &&
           static_cast<unsigned>(other.flip.bit) / kCodewordBits == word)
-        syndrome ^= bench_.syndrome_of({static_cast<unsigned>(other.flip.bit) % kCodewordBits});
+        bits.insert(static_cast<unsigned>(other.flip.bit) % kCodewordBits);
+    unsigned syndrome = 0;
+    for (unsigned bit : bits) syndrome ^= bench_.syndrome_of({bit});
     return syndrome;
   }
 
@@ -2299,6 +2302,60 @@ int run_scrub_same_bank(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// rf_queue_fill with scrubs in the same bank: every 40 cycles for 3,000
+// cycles, one bit of r1 (slots 4n + 3) and of r62 (slots 4n + 2) flips in
+// lane 0 of every slice.
+// Both live in bank 0 there and are read by every instruction of their warps,
+// so scrubs of bank 0 keep taking cycles from its write queue.
+// ---------------------------------------------------------------------------
+
+int run_rf_queue_scrub(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("rf_queue_fill", kernel)) return test.finish();
+  Variant variant;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  scenario.corrected_allowed = true;
+  const unsigned warps = narrow_warps(scenario.ctas);
+  const unsigned period = 40, start_delay = 600, window = 3000;
+
+  // The same bit flips each time, so a flip that lands before the scrub of
+  // the last one only clears it and never makes a double-bit error
+  uint64_t placed = 0, next = 0;
+  unsigned flips = 0;
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (!placed) {
+      if (placed_warps(bench.monitor) == warps) placed = cycle;
+      return;
+    }
+    if (cycle < placed + start_delay || cycle >= placed + start_delay + window || cycle < next) return;
+    next = cycle + period;
+    for (unsigned slice = 0; slice < bench.num_slices(); slice++)
+      for (unsigned slot = 2; slot < kMaxSlots; slot++) {
+        if (slot % kBanks < 2) continue;
+        const WarpSlot& warp = bench.monitor.warp(slice, slot);
+        unsigned reg = slot % kBanks == 3 ? 1 : 62;
+        int ram = regfile_ram(slice, (reg + slot) % kBanks);
+        if (!warp.valid || ram < 0) continue;
+        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + reg / 4), 5, cycle);
+        flips++;
+      }
+    test.note_flips();
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.every_cycle = nullptr;
+  unsigned corrected = static_cast<unsigned>(std::count_if(
+      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrRfCorrected; }));
+  test.note(kernel.name + ": " + std::to_string(flips) + " bits flipped, " + std::to_string(corrected) +
+            " RF_CORRECTED records kept");
+  if (!flips) test.fail(kernel.name, "flips in the rows of r1 and r62", "none");
+  if (!corrected) test.fail(kernel.name, "an RF_CORRECTED record", "none");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // Load return buffer errors: the load waits in its return slot for a slow
 // second line while bits of lane 0 are flipped in every row of that lane's
 // buffer. Row n takes data bit n (and n + 1 for a double-bit error), so the
@@ -2872,6 +2929,7 @@ const std::map<std::string, Runner>& registry() {
       {"table_sbe", table_runner(false, false)},
       {"gang_table_parity", table_runner(true, true)},
       {"scrub_same_bank", run_scrub_same_bank},
+      {"rf_queue_scrub", run_rf_queue_scrub},
       {"ret_sbe", [](Bench& bench, const SimOptions& options) { return run_ret_error(bench, options, false); }},
       {"ret_dbe", [](Bench& bench, const SimOptions& options) { return run_ret_error(bench, options, true); }},
       {"axi_stall", run_axi_stall},
