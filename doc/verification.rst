@@ -36,7 +36,11 @@ together with the L2 model it checks these rules as they happen:
   outstanding, and RREADY or BREADY low while a response is offered.
 
 At the end a ``case:`` test compares every CTA with the model: status, first
-error, registers, retired counts, halted threads and memory. The other system
+error, registers, retired counts, halted threads and memory. Every error
+record, in a completion report or in the record FIFO, is compared in all its
+fields except the cycle stamp. A record that an injected bit flip raised is
+matched against the fault injector's log, which gives its RAM location, lane,
+syndrome and owning warp. The other system
 tests (``launch_error``, ``placement_R``, ``reset_mid``, ``double_bit``,
 ``local_reset``, ``random_errors``, ``mixed_ctas``) add their own checks,
 which the System tests document lists.
@@ -256,6 +260,21 @@ means the test runs and is listed in the known-issues document.
        PERF_LANES with the issues it saw
      - unit-ras, test-top
      - passes
+   * - Every field of the error record, for every class the tests raise
+     - the first error of every ``case:`` test and its FIFO record;
+       launch_error; the poison, kill and table tests; the ``sbe`` variants
+       and scrub_same_bank against the injector's log; table_sbe and
+       table_dbe
+     - unit-model, test-top
+     - known failing (the PC and address of split and merge table records)
+   * - Load return buffer errors with their own classes
+     - ret_sbe, ret_dbe
+     - test-top
+     - known failing
+   * - AXI stall records
+     - axi_stall (AR channel only)
+     - test-top
+     - known failing
    * - Per-warp watchdog
      - unit fe issue test (watchdog window); no system test expects a
        WATCHDOG record
@@ -267,9 +286,10 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
-       case:sys_prodcons@sbe; case:sys_collector@sbe
+       case:sys_prodcons@sbe; case:sys_collector@sbe; scrub_same_bank
      - unit-collector, unit-lsu, test-top
-     - passes
+     - passes, except the table record of case:sys_collector@sbe (known
+       failing)
    * - I-cache and L1 parity: invalidate, refetch, replay
      - unit fe parity faults; unit lsu L1 data parity
      - unit-fe, unit-lsu
@@ -319,7 +339,8 @@ Targets
    * - Bit-exact with a single-bit error every 1,000 cycles
      - case:sys_prodcons@sbe, case:sys_collector@sbe
      - test-top
-     - passes
+     - results exact in both; case:sys_collector@sbe is known failing on
+       the address of a table record
    * - A double-bit error killed and reported within 200 cycles, others exact
      - double_bit
      - test-top
@@ -482,8 +503,8 @@ Corner cases
        diverge exit-before-barrier programs
      - test-top, unit-diverge
    * - Three same-bank sources colliding with a scrub write
-     - unit collector directed case
-     - unit-collector
+     - unit collector directed case; scrub_same_bank
+     - unit-collector, test-top
    * - A scrub while the collector is otherwise empty, which must keep the
        core from showing idle until the rewrite
      - unit collector idle-scrub case
@@ -729,13 +750,13 @@ lists every label, and a label that is not built fails the report as a miss.
      - hit
    * - A full register-file write queue
      - rf_write_queue_full
-     - missed
+     - missed (case:rf_queue_fill and rf_queue_scrub come close)
    * - All eight collectors of a slice busy
      - collectors_all_busy
      - hit
    * - Three same-bank sources and a scrub in one bank in one cycle
      - same_bank_sources_scrub
-     - missed
+     - hit by scrub_same_bank
    * - A 32-way shared-memory bank conflict and a broadcast
      - smem_conflict_32way, smem_broadcast
      - hit
@@ -744,7 +765,7 @@ lists every label, and a label that is not built fails the report as a miss.
      - hit
    * - All 16 barriers of the core in use
      - barriers_16_in_use
-     - missed
+     - hit by case:barrier_all_ctas
    * - A barrier completing with exited threads
      - barrier_with_exits
      - hit
@@ -758,11 +779,25 @@ lists every label, and a label that is not built fails the report as a miss.
      - watchdog_record, barrier_record
      - hit
 
-A barrier counts as in use while it holds arrivals, so barriers_16_in_use
-needs 16 CTAs waiting at their barriers in the same cycle. The three-source
-point needs a collector asking for three operands in one bank while a scrub of
-that bank is queued. The collector testbench's directed case sets up both, but
-not in the same cycle.
+A barrier counts as in use while it holds arrivals. case:barrier_all_ctas
+runs 16 CTAs of two narrow warps, and warp 0 of each waits at the barrier
+while warp 1 spins. The three-source point needs a collector asking for three
+operands in one bank while a scrub of that bank is queued. scrub_same_bank
+gets there with single-bit flips in the rows of r0, r4 and r8 while every
+FFMA reads all three. We checked the three points by running the new tests
+(case:barrier_all_ctas, scrub_same_bank, case:rf_queue_fill and
+rf_queue_scrub) alone on the simulator of make coverage-build, not with a
+whole make coverage, so the figures in the table above are from before them.
+
+The full write queue is still missed. case:rf_queue_fill places 32 lone warps
+whose even lanes write only bank 0 of their slice (every write a
+read-merge-write) from the INT and FMA pipes and from loads, and
+rf_queue_scrub adds a stream of scrubs of that bank. In slice 0 the slice
+then issues 0.46 instructions per cycle and bank 0 takes 0.41 to 0.44 writes
+per cycle (counted by hand from a ``gsc_sim --trace`` run, no make target),
+so issue is held to the rate at which the queue drains, and the cover point
+does not fire. A collector reserves its write queue entry before
+it dispatches, which would explain this.
 
 Mutants
 -------
