@@ -2304,9 +2304,9 @@ int run_scrub_same_bank(Bench& bench, const SimOptions& options) {
 // ---------------------------------------------------------------------------
 // rf_queue_fill with scrubs in the same bank: every 40 cycles for 3,000
 // cycles, one bit of r1 (slots 4n + 3) and of r62 (slots 4n + 2) flips in
-// lane 0 of every slice.
-// Both live in bank 0 there and are read by every instruction of their warps,
-// so scrubs of bank 0 keep taking cycles from its write queue.
+// lane 0 of every slice. Both live in bank 0 there and are read by every
+// instruction of their warps, so scrubs of bank 0 keep taking cycles from its
+// write queue.
 // ---------------------------------------------------------------------------
 
 int run_rf_queue_scrub(Bench& bench, const SimOptions& options) {
