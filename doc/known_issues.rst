@@ -35,11 +35,6 @@ Failing tests
   branch at 0x1068 (reconvergence 0x1070). Both records (TABLE_CORRECTED at
   cycle 9639, TABLE_PARITY at cycle 8331) carry pc 0x1070, and every other
   field is as expected.
-* case:sys_collector@sbe (seed 1) gets a TABLE_CORRECTED record with addr
-  0x3 for a flip of bit 150 (word 3, check bit 1) in row 3 of the split and
-  merge table of slice 0, where 0x303 (word 3, row 3) is expected. Warp
-  (0x03), lane and syndrome (0x02) are as expected, and every result is
-  exact. The table tests flip word 0, where the two forms agree.
 * ret_sbe and ret_dbe (seed 1) get SMEM_CORRECTED (3) and SMEM_UNCORRECTED
   (4) for errors in the load return buffer of lane 0, where RET_CORRECTED
   (19) and RET_UNCORRECTED (20) are expected. Warp, lane, syndrome, PC and

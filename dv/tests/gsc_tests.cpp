@@ -2975,11 +2975,8 @@ int run_store_stall_loop(Bench& bench, const SimOptions& options) {
 // record, the interrupt, and then an exact run
 // ---------------------------------------------------------------------------
 
-constexpr unsigned kRegWatchdog = 0x018;
-constexpr unsigned kRegErrCount = 0x020;
 constexpr unsigned kErrCountAxi = 6;
 constexpr unsigned kErrAxiRead = 8;
-constexpr unsigned kErrAxiStall = 21;
 constexpr uint32_t kIrqWatchdog = 1u << 2;
 constexpr uint32_t kStallLimit = 512;
 constexpr uint64_t kStallWindow = 2000;
@@ -3078,7 +3075,9 @@ int run_watchdog_fires(Bench& bench, const SimOptions& options) {
   Kernel kernel;
   if (!test.load_kernel("watchdog_alu", kernel)) return test.finish();
   Scenario scenario = case_scenario(kernel, Variant{}, true);
-  scenario.allowed_classes = {kErrWatchdog};
+  // The limit is shorter than the L2's answer, so the AXI port's read and
+  // write channels report their stalls too (checked below)
+  scenario.allowed_classes = {kErrWatchdog, kErrAxiStall};
   scenario.expect_irq = true;
   scenario.trace_pcs = true;
   uint32_t limit = 0;
@@ -3116,6 +3115,10 @@ int run_watchdog_fires(Bench& bench, const SimOptions& options) {
                 "warp " + hex(record.warp) + " CTA slot " + std::to_string(record.cta) + " pc " + hex(record.pc) +
                     (warp_found ? " (PC off the path)" : " (no such warp)"));
   }
+  for (const auto& record : result.records)
+    if (record.cls == kErrAxiStall && record.lane != 3 && record.lane != 4)
+      test.fail(kernel.name, "AXI_STALL records only on the R or B channel (lane 3 or 4)",
+                "lane " + std::to_string(record.lane) + " addr " + hex(record.addr));
   uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
   if (!(irq_status & kIrqWatchdog)) test.fail(kernel.name, "IRQ_STATUS.watchdog set", hex(irq_status));
   return test.finish();

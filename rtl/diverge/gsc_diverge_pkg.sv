@@ -40,6 +40,7 @@ package gsc_diverge_pkg;
 
   localparam int unsigned RowBits = $bits(table_row_t);
   localparam int unsigned RowWords = (RowBits + WordBits - 1) / WordBits;
+  localparam int unsigned RowWordBits = $clog2(RowWords);
   localparam int unsigned RamBits = RowWords * CodeBits;
 
   typedef enum logic [2:0] {
@@ -87,6 +88,7 @@ package gsc_diverge_pkg;
     logic       valid;
     logic       uncorrectable;
     slot_t      slot;
+    logic [RowWordBits-1:0] word;
     logic [6:0] syndrome;
   } table_err_t;
 

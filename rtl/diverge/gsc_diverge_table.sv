@@ -324,13 +324,18 @@ module gsc_diverge_table
 
   logic       d_read;
   logic [6:0] d_first_syndrome;
+  logic [RowWordBits-1:0] d_first_word;
 
   assign d_read = d_q.valid && d_q.kind != EventInit;
 
   always_comb begin
     d_first_syndrome = '0;
+    d_first_word = '0;
     for (int k = RowWords - 1; k >= 0; k--) begin
-      if (d_single[k] || d_double[k]) d_first_syndrome = d_syndrome[k];
+      if (d_single[k] || d_double[k]) begin
+        d_first_syndrome = d_syndrome[k];
+        d_first_word = RowWordBits'(k);
+      end
     end
   end
 
@@ -343,6 +348,7 @@ module gsc_diverge_table
   logic             m_single_q;
   logic             m_double_q;
   logic       [6:0] m_syndrome_q;
+  logic       [RowWordBits-1:0] m_word_q;
 
   // Events of one warp back to back take the row written ahead of them. The
   // correct stage takes it from the write stage or from the row written a
@@ -354,6 +360,7 @@ module gsc_diverge_table
   logic             w_single_q;
   logic             w_double_q;
   logic       [6:0] w_syndrome_q;
+  logic       [RowWordBits-1:0] w_word_q;
   table_row_t       w_row_q;
   logic             w_write;
   logic             h1_valid_q;
@@ -703,6 +710,7 @@ module gsc_diverge_table
     w_err.uncorrectable = w_double_q;
     w_err.slot          = w_q.slot;
     w_err.syndrome      = w_syndrome_q;
+    w_err.word          = w_word_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -750,12 +758,14 @@ module gsc_diverge_table
       m_single_q   <= 1'b0;
       m_double_q   <= 1'b0;
       m_syndrome_q <= '0;
+      m_word_q     <= '0;
       w_q          <= '0;
       w_slot_vec_q <= '0;
       w_row_q      <= '0;
       w_single_q   <= 1'b0;
       w_double_q   <= 1'b0;
       w_syndrome_q <= '0;
+      w_word_q     <= '0;
       h1_valid_q   <= 1'b0;
       h1_slot_q    <= '0;
       h1_row_q     <= '0;
@@ -767,6 +777,7 @@ module gsc_diverge_table
       if (drop_i[d_q.slot]) m_q.valid <= 1'b0;
       m_from_w_q   <= m_q.valid && m_q.slot == d_q.slot;
       m_syndrome_q <= d_first_syndrome;
+      m_word_q     <= d_first_word;
       if (d_from_w) begin
         m_read_q   <= w_row_q;
         m_single_q <= 1'b0;
@@ -788,6 +799,7 @@ module gsc_diverge_table
       w_single_q   <= m_single_q && !m_from_w_q;
       w_double_q   <= m_from_w_q ? w_double_q : m_double_q;
       w_syndrome_q <= m_syndrome_q;
+      w_word_q     <= m_word_q;
 
       h1_valid_q   <= w_write;
       h1_slot_q    <= w_q.slot;
