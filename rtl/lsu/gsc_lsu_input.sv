@@ -1,6 +1,6 @@
 // LSU input: group buffer, address generation and check, dispatch
 //
-// Groups from the ordered path wait in a two-entry skid buffer, or pass
+// Groups from the ordered path wait in a three-entry skid buffer, or pass
 // straight to address generation when it is empty. One group per cycle gets
 // its lane addresses and the alignment and shared-range checks, and is
 // dispatched in order to the global path, shared memory or the shuffle
@@ -34,27 +34,28 @@ module gsc_lsu_input
     output logic                      empty_o
 );
 
-  localparam int unsigned BufferDepth = 2;
+  localparam int unsigned BufferDepth = 3;
   localparam int unsigned CountBits = $clog2(BufferDepth + 1);
   localparam int unsigned CreditBits = CountBits + 1;
 
-  // Group buffer, two named registers so that synthesis sees no array
+  // Group buffer, three named registers so that synthesis sees no array
   logic                       push;
   logic                       bypass;
   logic                       buffer_push;
   logic                       buffer_valid;
   logic                       buffer_pop;
-  logic                       second_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The group's own valid bit is implied by the buffer
   ord_group_t                 buffer_head;
   ord_group_t                 buffer_second;
+  ord_group_t                 buffer_third;
   ord_group_t                 head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       head_valid;
   logic                       head_pop;
   logic       [CountBits-1:0] count;
   logic       [CountBits-1:0] count_next;
+  logic       [CountBits-1:0] fill;
   logic                       ready_q;
   logic                       ready_prev;
 
@@ -64,37 +65,35 @@ module gsc_lsu_input
   assign bypass = push && !buffer_valid && head_pop;
   assign buffer_push = push && !bypass;
   assign buffer_pop = buffer_valid && head_pop;
+  assign buffer_valid = count != '0;
   assign head_valid = buffer_valid || push;
   assign head = buffer_valid ? buffer_head : ord_i;
-  assign count = CountBits'(buffer_valid) + CountBits'(second_valid);
+  assign count_next = count + CountBits'(buffer_push) - CountBits'(buffer_pop);
+  assign fill = count - CountBits'(buffer_pop);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_valid <= 1'b0;
-      second_valid <= 1'b0;
+      count <= '0;
     end else begin
-      buffer_valid <= (buffer_valid && !buffer_pop) || second_valid || buffer_push;
-      second_valid <= (second_valid && !buffer_pop) ||
-          (buffer_push && buffer_valid && (second_valid || !buffer_pop));
+      count <= count_next;
     end
   end
 
+  // Entries move up on a pop, and an arrival lands behind the last one left
   always_ff @(posedge clk) begin
-    if (buffer_pop) begin
-      buffer_head <= second_valid ? buffer_second : ord_i;
-    end else if (!buffer_valid) begin
-      buffer_head <= ord_i;
-    end
-    if (buffer_push && buffer_valid && !(buffer_pop && !second_valid)) buffer_second <= ord_i;
+    if (buffer_push && fill == CountBits'(0)) buffer_head <= ord_i;
+    else if (buffer_pop) buffer_head <= buffer_second;
+    if (buffer_push && fill == CountBits'(1)) buffer_second <= ord_i;
+    else if (buffer_pop) buffer_second <= buffer_third;
+    if (buffer_push && fill == CountBits'(2)) buffer_third <= ord_i;
   end
 
   // The arbiter samples ready_o, registers its grant, and the collectors
   // present the lanes a cycle later, so a group may arrive up to two cycles
   // after a cycle with ready_o high. ready_o is raised only when the buffer has
   // room for every group that the last two ready cycles may still bring, plus
-  // one, which caps the input at two groups in three cycles.
-  assign count_next = count + CountBits'(buffer_push) - CountBits'(buffer_pop);
-
+  // one. Three entries cover that round trip, so an empty buffer keeps ready_o
+  // high in every cycle.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -403,7 +402,7 @@ module gsc_lsu_input
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)
-      buffer_push |-> !second_valid || buffer_pop)
+      buffer_push |-> count != CountBits'(BufferDepth) || buffer_pop)
   else $error("gsc_lsu_input: group arrived while the buffer was full");
   assert property (@(posedge clk) disable iff (!rst_ni)
       buffer_valid |-> buffered[buffer_leader_cta] != '0)
