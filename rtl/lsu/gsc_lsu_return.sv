@@ -56,6 +56,12 @@ module gsc_lsu_return
     FinishFault
   } finish_e;
 
+  typedef enum logic [1:0] {
+    ReadRelease,
+    ReadWriteback,
+    ReadFault
+  } read_action_e;
+
   // Slot state
   smask_slots_t                                   slot_valid;
   smask_slots_t                                   slot_store;
@@ -77,13 +83,16 @@ module gsc_lsu_return
   lane_t        [InstrSlots-1:0]                  slot_error_lane;
   logic         [InstrSlots-1:0][            1:0] slot_error_resp;
 
+  smask_slots_t                                   read_mask;
+  smask_slots_t                                   finish_mask;
   finish_e                                        finish_state;
   islot_t                                         finish_slot;
   smask_t                                         finish_members;
   gmask_t                                         finish_lanes;
   logic                                           finish_last;
+  cta_t                                           finish_cta;
   logic                                           finish_free;
-  logic                                           release_now;
+  logic                                           wb_done;
 
   // Allocation
   always_comb begin
@@ -194,27 +203,21 @@ module gsc_lsu_return
   // the whole load is in, the members with a failed piece. Members that are
   // ready together finish together.
   //
-  // The next slot to finish is picked a cycle ahead and registered, so the
-  // priority encoder over the 32 slots never drives the memory pass or the
-  // slot release directly. Whether the picked slot is whole and whether its
-  // CTA is dead are registered with it. A kill in between is seen by the
-  // writeback and fault states. The pick leaves out the slot in the finish
-  // stage and the one that this cycle's pick hands over. That slot is kept
-  // as a registered one-hot mask, set up from the next finish state, so the
-  // pick does not decode a slot number or wait for the finish state.
+  // Finishing runs in three stages: pick, read and finish. The pick chooses a
+  // slot and works out everything the read and finish stages need from it
+  // (action, members, lanes, last finish) through a one-hot mux, so no later
+  // stage decodes the picked slot number. The read stage hands its slot to
+  // the finish stage, reading the lane RAMs on the way, in the cycle that the
+  // finish stage frees, so one load finishes per cycle. The pick leaves out
+  // the slots held by the read and finish stages.
   smask_slots_t                  whole_slots;
   smask_slots_t                  dead_slots;
   smask_t       [InstrSlots-1:0] ready_members;
   smask_slots_t                  done_slots;
   smask_slots_t                  pick_slots;
   smask_slots_t                  pick_first;
-  logic                          done_any;
-  islot_t                        done_slot;
-  logic                          done_whole;
-  logic                          done_killed;
   islot_t                        pick_slot;
-  smask_slots_t                  skip_q;
-  logic                          finish_busy_d;
+  logic                          pick_valid;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
@@ -226,7 +229,7 @@ module gsc_lsu_return
       done_slots[index] = (whole_slots[index] || (slot_valid[index] && slot_lsplit[index] &&
           !slot_owed[index] && !dead_slots[index] && ready_members[index] != '0));
     end
-    pick_slots = done_slots & ~skip_q;
+    pick_slots = done_slots & ~read_mask & ~finish_mask;
     pick_first = pick_slots & (~pick_slots + 1'b1);
     pick_slot = '0;
     for (int index = InstrSlots - 1; index >= 0; index--) begin
@@ -234,19 +237,125 @@ module gsc_lsu_return
     end
   end
 
+  // Picked slot
+  logic   pick_whole;
+  logic   pick_killed;
+  logic   pick_lsplit;
+  logic   pick_error;
+  logic   pick_store;
+  logic   pick_precise;
+  smask_t pick_ready;
+  smask_t pick_group;
+  smask_t pick_finished;
+  gmask_t pick_mask;
+  slot_t  pick_warp;
+  cta_t   pick_cta;
+
+  always_comb begin
+    pick_whole = (pick_first & whole_slots) != '0;
+    pick_killed = (pick_first & dead_slots) != '0;
+    pick_lsplit = (pick_first & slot_lsplit) != '0;
+    pick_error = (pick_first & slot_error) != '0;
+    pick_store = (pick_first & slot_store) != '0;
+    pick_precise = (pick_first & slot_precise) != '0;
+    pick_ready = '0;
+    pick_group = '0;
+    pick_finished = '0;
+    pick_mask = '0;
+    pick_warp = '0;
+    pick_cta = '0;
+    for (int index = 0; index < InstrSlots; index++) begin
+      if (pick_first[index]) begin
+        pick_ready |= ready_members[index];
+        pick_group |= slot_group[index];
+        pick_finished |= slot_finished[index];
+        pick_mask |= slot_mask[index];
+        pick_warp |= slot_warp[index];
+        pick_cta |= slot_cta[index];
+      end
+    end
+  end
+
+  // Action of the picked slot
+  read_action_e pick_action;
+  smask_t       pick_members;
+  logic         pick_last;
+  logic         pick_pass;
+
+  always_comb begin
+    pick_action = ReadRelease;
+    pick_members = pick_group;
+    pick_last = 1'b1;
+    pick_pass = 1'b0;
+    if (pick_killed) begin
+      pick_action = ReadRelease;
+    end else if (pick_lsplit) begin
+      if (pick_ready != '0) begin
+        pick_action = ReadWriteback;
+        pick_members = pick_ready;
+        pick_last = (pick_group & ~pick_finished & ~pick_ready) == '0;
+      end else begin
+        // Only failed members are left. With precise mode off the whole
+        // issuing group halts, as for any other load.
+        pick_action = ReadFault;
+        pick_members = pick_precise ? pick_group & ~pick_finished : pick_group;
+      end
+    end else if (pick_error) begin
+      pick_action = ReadFault;
+    end else if (!pick_store) begin
+      pick_action = ReadWriteback;
+    end else begin
+      pick_pass = pick_precise;
+    end
+  end
+
+  // A dead slot that is not whole waits for its last piece
+  assign pick_valid = pick_slots != '0 && !(pick_killed && !pick_whole);
+
+  // Read stage
+  logic         done_any;
+  islot_t       done_slot;
+  read_action_e done_action;
+  smask_t       done_members;
+  gmask_t       done_lanes;
+  logic         done_last;
+  logic         done_pass;
+  smask_t       done_group;
+  slot_t        done_warp;
+  cta_t         done_cta;
+  logic         read_take;
+  logic         read_release;
+  logic         read_advance;
+  logic         finish_accept;
+
+  // A fault frees the finish stage a cycle late, which keeps the fault
+  // handshake off the read enable of the lane RAMs
+  assign finish_accept = finish_state == FinishIdle || wb_done;
+  assign read_release = done_any && done_action == ReadRelease;
+  assign read_advance = done_any && done_action != ReadRelease && finish_accept;
+  assign read_take = !done_any || read_release || finish_accept;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_any    <= 1'b0;
-      done_slot   <= '0;
-      done_whole  <= 1'b0;
-      done_killed <= 1'b0;
-      skip_q      <= '0;
-    end else begin
-      done_any    <= pick_slots != '0;
-      done_slot   <= pick_slot;
-      done_whole  <= (pick_first & whole_slots) != '0;
-      done_killed <= (pick_first & dead_slots) != '0;
-      skip_q      <= finish_busy_d ? skip_q : pick_first;
+      done_any  <= 1'b0;
+      read_mask <= '0;
+    end else if (read_take) begin
+      done_any  <= pick_valid;
+      read_mask <= pick_valid ? pick_first : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_take) begin
+      done_slot    <= pick_slot;
+      done_action  <= pick_action;
+      done_members <= pick_members;
+      done_lanes   <= pick_mask & member_lanes(pick_members);
+      done_last    <= pick_last;
+      done_pass    <= pick_pass;
+      done_group   <= pick_group;
+      done_warp    <= pick_warp;
+      done_cta     <= pick_cta;
     end
   end
 
@@ -258,9 +367,9 @@ module gsc_lsu_return
   gmask_t  lane_double;
   logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
-  // Every completing slot reads its row, stores and killed slots included,
-  // which keeps the slot's CTA and kind off the read enable of 32 macros
-  assign lane_read = finish_state == FinishIdle && done_any;
+  // The RAM output holds the row for the finish stage, so a row is read only
+  // as its slot enters that stage
+  assign lane_read = read_advance && done_action == ReadWriteback;
 
   for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
     code_t lane_wcode;
@@ -325,96 +434,60 @@ module gsc_lsu_return
   slot_t    load_pass_slot;
   smask_t   load_pass_drop;
   err_evt_t record_q;
-  smask_t   done_members;
-  smask_t   done_rest;
+  logic     finish_killed;
+  logic     finish_release;
   logic     wb_taken;
-  logic     wb_done;
 
   // A killed slot is released only once all its pieces have returned
+  assign finish_killed = killed_i[finish_cta];
   assign wb_taken = wb_valid_o && wb_ready_i;
-  assign wb_done = finish_state == FinishWriteback && (killed_i[slot_cta[finish_slot]] || wb_taken);
-  assign done_members = slot_lsplit[done_slot] ? ready_members[done_slot] : slot_group[done_slot];
-  assign done_rest = slot_group[done_slot] & ~slot_finished[done_slot] & ~done_members;
-
-  // Finish stage busy in the next cycle. While it is busy, the slot it holds
-  // is the one in the skip mask. In the idle state with a pick, the skip mask
-  // is that pick, so it selects the slot's kind without decoding done_slot.
-  always_comb begin
-    finish_busy_d = finish_state != FinishIdle && !finish_free;
-    if (finish_state == FinishIdle && done_any && !done_killed) begin
-      finish_busy_d = ((slot_lsplit | slot_error | ~slot_store) & skip_q) != '0;
-    end
-  end
+  assign wb_done = finish_state == FinishWriteback && (finish_killed || wb_taken);
+  assign pass_now = read_release && done_pass;
 
   always_comb begin
     finish_free = 1'b0;
-    release_now = 1'b0;
-    pass_now = 1'b0;
+    finish_release = 1'b0;
     load_pass_now = 1'b0;
     unique case (finish_state)
-      FinishIdle: begin
-        if (done_any && done_killed) begin
-          finish_free = done_whole;
-          release_now = done_whole;
-        end else if (done_any && slot_store[done_slot] && !slot_error[done_slot]) begin
-          finish_free = 1'b1;
-          release_now = 1'b1;
-          pass_now = slot_precise[done_slot];
-        end
-      end
       FinishWriteback: begin
         finish_free = wb_done;
         load_pass_now = wb_taken && slot_precise[finish_slot];
-        release_now = wb_done && finish_last;
+        finish_release = wb_done && finish_last;
       end
-      default: begin
-        finish_free = fault_ready_i || killed_i[slot_cta[finish_slot]];
-        release_now = finish_free;
+      FinishFault: begin
+        finish_free = fault_ready_i || finish_killed;
+        finish_release = finish_free;
       end
+      default: ;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       finish_state <= FinishIdle;
+      finish_mask <= '0;
       finish_slot <= '0;
       finish_members <= '0;
       finish_lanes <= '0;
       finish_last <= 1'b0;
+      finish_cta <= '0;
       mem_pass_o <= '0;
       load_pass_members <= '0;
       load_pass_slot <= '0;
       load_pass_drop <= '0;
     end else begin
-      unique case (finish_state)
-        FinishIdle: begin
-          if (done_any) begin
-            finish_slot <= done_slot;
-            finish_members <= done_members;
-            finish_lanes <= slot_mask[done_slot] & member_lanes(done_members);
-            finish_last <= done_rest == '0;
-            if (done_killed) begin
-              finish_state <= FinishIdle;
-            end else if (slot_lsplit[done_slot]) begin
-              if (done_members != '0) begin
-                finish_state <= FinishWriteback;
-              end else begin
-                // Only failed members are left. With precise mode off the
-                // whole issuing group halts, as for any other load.
-                finish_state <= FinishFault;
-                finish_last <= 1'b1;
-                finish_members <= slot_precise[done_slot] ?
-                    slot_group[done_slot] & ~slot_finished[done_slot] : slot_group[done_slot];
-              end
-            end else if (slot_error[done_slot]) begin
-              finish_state <= FinishFault;
-            end else if (!slot_store[done_slot]) begin
-              finish_state <= FinishWriteback;
-            end
-          end
-        end
-        default: if (finish_free) finish_state <= FinishIdle;
-      endcase
+      if (read_advance) begin
+        finish_state <= done_action == ReadFault ? FinishFault : FinishWriteback;
+        finish_mask <= read_mask;
+        finish_slot <= done_slot;
+        finish_members <= done_members;
+        finish_lanes <= done_lanes;
+        finish_last <= done_last;
+        finish_cta <= done_cta;
+      end else if (finish_free) begin
+        finish_state <= FinishIdle;
+        finish_mask <= '0;
+      end
 
       mem_pass_o <= '0;
       for (int slice = 0; slice < MaxSlices; slice++) begin
@@ -424,9 +497,7 @@ module gsc_lsu_return
       end
       if (pass_now) begin
         for (int slice = 0; slice < MaxSlices; slice++) begin
-          if (slot_group[done_slot][slice]) begin
-            mem_pass_o[warp_id(slice_t'(slice), slot_warp[done_slot])] <= 1'b1;
-          end
+          if (done_group[slice]) mem_pass_o[warp_id(slice_t'(slice), done_warp)] <= 1'b1;
         end
       end
 
@@ -476,10 +547,6 @@ module gsc_lsu_return
   end
 
   // Slot bookkeeping
-  islot_t free_slot;
-
-  assign free_slot = finish_state == FinishIdle ? done_slot : finish_slot;
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid    <= '0;
@@ -504,7 +571,8 @@ module gsc_lsu_return
         slot_error[store_done_i.islot] <= 1'b1;
       end
       if (wb_done) slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
-      if (release_now) slot_valid[free_slot] <= 1'b0;
+      if (read_release) slot_valid[done_slot] <= 1'b0;
+      if (finish_release) slot_valid[finish_slot] <= 1'b0;
       if (alloc_i) begin
         slot_valid[alloc_islot_o]    <= 1'b1;
         slot_issued[alloc_islot_o]   <= instr_i.mask == '0;
@@ -605,22 +673,21 @@ module gsc_lsu_return
   assign err_o = record_q;
 
   // Outputs
-  // A load waits while the record of the one before is still held, so a
-  // finishing load always has room for its own record. A check in flight
-  // always leaves the finish stage idle for a cycle, so it needs no term here.
-  assign wb_valid_o = finish_state == FinishWriteback && !killed_i[slot_cta[finish_slot]] &&
+  // A load waits while the check or the record of the one before is still
+  // in flight, so a finishing load always has room for its own record
+  assign wb_valid_o = finish_state == FinishWriteback && !finish_killed && !check_valid &&
       !record_q.valid;
   assign wb_drop_o = (finish_members & ~drop_members) == '0;
   assign wb_o = '{
           slot: slot_warp[finish_slot],
           group: finish_members & ~drop_members,
-          cta: slot_cta[finish_slot],
+          cta: finish_cta,
           rd: slot_rd[finish_slot],
           mask: finish_lanes,
           data: lane_data
       };
 
-  assign fault_valid_o = finish_state == FinishFault && !killed_i[slot_cta[finish_slot]];
+  assign fault_valid_o = finish_state == FinishFault && !finish_killed;
 
   // A split-check load in precise mode halts only its failed members, and its
   // record names the narrow warp of the faulting lane
@@ -635,7 +702,7 @@ module gsc_lsu_return
     fault_o.valid = fault_valid_o;
     fault_o.slot = slot_warp[finish_slot];
     fault_o.group = finish_members;
-    fault_o.cta = slot_cta[finish_slot];
+    fault_o.cta = finish_cta;
     fault_o.rec.cls = slot_store[finish_slot] ? ErrAxiWrite : ErrAxiRead;
     if (fault_member) begin
       fault_o.rec.warp = warp_id(slice_t'(fault_lane[4:3]), slot_warp[finish_slot]);
@@ -644,7 +711,7 @@ module gsc_lsu_return
       fault_o.rec.warp = warp_id(group_base(slot_group[finish_slot]), slot_warp[finish_slot]);
       fault_o.rec.lane = group_lane(slot_group[finish_slot], fault_lane);
     end
-    fault_o.rec.cta = slot_cta[finish_slot];
+    fault_o.rec.cta = finish_cta;
     fault_o.rec.resp = slot_error_resp[finish_slot];
     fault_o.rec.pc = slot_pc[finish_slot];
     fault_o.rec.addr = slot_error_addr[finish_slot];
@@ -662,27 +729,32 @@ module gsc_lsu_return
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)
-      skip_q == (finish_state != FinishIdle ? smask_slots_t'(1) << finish_slot :
-                 done_any ? smask_slots_t'(1) << done_slot : '0))
-  else $error("gsc_lsu_return: skip mask differs from the finishing and picked slots");
+      read_mask == (done_any ? smask_slots_t'(1) << done_slot : '0))
+  else $error("gsc_lsu_return: read mask differs from the read stage slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      finish_busy_d |=> finish_state != FinishIdle)
-  else $error("gsc_lsu_return: finish stage expected busy");
+      finish_mask == (finish_state != FinishIdle ? smask_slots_t'(1) << finish_slot : '0))
+  else $error("gsc_lsu_return: finish mask differs from the finish stage slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      !finish_busy_d |=> finish_state == FinishIdle)
-  else $error("gsc_lsu_return: finish stage expected idle");
+      done_any && finish_state != FinishIdle |-> done_slot != finish_slot)
+  else $error("gsc_lsu_return: one slot in the read and finish stages");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      finish_state == FinishIdle && done_any |-> slot_valid[done_slot] && (whole_slots[done_slot]
-      || (slot_lsplit[done_slot] && !slot_owed[done_slot])))
+      done_any |-> slot_valid[done_slot] && (whole_slots[done_slot] ||
+      (slot_lsplit[done_slot] && !slot_owed[done_slot])))
   else $error("gsc_lsu_return: picked slot is not done");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      finish_state == FinishIdle && done_any && !done_killed |-> whole_slots[done_slot] ||
+      done_any && done_action != ReadRelease |-> whole_slots[done_slot] ||
       ready_members[done_slot] != '0)
   else $error("gsc_lsu_return: picked slot has nothing to finish");
   assert property (@(posedge clk) disable iff (!rst_ni)
-      finish_state == FinishIdle && done_any |-> (!done_whole || whole_slots[done_slot]) &&
-      (!done_killed || killed_i[slot_cta[done_slot]]))
-  else $error("gsc_lsu_return: registered state of the picked slot is stale");
+      done_any && done_action == ReadRelease |-> whole_slots[done_slot])
+  else $error("gsc_lsu_return: slot released before its last piece");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      done_any && done_action == ReadWriteback && slot_lsplit[done_slot] |-> done_members != '0 &&
+      (done_members & ~ready_members[done_slot]) == '0)
+  else $error("gsc_lsu_return: read stage holds a member that is not ready");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      done_any |-> done_cta == slot_cta[done_slot] && done_warp == slot_warp[done_slot])
+  else $error("gsc_lsu_return: read stage copy of the slot is stale");
   assert property (@(posedge clk) disable iff (!rst_ni)
       lookup_i.valid |-> slot_valid[lookup_i.islot] && !slot_store[lookup_i.islot])
   else $error("gsc_lsu_return: lookup for a slot that holds no load");

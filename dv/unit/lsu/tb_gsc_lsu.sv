@@ -133,6 +133,7 @@ module tb_gsc_lsu;
   int                       writes_outstanding = 0;
   int                       max_writes_outstanding = 0;
   int                       ar_count = 0;
+  int                       data_read_count = 0;
   int                       r_last_count = 0;
   int                       aw_count = 0;
   int                       b_count = 0;
@@ -166,6 +167,7 @@ module tb_gsc_lsu;
       reads.push_back(request);
       reads_outstanding++;
       ar_count++;
+      if (axi_req.ar.id < 64) data_read_count++;
       if (ar_per_line.exists(axi_req.ar.addr)) ar_per_line[axi_req.ar.addr]++;
       else ar_per_line[axi_req.ar.addr] = 1;
       if (axi_req.ar.id < 64) data_reads_outstanding++;
@@ -349,6 +351,11 @@ module tb_gsc_lsu;
 
   function automatic logic [31:0] global_region(int warp);
     return GlobalBase + warp * RegionBytes;
+  endfunction
+
+  // One line per lone warp of CTA 2, each in an L1 set of its own
+  function automatic logic [31:0] hit_line(int warp);
+    return global_region(warp) + 3968 - 128 * ((warp - 12) / 2);
   endfunction
 
   function automatic logic [31:0] smem_region(int warp);
@@ -1428,11 +1435,12 @@ module tb_gsc_lsu;
     b_pct        = 100;
     wb_ready_pct = 100;
     for (int warp_index = 12; warp_index < 28; warp_index++) begin
-      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 3968, 0, 32'hff));
+      send(warp_index, global_instr(warp_index, OpLdg, hit_line(warp_index), 0, 32'hff));
     end
     drain(5000);
     for (int kind = 0; kind < 3; kind++) begin
       real rate;
+      int  reads_before;
       for (int count = 0; count < 192; count++) begin
         int warp_index;
         warp_index = 12 + count % 16;
@@ -1440,20 +1448,22 @@ module tb_gsc_lsu;
         if (kind == 0) begin
           stream_instrs.push_back(shuffle_instr(warp_index));
         end else if (kind == 1) begin
-          stream_instrs.push_back(global_instr(warp_index, OpLdg, global_region(warp_index) + 3968,
-                                               0, 32'hff));
+          stream_instrs.push_back(global_instr(warp_index, OpLdg, hit_line(warp_index), 0,
+                                               32'hff));
         end else begin
           stream_instrs.push_back(global_instr(warp_index, OpStg, global_region(warp_index) + 3840,
                                                32'h1357_0000 + count * 16, 32'hff));
         end
       end
+      reads_before = data_read_count;
       stream(rate);
       drain(5000);
+      if (kind == 1) check(data_read_count == reads_before, "every load of the hit stream hit");
       $display("input throughput, %s: %0.3f groups per cycle",
                kind == 0 ? "shuffles" : kind == 1 ? "L1 hits" : "stores", rate);
-      // The skid buffer takes two groups in three cycles, a load return
-      // takes two cycles, and a store's four W beats take four
-      check(rate > (kind == 0 ? 0.65 : kind == 1 ? 0.5 : 0.27), $sformatf(
+      // Shuffles and L1 hits must keep up with one group per cycle, while a
+      // store's four W beats take four cycles
+      check(rate >= (kind == 0 ? 0.95 : kind == 1 ? 0.9 : 0.27), $sformatf(
             "input throughput %0.3f", rate));
     end
 
@@ -2199,7 +2209,7 @@ module tb_gsc_lsu;
       stream(rate);
       drain(5000);
       $display("input throughput, split-check L1 hits: %0.3f groups per cycle", rate);
-      check(rate > 0.5, $sformatf("split-check hit throughput %0.3f", rate));
+      check(rate >= 0.9, $sformatf("split-check hit throughput %0.3f", rate));
     end
     wb_ready_pct = 80;
     latency_min  = 10;
