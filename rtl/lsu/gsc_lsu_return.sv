@@ -656,7 +656,7 @@ module gsc_lsu_return
         record_q.valid <= 1'b1;
         record_q.irq <= check_uncorrected;
         record_q.rec <= '0;
-        record_q.rec.cls <= check_uncorrected ? ErrSmemUncorrected : ErrSmemCorrected;
+        record_q.rec.cls <= check_uncorrected ? ErrRetUncorrected : ErrRetCorrected;
         record_q.rec.warp <= warp_id(group_base(slot_group[check_slot]), slot_warp[check_slot]);
         record_q.rec.cta <= slot_cta[check_slot];
         record_q.rec.lane <= group_lane(slot_group[check_slot], error_lane);

@@ -33,8 +33,8 @@ module gsc_ras_log
     unique case (cls)
       ErrRfCorrected: return 3'd0;
       ErrRfUncorrected, ErrRfUnconsumed: return 3'd1;
-      ErrSmemCorrected: return 3'd2;
-      ErrSmemUncorrected: return 3'd3;
+      ErrSmemCorrected, ErrRetCorrected: return 3'd2;
+      ErrSmemUncorrected, ErrRetUncorrected: return 3'd3;
       ErrIcacheParity: return 3'd4;
       ErrL1Parity: return 3'd5;
       ErrAxiRead, ErrAxiWrite, ErrAxiFill: return 3'd6;
@@ -44,7 +44,8 @@ module gsc_ras_log
 
   function automatic logic [2:0] irq_index(err_class_e cls);
     unique case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRfUnconsumed, ErrTableParity: return 3'(IrqKill);
+      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
+      return 3'(IrqKill);
       ErrWatchdog: return 3'(IrqWatchdog);
       ErrBarrier: return 3'(IrqBarrier);
       ErrLaunch: return 3'(IrqLaunch);

@@ -877,7 +877,8 @@ module tb_gsc_lsu;
       if (expected_errors.size() == 0) begin
         check(0, $sformatf("unexpected error event class %0d", err.rec.cls));
       end else begin
-        check(err.rec.cls == expected_errors[0] && err.irq == (err.rec.cls == ErrSmemUncorrected),
+        check(err.rec.cls == expected_errors[0] && err.irq ==
+              (err.rec.cls inside {ErrSmemUncorrected, ErrRetUncorrected}),
               $sformatf(
               "error event class %0d irq %0d, expected class %0d",
               err.rec.cls,
@@ -1626,9 +1627,9 @@ module tb_gsc_lsu;
         dut.u_return.g_lane[0].u_buffer.mem[slot][33] =
             ~dut.u_return.g_lane[0].u_buffer.mem[slot][33];
         expected_wb.delete(wb_key(base_slice(warps[warp].group), warps[warp].slot, instr.rd));
-        expected_errors.push_back(ErrSmemUncorrected);
+        expected_errors.push_back(ErrRetUncorrected);
       end else begin
-        expected_errors.push_back(ErrSmemCorrected);
+        expected_errors.push_back(ErrRetCorrected);
       end
       while (dut.u_return.slot_valid[slot]) @(posedge clk);
       if (flips == 2) warps[warp].waiting = 0;
@@ -2059,7 +2060,7 @@ module tb_gsc_lsu;
             ~dut.u_return.g_lane[0].u_buffer.mem[slot][20];
       end
       forget_member(load, 0);
-      expected_errors.push_back(ErrSmemUncorrected);
+      expected_errors.push_back(ErrRetUncorrected);
       begin
         int waited;
         waited = 0;
