@@ -137,8 +137,8 @@ module tb_ras;
     case (cls)
       ErrRfCorrected: return 0;
       ErrRfUncorrected, ErrRfUnconsumed: return 1;
-      ErrSmemCorrected: return 2;
-      ErrSmemUncorrected: return 3;
+      ErrSmemCorrected, ErrRetCorrected: return 2;
+      ErrSmemUncorrected, ErrRetUncorrected: return 3;
       ErrIcacheParity: return 4;
       ErrL1Parity: return 5;
       ErrAxiRead, ErrAxiWrite, ErrAxiFill: return 6;
@@ -148,7 +148,8 @@ module tb_ras;
 
   function automatic int irq_bit_of(err_class_e cls);
     case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRfUnconsumed, ErrTableParity: return IrqKill;
+      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
+      return IrqKill;
       ErrWatchdog: return IrqWatchdog;
       ErrBarrier: return IrqBarrier;
       ErrLaunch: return IrqLaunch;
@@ -432,7 +433,7 @@ module tb_ras;
   // Every class once, for the counter mapping
   task automatic test_classes();
     err_evt_t ev[$];
-    for (int c = int'(ErrRfCorrected); c <= int'(ErrRfUnconsumed); c++) begin
+    for (int c = int'(ErrRfCorrected); c <= int'(ErrRetUncorrected); c++) begin
       ev.delete();
       ev.push_back('{valid: 1'b1, irq: 1'b0, rec: make_rec(err_class_e'(c), c)});
       send(ev);
