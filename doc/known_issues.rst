@@ -121,10 +121,16 @@ Design weaknesses
   make synth, which times the operand flops' fan-out without buffers. The
   layout estimate meets every register path of the exec.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 24 ps to spare, but its path report shows -345 ps.
-  The worst paths run from the L1's decision stage into the MSHR it
-  allocates (mshr_has_way, mshr_line). The load return's worst path, from its
-  picked slot into the memory pass, is at -294 ps.
+  the layout estimate with 29 ps to spare, but its path report shows -417 ps.
+  The worst paths run from shared memory's instruction register into its
+  error output and scrub queue (-417 ps), and from ord_i through the LSU
+  input's address check (-266 ps), which sees its input 500 ps after the
+  clock when the unit is synthesized alone. The load return's worst path
+  runs from the coalescer into a slot's error record (-79 ps), and none of
+  its finish stages has a negative path. Synthesis draws its cells anew after
+  any change of the text, and the path from the L1's decision stage into the
+  return's piece counters (slot_pending) measured between -36 and -348 ps in
+  three runs on nearby revisions.
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
@@ -134,26 +140,10 @@ Design weaknesses
 * When two slices find a table ECC error in one cycle, only one record is
   written (an uncorrectable one first). Every uncorrectable error still kills
   its CTA.
-* The LSU input takes at most two groups in three cycles, because its buffer
-  has two entries and a granted group arrives up to two cycles after ready_o.
-  A stream of shuffles reaches 0.664 groups per cycle, against 0.995 with the
-  former four entries (LSU testbench).
-* The load return completes one instruction per two cycles (read the lane
-  RAMs, then write back), so a stream of L1-hit loads reaches about 0.53
-  groups per cycle (LSU testbench).
-* A split-check load takes one such finish for each set of members that
-  become ready together. When all members hit, that is one finish, and a
-  stream of split-check L1 hits from gangs of two reaches 0.587 groups per
-  cycle (LSU testbench). A gang of four whose members' fills return at
-  different times takes four finishes (eight cycles), and no other load
-  finishes meanwhile.
 * An uncorrectable lane in the return row of a split-check load drops only
   its own member's result, while for any other ganged load it drops the
   whole group's result. The CTA is killed in both cases, so only the
   registers of the killed CTA differ.
-* The load return buffers report their SECDED errors with the shared-memory
-  classes (SMEM_CORRECTED, SMEM_UNCORRECTED), because there is no class of
-  their own.
 * A killed CTA's misses that already hold an MSHR still send their reads when
   older writes of the line have completed, possibly after the kill.
 * With precise mode off, an AXI error on a load that is not the warp's last

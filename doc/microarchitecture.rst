@@ -413,12 +413,15 @@ killed CTA are ignored, so late events cannot wrap its counts.
 Load-store unit
 ---------------
 
-Groups arrive from the ordered path into a two-entry skid buffer, or go
+Groups arrive from the ordered path into a three-entry skid buffer, or go
 straight to address generation when the buffer is empty. The gang manager
 samples ready_o and its group arrives up to two cycles later, so the LSU
 raises ready_o only when the buffer has room for every group that the last
-two ready cycles may still bring, plus one. The input therefore takes at most
-two groups in three cycles.
+two ready cycles may still bring, plus one. Three entries cover that round
+trip, so while address generation takes a group in every cycle the buffer
+stays empty and ready_o stays high. The entries are three named registers
+rather than an array, because synthesis would read an array of this size as
+a RAM. Buffered groups count in the CTA's busy output like any other work.
 
 Address check comes first: a misaligned address or a shared address outside
 the CTA's allocation faults the group before any lane takes effect. Global
@@ -435,19 +438,42 @@ ordinary load writes its whole group in one writeback. A split-check load
 Every global load or store holds one of 32 instruction slots until its last
 piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
 (row = slot), each word with its own SECDED code. A piece writes only the
-lanes it serves, and every write is a whole row of one lane RAM. When the
-slot completes, all lanes are read in one cycle and decoded on their way to
-the writeback register. A single-bit error in a lane of the mask is corrected
-and recorded. A double-bit error drops the whole result, so the destination
-stays pending, and the LSU records it with the interrupt and raises a kill
-request for the CTA, as an uncorrectable shared-memory word does. Both use the
-shared-memory error classes, and the record's address then holds the slot.
-The slot is released without waiting for the check. The writeback register
-throws a dropped result away. The check results of all lanes are registered
-before the record picks its lane, so the record and the kill request leave
-two cycles after the writeback. The memory pass of a load in precise mode
-leaves a cycle after its writeback, so that it can be withheld from a
-dropped result.
+lanes it serves, and every write is a whole row of one lane RAM.
+
+Finished slots go through three stages, so that one load completes per cycle.
+
+* Pick. A priority encoder chooses the lowest slot that is ready to finish,
+  leaving out the slots held by the next two stages. Everything the later
+  stages need (the action, the members and lanes to write, whether this is
+  the slot's last finish, its warp and CTA) is taken from the slot tables
+  through the one-hot pick and registered, so no later stage decodes the
+  slot number.
+* Read. A store or the slot of a killed CTA is released here, and a precise
+  store sends its memory pass. A load moves on to the finish stage in the
+  cycle that stage frees, and all its lane RAMs are read at its slot on the
+  way. The RAM outputs hold the row while the writeback waits.
+* Finish. The row is decoded on its way to the writeback register, or the
+  fault is raised.
+
+A store takes no cycle of the finish stage. For example, a stream of L1-hit
+loads finishes one load per cycle while the writeback register takes one
+group per cycle, and a load that waits for the writeback register holds the
+next one in the read stage. A fault frees the finish stage a cycle after it
+is taken, so the lane RAMs' read enable never waits for the fault handshake.
+
+A single-bit error in a lane of the mask is corrected and recorded as
+RET_CORRECTED. A double-bit error drops the whole result, so the destination
+stays pending, and the LSU records RET_UNCORRECTED with the interrupt and
+raises a kill request for the CTA, as an uncorrectable shared-memory word
+does. The record's address holds the slot, and both classes count with the
+shared-memory ones. The slot is released without waiting for the check. The
+writeback register throws a dropped result away. The check results of all
+lanes are registered before the record picks its lane, so the record and the
+kill request leave two cycles after the writeback. The next load waits in the
+finish stage until that record has been taken, which keeps room for its
+own. The
+memory pass of a load in precise mode leaves a cycle after its writeback, so
+that it can be withheld from a dropped result.
 
 The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
 write-through with no write allocate, and tags and data carry parity. The
@@ -512,29 +538,31 @@ loads of one missing line are streamed so that two
 decide in consecutive cycles, and the L2 model must see exactly one read of
 the line.
 
-We measured the LSU in its unit testbench with a fast L2 (10 to 20 cycles)
-and no backpressure. The stream models the gang manager's grant latency, and
-every figure is for 192 instructions of eight lanes from 16 warps, except the
-store bandwidth, which is four 32-lane stores with every lane in a line of its
-own (128 writes of one word).
+We measured the LSU in its unit testbench (make unit-lsu) with a fast L2
+(10 to 20 cycles) and no backpressure. The stream models the gang manager's
+grant latency, and every figure is for 192 instructions of eight lanes from
+16 lone warps, except where the table says otherwise. The L1-hit stream gives
+each warp a line in an L1 set of its own, and the testbench checks that it
+sends no read to the L2. The store bandwidth is four 32-lane stores with
+every lane in a line of its own (128 writes of one word).
 
-============================== ================ ================
-Measure                        Four-entry input Two-entry input,
-                               buffer, old      pipelined writes
-                               write table
-============================== ================ ================
-Shuffles, groups per cycle     0.995            0.664
-L1-hit loads, groups per cycle 0.555            0.533
-Stores, groups per cycle       0.236            0.290
-W beats per cycle              0.801            1.000
-============================== ================ ================
+====================================== ================
+Measure                                Result
+====================================== ================
+Shuffles, groups per cycle             0.995
+L1-hit loads, groups per cycle         0.995
+Split-check L1-hit loads, gangs of two 0.995
+Stores, groups per cycle               0.292
+W beats per cycle                      1.000
+====================================== ================
 
-Shuffles show the input cap of two groups in three cycles. Loads are bound
-by the load return, which takes two cycles per instruction, and stores by
-the four W beats of each line write, so the smaller buffer costs them little.
-Split-check L1-hit loads of the eight gangs of two, with both members in one
-piece, reach 0.587 groups per cycle, because every member hits and the load
-finishes once.
+The split-check row is 192 loads from the eight gangs of two, with both
+members in one piece. Every member hits, so each load finishes once. The
+testbench fails if shuffles fall below 0.95 groups per cycle or either load
+stream below 0.9. Stores are bound by the four W beats of each line write.
+For comparison, the former two-entry input buffer held shuffles to 0.664,
+and the former load return, which took two cycles per load, gives 0.591 for
+both load streams of this testbench.
 
 When a CTA is killed, the LSU drops its work as soon as the kill has taken
 effect (the cycle after kill_i). Its groups are dropped at dispatch, shared
@@ -571,7 +599,9 @@ not returned, and a flag that one of them failed. Once the decision has
 left, every member whose count is zero and whose flag is clear is written
 back (its own slice and lanes) and, in precise mode, passed. Members that
 become ready together finish together, so a load whose members all hit
-takes one finish like any other load. When the whole load is in, only
+takes one finish like any other load. Each finish takes one cycle of the
+finish stage, and finishes of other loads can go between those of one
+split-check load. When the whole load is in, only
 members with a failed piece are left. In precise mode they halt alone, and
 the record names the narrow warp of the lowest failed lane. With precise
 mode off, the whole issuing group halts, as for any load. A double-bit error

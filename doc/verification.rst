@@ -238,6 +238,12 @@ means the test runs and is listed in the known-issues document.
      - unit lsu; the L2 model's protocol checks in every system test
      - unit-lsu, test-top
      - passes
+   * - LSU input and load return at one group per cycle
+     - unit lsu streams of shuffles (at least 0.95 groups per cycle), lone-warp
+       L1-hit loads and split-check L1-hit loads of gangs of two (at least
+       0.9 each)
+     - unit-lsu
+     - passes
    * - CTA dispatch, allocation, exit tracking and completion reports
      - unit cta; mixed_ctas; every case: test (one report per CTA)
      - unit-cta, test-top
