@@ -65,17 +65,20 @@ module gsc_lsu_input
   assign bypass = push && !buffer_valid && head_pop;
   assign buffer_push = push && !bypass;
   assign buffer_pop = buffer_valid && head_pop;
-  assign buffer_valid = count != '0;
   assign head_valid = buffer_valid || push;
   assign head = buffer_valid ? buffer_head : ord_i;
   assign count_next = count + CountBits'(buffer_push) - CountBits'(buffer_pop);
   assign fill = count - CountBits'(buffer_pop);
 
+  // buffer_valid is a flop of its own because it selects the head for the
+  // address adders
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       count <= '0;
+      buffer_valid <= 1'b0;
     end else begin
       count <= count_next;
+      buffer_valid <= count_next != '0;
     end
   end
 
@@ -404,6 +407,8 @@ module gsc_lsu_input
   assert property (@(posedge clk) disable iff (!rst_ni)
       buffer_push |-> count != CountBits'(BufferDepth) || buffer_pop)
   else $error("gsc_lsu_input: group arrived while the buffer was full");
+  assert property (@(posedge clk) disable iff (!rst_ni) buffer_valid == (count != '0))
+  else $error("gsc_lsu_input: buffer valid flag differs from its count");
   assert property (@(posedge clk) disable iff (!rst_ni)
       buffer_valid |-> buffered[buffer_leader_cta] != '0)
   else $error("gsc_lsu_input: buffered group missing from its CTA count");

@@ -328,9 +328,7 @@ module gsc_lsu_return
   logic         read_advance;
   logic         finish_accept;
 
-  // A fault frees the finish stage a cycle late, which keeps the fault
-  // handshake off the read enable of the lane RAMs
-  assign finish_accept = finish_state == FinishIdle || wb_done;
+  assign finish_accept = finish_state == FinishIdle || finish_free;
   assign read_release = done_any && done_action == ReadRelease;
   assign read_advance = done_any && done_action != ReadRelease && finish_accept;
   assign read_take = !done_any || read_release || finish_accept;
@@ -361,15 +359,33 @@ module gsc_lsu_return
 
   // Per-lane load buffers
   logic    lane_read;
+  logic    read_fresh;
   code_t   [GroupLanes-1:0] lane_code;
+  code_t   [GroupLanes-1:0] hold_code;
+  code_t   [GroupLanes-1:0] finish_code;
   glanes_t lane_data;
   gmask_t  lane_single;
   gmask_t  lane_double;
   logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
-  // The RAM output holds the row for the finish stage, so a row is read only
-  // as its slot enters that stage
-  assign lane_read = read_advance && done_action == ReadWriteback;
+  // The read stage reads its row in every cycle, whether or not the finish
+  // stage frees, so the write-queue ready never reaches the read enable of
+  // 32 macros. The finish stage takes the row from the RAM output in its first
+  // cycle and from a copy after that.
+  assign lane_read = done_any && done_action == ReadWriteback;
+  assign finish_code = read_fresh ? lane_code : hold_code;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_fresh <= 1'b0;
+    end else begin
+      read_fresh <= read_advance && done_action == ReadWriteback;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_fresh) hold_code <= lane_code;
+  end
 
   for (genvar lane = 0; lane < GroupLanes; lane++) begin : g_lane
     code_t lane_wcode;
@@ -393,7 +409,7 @@ module gsc_lsu_return
     );
 
     gsc_secded_dec u_dec (
-        .code_i    (lane_code[lane]),
+        .code_i    (finish_code[lane]),
         .data_o    (lane_data[lane]),
         .single_o  (lane_single[lane]),
         .double_o  (lane_double[lane]),
@@ -734,6 +750,9 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       finish_mask == (finish_state != FinishIdle ? smask_slots_t'(1) << finish_slot : '0))
   else $error("gsc_lsu_return: finish mask differs from the finish stage slot");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      read_fresh |-> finish_state == FinishWriteback)
+  else $error("gsc_lsu_return: row read for a finish stage that writes nothing back");
   assert property (@(posedge clk) disable iff (!rst_ni)
       done_any && finish_state != FinishIdle |-> done_slot != finish_slot)
   else $error("gsc_lsu_return: one slot in the read and finish stages");
