@@ -140,6 +140,12 @@ Design weaknesses
 * When two slices find a table ECC error in one cycle, only one record is
   written (an uncorrectable one first). Every uncorrectable error still kills
   its CTA.
+* While the writeback register is full, the load return's read stage holds
+  the next load, and stores whose last write response has arrived wait
+  behind it for their release and memory pass. Under precise mode a burst of
+  loads that wait on the register file's write queues can therefore delay
+  the pass of an unrelated store. This was found by reading the RTL and has
+  not been measured.
 * An uncorrectable lane in the return row of a split-check load drops only
   its own member's result, while for any other ganged load it drops the
   whole group's result. The CTA is killed in both cases, so only the

@@ -449,17 +449,24 @@ Finished slots go through three stages, so that one load completes per cycle.
   through the one-hot pick and registered, so no later stage decodes the
   slot number.
 * Read. A store or the slot of a killed CTA is released here, and a precise
-  store sends its memory pass. A load moves on to the finish stage in the
-  cycle that stage frees, and all its lane RAMs are read at its slot on the
-  way. The RAM outputs hold the row while the writeback waits.
+  store sends its memory pass. A load reads all its lane RAMs at its slot in
+  every cycle it spends here, and moves on to the finish stage in the cycle
+  that stage frees.
 * Finish. The row is decoded on its way to the writeback register, or the
-  fault is raised.
+  fault is raised. In its first cycle the stage takes the row straight from
+  the RAM outputs, and it keeps a copy (32 codes of 39 bits) for the cycles
+  in which the writeback waits, because the read stage is by then reading
+  the next row.
+
+We read in every cycle so that the read enable of the 32 lane RAMs comes
+from registers. With the read tied to the finish stage freeing, the write
+queues' ready reached the macros' read enable and was the LSU's worst path
+in the full build.
 
 A store takes no cycle of the finish stage. For example, a stream of L1-hit
 loads finishes one load per cycle while the writeback register takes one
 group per cycle, and a load that waits for the writeback register holds the
-next one in the read stage. A fault frees the finish stage a cycle after it
-is taken, so the lane RAMs' read enable never waits for the fault handshake.
+next one in the read stage.
 
 A single-bit error in a lane of the mask is corrected and recorded as
 RET_CORRECTED. A double-bit error drops the whole result, so the destination
