@@ -30,20 +30,20 @@ Missed targets
 --------------
 
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
-  make synth gives a worst setup slack of -694 ps on the path report and
-  -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
-  -133 ps. Before the second round the full build gave -984 ps and -505 ps;
-  the layout estimate of the full build is worse now, because the load
-  split added logic to decode, the divergence unit and the load return while
-  the fixes shortened the worst paths. The worst paths run from the load
-  return's picked slot into its skip mask and finish state (-694 ps, a fan-out
-  that the estimate's buffering mostly absorbs), and from the schedulers'
-  registered ordered-path limit through the ordered-head claim and the pick
-  into decode's warp_busy_o, pc_q and sb_q (-657 ps). The two-slice build's
-  worst path is the FMA pipe's second stage. The divergence unit's table
-  write stage, the former worst path, now delivers the context load from
-  registers and has no path among the worst 20,000 endpoints. Place and
-  route has not been run.
+  make synth gives a worst setup slack of -560 ps on the path report and
+  -466 ps on the tool's layout estimate, and make synth-reduced -383 ps and
+  -133 ps. The reduced build has not been synthesized again since the load
+  return was pipelined. The full build's worst paths run from the schedulers'
+  registered ordered-path limit (ord_throttle) through the ordered-head claim
+  and the pick into decode's warp_busy_o, pc_q and sb_q (-560 ps), and from
+  the L1's decision stage into the load return's piece counters
+  (slot_pending, -436 ps). The load return's finish stages, whose picked slot
+  drove the former worst path into the skip mask (-694 ps), have no negative
+  path left. The two-slice build's worst path is the FMA pipe's second stage.
+  The divergence unit's table write stage, the worst path before the second
+  round, delivers the context load from registers, and the unit has one
+  path among the worst 20,000 endpoints, from the gang table into its
+  table's pick (-91 ps). Place and route has not been run.
 * Cover points of the verification plan: make coverage hits 39 of 42. No
   test fills a register-file write queue (rf_write_queue_full), brings a
   collector's three same-bank operands and a queued scrub of that bank into
@@ -93,12 +93,14 @@ Design weaknesses
 -----------------
 
 * The collector-stall figure of the three-source FMA kernel
-  (case:sys_collector, seed 1) is 162 stalls in 72,096 slice issues (0.22%)
-  only because the ordered-path limit keeps four collectors of a slice free.
-  In 26,700 slice cycles every eligible head was an ordered instruction held
-  by the limit (PERF_HOLDS), and counting those cycles as stalls the figure
-  would be 37.3%, against 29.2% before the limit. The run takes 42,239
-  cycles against 43,406 before. Its tail is bound by the kernel's 768 final
+  (case:sys_collector, seed 1) is 41 stalls in 72,096 slice issues (0.06%,
+  make test-top) only because the ordered-path limit keeps four collectors
+  of a slice free. Before the load return was pipelined it was 162 stalls
+  (0.22%), and in 26,700 slice cycles of that run every eligible head was an
+  ordered instruction held by the limit (PERF_HOLDS). Counting those cycles
+  as stalls, the figure would have been 37.3%, against 29.2% before the
+  limit. The held cycles have not been counted again. The run takes 42,235
+  cycles against 43,406 before the limit. Its tail is bound by the kernel's 768 final
   global stores, which precise mode drains at the AXI write rate (32 writes
   outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
   not the bottleneck.
@@ -121,16 +123,15 @@ Design weaknesses
   make synth, which times the operand flops' fan-out without buffers. The
   layout estimate meets every register path of the exec.
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 29 ps to spare, but its path report shows -417 ps.
-  The worst paths run from shared memory's instruction register into its
-  error output and scrub queue (-417 ps), and from ord_i through the LSU
-  input's address check (-266 ps), which sees its input 500 ps after the
-  clock when the unit is synthesized alone. The load return's worst path
-  runs from the coalescer into a slot's error record (-79 ps), and none of
-  its finish stages has a negative path. Synthesis draws its cells anew after
-  any change of the text, and the path from the L1's decision stage into the
-  return's piece counters (slot_pending) measured between -36 and -348 ps in
-  three runs on nearby revisions.
+  the layout estimate with 72 ps to spare, but its path report shows -488 ps.
+  The worst paths run from ord_i through the LSU input's address check
+  (-488 ps), which sees its input 500 ps after the clock when the unit is
+  synthesized alone, and from shared memory's instruction register into its
+  error output (-277 ps). The load return's worst path runs from the L1's
+  decision stage into the return's piece counters (slot_pending, -273 ps),
+  and none of its finish stages has a negative path. Synthesis draws its
+  cells anew after any change of the text, and that piece-counter path
+  measured between -36 and -348 ps on nearby revisions.
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
