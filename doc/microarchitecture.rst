@@ -478,9 +478,8 @@ writeback register throws a dropped result away. The check results of all
 lanes are registered before the record picks its lane, so the record and the
 kill request leave two cycles after the writeback. The next load waits in the
 finish stage until that record has been taken, which keeps room for its
-own. The
-memory pass of a load in precise mode leaves a cycle after its writeback, so
-that it can be withheld from a dropped result.
+own. The memory pass of a load in precise mode leaves a cycle after its
+writeback, so that it can be withheld from a dropped result.
 
 The L1 holds 32 KB in 64 sets of four ways of 128-byte lines. It is
 write-through with no write allocate, and tags and data carry parity. The
