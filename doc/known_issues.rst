@@ -31,15 +31,15 @@ Missed targets
 
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
   make synth gives a worst setup slack of -560 ps on the path report and
-  -466 ps on the tool's layout estimate, and make synth-reduced -383 ps and
-  -133 ps. The reduced build has not been synthesized again since the load
-  return was pipelined. The full build's worst paths run from the schedulers'
+  -466 ps on the tool's layout estimate, and make synth-reduced -466 ps and
+  -143 ps. The full build's worst paths run from the schedulers'
   registered ordered-path limit (ord_throttle) through the ordered-head claim
   and the pick into decode's warp_busy_o, pc_q and sb_q (-560 ps), and from
   the L1's decision stage into the load return's piece counters
   (slot_pending, -436 ps). The load return's finish stages, whose picked slot
   drove the former worst path into the skip mask (-694 ps), have no negative
-  path left. The two-slice build's worst path is the FMA pipe's second stage.
+  path left. The two-slice build's worst paths run from the L1's decision
+  stage into the MSHR it allocates (mshr_targets, mshr_valid, -466 ps).
   The divergence unit's table write stage, the worst path before the second
   round, delivers the context load from registers, and the unit has one
   path among the worst 20,000 endpoints, from the gang table into its
