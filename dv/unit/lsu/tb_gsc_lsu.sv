@@ -137,6 +137,7 @@ module tb_gsc_lsu;
   int                       writes_outstanding = 0;
   int                       max_writes_outstanding = 0;
   int                       ar_count = 0;
+  int                       data_read_count = 0;
   int                       r_last_count = 0;
   int                       aw_count = 0;
   int                       b_count = 0;
@@ -170,6 +171,7 @@ module tb_gsc_lsu;
       reads.push_back(request);
       reads_outstanding++;
       ar_count++;
+      if (axi_req.ar.id < 64) data_read_count++;
       if (ar_per_line.exists(axi_req.ar.addr)) ar_per_line[axi_req.ar.addr]++;
       else ar_per_line[axi_req.ar.addr] = 1;
       if (axi_req.ar.id < 64) data_reads_outstanding++;
@@ -353,6 +355,11 @@ module tb_gsc_lsu;
 
   function automatic logic [31:0] global_region(int warp);
     return GlobalBase + warp * RegionBytes;
+  endfunction
+
+  // One line per lone warp of CTA 2, each in an L1 set of its own
+  function automatic logic [31:0] hit_line(int warp);
+    return global_region(warp) + 3968 - 128 * ((warp - 12) / 2);
   endfunction
 
   function automatic logic [31:0] smem_region(int warp);
@@ -874,7 +881,8 @@ module tb_gsc_lsu;
       if (expected_errors.size() == 0) begin
         check(0, $sformatf("unexpected error event class %0d", err.rec.cls));
       end else begin
-        check(err.rec.cls == expected_errors[0] && err.irq == (err.rec.cls == ErrSmemUncorrected),
+        check(err.rec.cls == expected_errors[0] && err.irq ==
+              (err.rec.cls inside {ErrSmemUncorrected, ErrRetUncorrected}),
               $sformatf(
               "error event class %0d irq %0d, expected class %0d",
               err.rec.cls,
@@ -1432,11 +1440,12 @@ module tb_gsc_lsu;
     b_pct        = 100;
     wb_ready_pct = 100;
     for (int warp_index = 12; warp_index < 28; warp_index++) begin
-      send(warp_index, global_instr(warp_index, OpLdg, global_region(warp_index) + 3968, 0, 32'hff));
+      send(warp_index, global_instr(warp_index, OpLdg, hit_line(warp_index), 0, 32'hff));
     end
     drain(5000);
     for (int kind = 0; kind < 3; kind++) begin
       real rate;
+      int  reads_before;
       for (int count = 0; count < 192; count++) begin
         int warp_index;
         warp_index = 12 + count % 16;
@@ -1444,20 +1453,22 @@ module tb_gsc_lsu;
         if (kind == 0) begin
           stream_instrs.push_back(shuffle_instr(warp_index));
         end else if (kind == 1) begin
-          stream_instrs.push_back(global_instr(warp_index, OpLdg, global_region(warp_index) + 3968,
-                                               0, 32'hff));
+          stream_instrs.push_back(global_instr(warp_index, OpLdg, hit_line(warp_index), 0,
+                                               32'hff));
         end else begin
           stream_instrs.push_back(global_instr(warp_index, OpStg, global_region(warp_index) + 3840,
                                                32'h1357_0000 + count * 16, 32'hff));
         end
       end
+      reads_before = data_read_count;
       stream(rate);
       drain(5000);
+      if (kind == 1) check(data_read_count == reads_before, "every load of the hit stream hit");
       $display("input throughput, %s: %0.3f groups per cycle",
                kind == 0 ? "shuffles" : kind == 1 ? "L1 hits" : "stores", rate);
-      // The skid buffer takes two groups in three cycles, a load return
-      // takes two cycles, and a store's four W beats take four
-      check(rate > (kind == 0 ? 0.65 : kind == 1 ? 0.5 : 0.27), $sformatf(
+      // Shuffles and L1 hits must keep up with one group per cycle, while a
+      // store's four W beats take four cycles
+      check(rate >= (kind == 0 ? 0.95 : kind == 1 ? 0.9 : 0.27), $sformatf(
             "input throughput %0.3f", rate));
     end
 
@@ -1620,9 +1631,9 @@ module tb_gsc_lsu;
         dut.u_return.g_lane[0].u_buffer.mem[slot][33] =
             ~dut.u_return.g_lane[0].u_buffer.mem[slot][33];
         expected_wb.delete(wb_key(base_slice(warps[warp].group), warps[warp].slot, instr.rd));
-        expected_errors.push_back(ErrSmemUncorrected);
+        expected_errors.push_back(ErrRetUncorrected);
       end else begin
-        expected_errors.push_back(ErrSmemCorrected);
+        expected_errors.push_back(ErrRetCorrected);
       end
       while (dut.u_return.slot_valid[slot]) @(posedge clk);
       if (flips == 2) warps[warp].waiting = 0;
@@ -2053,7 +2064,7 @@ module tb_gsc_lsu;
             ~dut.u_return.g_lane[0].u_buffer.mem[slot][20];
       end
       forget_member(load, 0);
-      expected_errors.push_back(ErrSmemUncorrected);
+      expected_errors.push_back(ErrRetUncorrected);
       begin
         int waited;
         waited = 0;
@@ -2203,7 +2214,7 @@ module tb_gsc_lsu;
       stream(rate);
       drain(5000);
       $display("input throughput, split-check L1 hits: %0.3f groups per cycle", rate);
-      check(rate > 0.5, $sformatf("split-check hit throughput %0.3f", rate));
+      check(rate >= 0.9, $sformatf("split-check hit throughput %0.3f", rate));
     end
     wb_ready_pct = 80;
     latency_min  = 10;
