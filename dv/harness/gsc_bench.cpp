@@ -109,8 +109,10 @@ void Bench::on_init(unsigned num_slices, unsigned warps_per_slice, const std::ve
                                       kApbRspBits, kIssueBits, kWbBits,    kWarpInitBits, kCtaInfoBits};
   static const char* names[] = {"cta_desc_t", "done_t",  "axi_req_t", "axi_rsp_t",   "apb_req_t",
                                 "apb_rsp_t",  "issue_t", "wb_t",      "warp_init_t", "cta_info_t"};
+  // Zero widths for every observation point mean a ports-only testbench
+  observed_ = widths.size() < 10 || widths[6] || widths[7] || widths[8] || widths[9];
   for (size_t i = 0; i < widths.size() && i < 10; i++)
-    if (widths[i] != expected[i])
+    if (widths[i] != expected[i] && (observed_ || i < 6))
       throw std::runtime_error(std::string("width of ") + names[i] + " is " + std::to_string(widths[i]) +
                                ", the harness expects " + std::to_string(expected[i]));
   num_slices_ = num_slices;

@@ -41,6 +41,8 @@ class Bench {
   unsigned num_slices() const { return num_slices_; }
   unsigned warps_per_slice() const { return warps_per_slice_; }
   bool initialized() const { return initialized_; }
+  // False for a testbench that sees the ports alone, such as one around a netlist
+  bool observed() const { return observed_; }
   bool irq() const { return irq_; }
   bool irq_seen() const { return irq_seen_; }
   uint64_t irq_rise() const { return irq_rise_; }  // first cycle irq_o was seen high
@@ -90,6 +92,7 @@ class Bench {
   unsigned num_slices_ = 0;
   unsigned warps_per_slice_ = 0;
   bool initialized_ = false;
+  bool observed_ = true;
 
   // Reset cycles before the ports are checked
   static constexpr unsigned kResetSettle = 2;

@@ -418,6 +418,8 @@ class Test {
                    std::to_string(static_cast<int32_t>(thread)) + ")");
       }
     }
+    // Without observation points only the report and the memory are compared
+    if (!bench_.observed()) return;
     if (!trace) {
       fail(kernel, cta + " placed", "no warp_init seen");
       return;
@@ -512,9 +514,24 @@ class Test {
            "raised, IRQ_STATUS " + hex(bench_.apb_read(kRegIrqStatus).data) + " at the end");
   }
 
-  // The counters must agree with what the observation points saw
+  // The counters must agree with what the observation points saw. A
+  // ports-only testbench compares PERF_LANES with the lanes the model retired
+  // instead, which holds only when every CTA finishes OK.
   void check_counters(const Scenario& scenario, const RunResult& result) {
     Counters delta = result.after - result.before;
+    if (!bench_.observed()) {
+      uint64_t retired = 0;
+      for (const auto& entry : result.model) {
+        if (entry.second.status != Status::Ok || !scenario.not_modelled.empty()) {
+          fail(scenario.kernel, "every CTA OK in the model for a ports-only run", "another status");
+          return;
+        }
+        for (uint64_t count : entry.second.retired) retired += count;
+      }
+      if (delta.lanes != retired)
+        fail(scenario.kernel, "PERF_LANES delta " + std::to_string(retired) + " (model)", std::to_string(delta.lanes));
+      return;
+    }
     if (delta.issues != bench_.monitor.slice_issues() - issues_base_)
       fail(scenario.kernel, "PERF_ISSUES delta " + std::to_string(bench_.monitor.slice_issues() - issues_base_),
            std::to_string(delta.issues));
@@ -642,6 +659,10 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
   Test test(bench, options);
   Kernel kernel;
   if (!test.load_kernel(variant.kernel, kernel)) return test.finish();
+  if (!bench.observed() && (!kernel.header.perf.empty() || variant.single_bit)) {
+    test.fail(kernel.name, "a testbench with observation points for this case", "ports only");
+    return test.finish();
+  }
   if (!apply_l2_profile(bench.l2.config(), variant.l2)) {
     test.fail(kernel.name, "a known L2 profile", variant.l2);
     return test.finish();
@@ -2411,6 +2432,10 @@ std::vector<std::string> test_names(const SimOptions&) {
 int run_test(Bench& bench, const SimOptions& options) {
   Variant variant;
   if (parse_variant(options.test, variant)) return run_case(bench, options, variant);
+  if (!bench.observed()) {
+    std::printf("FAIL %s: only case tests run without observation points\n", options.test.c_str());
+    return 1;
+  }
   auto found = registry().find(options.test);
   if (found == registry().end()) {
     std::printf("FAIL %s: no such test\n", options.test.c_str());
