@@ -40,3 +40,4 @@ formal-team-%:
 	@tail -n 1 $(BUILD)/formal-team/$*/run.log | grep 'runs of .* no assertion failed$$'
 
 include tools/synth.mk
+include tools/gls.mk
