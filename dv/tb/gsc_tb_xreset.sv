@@ -1,6 +1,7 @@
 // Reset from unknown state: the two-slice build, idle ports and a few APB reads
-`timescale 1ns / 1ps
 module gsc_tb_xreset;
+
+  timeunit 1ns; timeprecision 1ps;
 
   import gsc_pkg::*;
 
