@@ -78,6 +78,14 @@ Features not built
 
 * Place and route and the equivalence check of the routed netlist have not
   been run.
+* The gate-level runs (make gls) take the synthesized netlist of the
+  two-slice build without timing, not a routed one. The netlist keeps no
+  observation points, so the case test there compares status, records,
+  irq_o, memory and PERF_LANES with the model, but not registers or retired
+  counts per thread. Kernels with a performance figure (sys_fma_simd among
+  them) and kernels that fault do not run on it. The four-state run from X
+  keeps the launch and AXI ports idle, so unknown values under traffic are
+  checked only in two states, from a random start.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
@@ -166,6 +174,15 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
+* A case run from a random start (the rand variant) fails on the two-slice
+  build for some seeds, case:sys_mixed@rand and case:sys_all_units@rand with
+  seeds 5, 8 and 11 among them, because concurrent assertions of the
+  collector, placement, decode and exec fire at time 0, the first clock
+  edge. The harness lowers rst_ni and gives that edge in the same time step,
+  which is the likely cause, but this was not changed or proved. CI runs
+  the rand variant with seed 1 only, which passes, and the full build was
+  not tried with other seeds. The netlist has no assertions, so make gls is
+  not affected.
 * case:sys_collector@sbe fails with seed 3 (CI runs seed 1). irq_o rises
   with IRQ_STATUS.overflow set, although only corrected errors were logged,
   whose records are never dropped.

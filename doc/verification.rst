@@ -84,6 +84,8 @@ make formal         the formal proofs of ``formal``, then their properties in a
 make coverage       coverage builds of the system simulator and the unit
                     testbenches, the CI list and the unit tests on them, and the
                     line, branch and cover-point report of ``rtl/``
+make gls            the two-slice netlist in the simulator, a case test and a
+                    reset from unknown state, outside CI
 =================== =============================================================
 
 CI runs lint, elab, test, mutants, formal and coverage in that order, and
@@ -638,6 +640,82 @@ of CTRL.local_reset, which resets everything except RAS.
      - local_reset launches a new CTA after the reset, but not in its first
        cycle. No test yet.
      - none
+
+Gate-level simulation
+---------------------
+
+make gls runs the netlist of the two-slice build that make synth-reduced
+writes (1,042,294 cells on this revision) in the simulator. The netlist is
+read with the ASAP7 RVT cell models of the platform, without their timing,
+and the macro models of ``syn/asap7/models``. Nothing of the RTL is compiled
+except the package, which the testbenches use for the port types. There are
+two runs, and the Gate-level runs section of the Tools document in ``tools/``
+gives the simulator modes they use and their build times.
+
+The first run puts the netlist into the C++ harness through a two-state,
+Verilator-style build, with ``dv/tb/gsc_tb_gate.sv`` as its top, and runs
+``case:sys_all_units@rand``. This kernel is kept short, because the netlist
+runs at about 300 cycles per second, but it goes through every unit: CTA
+launch, fetch, decode, gangs of two, the collectors and register file, the
+INT, FMA and SFU pipes, a divergent branch, shared stores and loads across a
+barrier, global stores and loads through the L1 and AXI, exit and the
+completion report. Around it the harness reads ID, CONFIG, the performance
+counters and REC_STATUS over APB. The netlist keeps none of the observation
+points, so this testbench passes zero widths for them to gsc_tb_init and the
+harness switches to its ports-only checks:
+
+* status and first error of every CTA, the error records and irq_o, and
+  every memory word, against the reference model as in any case test,
+* PERF_LANES against the sum of the model's retired counts, which holds
+  when every CTA finishes OK.
+
+Registers and retired counts per thread are not compared, so the kernel
+stores every result it computes. Kernels with a performance figure, the
+``sbe`` variant and the tests that are not ``case:`` runs need the
+observation points and fail on this testbench. Two-state code has no X, so
+every flop and macro starts from random values (the ``rand`` variant). We
+checked once by hand that the run can fail, by turning one XOR cell of the
+exec into an XNOR in a copy of the netlist. The test then reported wrong
+memory words.
+
+The second run starts the netlist from X in the four-state simulator, with
+``dv/tb/gsc_tb_xreset.sv``. rst_ni falls before the first clock edge and
+stays low for 16 cycles with the inputs idle. Then come 64 idle cycles, APB
+reads of ID, STATUS, REC_STATUS and IRQ_STATUS, and 64 more idle cycles.
+From the first edge after reset on, the checker ``dv/tb/gsc_port_xcheck.sv``,
+bound to gsc_core_reduced, asserts in every cycle that these outputs are
+known:
+
+============ =====================================================
+Port         Bits checked
+============ =====================================================
+cta_ready_o  the whole port
+done_valid_o the whole port
+axi_req_o    aw_valid, w_valid, b_ready, ar_valid, r_ready
+apb_rsp_o    pready, pslverr
+irq_o        the whole port
+============ =====================================================
+
+The same testbench with ``+skip_reset`` never lowers rst_ni, and make gls
+requires the checker to fire there, so a checker that no longer sees X in
+the netlist fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Result
+     - Make target
+   * - case:sys_all_units@rand, seed 1
+     - passed, 2,328 cycles in 10 s
+     - make gls-test
+   * - Reset from X, control outputs after reset
+     - known in all 136 checked cycles
+     - make gls-xreset
+   * - Reset from X without rst_ni
+     - the checker fired, as required
+     - make gls-xreset
 
 Coverage
 --------
