@@ -82,8 +82,8 @@ Features not built
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,
   irq_o, memory and PERF_LANES with the model, but not registers or retired
-  counts per thread. Kernels with a performance figure (sys_fma_simd among
-  them) and kernels that fault do not run on it. The four-state run from X
+  counts per thread. Kernels with a performance figure and kernels that
+  fault do not run on it, and sys_fma_simd does not fit the two-slice build. The four-state run from X
   keeps the launch and AXI ports idle, so unknown values under traffic are
   checked only in two states, from a random start.
 * The Murphi message model does not yet contain the drop of a killed CTA's

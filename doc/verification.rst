@@ -654,8 +654,11 @@ gives the simulator modes they use and their build times.
 
 The first run puts the netlist into the C++ harness through a two-state,
 Verilator-style build, with ``dv/tb/gsc_tb_gate.sv`` as its top, and runs
-``case:sys_all_units@rand``. This kernel is kept short, because the netlist
-runs at about 300 cycles per second, but it goes through every unit: CTA
+``case:sys_all_units@rand``. The FMA kernel of the lane-issue target,
+sys_fma_simd, cannot serve here, because its CTA of 96 narrow warps never
+fits the 32 warp slots of the two-slice build (the core and the model both
+give LAUNCH_ERROR). sys_all_units is kept short, because the netlist runs at
+about 300 cycles per second, but it goes through every unit: CTA
 launch, fetch, decode, gangs of two, the collectors and register file, the
 INT, FMA and SFU pipes, a divergent branch, shared stores and loads across a
 barrier, global stores and loads through the L1 and AXI, exit and the
