@@ -83,9 +83,10 @@ Features not built
   observation points, so the case test there compares status, records,
   irq_o, memory and PERF_LANES with the model, but not registers or retired
   counts per thread. Kernels with a performance figure and kernels that
-  fault do not run on it, and sys_fma_simd does not fit the two-slice build. The four-state run from X
-  keeps the launch and AXI ports idle, so unknown values under traffic are
-  checked only in two states, from a random start.
+  fault do not run on it, and sys_fma_simd does not fit the two-slice
+  build. The four-state run from X keeps the launch and AXI ports idle, so
+  unknown values under traffic are checked only in two states, from a
+  random start.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
@@ -175,10 +176,10 @@ Design weaknesses
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
 * A case run from a random start (the rand variant) fails on the two-slice
-  build for some seeds, case:sys_mixed@rand and case:sys_all_units@rand with
-  seeds 5, 8 and 11 among them, because concurrent assertions of the
-  collector, placement, decode and exec fire at time 0, the first clock
-  edge. The harness lowers rst_ni and gives that edge in the same time step,
+  build for some seeds (case:sys_mixed@rand with seed 5, and
+  case:sys_all_units@rand with seeds 5, 8 and 11), because concurrent
+  assertions of the collector, placement, decode and exec fire at time 0,
+  the first clock edge. The harness lowers rst_ni and gives that edge in the same time step,
   which is the likely cause, but this was not changed or proved. CI runs
   the rand variant with seed 1 only, which passes, and the full build was
   not tried with other seeds. The netlist has no assertions, so make gls is
