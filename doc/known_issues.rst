@@ -84,9 +84,9 @@ Features not built
   irq_o, memory and PERF_LANES with the model, but not registers or retired
   counts per thread. Kernels with a performance figure and kernels that
   fault do not run on it, and sys_fma_simd does not fit the two-slice
-  build. The four-state run from X keeps the launch and AXI ports idle, so
-  unknown values under traffic are checked only in two states, from a
-  random start.
+  build. The four-state run from X launches one CTA of EXIT instructions and
+  otherwise keeps the ports idle, so unknown values under heavier traffic
+  are checked only in two states, from a random start.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating

@@ -684,8 +684,10 @@ memory words.
 The second run starts the netlist from X in the four-state simulator, with
 ``dv/tb/gsc_tb_xreset.sv``. rst_ni falls before the first clock edge and
 stays low for 16 cycles with the inputs idle. Then come 64 idle cycles, APB
-reads of ID, STATUS, REC_STATUS and IRQ_STATUS, and 64 more idle cycles.
-From the first edge after reset on, the checker ``dv/tb/gsc_port_xcheck.sv``,
+reads of ID, STATUS, REC_STATUS and IRQ_STATUS, the launch of one CTA of
+eight threads, a last read of REC_STATUS and 64 more idle cycles. The
+testbench answers the CTA's instruction fills with EXIT in every slot, and
+the CTA must report OK. From the first edge after reset on, the checker ``dv/tb/gsc_port_xcheck.sv``,
 bound to gsc_core_reduced, asserts in every cycle that these outputs are
 known:
 
@@ -714,7 +716,10 @@ the netlist fails the target.
      - passed, 2,328 cycles in 10 s
      - make gls-test
    * - Reset from X, control outputs after reset
-     - known in all 136 checked cycles
+     - known in all 192 checked cycles
+     - make gls-xreset
+   * - Reset from X, CTA of EXIT instructions
+     - reported OK after one instruction fill
      - make gls-xreset
    * - Reset from X without rst_ni
      - the checker fired, as required
