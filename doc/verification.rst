@@ -658,11 +658,12 @@ Verilator-style build, with ``dv/tb/gsc_tb_gate.sv`` as its top, and runs
 sys_fma_simd, cannot serve here, because its CTA of 96 narrow warps never
 fits the 32 warp slots of the two-slice build (the core and the model both
 give LAUNCH_ERROR). sys_all_units is kept short, because the netlist runs at
-about 300 cycles per second, but it goes through every unit: CTA
-launch, fetch, decode, gangs of two, the collectors and register file, the
-INT, FMA and SFU pipes, a divergent branch, shared stores and loads across a
-barrier, global stores and loads through the L1 and AXI, exit and the
-completion report. Around it the harness reads ID, CONFIG, the performance
+about 300 cycles per second, but it goes through every unit: CTA launch,
+fetch, decode, gangs of two, the collectors and register file, the INT, FMA
+and SFU pipes, a divergent branch, shared stores and loads across a barrier,
+global stores and loads through the L1 and AXI, exit and the completion
+report. On the RTL it also runs in the two-slice list of make test, where
+every register is compared. Around it the harness reads ID, CONFIG, the performance
 counters and REC_STATUS over APB. The netlist keeps none of the observation
 points, so this testbench passes zero widths for them to gsc_tb_init and the
 harness switches to its ports-only checks:
@@ -687,9 +688,9 @@ stays low for 16 cycles with the inputs idle. Then come 64 idle cycles, APB
 reads of ID, STATUS, REC_STATUS and IRQ_STATUS, the launch of one CTA of
 eight threads, a last read of REC_STATUS and 64 more idle cycles. The
 testbench answers the CTA's instruction fills with EXIT in every slot, and
-the CTA must report OK. From the first edge after reset on, the checker ``dv/tb/gsc_port_xcheck.sv``,
-bound to gsc_core_reduced, asserts in every cycle that these outputs are
-known:
+the CTA must report OK. From the first edge after reset on, the checker
+``dv/tb/gsc_port_xcheck.sv``, bound to gsc_core_reduced, asserts in every
+cycle that these outputs are known:
 
 ============ =====================================================
 Port         Bits checked
