@@ -88,6 +88,15 @@ Features not built
 
 * Place and route and the equivalence check of the routed netlist have not
   been run.
+* The gate-level runs (make gls) take the synthesized netlist of the
+  two-slice build without timing, not a routed one. The netlist keeps no
+  observation points, so the case test there compares status, records,
+  irq_o, memory and PERF_LANES with the model, but not registers or retired
+  counts per thread. Kernels with a performance figure and kernels that
+  fault do not run on it, and sys_fma_simd does not fit the two-slice
+  build. The four-state run from X launches one CTA of EXIT instructions and
+  otherwise keeps the ports idle, so unknown values under heavier traffic
+  are checked only in two states, from a random start.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
   the line.
 * No system test raises an AXI_STALL record, a table error in two slices in
@@ -204,6 +213,15 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
+* A case run from a random start (the rand variant) fails on the two-slice
+  build for some seeds (case:sys_mixed@rand with seed 5, and
+  case:sys_all_units@rand with seeds 5, 8 and 11), because concurrent
+  assertions of the collector, placement, decode and exec fire at time 0,
+  the first clock edge. The harness lowers rst_ni and gives that edge in the same time step,
+  which is the likely cause, but this was not changed or proved. CI runs
+  the rand variant with seed 1 only, which passes, and the full build was
+  not tried with other seeds. The netlist has no assertions, so make gls is
+  not affected.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

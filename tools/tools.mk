@@ -59,3 +59,4 @@ unit-lsu-sim:
 	@grep '^[0-9]* passed' $(BUILD)/unit/lsu-sim/run.log
 
 include tools/synth.mk
+include tools/gls.mk
