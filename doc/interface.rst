@@ -128,6 +128,8 @@ Class Name                    Raised by
 12    SMEM_RANGE              shared address outside the CTA's allocation
 13    INVALID_OP              invalid instruction encoding
 14    WATCHDOG                ready warp unissued for the watchdog limit
+                              (a warp held only because the LSU takes no
+                              work is not ready)
 15    BARRIER                 barrier that cannot complete
 16    LAUNCH                  descriptor that can never fit
 17    RF_UNCONSUMED           double-bit error in a lane not consumed

@@ -138,26 +138,38 @@ every claim to older warps that kept starving behind memory instructions and
 waited past the watchdog limit. With round robin a claimant waits at most 64
 cycles plus one issue for each claimant ahead of it.
 
-A slice lets at most four of its eight collectors hold ordered-path
-instructions (memory, shuffle, barrier, branch, exit). A lone warp whose head
-goes to the ordered path is held in the instruction buffer while four
-collectors, counting the issue stage, already hold such instructions. We do
-this because the ordered path drains at the LSU's pace. In precise mode a
-burst of global stores leaves at the AXI write rate (32 writes outstanding
-against about 200 cycles, so 0.16 stores per cycle for the core), and without
-the limit the stores take every collector of every slice and block all ALU
-work. A held head is still eligible. It counts as ready for the starvation
-claim and the watchdog, and a held head that has waited 64 cycles takes the
-next free ordered slot through the claim. A ganged ordered head is held while
-any member slice has its share full. Once it has waited 64 cycles it claims
-the share in every member slice, and those slices then hold their lone
-ordered heads until the gang has issued.
+A slice lets at most four of its eight collectors hold instructions that go
+through the LSU input (loads, stores, shuffles, barriers and exits, which we
+call the LSU path). A lone warp whose head takes the LSU path is held in the
+instruction buffer while four collectors, counting the issue stage, already
+hold such instructions. We do this because the LSU path drains at the LSU's
+pace. In precise mode a burst of global stores leaves at the AXI write rate
+(32 writes outstanding against about 200 cycles, so 0.16 stores per cycle for
+the core), and without the limit the stores take every collector of every
+slice and block all ALU work. Branches are outside the share. They neither
+count toward it nor wait for it, so a warp looping over ALU work keeps
+issuing its branches while other warps' stores fill the LSU. A held head is
+still eligible and counts for the starvation claim, and a held head that has
+waited 64 cycles takes the next free place in the share through the claim. A
+ganged head on the LSU path is held while any member slice has its share
+full. Once it has waited 64 cycles it claims the share in every member
+slice, and those slices then hold their lone LSU-path heads until the gang
+has issued.
 
-The scheduler reports two performance events per cycle. A collector stall is
-a cycle in which the slice had an eligible instruction (held heads included)
-but no free collector. An ordered-path hold is a cycle in which a collector
-was free but the only eligible heads were held by the limit, so the slice
-issued nothing. The two never count the same cycle.
+The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
+that is set for the next cycle when the next count reaches four
+(ord_throttle_d, from the collectors' next count and the next issue stage)
+or when decode claims the slice in this cycle (ord_claim_i). The pick sees
+the gate through one AND per slot, beside the decoder's registered
+readiness, and decode's gang hold still reads the registered limit
+(ord_full_o). Before, the claim was formed in decode from the registered
+limit and fed back into the same cycle's pick, and the path from
+ord_throttle through the claim and the pick into decode's warp_busy_o, pc_q
+and sb_q missed 400 MHz by 657 ps (make synth). A claim now takes effect one
+cycle after its gang starved and ends one cycle after the gang issued. Issue
+latency is unchanged, so the scoreboard and the reference model need no
+change. The gain has not been measured yet. The path that remains starts at
+gate_q and has the depth of the pick itself.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -216,12 +228,6 @@ pipe, for every request, with or without a register write. An SFU instruction
 stays in it for all four passes. For example, an INT request in cycle 10
 writes back in cycle 13 and shows in the vector in cycles 11 to 14.
 
-Memory, shuffle, barrier, branch and exit instructions leave the collectors on
-the ordered path, in program order per warp and one group per cycle. A joined
-gang's members leave in the same cycle, so the LSU and the divergence unit
-always see a whole gang. The gang manager grants a group (slot, slice set)
-only when every member collector has it ready and the LSU can take it, and
-the members present their lanes in the next cycle.
 
 A register write whose lane mask is not full is a read-merge-write: the bank
 reads the row, replaces the written lanes with new codewords, keeps the raw
@@ -232,6 +238,218 @@ only codewords that still show a single-bit error, keeps every other codeword
 raw, and skips the write when none is left. A scrub queued on stale data can
 therefore never overwrite a newer value or give an uncorrectable lane valid
 check bits. The scoreboard bit clears when the row is written.
+
+Ordered path
+~~~~~~~~~~~~
+
+Memory, shuffle, barrier, branch and exit instructions leave the collectors
+on the ordered path, in program order per warp and one group per cycle for
+the whole core. A joined gang's members leave in the same cycle, so the LSU
+and the divergence unit always see a whole gang. A collector that holds such
+an instruction requests its group (slot, slice set) from the arbiter in the
+gang manager (gsc_gang_arb) with two flags in ord_req_t: lsu, set for
+everything but a branch, and event, set for a branch, a barrier and an exit.
+The arbiter grants one group per cycle, round robin over every slot and slice
+set, and the member collectors present their lanes in the cycle after the
+grant. A group is eligible when all of these hold:
+
+* every member collector requests it with the same slice set,
+* its CTA is not dead,
+* the LSU input is ready (ready_o of gsc_lsu), unless the group is a branch,
+* every member slice has an event credit left, if the group takes one,
+* no credit claim of another group covers one of its slices.
+
+A branch group therefore never waits for the LSU. It competes with memory
+groups only for the one grant per cycle, and while the LSU is not ready
+every grant is free for branches. Branch groups do not enter the LSU.
+Barrier, shuffle and exit groups still need the LSU input ready, so their
+order with memory stays as it was: a barrier arrives at its CTA's barrier
+when it passes the LSU input, after the warp's earlier shared accesses
+(replays included) are done and its earlier global stores are queued, and
+an exit is granted only when the LSU input is ready.
+
+Program order needs no new rule. After a load, store or shuffle a warp
+issues nothing until the instruction has passed address check, and fetch
+stops after a branch, barrier or exit until the divergence unit has resolved
+it. A warp therefore has at most one ordered instruction in the collectors,
+and a branch is granted only after every earlier ordered instruction of its
+warp has left them. gsc_collector asserts that no two collectors of a slice
+hold ordered instructions of the same slot.
+
+A joined gang still issues no branch while an earlier load of the gang has
+pieces waiting for their L1 lookup. A split-check load ends its fetch pair
+and leaves the gang's context in the Ctrl state until the LSU's decision, so
+the branch behind it is not even fetched before the load split is decided
+with all members at one PC. Loads that are not split-check never split the
+gang. gsc_diverge asserts that a ganged branch is never presented while a
+member is armed for a decision.
+
+Event credits
+^^^^^^^^^^^^^
+
+Branch, barrier and exit groups become table events, and each slice's event
+input takes at most one resolution per cycle. One grant per cycle already
+gives that at presentation, but a park, initialization or re-join that has
+waited its limit at the table's select stage goes ahead of the resolutions
+(see Table storage), and they then wait in the slice's resolution queue. To
+keep that queue from overflowing, gsc_gang_arb keeps four event credits per
+slice (event_credit_q). A granted group with the event flag takes one credit
+in every member slice, also in a member slice whose warp has exited and
+presents no lanes. gsc_diverge_table raises credit_o for a slice in the
+cycle in which a resolution leaves its queue or goes from res_q straight to
+the select stage, and the arbiter adds it to the count in that cycle. The
+round trip from the grant decision to the select stage is four cycles
+(grant register, presentation, res_q, select), so four credits let a slice
+take a resolution in every cycle while no request is forced.
+
+A ganged event group needs a credit in every member slice in the same cycle,
+which lone branches of one member slice could keep taking. A group that has
+been eligible except for credits for 16 cycles therefore claims its slices
+(credit_claim_q). From the next cycle on, no other group that takes an event
+credit is granted in those slices, and the claim ends when its group is
+granted or its CTA dies. One claim is held at a time, and the lowest
+candidate takes it. The claimed slices get their credits back within eight
+cycles (four for the round trip and at most one forced request per slice in
+that time, each delaying the queue by a cycle), and the group then waits only
+for its turn in the round robin.
+
+Every credit taken is returned exactly once. A grant whose CTA dies before
+its lanes are presented still carries its credit: the member slices present
+a void lane, which passes res_q and the queue as a void entry, and a void
+entry returns its credit when it reaches the head of the queue without
+taking the select stage. A kill or halt turns the queued resolutions of its
+warps into void entries in the same way. gsc_gang_arb asserts that, per
+slice, the credits left plus the resolutions in flight (in the grant
+register, the presentation, res_q and the queue) always make four. The
+counts, the grant registers, res_q and the queues are all on the core reset,
+so a local reset takes every slice back to four credits and an empty queue
+in the same cycle. It comes after quiesce, when no resolution is in flight.
+
+Quiesce stops issue but not the ordered path, so collectors drain and every
+granted resolution completes. gsc_diverge adds the slot of every lane
+presented in a cycle to the busy vector that it registers, so a resolution
+shows in event_busy_o from the cycle after its presentation until its event
+has left the load stage, void entries included. The collector keeps its slot
+in busy_slots_o through the presentation cycle, so the slot is never missing
+from both reports, and the CTA drain and the core's idle bit (which
+STATUS.quiesced waits for) see every resolution in flight. gsc_core asserts
+that every slice has its four credits back whenever the core is idle.
+
+Issue performance events
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice scheduler puts every cycle into at most one of three performance
+events, which RAS adds up in PERF_STALLS, PERF_MEMSTALLS and PERF_HOLDS. The
+events use these signals of the slice in the cycle:
+
+============== ==============================================================
+Signal         Meaning
+============== ==============================================================
+issued         the issue stage hands an instruction to the collectors
+               (issue_o.valid)
+stage waits    the issue stage holds an instruction that neither leaves nor
+               is killed, because a member slice has no free collector
+               (stage_q.valid and not go_i)
+held           an eligible lone head is held by the share gate, or a joined
+               gang with a member here has a ready LSU-path head held by a
+               full share in a member slice (gang_held_slices_o of
+               decode)
+full share     a held lone head is held while ord_throttle is set, and a held
+               gang head while some member slice shows ord_full_o, rather
+               than by a claim alone
+backlog        the LSU input holds a group that it has not dispatched, in its
+               skid buffer or in a dispatch stage that waits (backlog_o of
+               gsc_lsu_input, registered)
+============== ==============================================================
+
+The first row that applies gives the event:
+
+============ ================ ==================================================
+Event        Counter          Condition
+============ ================ ==================================================
+stall        PERF_STALLS      nothing issued, and the stage waits, or no
+                              collector of the slice is free while an eligible
+                              head (held or not) or a gang instruction is there
+memory stall PERF_MEMSTALLS   nothing issued, the stage empty, no unheld
+                              eligible head and no gang instruction, at least
+                              one head held, every held head a load or store
+                              held by a full share, and backlog
+stall        PERF_STALLS      nothing issued, the stage empty, no unheld
+                              eligible head and no gang instruction, and at
+                              least one head held (a held shuffle, barrier or
+                              exit, a hold by a claim, or no backlog)
+hold         PERF_HOLDS       issued, and a head of the slice was held in the
+                              same cycle
+none         (none)           every other cycle
+============ ================ ==================================================
+
+A stall thus counts a cycle in which a free collector would have let an
+eligible head issue, and a memory stall one in which only the LSU kept a
+load or store back. Because every member slice of a waiting gang
+instruction holds it in its own issue stage, and every member slice sees
+the gang's held head, a gang blocked by one member slice counts a stall, or
+a memory stall, in every member slice. A hold is not a lost cycle, so it is
+the only event of an issue cycle and tells how often the share was binding
+while other work went on. A cycle with an empty stage and an unheld eligible
+head is none, because the pick fills the stage in that cycle. For example,
+with a gang of four at slot 3 whose instruction waits in all four stages
+because slice 1's collectors are full, slices 0, 2 and 3 each count a stall
+even though they have free collectors. gsc_sched asserts that the three
+events are never raised together. The collector-stall figure of a run is
+PERF_STALLS divided by PERF_ISSUES.
+
+Watchdog
+~~~~~~~~
+
+Each scheduler keeps two wait counts per warp slot, a 7-bit starvation count
+for the 64-cycle claim and a 16-bit watchdog count compared with the
+WATCHDOG register. A slot is waiting while it is ready or, for a gang's
+leader slot, gang ready, held heads included. Its head is held by memory
+backpressure when the head takes the LSU path, it is held by a full share
+(as defined above, so a hold by a claim alone does not count), and the LSU
+input has a backlog. Those are the cycles in which the head can go on only
+once the LSU, and behind it the AXI port, takes more work.
+
+=============================================== ================== ==============
+Cycle of the slot                               Starvation count   Watchdog count
+=============================================== ================== ==============
+issues (lone pick or gang load), or is killed   cleared            cleared
+waiting, head held by memory backpressure       counts             holds
+waiting otherwise                               counts             counts
+not waiting                                     cleared            cleared
+=============================================== ================== ==============
+
+A held head stays waiting until it issues or its CTA is killed, so the
+watchdog count of a warp held by memory backpressure stands still and
+clears only on issue, and a starvation on the ordered path under a running
+LSU still reaches the limit. The starvation claim keeps counting held heads.
+For example, a warp whose store has been held for 300 cycles with the share
+full and the skid buffer of the LSU input occupied keeps a watchdog count of
+300 for as long as that lasts, goes on from 300 once the LSU input empties,
+and starts again from zero after the store has issued. A warp that waits in
+decode's memory wait (a load or store not yet past address check, or in
+precise mode not yet complete) is not waiting, as before. A stalled AXI port
+behind it is reported by the LSU's AXI_STALL record.
+
+The signals that carry these rules between units are listed below.
+
+==================== ============================ ===================================================
+Signal               From, to                     Meaning
+==================== ============================ ===================================================
+ord_req_t.lsu        gsc_collector, gsc_gang_arb  per slot, the request needs the LSU input ready
+ord_req_t.event      gsc_collector, gsc_gang_arb  per slot, the request takes an event credit
+event_credit_q       gsc_gang_arb                 per slice, event credits left (0 to 4)
+credit_claim_q       gsc_gang_arb                 the candidate that claims its slices' credits
+credit_o             gsc_diverge_table, gang      per slice, a resolution or void entry has left
+                                                  the queue (returns one credit)
+backlog_o            gsc_lsu_input, schedulers    the LSU input holds a group it has not dispatched
+gate_q               gsc_sched                    the share holds LSU-path heads in this cycle
+gang_held_o          gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's ready
+                                                  LSU-path head is held by a full member share
+gang_held_slices_o   gsc_decode, gsc_sched        per slice, some joined gang with a member here has
+                                                  its head held in that way
+perf_evt_t.memstall  gsc_sched, gsc_ras           memory stall of the slice in this cycle
+==================== ============================ ===================================================
 
 Divergence and gangs
 --------------------
@@ -337,11 +555,15 @@ write   picks the next split round-robin after the stopped one, reads
 load    loads the running context of the warp from flops
 ======= ===============================================================
 
-Resolutions from the ordered path go first. Parks, initializations and
-re-joins wait as a pending bit per slot and take the free cycles, in
-round-robin order picked a cycle ahead. A request
-that has waited seven cycles goes ahead, and the resolution of that cycle
-waits in a one-entry skid register. The context stays invalid from the event
+Resolutions from the ordered path go first. They reach the select stage
+from res_q, or from the slice's four-entry resolution queue when one is
+waiting there, oldest first. Parks, initializations and re-joins wait as a
+pending bit per slot and take the free cycles, in round-robin order picked a
+cycle ahead. A picked request that has waited seven cycles goes ahead of the
+resolutions, which wait in the queue meanwhile. A picked request is
+therefore served within eight cycles, and with the round robin over 32 slots
+no request waits more than 256 cycles. The queue never overflows, because
+every resolution in it holds an event credit (see Event credits). The context stays invalid from the event
 until the load stage loads it, so the next event of a warp always reads the
 row after it was written. Events of one slot that follow each other closer
 than that still work, because a read in the cycle of the write returns the
@@ -383,7 +605,8 @@ word loads no context, writes nothing and kills the CTA with a TABLE_PARITY
 record. Initialization writes the row without reading it. A kill or halt sets
 the warp's dead bit and drops its pending and in-flight events, so none of
 them writes the row or loads a context, and the bit clears with the next
-initialization. The unit reports per warp whether an event is pending or in
+initialization. A dropped resolution in the queue stays there as a void
+entry until it has returned its credit. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
 
 Barriers
@@ -418,7 +641,11 @@ straight to address generation when the buffer is empty. The gang manager
 samples ready_o and its group arrives up to two cycles later, so the LSU
 raises ready_o only when the buffer has room for every group that the last
 two ready cycles may still bring, plus one. The input therefore takes at most
-two groups in three cycles.
+two groups in three cycles. Branch groups never reach it, and exit groups
+need ready_o but are not buffered. The input reports a backlog
+(backlog_o, registered) while its buffer holds a group or its dispatch stage
+holds one that cannot leave, which the schedulers use for the memory stall
+and the watchdog.
 
 Address check comes first: a misaligned address or a shared address outside
 the CTA's allocation faults the group before any lane takes effect. Global
@@ -608,7 +835,8 @@ AXI SLVERR or DECERR                     the issuing warps halt at the instructi
 misaligned or out-of-range address,      as an AXI error                               record, interrupt
 invalid opcode
 ready warp unissued for the watchdog     none                                          record, interrupt
-limit
+limit, a warp held by memory
+backpressure not counting as ready
 barrier that cannot complete             CTA killed                                    record, interrupt
 ======================================== ============================================= ==================
 

@@ -32,14 +32,25 @@ Offset      Name         Access Reset      Fields
 =========== ============ ====== ========== ==================================================
 
 Every access completes without a wait state, and unlisted bits read as zero.
-The slice counters add one per slice and cycle. A collector stall is a cycle
-in which a slice scheduler had an eligible instruction but no free collector
-in its slice. An eligible head held back by the ordered-path limit still
-counts as eligible, but a cycle with a free collector is never a collector
-stall. Such a cycle counts as an ordered-path hold instead when every eligible
-head was an ordered instruction held back by the limit. The collector-stall
-figure of a run is PERF_STALLS divided by PERF_ISSUES, both cleared before the
-first dispatch. PERF_LSPLITS adds one for every load split of a joined gang.
+The slice counters add one per slice and cycle. A collector stall
+(PERF_STALLS) is a slice-cycle in which the slice issued nothing while a free
+collector would have let an eligible head issue: no collector was free, the
+issue stage waited for a collector of another member slice, or the only
+eligible heads were held by the slice's share of collectors for LSU-path
+instructions. A memory stall (PERF_MEMSTALLS) is such a held cycle in which
+every held head was a load or store, held by a full share while the LSU
+input had groups waiting, so only the LSU kept it back. A gang's instruction
+that waits for a collector, or a gang's head held by a full share, counts in
+every member slice. An ordered-path hold (PERF_HOLDS) is a slice-cycle in
+which the slice issued while one of its eligible heads was held by the
+share. A slice-cycle counts in at most one of the three, and the
+Microarchitecture document (Pipeline, Issue performance events) gives the
+exact conditions. The collector-stall figure of a run is PERF_STALLS divided
+by PERF_ISSUES, both cleared before the first dispatch. A warp counts toward the WATCHDOG limit while it
+is ready but unissued. A warp whose head waits only for the LSU to take work
+(held by a full share while the LSU input has groups waiting) is not ready,
+so its count stands still in those cycles, and the count clears on issue.
+PERF_LSPLITS adds one for every load split of a joined gang.
 A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty
