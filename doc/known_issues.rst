@@ -79,6 +79,14 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
+* The ordered path, the event credits, the performance events and the
+  watchdog rule that the Microarchitecture document describes under Pipeline
+  (Ordered path, Event credits, Issue performance events, Watchdog) and
+  Table storage are not yet in the RTL. The RTL still grants a branch only
+  while the LSU input is ready, counts branches in the share, keeps the
+  one-entry skid register at the table's event input, counts a cycle whose
+  only eligible heads are held as an ordered-path hold rather than a stall,
+  never raises PERF_MEMSTALLS, and counts held heads for the watchdog.
 * The formal properties run in Verilator only (make formal-sim), not yet in
   the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
