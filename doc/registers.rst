@@ -37,19 +37,16 @@ The slice counters add one per slice and cycle. A collector stall
 collector would have let an eligible head issue: no collector was free, the
 issue stage waited for a collector of another member slice, or the only
 eligible heads were held by the slice's share of collectors for LSU-path
-instructions. A memory stall (PERF_MEMSTALLS) is such a held cycle in which
-every held head was a load or store, held by a full share while the LSU
-input had groups waiting, so only the LSU kept it back. A gang's instruction
-that waits for a collector, or a gang's head held by a full share, counts in
-every member slice. An ordered-path hold (PERF_HOLDS) is a slice-cycle in
-which the slice issued while one of its eligible heads was held by the
-share. A slice-cycle counts in at most one of the three, and the
-Microarchitecture document (Pipeline, Issue performance events) gives the
-exact conditions. The collector-stall figure of a run is PERF_STALLS divided
-by PERF_ISSUES, both cleared before the first dispatch. A warp counts toward the WATCHDOG limit while it
-is ready but unissued. A warp whose head waits only for the LSU to take work
-(held by a full share while the LSU input has groups waiting) is not ready,
-so its count stands still in those cycles, and the count clears on issue.
+instructions. A held cycle in which every held head was a load or store,
+held by a full share while the LSU input had groups waiting, counts as a
+memory stall (PERF_MEMSTALLS) instead, because only the LSU kept it back. A
+gang's instruction that waits for a collector, or a gang's head held by a
+full share, counts in every member slice. An ordered-path hold (PERF_HOLDS)
+is a slice-cycle in which the slice issued while one of its eligible heads
+was held by the share. A slice-cycle counts in at most one of the three, and
+the Microarchitecture document (Pipeline, Issue performance events) gives
+the exact conditions. The collector-stall figure of a run is PERF_STALLS
+divided by PERF_ISSUES, both cleared before the first dispatch.
 PERF_LSPLITS adds one for every load split of a joined gang.
 A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
@@ -58,6 +55,11 @@ FIFO reads as zero. A record that raises the interrupt takes any free entry.
 Corrected and unconsumed errors raise no interrupt, and their records are
 kept only while more than four entries are free. A record that finds no room
 is dropped, moves the dropped count and sets the overflow bit.
+
+A warp counts toward the WATCHDOG limit while it is ready but unissued. A
+warp whose head waits only for the LSU to take work (held by a full share
+while the LSU input has groups waiting) is not ready, so its count stands
+still in those cycles, and the count clears on issue.
 
 ================ ===========================================================
 IRQ_STATUS bit   Classes that set it
