@@ -318,7 +318,7 @@ its lanes are presented still carries its credit: the member slices present
 a void lane, which passes res_q and the queue as a void entry, and a void
 entry returns its credit when it reaches the head of the queue without
 taking the select stage. A kill or halt turns the queued resolutions of its
-warps into void entries in the same way. gsc_gang_arb asserts that, per
+warps into void entries in the same way. gsc_core asserts that, per
 slice, the credits left plus the resolutions in flight (in the grant
 register, the presentation, res_q and the queue) always make four. The
 counts, the grant registers, res_q and the queues are all on the core reset,
