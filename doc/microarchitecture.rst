@@ -326,8 +326,9 @@ so a local reset takes every slice back to four credits and an empty queue
 in the same cycle. It comes after quiesce, when no resolution is in flight.
 
 Quiesce stops issue but not the ordered path, so collectors drain and every
-granted resolution completes. gsc_diverge adds the slot of every lane
-presented in a cycle to the busy vector that it registers, so a resolution
+granted resolution completes. gsc_diverge adds the slot of every branch,
+barrier or exit lane presented in a cycle to the busy vector that it
+registers, so a resolution
 shows in event_busy_o from the cycle after its presentation until its event
 has left the load stage, void entries included. The collector keeps its slot
 in busy_slots_o through the presentation cycle, so the slot is never missing
@@ -402,7 +403,7 @@ Watchdog
 ~~~~~~~~
 
 Each scheduler keeps two wait counts per warp slot, a 7-bit starvation count
-for the 64-cycle claim and a 16-bit watchdog count compared with the
+that saturates at 64 for the claim and a 16-bit watchdog count compared with the
 WATCHDOG register. A slot is waiting while it is ready or, for a gang's
 leader slot, gang ready, held heads included. Its head is held by memory
 backpressure when the head takes the LSU path, it is held by a full share
