@@ -9,7 +9,10 @@ split and merge tables into RAM added cases 17 to 21. The review of the
 containment changes (tagged writebacks, freeing by presence, poison, the
 storage moves of the LSU and the resets) added cases 22 to 31, and the review
 of the ordered-path limit at issue added cases 32 to 37. The review of the
-load split added cases 38 to 48. Each fix below is part of the
+load split added cases 38 to 48. The plan's change that takes branches off
+the LSU input, counts memory stalls apart and freezes the watchdog under
+memory backpressure added cases 49 to 51, and the review of its design added
+cases 52 to 56. Each fix below is part of the
 specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -401,3 +404,92 @@ fail today.
        split flags never both set, one PC and empty buffers at the re-join
      - the assertions in gsc_diverge, in unit-diverge and every
        top-level test; the formal gang proofs leave the load split out
+   * - 49
+     - barrier arrivals of three gangs pass the LSU input at t, t+1 and t+2 while
+       branch groups granted without the LSU reach the divergence unit at
+       t and t+1, so two resolutions meet at one slice's event input, the
+       one-entry skid is full and a resolution is lost; branch-dense gangs
+       can also starve initializations and re-joins
+     - high
+     - at most one resolution per slice per cycle enters the event input: branch,
+       barrier and exit groups take an event credit of every member slice,
+       and parks, initializations and re-joins go ahead after a bounded
+       wait
+     - unit-diverge (a resolution, a barrier arrival and an initialization
+       offered in every cycle); case:branch_barrier_scatter
+   * - 50
+     - the L2 holds AWREADY low, the write table fills, the LSU input closes and
+       every warp waits on memory, so no warp is ready, nothing is
+       recorded, and quiesce and local reset wait forever; a starvation on
+       the ordered path would also be hidden if the claim used the
+       watchdog's notion of ready
+     - high
+     - a warp's watchdog count freezes while its head is held by memory
+       backpressure and clears only on issue, the starvation claim still
+       counts held heads, and an AXI request waiting for its handshake, or
+       a transaction unanswered, for the watchdog limit raises an
+       AXI_STALL record and the interrupt
+     - case:axi_stall_aw, case:axi_stall_ar; case:store_scatter@ctas=16 with no
+       record; case:watchdog_fires
+   * - 51
+     - a gang of four cannot issue because a lone warp fills slice 1's
+       collectors, and only slice 1 counts a stall while slices 0, 2 and 3
+       issue nothing with free collectors
+     - medium
+     - a ganged head blocked by a missing collector or a full share in any member
+       slice counts a stall in every member slice, and the figure is
+       stalled slice-cycles over slice issue cycles
+     - the issue testbench's gang stall case (unit-fe); case:sys_collector and
+       case:sys_collector@sbe
+   * - 52
+     - a gang whose slice-1 member has exited branches five times: each grant
+       takes a credit in slice 1, but the member presents no running lane,
+       so no entry is made and no credit returns; slice 1 reaches zero
+       credits and the gang's claim then blocks every branch, barrier and
+       exit of slices 0 and 1 with no record
+     - high
+     - every member slice of a granted event group makes exactly one entry at
+       presentation, a void one when its lanes are empty, its warp is not
+       running or dead, or its CTA differs, and every entry returns its
+       credit; an assertion checks it
+     - unit-diverge (void presentation of an exited member);
+       case:gang_member_exit with more than four ganged branches after the
+       exit, also @gang=4, with the core's credit assertion
+   * - 53
+     - a barrier or exit group holds the credit claim while the LSU input is
+       closed by a store stream, so for about 100 cycles (or for an AXI
+       stall) no branch in the claimed slices is granted, and a branch
+       waits for the LSU after all
+     - medium
+     - a credit claim reserves one credit in each claimed slice instead of
+       blocking other event groups, and the claim's count moves only in
+       cycles in which the claimant meets every condition but credits
+     - the gang testbench's claim case with the LSU input closed after the claim
+       (unit-gang)
+   * - 54
+     - a warp's split A is presented at the barrier and waits behind a scattered
+       store at the LSU input, its split B then halts on an invalid
+       opcode, and A's arrival is still counted when it passes the LSU
+       input, so the barrier releases before a live warp has arrived
+     - medium
+     - arrivals of a warp that has halted are ignored (a halted bit per warp
+       slot, cleared at the slot's next initialization, per member slice
+       for gangs)
+     - unit-cta (arrival after halt); case:barrier_halt_arrival
+   * - 55
+     - a gang holds the share claim in a slice while AXI is stalled, and a lone
+       warp's store head held by that claim alone keeps counting for the
+       watchdog and raises a WATCHDOG record beside the AXI_STALL record
+     - low
+     - a lone head held by the claim of a gang whose own head is held by memory
+       backpressure is itself held by memory backpressure
+     - unit-fe (claim under backpressure); case:axi_stall_aw expects no WATCHDOG
+       record
+   * - 56
+     - a void entry and a valid resolution leave the event queue in one cycle,
+       but the one-bit credit return gives back one credit, so four such
+       kills leave the slice without credits
+     - low
+     - exactly one entry leaves a slice's event queue per cycle, void or not
+     - unit-diverge (void entries under a kill with resolutions queued); the
+       core's credit assertion
