@@ -32,14 +32,17 @@ module gsc_cta_barrier
   tcount_t [MaxCtas-1:0] live;
   logic [MaxWarps-1:0][3:0] warp_arrived;
 
-  // Arrival per member warp
+  // Arrival per member warp. A warp that has halted arrives no more, because
+  // an arrival can still come out of the LSU after the halt of another split.
   logic [MaxSlices-1:0][3:0] arrive_count;
   logic [5:0] arrive_total;
+  logic [MaxWarps-1:0] halted_q;
 
   always_comb begin
     arrive_total = '0;
     for (int s = 0; s < MaxSlices; s++) begin
-      arrive_count[s] = (bar_arrive_i.valid && bar_arrive_i.group[s]) ?
+      arrive_count[s] = (bar_arrive_i.valid && bar_arrive_i.group[s] &&
+                         !halted_q[warp_id(2'(s), bar_arrive_i.slot)]) ?
           4'($countones(bar_arrive_i.mask[Lanes*s+:Lanes])) : 4'd0;
       arrive_total = arrive_total + 6'(arrive_count[s]);
     end
@@ -180,6 +183,17 @@ module gsc_cta_barrier
         if (ready != '0 && warp_cta_i[w] == release_cta) warp_arrived[w] <= '0;
       end
       if (init_valid_i) warp_arrived[init_warp_i] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= '0;
+    end else begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (exit_i[s].valid && exit_i[s].halt) halted_q[exit_i[s].warp] <= 1'b1;
+      end
+      if (init_valid_i) halted_q[init_warp_i] <= 1'b0;
     end
   end
 

@@ -796,6 +796,32 @@ module tb_cta
           "%s: release %0d, expected %0d", what, release_count != prior, expected));
   endtask
 
+  // An arrival that leaves the LSU after its warp has halted does not count
+  task automatic test_arrival_after_halt();
+    int a;
+    place_t p;
+    launch(make_desc(24, 8, 1, 0), a);
+    wait_placed(a);
+    exit_threads(a, 1, '1, 1'b1);
+    arrive(a, 0, 1, '1);
+    expect_release(a, 0, "8 of 16 after the halt");
+    p = ctas[a].where[1];
+    bar_arrive = '0;
+    bar_arrive.valid = 1'b1;
+    bar_arrive.cta = cta_t'(ctas[a].slot);
+    bar_arrive.slot = slot_t'(p.slot);
+    bar_arrive.group[p.slice] = 1'b1;
+    bar_arrive.mask[8*p.slice+:8] = '1;
+    bar_arrive.pc = 32'h40;
+    cycles(1);
+    bar_arrive = '0;
+    expect_release(a, 0, "late arrival of the halted warp ignored");
+    arrive(a, 2, 1, '1);
+    expect_release(a, 1, "16 of 16 once the last live warp arrives");
+    finish_cta(a);
+    wait_report(a);
+  endtask
+
   // BARRIER record: the lowest waiting warp of the CTA, its lowest waiting
   // lane and the PC of the barrier that lane waits at
   function automatic err_rec_t stuck_record(int id);
@@ -1388,6 +1414,7 @@ module tb_cta
     test_oversized();
     $display("test %0t: barrier()", $time);
     test_barrier();
+    test_arrival_after_halt();
     $display("test %0t: deadlock()", $time);
     test_deadlock();
     $display("test %0t: drain()", $time);
