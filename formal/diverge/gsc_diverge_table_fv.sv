@@ -71,6 +71,7 @@ module gsc_diverge_table_fv
       .clk             (clk),
       .rst_ni          (rst_ni),
       .res_i           (res),
+      .res_entry_i     (res.valid),
       .init_req_i      (init_req),
       .park_req_i      (park_req),
       .rejoin_req_i    ('0),
@@ -87,6 +88,9 @@ module gsc_diverge_table_fv
       .dead_i          (dead),
       .load_o          (load),
       .busy_o          (busy),
+      .entry_busy_o    (),
+      .credit_o        (),
+      .entries_o       (),
       .err_o           (table_err)
   );
 

@@ -87,6 +87,7 @@ module gsc_gang_fv
       .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (choice.lsu_ready),
+      .event_credit_i('0),
       .ord_gnt_o    (ord_gnt),
       .ord_i        ('0),
       .err_o        (),
@@ -285,6 +286,7 @@ module gsc_gang_fv
     for (int slice = 0; slice < Slices; slice++) begin
       for (int slot = 0; slot < Slots; slot++) begin
         ord_req[slice].ready[slot] = ready_q[slice][slot];
+        ord_req[slice].lsu[slot] = ready_q[slice][slot];
         ord_req[slice].group[slot] = group_q[slice][slot];
         seen[slice][slot] = ord_gnt.valid && ord_gnt.slot == slot_t'(slot) && ord_gnt.group[slice];
       end

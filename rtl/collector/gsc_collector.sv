@@ -25,7 +25,9 @@ module gsc_collector
     output slot_vec_t                                  busy_slots_o,
     output logic       [         3:0]                  ord_held_next_o,
     output ord_req_t                                   ord_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the grant's credit flag is for the divergence unit
     input  ord_gnt_t                                   ord_gnt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output ord_lane_t                                  ord_lane_o,
     output ex_req_t                                    int_o,
     output ex_req_t                                    fma_o,
@@ -554,6 +556,8 @@ module gsc_collector
       for (int coll = 0; coll < Colls; coll++) begin
         if (ord_ready[coll] && !ord_take[coll]) begin
           ord_req_q.ready[slot_q[coll]] <= 1'b1;
+          ord_req_q.lsu[slot_q[coll]] <= dec_q[coll].op != OpBra;
+          ord_req_q.credit[slot_q[coll]] <= dec_q[coll].op inside {OpBra, OpBar, OpExit};
           ord_req_q.group[slot_q[coll]] <= group_q[coll];
         end
       end
@@ -701,18 +705,19 @@ module gsc_collector
 
   assign coll_free_o = coll_free_q;
 
-  // Collectors holding ordered-path instructions, for the issue throttle.
-  // We register one flag per collector from its next state, and the next
-  // count also goes to the scheduler, which registers its limit from it.
+  // Collectors holding LSU-path instructions, for the issue share. Branches
+  // are left out. We register one flag per collector from its next state,
+  // and the next count also goes to the scheduler, which registers its
+  // limit from it.
   logic [Colls-1:0] ord_flag_d;
   logic [Colls-1:0] ord_flag_q;
 
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
       if (issue_take && alloc == coll_idx_t'(coll)) begin
-        ord_flag_d[coll] = busy_next[coll] && (issue_i.dec.pipe == PipeMem || issue_i.dec.pipe == PipeCtrl);
+        ord_flag_d[coll] = busy_next[coll] && lsu_path(issue_i.dec.pipe, issue_i.dec.op);
       end else begin
-        ord_flag_d[coll] = busy_next[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl);
+        ord_flag_d[coll] = busy_next[coll] && lsu_path(dec_q[coll].pipe, dec_q[coll].op);
       end
     end
   end
@@ -810,7 +815,7 @@ module gsc_collector
   end
   for (genvar coll = 0; coll < Colls; coll++) begin : g_ord_flag_check
     assert property (@(posedge clk) disable iff (!rst_ni) ord_flag_q[coll] ==
-                     (busy_q[coll] && (dec_q[coll].pipe == PipeMem || dec_q[coll].pipe == PipeCtrl)))
+                     (busy_q[coll] && lsu_path(dec_q[coll].pipe, dec_q[coll].op)))
     else $error("gsc_collector: slice %0d ordered flag of collector %0d out of step", Slice, coll);
   end
   for (genvar coll = 0; coll < Colls; coll++) begin : g_hit_check

@@ -112,6 +112,9 @@ module gsc_core
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
   logic [MaxSlices-1:0] sched_ord_full;
   logic [MaxSlices-1:0] sched_ord_claim;
+  logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_held;
+  logic [MaxSlices-1:0] sched_gang_held_here;
+  logic lsu_backlog;
 
   // Slices
   issue_t [MaxSlices-1:0] issue;
@@ -128,6 +131,10 @@ module gsc_core
   ord_lane_t [MaxSlices-1:0] ord_lane;
   ord_group_t ord_group;
   logic lsu_ready;
+  logic [MaxSlices-1:0] event_credit;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the credit assertions only
+  logic [MaxSlices-1:0][2:0] event_entries;
+  /* verilator lint_on UNUSEDSIGNAL */
   wb_t [MaxSlices-1:0] lsu_wb;
   logic [MaxSlices-1:0] lsu_wb_ready;
   logic [MaxSlices-1:0] coll_busy;
@@ -327,7 +334,9 @@ module gsc_core
       .sched_starve_i     (sched_starve),
       .sched_gang_starve_i(sched_gang_starve),
       .sched_ord_full_i   (sched_ord_full),
-      .sched_ord_claim_o  (sched_ord_claim)
+      .sched_ord_claim_o  (sched_ord_claim),
+      .sched_gang_held_o  (sched_gang_held),
+      .sched_gang_held_here_o(sched_gang_held_here)
   );
 
   gsc_diverge #(
@@ -348,6 +357,8 @@ module gsc_core
       .err_o         (err[2]),
       .kill_req_o    (diverge_kill_req),
       .event_busy_o  (event_busy),
+      .event_credit_o(event_credit),
+      .event_entries_o(event_entries),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
@@ -367,6 +378,7 @@ module gsc_core
       .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (lsu_ready),
+      .event_credit_i(event_credit),
       .ord_gnt_o    (ord_gnt),
       .ord_i        (ord_group),
       .err_o        (err[3]),
@@ -410,12 +422,15 @@ module gsc_core
           .ord_held_i      (ord_held_next),
           .ord_full_o      (sched_ord_full[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
+          .backlog_i       (lsu_backlog),
           .quiesce_i       (quiesce),
           .perf_o          (perf[slice]),
           .watchdog_limit_i(watchdog_limit),
           .err_o           (err[7+slice]),
           .ready_i         (sched_ready[slice]),
           .gang_ready_i    (sched_gang_ready[slice]),
+          .gang_held_i     (sched_gang_held[slice]),
+          .gang_held_here_i(sched_gang_held_here[slice]),
           .head_i          (sched_head[slice]),
           .head_cta_i      (sched_head_cta[slice]),
           .gang_i          (sched_gang[slice]),
@@ -550,6 +565,8 @@ module gsc_core
         sched_init_valid[slice],
         sched_kill_slots[slice],
         sched_ord_claim[slice],
+        sched_gang_held[slice],
+        sched_gang_held_here[slice],
         sched_ready[slice]
       };
     end
@@ -570,6 +587,7 @@ module gsc_core
   always_comb begin
     ord_group = '0;
     ord_group.valid = ord_gnt_q.valid;
+    ord_group.credit = ord_gnt_q.credit;
     ord_group.slot = ord_gnt_q.slot;
     ord_group.group = ord_gnt_q.group;
     for (int slice = 0; slice < MaxSlices; slice++) begin
@@ -586,6 +604,7 @@ module gsc_core
       .rst_ni           (core_rst_n),
       .ord_i            (ord_group),
       .ready_o          (lsu_ready),
+      .backlog_o        (lsu_backlog),
       .cta_info_i       (cta_info),
       .kill_i           (kill),
       .quiesce_i        (quiesce),
@@ -620,6 +639,23 @@ module gsc_core
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) ord_group.valid |-> ord_group.group != '0)
   else $error("gsc_core: ordered group without members");
+
+  // Event credits: left in the arbiter plus held by the grant register, the
+  // presentation, res_q and the queue, per slice
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit_check
+    logic [3:0] credits_held;
+
+    assign credits_held = 4'(u_gang.u_arb.event_credit_q[slice]) +
+        4'(ord_gnt.valid && ord_gnt.credit && ord_gnt.group[slice]) +
+        4'(ord_group.valid && ord_group.credit && ord_group.group[slice]) +
+        4'(event_entries[slice]);
+
+    assert property (@(posedge clk) disable iff (!core_rst_n) credits_held == 4'd4)
+    else $error("gsc_core: slice %0d event credits lost or duplicated", slice);
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+                     core_idle |-> u_gang.u_arb.event_credit_q[slice] == 3'd4)
+    else $error("gsc_core: idle with event credits of slice %0d out", slice);
+  end
   assert property (@(posedge clk) disable iff (!rst_ni)
                    !(axi_req_o.ar_valid || axi_req_o.aw_valid) || core_rst_n)
   else $error("gsc_core: AXI request while the core is in local reset");

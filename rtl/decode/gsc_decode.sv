@@ -32,8 +32,9 @@ module gsc_decode #(
     /* verilator lint_off UNUSEDSIGNAL */
     // The record stays with gsc_cta and RAS
     input gsc_pkg::fault_t lsu_fault_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // The grant's credit flag is for the divergence unit
     input gsc_pkg::ord_gnt_t ord_gnt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output gsc_pkg::fault_t    fault_o,
     output gsc_pkg::warp_vec_t warp_busy_o,
@@ -56,7 +57,9 @@ module gsc_decode #(
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_starve_i,
     input  logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_starve_i,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_full_i,
-    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_claim_o
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_claim_o,
+    output logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_held_o,
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_gang_held_here_o
 );
 
   import gsc_pkg::*;
@@ -447,10 +450,11 @@ module gsc_decode #(
   always_comb begin
     sched_ord_claim_o = '0;
     for (int t = 0; t < MaxSlots; t++) begin
-      four_held[t] = is_ordered(head_dec[t].pipe) && (sched_ord_full_i != '0);
+      four_held[t] = lsu_path(head_dec[t].pipe, head_dec[t].op) && (sched_ord_full_i != '0);
       if (four_ready[t] && four_held[t] && sched_gang_starve_i[0][t]) sched_ord_claim_o = '1;
       for (int p = 0; p < 2; p++) begin
-        pair_held[p][t] = is_ordered(head_dec[2*p*MaxSlots+t].pipe) && (sched_ord_full_i[2*p+:2] != 2'b00);
+        pair_held[p][t] = lsu_path(head_dec[2*p*MaxSlots+t].pipe, head_dec[2*p*MaxSlots+t].op) &&
+            (sched_ord_full_i[2*p+:2] != 2'b00);
         if (pair_ready[p][t] && pair_held[p][t] && sched_gang_starve_i[2*p][t]) begin
           sched_ord_claim_o[2*p+:2] = 2'b11;
         end
@@ -458,6 +462,24 @@ module gsc_decode #(
     end
     four_open = four_ready & ~four_held;
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
+  end
+
+  // Held gang heads for the schedulers' watchdog
+  always_comb begin
+    sched_gang_held_o = '0;
+    sched_gang_held_here_o = '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      if (four_ready[t] && four_held[t]) begin
+        sched_gang_held_o[0][t] = 1'b1;
+        sched_gang_held_here_o = '1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (pair_ready[p][t] && pair_held[p][t]) begin
+          sched_gang_held_o[2*p][t] = 1'b1;
+          sched_gang_held_here_o[2*p+:2] = 2'b11;
+        end
+      end
+    end
   end
 
   gsc_decode_gang u_gang (

@@ -32,6 +32,9 @@ module gsc_diverge
     output err_evt_t                   err_o,
     output logic       [  MaxCtas-1:0] kill_req_o,
     output warp_vec_t                  event_busy_o,
+    // gsc_gang_arb
+    output logic       [MaxSlices-1:0] event_credit_o,
+    output logic       [MaxSlices-1:0][2:0] event_entries_o,
     // gsc_gang
     input  warp_vec_t                  gang_joined_i,
     input  warp_vec_t                  gang_hold_i,
@@ -49,6 +52,7 @@ module gsc_diverge
 
   // Ordered-path resolution, one stage per slice
   typedef struct packed {
+    logic   entry;  // holds an event credit, even when void
     logic   bra;
     logic   bar;
     logic   ret;
@@ -88,7 +92,7 @@ module gsc_diverge
 
     assign lane   = ord_i.lane[s];
     assign cond   = cond_e'(lane.dec.rb[5:4]);
-    assign member = ord_i.valid && ord_i.group[s];
+    assign member = ord_i.valid && ord_i.group[s] && lane.valid;
 
     always_comb begin
       for (int l = 0; l < Lanes; l++) begin
@@ -99,6 +103,7 @@ module gsc_diverge
           default:     holds[l] = 1'b0;
         endcase
       end
+      res_d[s].entry  = ord_i.valid && ord_i.credit && ord_i.group[s] && s < NumSlices;
       res_d[s].bra    = member && (lane.dec.op == OpBra);
       res_d[s].bar    = member && (lane.dec.op == OpBar);
       res_d[s].ret    = member && (lane.dec.op == OpExit);
@@ -172,6 +177,7 @@ module gsc_diverge
   logic   [MaxSlices-1:0][MaxSlots-1:0] park_req_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] rejoin_req_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] busy_w;
+  logic   [MaxSlices-1:0][MaxSlots-1:0] entry_busy_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] halting_w;
   logic   [MaxSlices-1:0][MaxSlots-1:0] halt_done_w;
   cta_t   [MaxSlices-1:0][MaxSlots-1:0] cta_w;
@@ -367,7 +373,7 @@ module gsc_diverge
         assign init_w[s][t]         = init;
         assign warp_live_o[Warp]    = live_any;
         assign warp_blocked_o[Warp] = blocked;
-        assign event_busy_o[Warp]   = busy_w[s][t];
+        assign event_busy_o[Warp]   = busy_w[s][t] || entry_busy_w[s][t];
 
         // A joined gang is presented at its leader's warp, even after the
         // leader's own threads have ended, because decode keeps the gang's
@@ -585,12 +591,15 @@ module gsc_diverge
         resolve_s[s].epoch = res_q[s].epoch;
       end
 
+      logic [2:0] queue_entries;
+
       gsc_diverge_table #(
           .NumSlots(NumSlots)
       ) u_table (
           .clk             (clk),
           .rst_ni          (rst_ni),
           .res_i           (resolve_s[s]),
+          .res_entry_i     (res_q[s].entry),
           .init_req_i      (init_w[s]),
           .park_req_i      (park_req_w[s]),
           .rejoin_req_i    (rejoin_req_w[s]),
@@ -608,13 +617,21 @@ module gsc_diverge
           .load_o          (load_s[s]),
           .load_valid_o    (load_valid_s[s]),
           .busy_o          (busy_w[s]),
+          .entry_busy_o    (entry_busy_w[s]),
+          .credit_o        (event_credit_o[s]),
+          .entries_o       (queue_entries),
           .err_o           (table_err_s[s])
       );
+
+      assign event_entries_o[s] = queue_entries + 3'(res_q[s].entry);
     end else begin : g_no_table
+      assign event_credit_o[s] = 1'b0;
+      assign event_entries_o[s] = '0;
       assign resolve_s[s]   = '0;
       assign load_s[s]      = '0;
       assign load_valid_s[s] = '0;
       assign busy_w[s]      = '0;
+      assign entry_busy_w[s] = '0;
       assign table_err_s[s] = '0;
     end
   end
@@ -718,6 +735,14 @@ module gsc_diverge
                      (res_q[s].ret && !dead_w[s][res_q[s].slot])
                      |-> ((res_q[s].active & ~live_w[s][res_q[s].slot]) == '0))
     else $error("gsc_diverge: exit of threads that are not live");
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     ord_i.valid && ord_i.credit && ord_i.group[s] && s < NumSlices |=> res_q[s].entry)
+    else $error("gsc_diverge: member slice %0d of an event group made no entry", s);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     (res_q[s].bra || res_q[s].bar || res_q[s].ret) |-> res_q[s].entry)
+    else $error("gsc_diverge: resolution in slice %0d without an event credit", s);
   end
 `endif
 

@@ -3,9 +3,10 @@
 // Every change to a warp's tables is an event that runs through a five-stage
 // pipeline at one event per cycle: select and read, correct, modify, write
 // back with the pick of the next split, and load the running context.
-// Resolutions from the ordered path go first, and parks, initializations and
-// re-joins wait as one pending bit per slot. The load stage starts from flops
-// with a one-hot slot valid, because it fans out to every warp of the slice.
+// Resolutions from the ordered path go first, through a four-entry queue,
+// and parks, initializations and re-joins wait as one pending bit per slot.
+// The load stage starts from flops with a one-hot slot valid, because it
+// fans out to every warp of the slice.
 module gsc_diverge_table
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -18,6 +19,7 @@ module gsc_diverge_table
     /* verilator lint_on SYNCASYNCNET */
 
     input resolve_t  res_i,
+    input logic      res_entry_i,
     input slot_vec_t init_req_i,
     input slot_vec_t park_req_i,
     input slot_vec_t rejoin_req_i,
@@ -37,6 +39,9 @@ module gsc_diverge_table
     output ctx_load_t  load_o,
     output slot_vec_t  load_valid_o,
     output slot_vec_t  busy_o,
+    output slot_vec_t  entry_busy_o,
+    output logic       credit_o,
+    output logic [2:0] entries_o,
     output table_err_t err_o
 );
 
@@ -146,36 +151,54 @@ module gsc_diverge_table
     end
   end
 
-  // Event select: the skid entry, then the new resolution, then a request.
-  // A request that has waited StarveLimit cycles goes ahead of a resolution,
-  // which then waits in the skid entry.
-  resolve_t       skid_q;
-  resolve_t       skid_d;
-  logic     [2:0] starve_q;
-  logic           forced;
-  resolve_t       pick_res;
-  logic           sel_valid;
-  event_e         sel_kind;
-  slot_t          sel_slot;
+  // Event select: the oldest resolution, then a request. A request that has
+  // waited StarveLimit cycles goes ahead, and the resolutions wait in the
+  // queue meanwhile. Every entry holds an event credit of the gang arbiter,
+  // so the queue cannot overflow. Exactly one entry leaves per cycle, and a
+  // void one (its warp gone or dropped) leaves without the select stage.
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueBits = $clog2(QueueDepth + 1);
 
-  assign forced   = req_valid && (starve_q == 3'(StarveLimit)) && !skid_q.valid;
-  assign take_req = req_valid && (forced || (!skid_q.valid && !res_i.valid));
+  resolve_t [QueueDepth-1:0] queue_q;
+  logic     [ QueueBits-1:0] queue_count_q;
+  logic     [           2:0] starve_q;
+  logic                      forced;
+  resolve_t                  head_res;
+  logic                      head_entry;
+  logic                      head_live;
+  logic                      head_leaves;
+  logic                      from_queue;
+  logic                      queue_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // the select stage has its own valid
+  resolve_t                  pick_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      sel_valid;
+  event_e                    sel_kind;
+  slot_t                     sel_slot;
+
+  assign from_queue = queue_count_q != '0;
+  assign head_res   = from_queue ? queue_q[0] : res_i;
+  assign head_entry = from_queue || res_entry_i;
+  assign head_live  = head_entry && head_res.valid && !drop_i[head_res.slot];
+
+  // A forced request never overtakes a queued resolution of its own slot
+  logic queued_same_slot;
 
   always_comb begin
-    skid_d   = skid_q;
-    pick_res = '0;
-    if (take_req) begin
-      if (res_i.valid) skid_d = res_i;
-    end else if (skid_q.valid) begin
-      pick_res = skid_q;
-      skid_d   = res_i;
-    end else begin
-      pick_res = res_i;
+    queued_same_slot = 1'b0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (QueueBits'(i) < queue_count_q && queue_q[i].slot == req_slot) queued_same_slot = 1'b1;
     end
-    if (drop_i[skid_d.slot]) skid_d.valid = 1'b0;
   end
 
-  assign sel_valid = take_req ? !drop_i[req_slot] : (pick_res.valid && !drop_i[pick_res.slot]);
+  assign forced      = req_valid && (starve_q == 3'(StarveLimit)) && !queued_same_slot;
+  assign take_req    = req_valid && (forced || !head_live);
+  assign head_leaves = head_entry && (!head_live || !take_req);
+  assign queue_push  = res_entry_i && (from_queue || !head_leaves);
+  assign pick_res    = (head_live && !take_req) ? head_res : '0;
+  assign credit_o    = head_leaves;
+
+  assign sel_valid = take_req ? !drop_i[req_slot] : head_live;
   assign sel_kind  = take_req ? req_kind : pick_res.kind;
   assign sel_slot  = take_req ? req_slot : pick_res.slot;
 
@@ -189,7 +212,7 @@ module gsc_diverge_table
   running_t sel_ctx;
   stage_t   sel;
 
-  assign res_slot = skid_q.valid ? skid_q.slot : res_i.slot;
+  assign res_slot = head_res.slot;
 
   always_comb begin
     req_ctx.split      = ctx_split_i[req_slot];
@@ -263,13 +286,11 @@ module gsc_diverge_table
       init_pend_q   <= '0;
       park_pend_q   <= '0;
       rejoin_pend_q <= '0;
-      skid_q        <= '0;
       starve_q      <= '0;
     end else begin
       init_pend_q   <= init_pend_d;
       park_pend_q   <= park_pend_d;
       rejoin_pend_q <= rejoin_pend_d;
-      skid_q        <= skid_d;
       if (!req_valid || take_req) begin
         starve_q <= '0;
       end else if (starve_q != 3'(StarveLimit)) begin
@@ -277,6 +298,43 @@ module gsc_diverge_table
       end
     end
   end
+
+  // Resolution queue, shifted toward entry 0
+  resolve_t [QueueDepth-1:0] queue_d;
+  logic     [ QueueBits-1:0] queue_count_d;
+  logic     [ QueueBits-1:0] queue_tail;
+
+  always_comb begin
+    queue_d = queue_q;
+    queue_count_d = queue_count_q;
+    if (from_queue && head_leaves) begin
+      for (int i = 0; i < QueueDepth - 1; i++) queue_d[i] = queue_q[i+1];
+      queue_d[QueueDepth-1] = '0;
+      queue_count_d = queue_count_d - 1'b1;
+    end
+    queue_tail = queue_count_d;
+    if (queue_push) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_tail == QueueBits'(i)) queue_d[i] = res_i;
+      end
+      queue_count_d = queue_count_d + 1'b1;
+    end
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (drop_i[queue_d[i].slot]) queue_d[i].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q       <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_q       <= queue_d;
+      queue_count_q <= queue_count_d;
+    end
+  end
+
+  assign entries_o = queue_count_q;
 
   // ---------------------------------------------------------------------------
   // Table RAM
@@ -796,7 +854,7 @@ module gsc_diverge_table
   end
 
   // Busy: an event of the slot is pending or will be in a stage next cycle.
-  // The select and skid entries are counted at their sources, to keep the
+  // The select stage and the queue are counted at their sources, to keep the
   // request choice off this path (an untaken request stays pending).
   slot_vec_t busy_d;
   slot_vec_t busy_stage;
@@ -805,18 +863,34 @@ module gsc_diverge_table
     busy_stage = '0;
     if (req_valid) busy_stage[req_slot] = 1'b1;
     if (res_i.valid) busy_stage[res_i.slot] = 1'b1;
-    if (skid_q.valid) busy_stage[skid_q.slot] = 1'b1;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (QueueBits'(i) < queue_count_q && queue_q[i].valid) busy_stage[queue_q[i].slot] = 1'b1;
+    end
     if (d_q.valid) busy_stage[d_q.slot] = 1'b1;
     if (m_q.valid) busy_stage[m_q.slot] = 1'b1;
     if (w_q.valid) busy_stage[w_q.slot] = 1'b1;
     busy_d = init_pend_d | park_pend_d | rejoin_pend_d | (busy_stage & ~drop_i);
   end
 
+  // Entries of the queue, void ones included, because they still hold their
+  // credit. These go to the drain only, so a void entry never hides a context.
+  slot_vec_t entry_busy_d;
+
+  always_comb begin
+    entry_busy_d = '0;
+    if (res_entry_i) entry_busy_d[res_i.slot] = 1'b1;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (QueueBits'(i) < queue_count_d) entry_busy_d[queue_d[i].slot] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_o <= '0;
+      entry_busy_o <= '0;
     end else begin
       busy_o <= busy_d;
+      entry_busy_o <= entry_busy_d;
     end
   end
 
@@ -863,8 +937,18 @@ module gsc_diverge_table
   ))
   else $error("gsc_diverge_table: gang-parked warp with more than one split");
 
-  assert property (@(posedge clk) disable iff (!rst_ni) res_i.valid |-> !(skid_q.valid && take_req))
-  else $error("gsc_diverge_table: resolution lost");
+  assert property (@(posedge clk) disable iff (!rst_ni) res_i.valid |-> res_entry_i)
+  else $error("gsc_diverge_table: resolution without an entry");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   queue_push |-> queue_count_q < QueueBits'(QueueDepth) || head_leaves)
+  else $error("gsc_diverge_table: resolution arrived at a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) res_entry_i |-> queue_push || credit_o)
+  else $error("gsc_diverge_table: entry neither queued nor returned");
+
+  assert property (@(posedge clk) disable iff (!rst_ni) queue_count_q <= QueueBits'(QueueDepth))
+  else $error("gsc_diverge_table: queue count past its depth");
 
   assert property (@(posedge clk) disable iff (!rst_ni) pick_valid_q |-> pend_q[pick_slot_q])
   else $error("gsc_diverge_table: picked slot has no pending request");

@@ -23,6 +23,7 @@ module gsc_gang
     input  cta_vec_t                   cta_dead_i,
     input  ord_req_t   [MaxSlices-1:0] ord_req_i,
     input  logic                       lsu_ready_i,
+    input  logic       [MaxSlices-1:0] event_credit_i,
     output ord_gnt_t                   ord_gnt_o,
     /* verilator lint_off UNUSEDSIGNAL */  // branch splits are resolved in gsc_diverge
     input  ord_group_t                 ord_i,
@@ -258,6 +259,7 @@ module gsc_gang
       .dead_i     (warp_dead),
       .ord_req_i  (ord_req_i),
       .lsu_ready_i(lsu_ready_i),
+      .credit_i   (event_credit_i),
       .ord_gnt_o  (ord_gnt_o)
   );
 

@@ -21,6 +21,7 @@ module gsc_lsu
     /* verilator lint_on SYNCASYNCNET */
     input  ord_group_t                  ord_i,
     output logic                        ready_o,
+    output logic                        backlog_o,
     input  cta_info_t   [  MaxCtas-1:0] cta_info_i,
     input  kill_t                       kill_i,
     input  logic                        quiesce_i,
@@ -81,6 +82,7 @@ module gsc_lsu
       .rst_ni         (rst_ni),
       .ord_i          (ord_i),
       .ready_o        (ready_o),
+      .backlog_o      (backlog_o),
       .cta_info_i     (cta_info_i),
       .killed_i       (killed),
       .global_valid_o (global_valid),

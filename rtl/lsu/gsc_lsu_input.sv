@@ -14,6 +14,7 @@ module gsc_lsu_input
     input  logic                      rst_ni,
     input  ord_group_t                ord_i,
     output logic                      ready_o,
+    output logic                      backlog_o,
     input  cta_info_t   [MaxCtas-1:0] cta_info_i,
     input  logic        [MaxCtas-1:0] killed_i,
     output logic                      global_valid_o,
@@ -400,6 +401,12 @@ module gsc_lsu_input
   end
 
   assign empty_o = !buffer_valid && !dispatch_valid && !shuffle_busy;
+
+  // Backlog for the schedulers: a group waits in the buffer or in dispatch
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) backlog_o <= 1'b0;
+    else backlog_o <= buffer_valid || (dispatch_valid && !dispatch_done);
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -232,6 +232,11 @@ package gsc_pkg;
     logic lsplit;  // ganged global load whose L1 outcome may split the gang
   } dec_t;
 
+  // Instructions that pass the LSU input and count toward the share
+  function automatic logic lsu_path(pipe_e pipe, op_e op);
+    return pipe == PipeMem || (pipe == PipeCtrl && op != OpBra);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Top-level ports
   // ---------------------------------------------------------------------------
@@ -601,15 +606,19 @@ package gsc_pkg;
 
   typedef struct packed {
     logic valid;
+    logic credit;
     slot_t slot;
     smask_t group;
     ord_lane_t [MaxSlices-1:0] lane;
   } ord_group_t;
 
   // Ordered-path request of one slice's collectors: per warp slot, an
-  // instruction waits to leave, and the group it was issued to
+  // instruction waits to leave, whether it needs the LSU input ready, whether
+  // it takes an event credit, and the group it was issued to
   typedef struct packed {
     logic [MaxSlots-1:0]   ready;
+    logic [MaxSlots-1:0]   lsu;
+    logic [MaxSlots-1:0]   credit;
     smask_t [MaxSlots-1:0] group;
   } ord_req_t;
 
@@ -617,6 +626,7 @@ package gsc_pkg;
   // by the member collectors in cycle t+1.
   typedef struct packed {
     logic   valid;
+    logic   credit;  // holds an event credit of every member slice
     slot_t  slot;
     smask_t group;
   } ord_gnt_t;

@@ -1,8 +1,9 @@
 // Slice scheduler: greedy-then-oldest pick over the slice's warp slots, with
 // starving warps (ready but unissued for 64 cycles) taking turns first. A
 // pick, or a joined gang's instruction handed in by the decoder, waits in the
-// issue stage until every member slice has a free collector. An ordered-path
-// head is held back while four collectors of the slice hold such instructions.
+// issue stage until every member slice has a free collector. A head that
+// takes the LSU path is held back while four collectors of the slice hold
+// such instructions, or while a starving gang claims the slice.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -19,6 +20,7 @@ module gsc_sched #(
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_o,
     input  logic                      ord_claim_i,
+    input  logic                      backlog_i,
     input  logic                      quiesce_i,
     output gsc_pkg::perf_evt_t        perf_o,
     input  logic               [15:0] watchdog_limit_i,
@@ -27,6 +29,10 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
+    // Joined gangs whose LSU-path head is held by a full member share: per
+    // leader slot, and with a member in this slice
+    input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
+    input  logic                                    gang_held_here_i,
     input  gsc_pkg::issue_t [gsc_pkg::MaxSlots-1:0] head_i,
     input  gsc_pkg::cta_t   [gsc_pkg::MaxSlots-1:0] head_cta_i,
     input  gsc_pkg::issue_t                         gang_i,
@@ -47,7 +53,8 @@ module gsc_sched #(
 
   localparam int unsigned Slots = Cfg.warps_per_slice;
   localparam int unsigned WaitBits = 16;
-  localparam logic [WaitBits-1:0] StarveLimit = WaitBits'(64);
+  localparam int unsigned StarveBits = 7;
+  localparam logic [StarveBits-1:0] StarveLimit = StarveBits'(64);
   localparam int unsigned OrdLimit = 4;
 
   typedef logic [MaxSlots-1:0] slot_vec_t;
@@ -60,6 +67,8 @@ module gsc_sched #(
   slot_vec_t older_q[MaxSlots];  // older_q[i][j]: slot j was placed before slot i
   slot_vec_t slot_used;
   logic [WaitBits-1:0] wait_q[MaxSlots];
+  logic [StarveBits-1:0] starve_q[MaxSlots];
+  slot_vec_t memory_held;
   slot_vec_t starving;
   slot_vec_t at_limit_q;
   slot_vec_t reported_q;
@@ -103,31 +112,41 @@ module gsc_sched #(
   // Lone pick: starving first, then greedy, then oldest. The decoder holds a
   // picked warp back for one cycle, so greedy goes back to the warp picked
   // two cycles ago and two warps take turns.
-  // Ordered-path throttle. A held head stays eligible, so it is counted as
-  // ready for the stall event, the starvation claim and the watchdog.
+  // LSU-path share. A held head stays eligible, so it is counted for the
+  // performance events and the starvation claim.
   slot_vec_t eligible;
   slot_vec_t held;
 
   // The limit is registered from the collectors' next count and the next
   // issue stage, so a head picked now counts toward the next cycle's limit
-  // exactly as it would from the stage register.
+  // exactly as it would from the stage register. The gate adds decode's
+  // claim a cycle late, which keeps the claim logic off the pick.
   logic ord_throttle_d;
+  logic gate_q;
+  logic claim_q;
 
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
-      ordered_head[i] = head_i[i].dec.pipe == PipeMem || head_i[i].dec.pipe == PipeCtrl;
+      ordered_head[i] = lsu_path(head_i[i].dec.pipe, head_i[i].dec.op);
     end
-    ord_throttle_d = 5'(ord_held_i) + 5'(stage_d.valid && (stage_d.dec.pipe == PipeMem || stage_d.dec.pipe == PipeCtrl))
+    ord_throttle_d = 5'(ord_held_i) + 5'(stage_d.valid && lsu_path(stage_d.dec.pipe, stage_d.dec.op))
                    >= 5'(OrdLimit);
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) ord_throttle <= 1'b0;
-    else ord_throttle <= ord_throttle_d;
+    if (!rst_ni) begin
+      ord_throttle <= 1'b0;
+      gate_q <= 1'b0;
+      claim_q <= 1'b0;
+    end else begin
+      ord_throttle <= ord_throttle_d;
+      gate_q <= ord_throttle_d || ord_claim_i;
+      claim_q <= ord_claim_i;
+    end
   end
 
   assign eligible = ready_i & slot_used;
-  assign held = eligible & ordered_head & {MaxSlots{ord_throttle || ord_claim_i}};
+  assign held = eligible & ordered_head & {MaxSlots{gate_q}};
   assign ord_full_o = ord_throttle;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
@@ -225,11 +244,13 @@ module gsc_sched #(
     end
   end
 
-  // Ready-but-unissued counters. The starvation and watchdog thresholds are
-  // compared one cycle ahead, against the count before its increment, so
-  // starving and at_limit_q are flops with the same values as a compare of
-  // wait_q would give.
+  // Wait counts per slot: a starvation count for the claim, which counts
+  // held heads, and a watchdog count, which stands still while the head
+  // waits only for the LSU to take work. The thresholds are compared one
+  // cycle ahead, against the count before its increment, so starving and
+  // at_limit_q are flops with the same values as a compare of the counts.
   slot_vec_t waiting_base;
+  slot_vec_t lone_full;
   logic [WaitBits-1:0] limit_less_one;
 
   always_comb begin
@@ -237,23 +258,35 @@ module gsc_sched #(
     if (stage_d.valid && (pick_valid || (can_take_o && gang_i.valid))) loaded[stage_d.slot] = 1'b1;
     waiting_base = (ready_i | gang_ready_i) & slot_used & ~kill_slots_i;
     waiting = waiting_base & ~loaded;
+
+    // A lone head held by the claim of a gang that is itself held by a
+    // full share waits on memory like the gang
+    lone_full = ready_i & ordered_head & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
+    memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
   end
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < MaxSlots; i++) wait_q[i] <= '0;
+      for (int i = 0; i < MaxSlots; i++) begin
+        wait_q[i] <= '0;
+        starve_q[i] <= '0;
+      end
       starving <= '0;
       at_limit_q <= '0;
     end else begin
       for (int i = 0; i < MaxSlots; i++) begin
+        if (!waiting[i]) starve_q[i] <= '0;
+        else if (starve_q[i] != StarveLimit) starve_q[i] <= starve_q[i] + 1'b1;
+        starving[i] <= waiting[i] && starve_q[i] >= StarveLimit - StarveBits'(1);
+
         if (!waiting[i]) wait_q[i] <= '0;
-        else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
-        starving[i] <= waiting[i] && wait_q[i] >= StarveLimit - WaitBits'(1);
+        else if (!memory_held[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
         at_limit_q[i] <= 1'b0;
         if (watchdog_limit_i != '0) begin
-          at_limit_q[i] <= waiting[i] && wait_q[i] >= limit_less_one;
+          at_limit_q[i] <= waiting[i] && (memory_held[i] ? wait_q[i] >= watchdog_limit_i :
+                                          wait_q[i] >= limit_less_one);
         end
       end
     end
@@ -356,6 +389,8 @@ module gsc_sched #(
   else $error("gsc_sched: pick of a slot that is not ready");
   assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !pick_valid && !gang_i.valid)
   else $error("gsc_sched: new issue under quiesce");
+  assert property (@(posedge clk) disable iff (!rst_ni) gate_q == (ord_throttle || claim_q))
+  else $error("gsc_sched: share gate out of step");
 `endif
 
 endmodule

@@ -879,14 +879,18 @@ module tb_collector;
       // lane.
       begin
         bit any_dead;
+        bit lane_counts;
         any_dead = 0;
         foreach (ord_expect[slot]) if (warp_dead[slot]) any_dead = 1;
         if (kill.valid) last_kill_seen = cycle;
+        // Branches stay out of the share, so only LSU-path instructions count
+        lane_counts = ord_lane.valid && ord_lane.dec.op != OpBra;
         if (!any_dead && !ord_dead_last && cycle - last_kill_seen > 8) begin
-          check(int'(ord_held) == ord_count_last - int'(ord_lane.valid),
-                $sformatf("ordered count %0d, expected %0d", ord_held, ord_count_last - int'(ord_lane.valid)));
+          check(int'(ord_held) == ord_count_last - int'(lane_counts),
+                $sformatf("ordered count %0d, expected %0d", ord_held, ord_count_last - int'(lane_counts)));
         end
-        ord_count_last = ord_expect.size();
+        ord_count_last = 0;
+        foreach (ord_expect[slot]) if (ord_expect[slot].issue.dec.op != OpBra) ord_count_last++;
         ord_dead_last = any_dead;
       end
 

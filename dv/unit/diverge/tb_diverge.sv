@@ -60,6 +60,8 @@ module tb_diverge;
   logic       [  MaxCtas-1:0] kill_req;
   br_res_t    [MaxSlices-1:0] br_res;
   warp_vec_t                  event_busy;
+  logic       [MaxSlices-1:0] event_credit;
+  logic       [MaxSlices-1:0][2:0] event_entries;
 
   warp_vec_t                  gang_joined = '0;
   warp_vec_t                  gang_hold = '0;
@@ -79,8 +81,22 @@ module tb_diverge;
     assign ctx_u[g] = ctx[g];
   end
 
+  // Every branch, barrier or exit group holds an event credit of its slices
+  logic ord_credit;
+
+  always_comb begin
+    ord_credit = 1'b0;
+    for (int s = 0; s < MaxSlices; s++) begin
+      if (ord_valid && ord_grp[s] && lane_u[s].valid &&
+          lane_u[s].dec.op inside {OpBra, OpBar, OpExit}) begin
+        ord_credit = 1'b1;
+      end
+    end
+  end
+
   assign ord = '{
           valid: ord_valid,
+          credit: ord_credit,
           slot: ord_slot,
           group: ord_grp,
           lane: {lane_u[3], lane_u[2], lane_u[1], lane_u[0]}
@@ -104,6 +120,8 @@ module tb_diverge;
       .err_o         (err),
       .kill_req_o    (kill_req),
       .event_busy_o  (event_busy),
+      .event_credit_o(event_credit),
+      .event_entries_o(event_entries),
       .gang_joined_i (gang_joined),
       .gang_hold_i   (gang_hold),
       .gang_width_i  (gang_width),
@@ -942,6 +960,19 @@ module tb_diverge;
     end
   endfunction
 
+  // Every entry of the divergence unit returns its credit
+  int entries_made[MaxSlices];
+  int credits_back[MaxSlices];
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (ord.valid && ord.credit && ord.group[s]) entries_made[s]++;
+        if (event_credit[s]) credits_back[s]++;
+      end
+    end
+  end
+
   // A presented context changes only on an advance, a kill or a halt of its warp
   fetch_ctx_t ctx_before[NumWarps];
 
@@ -957,7 +988,9 @@ module tb_diverge;
               w
           ))) begin
         check(ctx_u[warp_of(w)] == ctx_before[w], $sformatf(
-              "warp %0d context changed without an advance", w));
+              "warp %0d context changed without an advance (valid %0d to %0d, pc %h to %h, busy %0d)",
+              w, ctx_before[w].valid, ctx_u[warp_of(w)].valid, ctx_before[w].pc,
+              ctx_u[warp_of(w)].pc, event_busy[warp_of(w)]));
       end
     end
     drive_idle();
@@ -1531,12 +1564,16 @@ module tb_diverge;
   int                        bt_bypasses = 0;
   ctx_load_t                 bt_loads      [$];
 
+  logic bt_credit;
+  logic [2:0] bt_entries;
+
   gsc_diverge_table #(
       .NumSlots(NumSlots)
   ) u_bypass_table (
       .clk             (clk),
       .rst_ni          (rst_ni),
       .res_i           (bt_res),
+      .res_entry_i     (bt_res.valid),
       .init_req_i      (bt_init),
       .park_req_i      (bt_park),
       .rejoin_req_i    ('0),
@@ -1553,6 +1590,9 @@ module tb_diverge;
       .dead_i          (~slot_vec_t'(1 << BypassSlot)),
       .load_o          (bt_load),
       .busy_o          (bt_busy),
+      .entry_busy_o    (),
+      .credit_o        (bt_credit),
+      .entries_o       (bt_entries),
       .err_o           (bt_err)
   );
 
@@ -1682,6 +1722,263 @@ module tb_diverge;
     check(bt_loads.size() == 0, "back to back, more loads than events");
     check(bt_bypasses == 3, $sformatf("back to back events took the bypass %0d times", bt_bypasses));
     check(!bt_err.valid, "back to back events read a bad row");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Event input under load: a 32-slot table with a resolution or barrier
+  // event offered in every cycle within the credits, initializations
+  // requested in every cycle, void entries and kills
+  // ---------------------------------------------------------------------------
+
+  localparam int StressSlots = MaxSlots;
+  localparam int StressCycles = 3000;
+  localparam int StressCredits = 4;
+  localparam int StressRoundTrip = 3;
+  localparam int PickBound = 12;
+  localparam int InitBound = StressSlots * PickBound;
+
+  resolve_t   st_res;
+  logic       st_entry;
+  slot_vec_t  st_init;
+  slot_vec_t  st_drop;
+  ctx_load_t  st_load;
+  slot_vec_t  st_busy;
+  logic       st_credit;
+  logic [2:0] st_entries;
+  table_err_t st_err;
+  pc_t        [MaxSlots-1:0] st_pc;
+
+  gsc_diverge_table #(
+      .NumSlots(StressSlots)
+  ) u_stress_table (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .res_i           (st_res),
+      .res_entry_i     (st_entry),
+      .init_req_i      (st_init),
+      .park_req_i      ('0),
+      .rejoin_req_i    ('0),
+      .drop_i          (st_drop),
+      .ctx_split_i     ('0),
+      .ctx_pc_i        (st_pc),
+      .ctx_mask_i      ('1),
+      .ctx_linked_i    ('0),
+      .ctx_stop_valid_i('0),
+      .ctx_stop_pc_i   ('0),
+      .live_i          ('1),
+      .merge_en_i      ('1),
+      .epoch_i         ('0),
+      .dead_i          ('0),
+      .load_o          (st_load),
+      .load_valid_o    (),
+      .busy_o          (st_busy),
+      .entry_busy_o    (),
+      .credit_o        (st_credit),
+      .entries_o       (st_entries),
+      .err_o           (st_err)
+  );
+
+  typedef struct {
+    int id;
+    int slot;
+    bit live;     // a resolution, not a void entry
+    bit dropped;  // its slot was dropped while it waited
+    int due;
+  } st_event_t;
+
+  st_event_t st_flight[$];   // granted, not yet at the table
+  st_event_t st_sent[$];     // at the table, not yet served
+  int st_credits;
+  int st_returned;
+  int st_entries_sent;
+  int st_served;
+  int st_voids;
+  int st_drops;
+  int st_init_at[StressSlots];
+  int st_inits_served;
+  int st_init_wait_max;
+  int st_pick_wait;
+  int st_pick_wait_max;
+  int st_pick_slot;
+  int st_next_id;
+  bit st_outstanding[StressSlots];
+  bit st_needs_init[StressSlots];
+
+  function automatic resolve_t st_event(int id, int slot, bit bar);
+    resolve_t r;
+    r        = '0;
+    r.valid  = 1'b1;
+    r.kind   = bar ? EventBar : EventBranch;
+    r.slot   = slot_t'(slot);
+    r.taken  = 8'hff;
+    r.target = pc_t'(32'h0010_0000 + 8 * id);
+    r.fall   = pc_t'(32'h0020_0000 + 8 * id);
+    r.reconv = pc_t'(32'h0030_0000);
+    return r;
+  endfunction
+
+  // One cycle of the stress stimulus and its checks
+  task automatic stress_cycle(bit offer);
+    int slot;
+    bit bar;
+    st_res   = '0;
+    st_entry = 1'b0;
+    st_init  = '0;
+    st_drop  = '0;
+
+    // A grant in this cycle reaches the table StressRoundTrip cycles later
+    if (offer && st_credits > 0) begin
+      slot = rand_below(StressSlots);
+      if (!st_outstanding[slot] && !st_needs_init[slot]) begin
+        st_event_t e;
+        e.id = st_next_id++;
+        e.slot = slot;
+        e.live = rand_below(8) != 0;
+        e.dropped = 1'b0;
+        e.due = cycle + StressRoundTrip;
+        st_flight.push_back(e);
+        st_outstanding[slot] = e.live;
+        st_credits--;
+      end
+    end
+    if (st_flight.size() > 0 && st_flight[0].due <= cycle) begin
+      st_event_t e;
+      e = st_flight.pop_front();
+      bar = e.live && rand_below(6) == 0;
+      st_entry = 1'b1;
+      st_res = st_event(e.id, e.slot, bar);
+      st_res.valid = e.live;
+      if (bar) st_needs_init[e.slot] = 1'b1;
+      if (!e.live) st_voids++;
+      st_sent.push_back(e);
+      st_entries_sent++;
+    end
+
+    // Initializations offered in every cycle, and now and then a kill
+    if (offer) begin
+      slot = rand_below(StressSlots);
+      st_init[slot] = 1'b1;
+      if (st_init_at[slot] < 0) st_init_at[slot] = cycle;
+      if (rand_below(40) == 0) begin
+        slot = rand_below(StressSlots);
+        st_drop[slot] = 1'b1;
+        st_drops++;
+        foreach (st_sent[k]) if (st_sent[k].slot == slot) st_sent[k].dropped = 1'b1;
+        // the pending init of the slot goes with it, unless requested now
+        if (!st_init[slot]) st_init_at[slot] = -1;
+      end
+    end
+
+    #1;
+    // Resolution served at the select stage: the oldest entry still live
+    if (u_stress_table.sel_valid && !u_stress_table.take_req) begin
+      int id;
+      bit found = 1'b0;
+      id = int'((u_stress_table.pick_res.target - 32'h0010_0000) / 8);
+      while (st_sent.size() > 0 && !found) begin
+        st_event_t e;
+        e = st_sent.pop_front();
+        if (e.id == id) begin
+          found = 1'b1;
+          check(e.live && !e.dropped, $sformatf("event input: entry %0d served though void or dropped", id));
+          st_outstanding[e.slot] = 1'b0;
+          st_served++;
+        end else begin
+          check(!e.live || e.dropped, $sformatf("event input: resolution %0d lost (served %0d)", e.id, id));
+          if (e.live) st_outstanding[e.slot] = 1'b0;
+        end
+      end
+      check(found, $sformatf("event input: resolution %0d served twice or never sent", id));
+    end
+
+    // Requests: each pick is served within PickBound cycles
+    if (u_stress_table.req_valid && !u_stress_table.take_req) begin
+      if (int'(u_stress_table.req_slot) == st_pick_slot) st_pick_wait++;
+      else st_pick_wait = 1;
+      st_pick_slot = int'(u_stress_table.req_slot);
+      if (st_pick_wait > st_pick_wait_max) st_pick_wait_max = st_pick_wait;
+    end else begin
+      st_pick_wait = 0;
+      st_pick_slot = -1;
+    end
+    if (u_stress_table.take_req && u_stress_table.req_kind == EventInit &&
+        !st_drop[u_stress_table.req_slot]) begin
+      slot = int'(u_stress_table.req_slot);
+      if (st_init_at[slot] >= 0) begin
+        if (cycle - st_init_at[slot] > st_init_wait_max) st_init_wait_max = cycle - st_init_at[slot];
+        st_init_at[slot] = st_init[slot] ? cycle : -1;
+      end
+      st_needs_init[slot] = 1'b0;
+      st_inits_served++;
+    end
+    if (st_credit) begin
+      st_credits++;
+      st_returned++;
+    end
+    check(st_entries <= 3'(StressCredits), "event input: queue past its depth");
+    check(st_credits <= StressCredits, "event input: more credits back than taken");
+    check(!st_err.valid, "event input: table error");
+    @(posedge clk);
+    cycle++;
+  endtask
+
+  task automatic stress_phase();
+    st_res = '0;
+    st_entry = 1'b0;
+    st_init = '0;
+    st_drop = '0;
+    st_credits = StressCredits;
+    st_returned = 0;
+    st_entries_sent = 0;
+    st_served = 0;
+    st_voids = 0;
+    st_drops = 0;
+    st_inits_served = 0;
+    st_init_wait_max = 0;
+    st_pick_wait = 0;
+    st_pick_wait_max = 0;
+    st_pick_slot = -1;
+    st_next_id = 1;
+    st_flight.delete();
+    st_sent.delete();
+    for (int t = 0; t < MaxSlots; t++) st_pc[t] = pc_t'(32'h0040_0000 + 32'h100 * t);
+    for (int t = 0; t < StressSlots; t++) begin
+      st_init_at[t] = -1;
+      st_outstanding[t] = 1'b0;
+      st_needs_init[t] = 1'b1;
+    end
+
+    // Every slot starts from an initialization, all requested at once
+    st_init = '1;
+    for (int t = 0; t < StressSlots; t++) st_init_at[t] = cycle;
+    @(negedge clk);
+    for (int n = 0; n < StressCycles; n++) begin
+      @(negedge clk);
+      stress_cycle(1'b1);
+      #1;
+    end
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      stress_cycle(1'b0);
+      #1;
+    end
+
+    $display("event input: %0d entries (%0d void), %0d served, %0d kills, %0d inits, longest pick wait %0d, longest init wait %0d",
+             st_entries_sent, st_voids, st_served, st_drops, st_inits_served, st_pick_wait_max,
+             st_init_wait_max);
+    check(st_returned == st_entries_sent, $sformatf("event input: %0d credits back for %0d entries",
+                                                    st_returned, st_entries_sent));
+    check(st_credits == StressCredits, "event input: credits missing at the end");
+    foreach (st_sent[k]) begin
+      check(!st_sent[k].live || st_sent[k].dropped, $sformatf("event input: resolution %0d never served",
+                                                               st_sent[k].id));
+    end
+    check(st_entries_sent > StressCycles / 2, "event input: too few entries offered");
+    check(st_voids > 10 && st_drops > 10, "event input: too few void entries or kills");
+    check(st_inits_served > StressCycles / 16, $sformatf("event input: only %0d inits served", st_inits_served));
+    check(st_pick_wait_max <= PickBound, $sformatf("event input: a pick waited %0d cycles", st_pick_wait_max));
+    check(st_init_wait_max <= InitBound, $sformatf("event input: an init waited %0d cycles", st_init_wait_max));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2049,6 +2346,7 @@ module tb_diverge;
     drop_phase(1'b0);
     drop_phase(1'b1);
     bypass_phase();
+    stress_phase();
     lsplit_phase(1'b1);
     lsplit_phase(1'b0);
     lsplit_fault_phase();
@@ -2077,6 +2375,12 @@ module tb_diverge;
                 5 + rand_below(60), kill_cta, 5 + rand_below(80));
     end
 
+    for (int s = 0; s < MaxSlices; s++) begin
+      check(entries_made[s] == credits_back[s], $sformatf(
+            "slice %0d returned %0d credits for %0d entries", s, credits_back[s], entries_made[s]));
+    end
+    $display("entries made per slice %0d %0d %0d %0d", entries_made[0], entries_made[1],
+             entries_made[2], entries_made[3]);
     check(waits_after_exit > 0, "no exit left a split waiting at the barrier as the context");
     $display("exits that left a waiting split as the context: %0d", waits_after_exit);
     check(early_releases > 0, "no barrier release landed while an arrival event was in flight");

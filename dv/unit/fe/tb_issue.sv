@@ -71,6 +71,9 @@ module tb_issue;
   logic [MaxSlices-1:0][3:0] ord_held = '0;
   logic [MaxSlices-1:0] ord_full;
   logic [MaxSlices-1:0] ord_claim;
+  logic [MaxSlices-1:0][MaxSlots-1:0] gang_held;
+  logic [MaxSlices-1:0] gang_held_here;
+  logic backlog = 1'b0;
 
   gsc_decode #(
       .Cfg(Cfg)
@@ -109,6 +112,8 @@ module tb_issue;
       .sched_starve_i     (starve),
       .sched_ord_full_i   (ord_full),
       .sched_ord_claim_o  (ord_claim),
+      .sched_gang_held_o  (gang_held),
+      .sched_gang_held_here_o(gang_held_here),
       .sched_gang_starve_i(gang_starve)
   );
 
@@ -124,12 +129,15 @@ module tb_issue;
         .ord_held_i      (ord_held[s]),
         .ord_full_o      (ord_full[s]),
         .ord_claim_i     (ord_claim[s]),
+        .backlog_i       (backlog),
         .quiesce_i       (quiesce),
         .perf_o          (perf[s]),
         .watchdog_limit_i(watchdog_limit),
         .err_o           (err[s]),
         .ready_i         (ready[s]),
         .gang_ready_i    (gang_ready[s]),
+        .gang_held_i     (gang_held[s]),
+        .gang_held_here_i(gang_held_here[s]),
         .head_i          (head[s]),
         .head_cta_i      (head_cta[s]),
         .gang_i          (gang[s]),
@@ -346,7 +354,7 @@ module tb_issue;
     if (ord_leaving.size() > 0) begin
       warp_t leaving;
       leaving = ord_leaving.pop_front();
-      ord_gnt = '{valid: 1'b1, slot: leaving[4:0], group: smask_t'(1 << leaving[6:5])};
+      ord_gnt = '{valid: 1'b1, credit: 1'b0, slot: leaving[4:0], group: smask_t'(1 << leaving[6:5])};
     end
 
     // Scoreboard clears, one per bank and slice
@@ -741,6 +749,7 @@ module tb_issue;
     end
     ord_held = '0;
   endtask
+
 
   // ---------------------------------------------------------------------------
   // Run

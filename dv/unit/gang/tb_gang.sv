@@ -33,6 +33,7 @@ module tb_gang;
   cta_vec_t                   cta_dead;
   ord_req_t   [MaxSlices-1:0] ord_req;
   logic                       lsu_ready;
+  logic       [MaxSlices-1:0] event_credit = '0;
   ord_gnt_t                   ord_gnt;
   err_evt_t                   err;
   logic       [  MaxCtas-1:0] kill_req;
@@ -52,6 +53,7 @@ module tb_gang;
       .cta_dead_i   (cta_dead),
       .ord_req_i    (ord_req),
       .lsu_ready_i  (lsu_ready),
+      .event_credit_i(event_credit),
       .ord_gnt_o    (ord_gnt),
       .ord_i        ('0),
       .err_o        (err),
@@ -107,6 +109,7 @@ module tb_gang;
     for (int s = 0; s < NumSlices; s++) begin
       for (int t = 0; t < NumSlots; t++) begin
         ord_req[s].ready[t] = pending[s][t];
+        ord_req[s].lsu[t] = pending[s][t];
         ord_req[s].group[t] = pend_group[s][t];
       end
     end
@@ -505,6 +508,313 @@ module tb_gang;
     idle(2);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Event credits and the credit claim
+  // ---------------------------------------------------------------------------
+
+  // Request kinds of the collector stand-in
+  localparam int KindMemory = 0;
+  localparam int KindBranch = 1;
+  localparam int KindExit = 2;
+  localparam int Credits = 4;
+  localparam int ClaimLimit = 16;
+
+  int pend_kind[NumSlices][NumSlots];
+  int credits_model[NumSlices];
+  int credit_due[NumSlices][$];
+  int return_delay = 6;
+  int credit_cycle = 0;
+  int claim_slice_floor_hits = 0;
+  bit claim_before;
+
+  function automatic void drive_kind_req();
+    ord_req = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int t = 0; t < NumSlots; t++) begin
+        ord_req[s].ready[t]  = pending[s][t];
+        ord_req[s].lsu[t]    = pending[s][t] && pend_kind[s][t] != KindBranch;
+        ord_req[s].credit[t] = pending[s][t] && pend_kind[s][t] != KindMemory;
+        ord_req[s].group[t]  = pend_group[s][t];
+      end
+    end
+  endfunction
+
+  // One credit per slice and cycle comes back, the oldest due first
+  function automatic void drive_returns();
+    event_credit = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (credit_due[s].size() > 0 && credit_due[s][0] <= credit_cycle) begin
+        void'(credit_due[s].pop_front());
+        event_credit[s] = 1'b1;
+        credits_model[s]++;
+      end
+    end
+  endfunction
+
+  // A grant against the requests, the LSU's ready and the credits of the
+  // cycle before, by the testbench's own count
+  function automatic void observe_credit_grant(ord_req_t [MaxSlices-1:0] req, logic ready,
+                                               output int slot, output smask_t group);
+    slot  = -1;
+    group = '0;
+    if (!ord_gnt.valid) return;
+    slot  = int'(ord_gnt.slot);
+    group = ord_gnt.group;
+    check(group_eligible(req, slot, group), "credit run: grant of a group not requested by every member");
+    for (int s = 0; s < NumSlices; s++) begin
+      if (!group[s]) continue;
+      if (req[s].lsu[slot]) check(ready, "credit run: LSU-path group granted without lsu_ready_i");
+      if (req[s].credit[slot]) begin
+        check(credits_model[s] > 0, $sformatf("credit run: event group granted in slice %0d without a credit", s));
+        credits_model[s]--;
+        credit_due[s].push_back(credit_cycle + return_delay);
+      end
+      check(ord_gnt.credit == req[s].credit[slot], "credit run: grant carries the wrong credit flag");
+      pending[s][slot] = 1'b0;
+    end
+  endfunction
+
+  task automatic credit_reset();
+    for (int s = 0; s < NumSlices; s++) begin
+      credits_model[s] = Credits;
+      credit_due[s].delete();
+      for (int t = 0; t < NumSlots; t++) begin
+        pending[s][t]   = 1'b0;
+        pend_kind[s][t] = KindMemory;
+      end
+    end
+  endtask
+
+  // Lets every credit come back and checks that the arbiter has all four
+  task automatic credit_drain(string name);
+    ord_req = '0;
+    for (int n = 0; n < 40; n++) begin
+      drive_returns();
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+    end
+    event_credit = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      check(credits_model[s] == Credits && dut.u_arb.event_credit_q[s] == 3'(Credits),
+            $sformatf("%s: slice %0d ends with %0d credits", name, s, dut.u_arb.event_credit_q[s]));
+    end
+  endtask
+
+  // A branch is granted while the LSU is not ready, a store waits for it
+  task automatic run_branch_skips_lsu();
+    int slot;
+    smask_t group;
+    bit branch_seen = 1'b0;
+    bit store_seen = 1'b0;
+    ord_req_t [MaxSlices-1:0] req;
+    credit_reset();
+    pending[0][0] = 1'b1;
+    pend_group[0][0] = 4'b0001;
+    pend_kind[0][0] = KindMemory;
+    pending[0][1] = 1'b1;
+    pend_group[0][1] = 4'b0001;
+    pend_kind[0][1] = KindBranch;
+    for (int n = 0; n < 30; n++) begin
+      drive_kind_req();
+      drive_returns();
+      lsu_ready = (n >= 20);
+      req = ord_req;
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+      observe_credit_grant(req, lsu_ready, slot, group);
+      if (slot == 1) begin
+        branch_seen = 1'b1;
+        check(n < 20, "branch skips the LSU: branch waited for lsu_ready_i");
+      end
+      if (slot == 0) begin
+        store_seen = 1'b1;
+        check(n >= 20, "branch skips the LSU: store granted without lsu_ready_i");
+      end
+    end
+    check(branch_seen, "branch skips the LSU: branch never granted");
+    check(store_seen, "branch skips the LSU: store never granted once the LSU was ready");
+    lsu_ready = 1'b0;
+    credit_drain("branch skips the LSU");
+  endtask
+
+  // Random kinds and layouts: every grant within the credits, none lost
+  task automatic run_credit_random(string name, int cycles, int ready_percent, int delay);
+    int slot;
+    smask_t group;
+    int event_grants = 0;
+    ord_req_t [MaxSlices-1:0] req;
+    credit_reset();
+    return_delay = delay;
+    for (int t = 0; t < NumSlots; t++) slot_layout[t] = rand_below(3);
+    for (int n = 0; n < cycles; n++) begin
+      add_work(50);
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int t = 0; t < NumSlots; t++) begin
+          // the kind is drawn per slot, so gang members agree
+          if (pending[s][t] && pend_id[s][t] >= next_id - NumSlices * NumSlots) begin
+            pend_kind[s][t] = (pend_id[s][t] % 3 == 0) ? KindMemory :
+                (pend_id[s][t] % 3 == 1) ? KindBranch : KindExit;
+          end
+        end
+      end
+      for (int t = 0; t < NumSlots; t++) begin
+        for (int s = 1; s < NumSlices; s++) begin
+          if (pend_group[s][t] == pend_group[0][t] && pending[0][t]) pend_kind[s][t] = pend_kind[0][t];
+          if (slot_layout[t] == 1 && s == 3 && pending[2][t]) pend_kind[3][t] = pend_kind[2][t];
+        end
+      end
+      drive_kind_req();
+      drive_returns();
+      lsu_ready = (rand_below(100) < ready_percent);
+      req = ord_req;
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+      observe_credit_grant(req, lsu_ready, slot, group);
+      if (slot >= 0 && ord_gnt.credit) event_grants++;
+      for (int s = 0; s < NumSlices; s++) begin
+        check(dut.u_arb.event_credit_q[s] == 3'(credits_model[s]),
+              $sformatf("%s: slice %0d holds %0d credits, %0d expected", name, s,
+                        dut.u_arb.event_credit_q[s], credits_model[s]));
+      end
+    end
+    check(event_grants > cycles / 10, $sformatf("%s: only %0d event grants", name, event_grants));
+    $display("%s: %0d event grants in %0d cycles", name, event_grants, cycles);
+    lsu_ready = 1'b0;
+    credit_drain(name);
+  endtask
+
+  // A gang of four branches while lone branches of slices 0 and 1 take
+  // every credit as it comes back. The credits return one per cycle, never
+  // to both slices at once, so the gang only gets in through its claim.
+  task automatic run_gang_claim();
+    int slot;
+    smask_t group;
+    int granted_at = -1;
+    int other_in_claim = 0;
+    ord_req_t [MaxSlices-1:0] req;
+    credit_reset();
+    return_delay = 8;
+    for (int n = 0; n < 200 && granted_at < 0; n++) begin
+      for (int t = 1; t < NumSlots; t++) begin
+        for (int s = 0; s < 2; s++) begin
+          pending[s][t] = 1'b1;
+          pend_group[s][t] = smask_t'(1 << s);
+          pend_kind[s][t] = KindBranch;
+        end
+      end
+      // the gang arrives once the lone branches have taken the credits
+      if (n == 10) begin
+        for (int s = 0; s < NumSlices; s++) begin
+          pending[s][0] = 1'b1;
+          pend_group[s][0] = 4'b1111;
+          pend_kind[s][0] = KindBranch;
+        end
+      end
+      drive_kind_req();
+      drive_returns();
+      lsu_ready = 1'b1;
+      req = ord_req;
+      claim_before = dut.u_arb.credit_claim_q;
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+      observe_credit_grant(req, lsu_ready, slot, group);
+      if (slot == 0 && n >= 10) granted_at = n - 10;
+      if (slot > 0 && claim_before && (credits_model[0] < 1 || credits_model[1] < 1)) begin
+        other_in_claim++;
+      end
+    end
+    $display("gang claim: gang of four granted after %0d cycles", granted_at);
+    check(granted_at >= 0 && granted_at <= ClaimLimit + return_delay + 2 + NumCand + 4,
+          $sformatf("gang claim: gang of four granted after %0d cycles", granted_at));
+    check(other_in_claim == 0, "gang claim: lone branch took the last credit of a claimed slice");
+    for (int t = 1; t < NumSlots; t++) begin
+      pending[0][t] = 1'b0;
+      pending[1][t] = 1'b0;
+    end
+    credit_drain("gang claim");
+  endtask
+
+  // An exit pair in slices 0 and 1 holds the claim, then the LSU input
+  // closes. Lone branches in slices 0 and 1 must still be granted, up to the
+  // credit kept for the claim.
+  task automatic run_claim_lsu_closed();
+    int slot;
+    smask_t group;
+    int phase_grants = 0;
+    int claimed_at = -1;
+    ord_req_t [MaxSlices-1:0] req;
+    credit_reset();
+    return_delay = 8;
+    for (int n = 0; n < 300; n++) begin
+      if (n == 10) begin
+        pending[0][0] = 1'b1;
+        pending[1][0] = 1'b1;
+        pend_group[0][0] = 4'b0011;
+        pend_group[1][0] = 4'b0011;
+        pend_kind[0][0] = KindExit;
+        pend_kind[1][0] = KindExit;
+      end
+      for (int t = 1; t < NumSlots; t++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (!pending[s][t]) begin
+            pending[s][t] = 1'b1;
+            pend_group[s][t] = smask_t'(1 << s);
+            pend_kind[s][t] = KindBranch;
+          end
+        end
+      end
+      drive_kind_req();
+      drive_returns();
+      // the LSU input closes for good once the pair has claimed
+      lsu_ready = (claimed_at < 0);
+      req = ord_req;
+      claim_before = dut.u_arb.credit_claim_q;
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+      observe_credit_grant(req, lsu_ready, slot, group);
+      if (claim_before && slot > 0 && (credits_model[0] < 1 || credits_model[1] < 1)) begin
+        claim_slice_floor_hits++;
+      end
+      if (claimed_at < 0 && dut.u_arb.credit_claim_q) claimed_at = n;
+      if (claimed_at >= 0) begin
+        check(slot != 0, "claim with the LSU closed: exit pair granted without lsu_ready_i");
+        if (slot > 0) phase_grants++;
+      end
+    end
+    $display("claim with the LSU closed: claim at %0d, %0d lone branches granted after it", claimed_at,
+             phase_grants);
+    check(claimed_at >= 0, "claim with the LSU closed: the exit pair never claimed");
+    check(phase_grants > 50, $sformatf("claim with the LSU closed: only %0d lone branches granted",
+                                       phase_grants));
+    check(claim_slice_floor_hits == 0, "claim with the LSU closed: claimed slice gave up its last credit");
+    check(dut.u_arb.credit_claim_q, "claim with the LSU closed: claim dropped before its grant");
+
+    // reopen: the pair is granted and the claim ends
+    for (int t = 1; t < NumSlots; t++) begin
+      pending[0][t] = 1'b0;
+      pending[1][t] = 1'b0;
+    end
+    for (int n = 0; n < 20; n++) begin
+      drive_kind_req();
+      drive_returns();
+      lsu_ready = 1'b1;
+      req = ord_req;
+      @(posedge clk);
+      #1;
+      credit_cycle++;
+      observe_credit_grant(req, lsu_ready, slot, group);
+    end
+    check(!pending[0][0] && !pending[1][0], "claim with the LSU closed: exit pair not granted once open");
+    check(!dut.u_arb.credit_claim_q, "claim with the LSU closed: claim held after its grant");
+    lsu_ready = 1'b0;
+    credit_drain("claim with the LSU closed");
+  endtask
+
   initial begin
     warp_init = '0;
     kill      = '0;
@@ -526,6 +836,12 @@ module tb_gang;
     run_arbiter("arbiter, light load", 2000, 5, 100);
     run_arbiter("arbiter, LSU stalls", 2000, 40, 50);
     run_arbiter("arbiter, LSU never ready", 300, 60, 0);
+
+    run_branch_skips_lsu();
+    run_credit_random("credits, LSU always ready", 3000, 100, 4);
+    run_credit_random("credits, LSU stalls, slow returns", 3000, 40, 9);
+    run_gang_claim();
+    run_claim_lsu_closed();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
