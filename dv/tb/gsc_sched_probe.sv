@@ -13,7 +13,13 @@ module gsc_sched_probe #(
     input logic      go_i,
     input logic [Slots-1:0] waiting_i,
     input logic      starve_i,
-    input logic      hold_i
+    input logic      stall_i,
+    input logic      stall_collector_i,
+    input logic      memstall_i,
+    input logic      hold_i,
+    input logic      held_memory_only_i,
+    input logic      backlog_i,
+    input logic      throttle_i
 );
 
   typedef longint unsigned count_t;
@@ -26,6 +32,11 @@ module gsc_sched_probe #(
   count_t starve_cycles;
   count_t longest_wait;
   count_t holds;
+  count_t memstalls;
+  count_t held_stalls;
+  count_t held_other;
+  count_t held_no_backlog;
+  count_t held_claim;
   logic [31:0] wait_q[Slots];
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -38,11 +49,23 @@ module gsc_sched_probe #(
       starve_cycles <= 0;
       longest_wait <= 0;
       holds <= 0;
+      memstalls <= 0;
+      held_stalls <= 0;
+      held_other <= 0;
+      held_no_backlog <= 0;
+      held_claim <= 0;
       for (int slot = 0; slot < Slots; slot++) wait_q[slot] <= 0;
     end else begin
       cycles <= cycles + 1;
       issues <= issues + count_t'(stage_leaving_i);
-      if ((stage_valid_i || lone_any_i || gang_valid_i) && !coll_free_i) stalls <= stalls + 1;
+      stalls <= stalls + count_t'(stall_i);
+      memstalls <= memstalls + count_t'(memstall_i);
+      if (stall_i && !stall_collector_i) begin
+        held_stalls <= held_stalls + 1;
+        if (!throttle_i) held_claim <= held_claim + 1;
+        else if (!held_memory_only_i) held_other <= held_other + 1;
+        else if (!backlog_i) held_no_backlog <= held_no_backlog + 1;
+      end
       if (!stage_valid_i && !lone_any_i && !gang_valid_i) empty <= empty + 1;
       if (stage_valid_i && coll_free_i && !go_i) gang_wait <= gang_wait + 1;
       starve_cycles <= starve_cycles + count_t'(starve_i);
@@ -60,7 +83,10 @@ module gsc_sched_probe #(
                cycles, issues, stalls, empty);
       $display("sched_probe slice %0d: %0d waiting for another member slice, %0d starving, longest ready wait %0d",
                Slice, gang_wait, starve_cycles, longest_wait);
-      $display("sched_probe slice %0d: %0d cycles with only ordered heads, held by the ordered-path share", Slice, holds);
+      $display("sched_probe slice %0d: %0d memory stalls, %0d issue cycles with a held head", Slice,
+               memstalls, holds);
+      $display("sched_probe slice %0d: %0d stalls on held heads, %0d by a claim, %0d with a held head not a load or store, %0d without a backlog",
+               Slice, held_stalls, held_claim, held_other, held_no_backlog);
     end
   end
 
@@ -80,5 +106,11 @@ bind gsc_sched gsc_sched_probe #(
     .go_i           (go_i),
     .waiting_i      (waiting),
     .starve_i       (starve_o),
-    .hold_i         (perf_o.hold)
+    .stall_i        (stall_event),
+    .stall_collector_i(stall_collector),
+    .memstall_i     (memstall_event),
+    .hold_i         (hold_event),
+    .held_memory_only_i(held_memory_only),
+    .backlog_i      (backlog_i),
+    .throttle_i     (ord_throttle)
 );

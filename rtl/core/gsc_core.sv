@@ -114,6 +114,7 @@ module gsc_core
   logic [MaxSlices-1:0] sched_ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_held;
   logic [MaxSlices-1:0] sched_gang_held_here;
+  logic [MaxSlices-1:0] sched_gang_held_other;
   logic lsu_backlog;
 
   // Slices
@@ -336,7 +337,8 @@ module gsc_core
       .sched_ord_full_i   (sched_ord_full),
       .sched_ord_claim_o  (sched_ord_claim),
       .sched_gang_held_o  (sched_gang_held),
-      .sched_gang_held_here_o(sched_gang_held_here)
+      .sched_gang_held_here_o(sched_gang_held_here),
+      .sched_gang_held_other_o(sched_gang_held_other)
   );
 
   gsc_diverge #(
@@ -431,6 +433,7 @@ module gsc_core
           .gang_ready_i    (sched_gang_ready[slice]),
           .gang_held_i     (sched_gang_held[slice]),
           .gang_held_here_i(sched_gang_held_here[slice]),
+          .gang_held_other_i(sched_gang_held_other[slice]),
           .head_i          (sched_head[slice]),
           .head_cta_i      (sched_head_cta[slice]),
           .gang_i          (sched_gang[slice]),
@@ -567,6 +570,7 @@ module gsc_core
         sched_ord_claim[slice],
         sched_gang_held[slice],
         sched_gang_held_here[slice],
+        sched_gang_held_other[slice],
         sched_ready[slice]
       };
     end

@@ -59,7 +59,8 @@ module gsc_decode #(
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_full_i,
     output logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_claim_o,
     output logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_held_o,
-    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_gang_held_here_o
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_gang_held_here_o,
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_gang_held_other_o
 );
 
   import gsc_pkg::*;
@@ -279,6 +280,10 @@ module gsc_decode #(
   // A gang member checks its own registers against its leader's head
   /* verilator lint_off UNUSEDSIGNAL */
   // Hazards look at the register fields only
+  function automatic logic load_store(op_e op);
+    return op inside {OpLdg, OpStg, OpLds, OpSts};
+  endfunction
+
   function automatic logic is_ordered(pipe_e pipe);
     return pipe == PipeMem || pipe == PipeCtrl;
   endfunction
@@ -464,19 +469,22 @@ module gsc_decode #(
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
   end
 
-  // Held gang heads for the schedulers' watchdog
+  // Held gang heads for the schedulers' performance events and watchdog
   always_comb begin
     sched_gang_held_o = '0;
     sched_gang_held_here_o = '0;
+    sched_gang_held_other_o = '0;
     for (int t = 0; t < MaxSlots; t++) begin
       if (four_ready[t] && four_held[t]) begin
         sched_gang_held_o[0][t] = 1'b1;
         sched_gang_held_here_o = '1;
+        if (!load_store(head_dec[t].op)) sched_gang_held_other_o = '1;
       end
       for (int p = 0; p < 2; p++) begin
         if (pair_ready[p][t] && pair_held[p][t]) begin
           sched_gang_held_o[2*p][t] = 1'b1;
           sched_gang_held_here_o[2*p+:2] = 2'b11;
+          if (!load_store(head_dec[2*p*MaxSlots+t].op)) sched_gang_held_other_o[2*p+:2] = 2'b11;
         end
       end
     end

@@ -413,6 +413,7 @@ package gsc_pkg;
   localparam logic [11:0] RegPerfLsplits = 12'h0a8;
   localparam logic [11:0] RegPerfCtrl = 12'h0b0;
   localparam logic [11:0] RegPerfHolds = 12'h0b8;
+  localparam logic [11:0] RegPerfMemstalls = 12'h0c0;
 
   localparam logic [31:0] GscIdValue = 32'h4753_4301;
 
@@ -698,8 +699,9 @@ package gsc_pkg;
     logic       issue;
     logic [3:0] lanes;
     logic       gang;   // issue belongs to a joined gang (counted once, at the leader)
-    logic       stall;  // eligible instruction but no free collector
-    logic       hold;   // only ordered heads eligible, held by the ordered-path share
+    logic       stall;     // a free collector would have let an eligible head issue
+    logic       memstall;  // only loads and stores held by a full share, LSU input backlogged
+    logic       hold;      // issued while a head was held by the share
   } perf_evt_t;
 
   // Kill of one CTA, gsc_cta to every unit

@@ -30,7 +30,7 @@ module gsc_ras
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumPerf = 7;
+  localparam int unsigned NumPerf = 8;
   localparam logic [4:0] CoreResetCycles = 5'd16;
   localparam logic [4:0] ReleaseCycles = 5'd4;
   localparam logic [15:0] WatchdogReset = 16'(Cfg.watchdog_reset);
@@ -73,6 +73,7 @@ module gsc_ras
   // ---------------------------------------------------------------------------
 
   localparam logic [NumPerf-1:0][11:0] PerfAddr = {
+    RegPerfMemstalls,
     RegPerfHolds,
     RegPerfLsplits,
     RegPerfStalls,
@@ -112,6 +113,7 @@ module gsc_ras
       perf_step[3] = perf_step[3] + 6'(perf_q[s].gang);
       perf_step[4] = perf_step[4] + 6'(perf_q[s].stall);
       perf_step[6] = perf_step[6] + 6'(perf_q[s].hold);
+      perf_step[7] = perf_step[7] + 6'(perf_q[s].memstall);
     end
   end
 

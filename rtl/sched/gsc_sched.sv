@@ -30,9 +30,10 @@ module gsc_sched #(
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
     // Joined gangs whose LSU-path head is held by a full member share: per
-    // leader slot, and with a member in this slice
+    // leader slot, with a member in this slice, and with one not a load or store
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
+    input  logic                                    gang_held_other_i,
     input  gsc_pkg::issue_t [gsc_pkg::MaxSlots-1:0] head_i,
     input  gsc_pkg::cta_t   [gsc_pkg::MaxSlots-1:0] head_cta_i,
     input  gsc_pkg::issue_t                         gang_i,
@@ -353,10 +354,34 @@ module gsc_sched #(
 
   // Performance events
   logic [3:0] lane_count;
+  slot_vec_t load_store_head;
+  logic stage_waits;
+  logic held_any;
+  logic held_memory_only;
+  logic quiet;
+  logic stall_collector;
+  logic stall_event;
+  logic memstall_event;
+  logic hold_event;
 
   always_comb begin
     lane_count = '0;
     for (int l = 0; l < Lanes; l++) lane_count = lane_count + 4'(stage_q.mask[l]);
+    for (int i = 0; i < MaxSlots; i++) begin
+      load_store_head[i] = head_i[i].dec.op inside {OpLdg, OpStg, OpLds, OpSts};
+    end
+
+    stage_waits = stage_q.valid && !go_i && !stage_killed;
+    held_any = held != '0 || gang_held_here_i;
+    held_memory_only = (held & ~(load_store_head & {MaxSlots{ord_throttle}})) == '0 &&
+        !gang_held_other_i;
+    quiet = !stage_leaving && !stage_q.valid && lone_ready == '0 && !gang_i.valid;
+
+    stall_collector = !stage_leaving && (stage_waits ||
+        (!coll_free_i && (eligible != '0 || gang_i.valid || gang_held_here_i)));
+    memstall_event = !stall_collector && quiet && held_any && held_memory_only && backlog_i;
+    stall_event = stall_collector || (quiet && held_any && !memstall_event);
+    hold_event = stage_leaving && held_any;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -368,8 +393,9 @@ module gsc_sched #(
       perf_o.gang <= stage_leaving && ($countones(
           stage_q.group
       ) > 1) && (stage_q.group & smask_t'((1 << Slice) - 1)) == '0;
-      perf_o.stall <= (stage_q.valid || eligible != '0 || gang_i.valid) && !coll_free_i;
-      perf_o.hold <= held != '0 && coll_free_i && !stage_q.valid && lone_ready == '0 && !gang_i.valid;
+      perf_o.stall <= stall_event;
+      perf_o.memstall <= memstall_event;
+      perf_o.hold <= hold_event;
     end
   end
 
@@ -389,6 +415,14 @@ module gsc_sched #(
   else $error("gsc_sched: pick of a slot that is not ready");
   assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !pick_valid && !gang_i.valid)
   else $error("gsc_sched: new issue under quiesce");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   $onehot0({stall_event, memstall_event, hold_event}))
+  else $error("gsc_sched: two performance events in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (stall_event || memstall_event) |-> !stage_leaving)
+  else $error("gsc_sched: stall counted in an issue cycle");
+  assert property (@(posedge clk) disable iff (!rst_ni) hold_event |-> stage_leaving)
+  else $error("gsc_sched: hold counted without an issue");
   assert property (@(posedge clk) disable iff (!rst_ni) gate_q == (ord_throttle || claim_q))
   else $error("gsc_sched: share gate out of step");
 `endif

@@ -73,6 +73,7 @@ module tb_issue;
   logic [MaxSlices-1:0] ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] gang_held;
   logic [MaxSlices-1:0] gang_held_here;
+  logic [MaxSlices-1:0] gang_held_other;
   logic backlog = 1'b0;
 
   gsc_decode #(
@@ -114,6 +115,7 @@ module tb_issue;
       .sched_ord_claim_o  (ord_claim),
       .sched_gang_held_o  (gang_held),
       .sched_gang_held_here_o(gang_held_here),
+      .sched_gang_held_other_o(gang_held_other),
       .sched_gang_starve_i(gang_starve)
   );
 
@@ -138,6 +140,7 @@ module tb_issue;
         .gang_ready_i    (gang_ready[s]),
         .gang_held_i     (gang_held[s]),
         .gang_held_here_i(gang_held_here[s]),
+        .gang_held_other_i(gang_held_other[s]),
         .head_i          (head[s]),
         .head_cta_i      (head_cta[s]),
         .gang_i          (gang[s]),
@@ -752,6 +755,204 @@ module tb_issue;
 
 
   // ---------------------------------------------------------------------------
+  // Performance events and the watchdog under memory backpressure
+  // ---------------------------------------------------------------------------
+
+  // The expected event of each slice follows from what the testbench
+  // drives: which slice has no collector, which share is full, whether the
+  // LSU input has a backlog, and which warps are placed. Slices 1 and 2 keep
+  // their share full throughout, so the lone stores of slice 2 (slots 20 to
+  // 23) and the store of the gang of two in slots 24 of slices 0 and 1 stay
+  // held. A lone ALU warp then joins slice 2, and once the shares are
+  // released the gang of four in slot 20 runs its moves while slice 1 has no
+  // collector for 100 cycles.
+  localparam int PerfSettle = 1000;
+  localparam int PerfBlockFrom = 40;
+  localparam int PerfBlockTo = 140;
+  localparam int PerfPhase = 150;
+  localparam int PerfWatchLimit = 100;
+
+  int perf_stalls[Slices];
+  int perf_memstalls[Slices];
+  int perf_holds[Slices];
+  int perf_records;
+  int perf_first_record;
+
+  bit perf_share_full;
+
+  task automatic perf_step(ref warp_t init_queue[$], input int block_slice);
+    @(negedge clk);
+    cycle++;
+    take_advance();
+    check("performance events: no fault", !fault.valid);
+    for (int s = 0; s < Slices; s++) begin
+      if (err[s].valid) begin
+        perf_records++;
+        if (perf_first_record < 0) perf_first_record = cycle;
+        check("performance events: watchdog record names a held store",
+              err[s].rec.cls == ErrWatchdog && (s == 2 || s == 0));
+      end
+      perf_stalls[s] += perf[s].stall;
+      perf_memstalls[s] += perf[s].memstall;
+      perf_holds[s] += perf[s].hold;
+      check("performance events: one event per slice and cycle",
+            int'(perf[s].stall) + int'(perf[s].memstall) + int'(perf[s].hold) <= 1);
+    end
+    model_step();
+    warp_init = '0;
+    if (init_queue.size() > 0) begin
+      warp_t w;
+      w = init_queue.pop_front();
+      warp_init.valid = 1'b1;
+      warp_init.warp = w;
+      warp_init.cta = cta_of[w];
+      warp_init.pc = ctx_pc[w];
+    end
+    kill = '0;
+    cta_freed = '0;
+    lsu_fault = '0;
+    drive_fetch();
+    ord_held = '0;
+    if (perf_share_full) begin
+      ord_held[1] = 4'd4;
+      ord_held[2] = 4'd4;
+    end
+    for (int s = 0; s < Slices; s++) begin
+      int free;
+      free = 0;
+      for (int c = 0; c < Collectors; c++) free += !coll[s][c].busy;
+      coll_free[s] = free > 0 && s != block_slice;
+    end
+    #1;
+    take_issues();
+  endtask
+
+  task automatic setup_perf_warp(warp_t lead, gang_e gw, logic [63:0] body, int length);
+    int members = member_count(gw);
+    for (int m = 0; m < members; m++) begin
+      warp_t w = wid(int'(lead[6:5]) + m, int'(lead[4:0]));
+      add_warp(w, (members == 1) ? RoleLone : (m == 0) ? RoleLeader : RoleMember, gw, lead, 4'd6);
+    end
+    ctx_pc[lead] = base[lead];
+    next_index[lead] = 0;
+    finished[lead] = 0;
+    for (int i = 0; i < ProgramLength; i++) code[lead][i] = make(OpExit, 0, 0, 0, 0, 0, 0);
+    for (int i = 0; i < length; i++) begin
+      code[lead][i] = (op_of(body) == OpMovi) ? make(OpMovi, 0, i % 8, 0, 0, 0, i) : body;
+    end
+  endtask
+
+  function automatic void perf_clear();
+    for (int s = 0; s < Slices; s++) begin
+      perf_stalls[s] = 0;
+      perf_memstalls[s] = 0;
+      perf_holds[s] = 0;
+    end
+  endfunction
+
+  task automatic directed_perf_events();
+    warp_t init_queue[$];
+    warp_t alu_warp;
+    warp_t four_lead;
+    warp_t pair_lead;
+    int start;
+
+    four_lead = wid(0, 20);
+    pair_lead = wid(0, 24);
+    alu_warp = wid(2, 25);
+    setup_perf_warp(four_lead, GangFour, make(OpMovi, 0, 0, 0, 0, 0, 0), 30);
+    for (int t = 21; t < 24; t++) begin
+      setup_perf_warp(wid(2, t), GangOne, make(OpStg, 0, 0, 1, 2, 0, 32'h80), 40);
+    end
+    setup_perf_warp(pair_lead, GangTwo, make(OpStg, 0, 0, 1, 2, 0, 32'h80), 40);
+    code[pair_lead][0] = make(OpMovi, 0, 3, 0, 0, 0, 1);
+    setup_perf_warp(alu_warp, GangOne, make(OpMovi, 0, 0, 0, 0, 0, 0), 40);
+    for (int t = 21; t < 24; t++) init_queue.push_back(wid(2, t));
+    init_queue.push_back(wid(0, 24));
+    init_queue.push_back(wid(1, 24));
+
+    // The stores reach their heads while the shares are full
+    perf_share_full = 1'b1;
+    backlog = 1'b1;
+    watchdog_limit = 16'd0;
+    perf_records = 0;
+    perf_first_record = -1;
+    repeat (60) perf_step(init_queue, -1);
+
+    // Held stores with a backlog: memory stalls, watchdog counts stand still
+    watchdog_limit = 16'(PerfWatchLimit);
+    perf_clear();
+    for (int n = 0; n < PerfPhase; n++) perf_step(init_queue, -1);
+    for (int s = 0; s < 3; s++) begin
+      check($sformatf("held stores with a backlog: slice %0d counts a memory stall in every cycle (%0d)",
+                      s, perf_memstalls[s]), perf_memstalls[s] == PerfPhase);
+    end
+    check("held stores with a backlog: no stall or hold",
+          perf_stalls[0] + perf_stalls[1] + perf_stalls[2] + perf_holds[0] + perf_holds[1] +
+          perf_holds[2] == 0);
+    check("held stores with a backlog: slice 3 counts nothing",
+          perf_stalls[3] + perf_memstalls[3] + perf_holds[3] == 0);
+    check("held stores with a backlog: no watchdog record", perf_records == 0);
+
+    // Without the backlog the same cycles are stalls, and the counts run
+    backlog = 1'b0;
+    start = cycle;
+    perf_clear();
+    for (int n = 0; n < PerfPhase; n++) perf_step(init_queue, -1);
+    for (int s = 0; s < 3; s++) begin
+      check($sformatf("held stores without a backlog: slice %0d stalls in every cycle (%0d)", s,
+                      perf_stalls[s]), perf_stalls[s] == PerfPhase && perf_memstalls[s] == 0);
+    end
+    $display("performance events: first watchdog record %0d cycles after the backlog cleared",
+             perf_first_record - start);
+    check("held stores without a backlog: watchdog records at the limit",
+          perf_records >= 1 && perf_first_record - start >= PerfWatchLimit - 5 &&
+          perf_first_record - start <= PerfWatchLimit + 10);
+
+    // An ALU warp issues beside the held stores: every issue is a hold
+    backlog = 1'b1;
+    watchdog_limit = 16'd0;
+    init_queue.push_back(alu_warp);
+    perf_clear();
+    for (int n = 0; n < PerfPhase; n++) begin
+      perf_step(init_queue, -1);
+      check("ALU beside held stores: a hold exactly in the issue cycles of slice 2",
+            perf[2].hold == perf[2].issue);
+    end
+    check($sformatf("ALU beside held stores: %0d holds", perf_holds[2]), perf_holds[2] >= 20);
+
+    // Release the share and let everything finish
+    perf_share_full = 1'b0;
+    backlog = 1'b0;
+    for (int n = 0; n < 2000; n++) begin
+      perf_step(init_queue, -1);
+      if (finished[alu_warp] && finished[pair_lead] && finished[wid(2, 21)] &&
+          finished[wid(2, 22)] && finished[wid(2, 23)]) break;
+    end
+    check("performance events: every warp finished once the share was released",
+          finished[alu_warp] && finished[pair_lead] && finished[wid(2, 21)]);
+
+    // Gang of four blocked by slice 1: a stall in every member slice, also
+    // in those with free collectors
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 20));
+    perf_clear();
+    for (int n = 0; n < PerfBlockTo; n++) begin
+      perf_step(init_queue, (n >= PerfBlockFrom) ? 1 : -1);
+      if (n == PerfBlockFrom + 10) perf_clear();
+    end
+    for (int s = 0; s < Slices; s++) begin
+      check($sformatf("gang blocked by slice 1: slice %0d stalls in every cycle (%0d of %0d)", s,
+                      perf_stalls[s], PerfBlockTo - PerfBlockFrom - 11),
+            perf_stalls[s] == PerfBlockTo - PerfBlockFrom - 11);
+      check($sformatf("gang blocked by slice 1: slice %0d counts no memory stall or hold", s),
+            perf_memstalls[s] == 0 && perf_holds[s] == 0);
+    end
+    for (int n = 0; n < PerfSettle && !finished[four_lead]; n++) perf_step(init_queue, -1);
+    check("gang of four finished once slice 1 had collectors", finished[four_lead]);
+    ord_held = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1042,6 +1243,7 @@ module tb_issue;
       check("perf lanes match issues", perf_lanes[s] == lanes_issued[s]);
     end
     directed_ordered_limit();
+    directed_perf_events();
     $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
              watchdog_records);
     $display("%0d passed, %0d failed", passed, failed);

@@ -286,6 +286,8 @@ module tb_ras;
     read_expect(RegPerfLsplits + 12'h4, '0, "PERF_LSPLITS high");
     read_expect(RegPerfHolds, '0, "PERF_HOLDS low");
     read_expect(RegPerfHolds + 12'h4, '0, "PERF_HOLDS high");
+    read_expect(RegPerfMemstalls, '0, "PERF_MEMSTALLS low");
+    read_expect(RegPerfMemstalls + 12'h4, '0, "PERF_MEMSTALLS high");
     read_value(RegPerfCycles, data);
     check(data > 0 && data < 2000, $sformatf("cycle counter %0d after reset", data));
     check(policy == policy_t'{merge_en: 1'b1, loadsplit_en: 1'b1, precise: 1'b1},
@@ -308,14 +310,16 @@ module tb_ras;
         RegPerfCycles + 12'h4,
         RegPerfStalls + 12'h4,
         RegPerfLsplits,
-        RegPerfHolds + 12'h4
+        RegPerfHolds + 12'h4,
+        RegPerfMemstalls,
+        RegPerfMemstalls + 12'h4
     };
     logic [11:0] unmapped[$] = '{
         12'h01c,
         12'h058,
         12'h07c,
         12'h0b4,
-        12'h0c0,
+        12'h0c8,
         12'hffc,
         12'h002,
         12'h021
@@ -452,6 +456,7 @@ module tb_ras;
     int gangs = 0;
     int stalls = 0;
     int holds = 0;
+    int memstalls = 0;
     int lsplits = 0;
     write_expect(RegPerfCtrl, 32'h1, 1'b0, "clear counters");
     read_expect(RegPerfIssues, '0, "issues cleared");
@@ -463,11 +468,13 @@ module tb_ras;
         perf[s].gang  = perf[s].issue && (c % 5 == 0);
         perf[s].stall = !perf[s].issue && (c % 2 == 0);
         perf[s].hold  = !perf[s].issue && ((c + 2 * s) % 4 != 1);
+        perf[s].memstall = !perf[s].issue && ((c + s) % 5 == 2);
         issues += perf[s].issue;
         lanes += perf[s].lanes;
         gangs += perf[s].gang;
         stalls += perf[s].stall;
         holds += perf[s].hold;
+        memstalls += perf[s].memstall;
       end
       perf_lsplit = (c % 7 == 3) || (c % 11 == 0);
       lsplits += perf_lsplit;
@@ -482,6 +489,8 @@ module tb_ras;
     read_expect(RegPerfStalls, stalls, "collector stalls");
     read_expect(RegPerfLsplits, lsplits, "load splits");
     read_expect(RegPerfHolds, holds, "ordered-path holds");
+    read_expect(RegPerfMemstalls, memstalls, "memory stalls");
+    read_expect(RegPerfMemstalls + 12'h4, '0, "memory stalls high");
     read_expect(RegPerfIssues + 12'h4, '0, "issues high");
     read_expect(RegPerfHolds + 12'h4, '0, "holds high");
     read_value(RegPerfCycles, second);
@@ -522,6 +531,7 @@ module tb_ras;
 
     // Load splits and holds clear with the others
     perf[1].hold = 1'b1;
+    perf[2].memstall = 1'b1;
     perf_lsplit = 1'b1;
     cycles(5);
     perf = '0;
@@ -529,11 +539,14 @@ module tb_ras;
     cycles(3);
     read_value(RegPerfHolds, low);
     check(low == 5, $sformatf("holds before the clear: %0d", low));
+    read_value(RegPerfMemstalls, low);
+    check(low == 5, $sformatf("memory stalls before the clear: %0d", low));
     read_value(RegPerfLsplits, low);
     check(low == 5, $sformatf("load splits before the clear: %0d", low));
     write_expect(RegPerfCtrl, 32'h1, 1'b0, "clear with holds and splits");
     read_expect(RegPerfLsplits, '0, "load splits cleared");
     read_expect(RegPerfHolds, '0, "holds cleared");
+    read_expect(RegPerfMemstalls, '0, "memory stalls cleared");
   endtask
 
   task automatic test_local_reset();
