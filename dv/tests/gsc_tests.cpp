@@ -33,6 +33,8 @@ constexpr unsigned kRegPerfLanes = 0x090;
 constexpr unsigned kRegPerfGang = 0x098;
 constexpr unsigned kRegPerfStalls = 0x0a0;
 constexpr unsigned kRegPerfLsplits = 0x0a8;
+constexpr unsigned kRegPerfHolds = 0x0b8;
+constexpr unsigned kRegPerfMemstalls = 0x0c0;
 constexpr unsigned kRegPerfCtrl = 0x0b0;
 constexpr uint32_t kIdValue = 0x47534301;
 constexpr uint32_t kIrqAll = 0x3f;
@@ -64,9 +66,10 @@ std::string hex(uint64_t value) {
 }
 
 struct Counters {
-  uint64_t cycles = 0, issues = 0, lanes = 0, gang = 0, stalls = 0;
+  uint64_t cycles = 0, issues = 0, lanes = 0, gang = 0, stalls = 0, memstalls = 0, holds = 0;
   Counters operator-(const Counters& o) const {
-    return {cycles - o.cycles, issues - o.issues, lanes - o.lanes, gang - o.gang, stalls - o.stalls};
+    return {cycles - o.cycles, issues - o.issues, lanes - o.lanes, gang - o.gang,
+            stalls - o.stalls, memstalls - o.memstalls, holds - o.holds};
   }
 };
 
@@ -207,6 +210,8 @@ class Test {
     counters.lanes = bench_.read_counter(kRegPerfLanes);
     counters.gang = bench_.read_counter(kRegPerfGang);
     counters.stalls = bench_.read_counter(kRegPerfStalls);
+    counters.memstalls = bench_.read_counter(kRegPerfMemstalls);
+    counters.holds = bench_.read_counter(kRegPerfHolds);
     return counters;
   }
 
@@ -686,14 +691,16 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
     bench.every_cycle = nullptr;
 
     Counters delta = result.after - result.before;
-    char text[200];
+    char text[300];
     std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "") +
                         (split_policies.size() > 1 ? (loadsplit ? " load split on" : " load split off") : "");
     std::snprintf(text, sizeof text,
-                  "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls",
+                  "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls, "
+                  "%llu memory stalls, %llu ordered-path holds",
                   label.c_str(), static_cast<unsigned long long>(delta.cycles),
                   static_cast<unsigned long long>(delta.issues), static_cast<unsigned long long>(delta.lanes),
-                  static_cast<unsigned long long>(delta.gang), static_cast<unsigned long long>(delta.stalls));
+                  static_cast<unsigned long long>(delta.gang), static_cast<unsigned long long>(delta.stalls),
+                  static_cast<unsigned long long>(delta.memstalls), static_cast<unsigned long long>(delta.holds));
     if (options.verbose || !kernel.header.perf.empty()) test.note(text);
     if (variant.single_bit) test.note(kernel.name + ": " + std::to_string(bench.faults.log().size()) + " bits flipped");
 
