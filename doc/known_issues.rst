@@ -9,19 +9,8 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* case:store_scatter@ctas=16: scattered single-word stores from 128 warps
-  raise WATCHDOG records in a fault-free run. The records name the store of
-  the loop (PC 0x1030), whose warps wait in the instruction buffer, held by
-  the ordered-path limit, and a held head counts as waiting for the
-  watchdog. The ordered path runs at the LSU's write rate and grants each
-  slice one instruction per 112 cycles (2,176 grants in 61,146 cycles). Every
-  loop iteration of a warp needs two grants, the store and the branch, so
-  with 32 warps per slice an iteration takes about 7,200 cycles, most of it
-  held, and the longest wait of a held head is 5,600 to 6,300 cycles. The
-  pick order is not the cause: serving starving warps in the order in which
-  they started to starve, in place of round robin, gave 5,900 to 6,500
-  cycles. The store_scatter figure is measured with 32 warps, which stay
-  under the limit.
+* case:sys_collector and case:sys_collector@sbe miss the collector-stall
+  target (see Missed targets).
 * Formal proof coll_arb:busy_rewrite (make formal) fails. The collectors'
   busy output is low in the cycle in which a bank commits a scrub rewrite
   (see Design weaknesses).
@@ -29,6 +18,20 @@ Failing tests
 Missed targets
 --------------
 
+* The collector-stall figure of the three-source FMA kernel is 3,791
+  stalled slice-cycles in 72,096 slice issues (5.26%) against the target of
+  5%, in case:sys_collector and case:sys_collector@sbe, seed 1 (make
+  test-top). The same run counts 18,358 memory stalls (PERF_MEMSTALLS) and
+  790 ordered-path holds (PERF_HOLDS) and takes 42,313 cycles, against
+  42,195 cycles before the branch path and the new counter definitions.
+  The scheduler probe of that run (gsc_sim with +coll_probe, make
+  build-top) splits the stalls into 960 cycles with no free collector,
+  1,579 cycles in which a held head was an exit (an exit counts as a stall,
+  not a memory stall, even when it waits only for the LSU) and 1,252 cycles
+  with held loads or stores while the LSU input had no backlog. By the
+  definition used before (no free collector only) the run has 960 stalls
+  (1.3%), up from 162, because branches now wait for their grant in
+  collectors instead of in the instruction buffer.
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
   make synth gives a worst setup slack of -694 ps on the path report and
   -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
@@ -42,7 +45,9 @@ Missed targets
   into decode's warp_busy_o, pc_q and sb_q (-657 ps). The two-slice build's
   worst path is the FMA pipe's second stage. The divergence unit's table
   write stage, the former worst path, now delivers the context load from
-  registers and has no path among the worst 20,000 endpoints. Place and
+  registers and has no path among the worst 20,000 endpoints. The share
+  gate is now a register (gate_q), which cuts the path through the
+  ordered-head claim, but synthesis has not been rerun since. Place and
   route has not been run.
 * Cover points of the verification plan: make coverage hits 39 of 42. No
   test fills a register-file write queue (rf_write_queue_full), brings a
@@ -66,10 +71,11 @@ The unit tests that killed the last two survivors reach their faults only in
 directed cases, so the random traffic around them still leaves gaps:
 
 * The issue testbench's random run leaves the slice schedulers' ordered
-  counts at zero, so only its directed case runs with the ordered-path
-  limit. That case holds one slice for 50 cycles, shorter than the 64-cycle
-  starvation claim, and no unit test checks a gang's claim of its member
-  slices.
+  counts at zero, so only its directed cases run with a full share. The
+  ordered-limit case holds one slice for 50 cycles, shorter than the
+  64-cycle starvation claim. The performance-event case keeps two shares
+  full for longer, so a gang of two claims there, but no unit test checks
+  what a gang's claim does to the lone heads of its member slices.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. Only one directed case of the
   collector testbench checks it around a scrub with the collector otherwise
@@ -79,14 +85,6 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
-* The ordered path, the event credits, the performance events and the
-  watchdog rule that the Microarchitecture document describes under Pipeline
-  (Ordered path, Event credits, Issue performance events, Watchdog) and
-  Table storage are not yet in the RTL. The RTL still grants a branch only
-  while the LSU input is ready, counts branches in the share, keeps the
-  one-entry skid register at the table's event input, counts a cycle whose
-  only eligible heads are held as an ordered-path hold rather than a stall,
-  never raises PERF_MEMSTALLS, and counts held heads for the watchdog.
 * The formal properties run in Verilator only (make formal-sim), not yet in
   the team's simulator.
 * Place and route and the equivalence check of the routed netlist have not
@@ -100,25 +98,24 @@ Features not built
 Design weaknesses
 -----------------
 
-* The collector-stall figure of the three-source FMA kernel
-  (case:sys_collector, seed 1) is 162 stalls in 72,096 slice issues (0.22%)
-  only because the ordered-path limit keeps four collectors of a slice free.
-  In 26,700 slice cycles every eligible head was an ordered instruction held
-  by the limit (PERF_HOLDS), and counting those cycles as stalls the figure
-  would be 37.3%, against 29.2% before the limit. The run takes 42,239
-  cycles against 43,406 before. Its tail is bound by the kernel's 768 final
-  global stores, which precise mode drains at the AXI write rate (32 writes
-  outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
-  not the bottleneck.
 * While four collectors of a slice hold ordered instructions, the other four
   cannot keep up with one three-source FMA per cycle. In the collector
   testbench's spread-register stream with four stores held in collectors,
   stalls rise from 4.4% to 20% of cycles. This was measured once by hand and
   is not part of make unit-collector.
-* Branches need the LSU input to be ready on the ordered path, like memory
-  instructions, so a warp looping over ALU work waits for a slot behind
-  stores during a store burst. The limit only frees collectors for straight
-  ALU code.
+* Only ganged groups claim event credits. A lone branch, barrier or exit
+  relies on the round robin, which serves it whenever its slice has a
+  credit in the cycle of its turn. No test has shown a lone group starving
+  for credits, and none looks for it.
+* A request that has waited its limit at a table's select stage does not go
+  ahead of a queued resolution of its own slot, which keeps the events of a
+  warp in order. A pick is then served within 12 cycles, not eight, so the
+  bound for 32 pending slots is 384 cycles. The event-input case of the
+  divergence testbench saw at most 7 cycles per pick and 113 cycles per
+  initialization (make unit-diverge).
+* A credit claim ends only when its group is granted or its CTA dies. A
+  claimant that stopped requesting for another reason would keep one
+  credit reserved in each claimed slice. No such case is known.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
 * A gang instruction held in the issue stages of its member slices waits
@@ -137,8 +134,6 @@ Design weaknesses
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
   registered context load, which the unit needs to meet 400 MHz.
-* Under a resolution in every cycle of one slice, parks, initializations and
-  re-joins of that slice get through only once per burst (one skid entry).
 * When two slices find a table ECC error in one cycle, only one record is
   written (an uncorrectable one first). Every uncorrectable error still kills
   its CTA.

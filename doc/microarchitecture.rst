@@ -248,7 +248,9 @@ the whole core. A joined gang's members leave in the same cycle, so the LSU
 and the divergence unit always see a whole gang. A collector that holds such
 an instruction requests its group (slot, slice set) from the arbiter in the
 gang manager (gsc_gang_arb) with two flags in ord_req_t: lsu, set for
-everything but a branch, and event, set for a branch, a barrier and an exit.
+everything but a branch, and credit, set for a branch, a barrier and an exit.
+The grant register and the presented group (ord_gnt_t, ord_group_t) carry
+the credit flag on to the divergence unit.
 The arbiter grants one group per cycle, round robin over every slot and slice
 set, and the member collectors present their lanes in the cycle after the
 grant. A group is eligible when all of these hold:
@@ -293,34 +295,45 @@ gives that at presentation, but a park, initialization or re-join that has
 waited its limit at the table's select stage goes ahead of the resolutions
 (see Table storage), and they then wait in the slice's resolution queue. To
 keep that queue from overflowing, gsc_gang_arb keeps four event credits per
-slice (event_credit_q). A granted group with the event flag takes one credit
-in every member slice, also in a member slice whose warp has exited and
-presents no lanes. gsc_diverge_table raises credit_o for a slice in the
-cycle in which a resolution leaves its queue or goes from res_q straight to
-the select stage, and the arbiter adds it to the count in that cycle. The
+slice (event_credit_q). A granted group with the credit flag takes one
+credit in every member slice, also in a member slice whose warp has exited
+and presents no lanes. gsc_diverge_table raises credit_o for a slice in the
+cycle in which an entry leaves its queue or goes from res_q straight to the
+select stage, and gsc_diverge passes it to the arbiter (event_credit_o),
+which adds it to the count in that cycle. The
 round trip from the grant decision to the select stage is four cycles
 (grant register, presentation, res_q, select), so four credits let a slice
 take a resolution in every cycle while no request is forced.
 
 A ganged event group needs a credit in every member slice in the same cycle,
-which lone branches of one member slice could keep taking. A group that has
-been eligible except for credits for 16 cycles therefore claims its slices
-(credit_claim_q). From the next cycle on, no other group that takes an event
-credit is granted in those slices, and the claim ends when its group is
-granted or its CTA dies. One claim is held at a time, and the lowest
-candidate takes it. The claimed slices get their credits back within eight
-cycles (four for the round trip and at most one forced request per slice in
-that time, each delaying the queue by a cycle), and the group then waits only
-for its turn in the round robin.
+which lone branches of its member slices could keep taking. Each ganged
+candidate (slot and pair or gang of four) therefore counts the cycles in
+which it meets every condition but credits, and the count is kept until the
+group is granted or its CTA dies. At 16 the lowest such candidate claims its
+slices (credit_claim_q). A claim does not block other groups. It reserves
+one credit in each claimed slice, so from the next cycle on another group
+that takes a credit there is granted only while more than one credit is
+left. One claim is held at a time, and it ends when its group is granted or
+its CTA dies. Lone groups never claim, because they need one credit and the
+round robin already brings them their turn. For example, an exit pair in
+slices 0 and 1 that holds the claim while a store stream closes the LSU
+input does not stop the lone branches of slices 0 and 1, which keep being
+granted with three credits per slice while the pair waits for the LSU.
 
-Every credit taken is returned exactly once. A grant whose CTA dies before
-its lanes are presented still carries its credit: the member slices present
-a void lane, which passes res_q and the queue as a void entry, and a void
-entry returns its credit when it reaches the head of the queue without
+Every credit taken is returned exactly once. Every member slice of a
+granted event group makes exactly one entry in its res_q at presentation,
+taken from the group's credit flag and not from the lanes. The entry is
+void when the slice presents no lane (its collector was flushed by a kill),
+its warp is not running or is dead, or the lane's CTA is not the slot's.
+A void entry passes res_q and the queue like a resolution, and when it
+reaches the head of the queue it leaves and returns its credit without
 taking the select stage. A kill or halt turns the queued resolutions of its
-warps into void entries in the same way. gsc_core asserts that, per
-slice, the credits left plus the resolutions in flight (in the grant
-register, the presentation, res_q and the queue) always make four. The
+warps into void entries in the same way. Exactly one entry leaves a slice's
+queue per cycle, void or not, which matches the one-bit credit return.
+gsc_diverge asserts that every member slice of a presented event group makes
+an entry, and gsc_core asserts that, per slice, the credits left plus the
+entries in flight (in the grant register, the presentation, res_q and the
+queue) always make four. The
 counts, the grant registers, res_q and the queues are all on the core reset,
 so a local reset takes every slice back to four credits and an empty queue
 in the same cycle. It comes after quiesce, when no resolution is in flight.
@@ -333,8 +346,11 @@ shows in event_busy_o from the cycle after its presentation until its event
 has left the load stage, void entries included. The collector keeps its slot
 in busy_slots_o through the presentation cycle, so the slot is never missing
 from both reports, and the CTA drain and the core's idle bit (which
-STATUS.quiesced waits for) see every resolution in flight. gsc_core asserts
-that every slice has its four credits back whenever the core is idle.
+STATUS.quiesced waits for) see every resolution in flight. Void entries
+count in event_busy_o until they leave the queue, because they still hold
+their credit. The warp's own context does not see them, so a void entry
+never hides a context that is ready. gsc_core asserts that every slice has
+its four credits back whenever the core is idle.
 
 Issue performance events
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -353,7 +369,7 @@ stage waits    the issue stage holds an instruction that neither leaves nor
                (stage_q.valid and not go_i)
 held           an eligible lone head is held by the share gate, or a joined
                gang with a member here has a ready LSU-path head held by a
-               full share in a member slice (gang_held_slices_o of
+               full share in a member slice (sched_gang_held_here_o of
                decode)
 full share     a held lone head is held while ord_throttle is set, and a held
                gang head while some member slice shows ord_full_o, rather
@@ -409,7 +425,10 @@ leader slot, gang ready, held heads included. Its head is held by memory
 backpressure when the head takes the LSU path, it is held by a full share
 (as defined above, so a hold by a claim alone does not count), and the LSU
 input has a backlog. Those are the cycles in which the head can go on only
-once the LSU, and behind it the AXI port, takes more work.
+once the LSU, and behind it the AXI port, takes more work. A lone head held
+by the claim of a gang is held by memory backpressure too when that gang's
+own head is held by a full member share and the LSU input has a backlog,
+because the claim then lasts only as long as the memory backpressure.
 
 =============================================== ================== ==============
 Cycle of the slot                               Starvation count   Watchdog count
@@ -434,23 +453,28 @@ behind it is reported by the LSU's AXI_STALL record.
 
 The signals that carry these rules between units are listed below.
 
-==================== ============================ ===================================================
-Signal               From, to                     Meaning
-==================== ============================ ===================================================
-ord_req_t.lsu        gsc_collector, gsc_gang_arb  per slot, the request needs the LSU input ready
-ord_req_t.event      gsc_collector, gsc_gang_arb  per slot, the request takes an event credit
-event_credit_q       gsc_gang_arb                 per slice, event credits left (0 to 4)
-credit_claim_q       gsc_gang_arb                 the candidate that claims its slices' credits
-credit_o             gsc_diverge_table, gang      per slice, a resolution or void entry has left
-                                                  the queue (returns one credit)
-backlog_o            gsc_lsu_input, schedulers    the LSU input holds a group it has not dispatched
-gate_q               gsc_sched                    the share holds LSU-path heads in this cycle
-gang_held_o          gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's ready
-                                                  LSU-path head is held by a full member share
-gang_held_slices_o   gsc_decode, gsc_sched        per slice, some joined gang with a member here has
-                                                  its head held in that way
-perf_evt_t.memstall  gsc_sched, gsc_ras           memory stall of the slice in this cycle
-==================== ============================ ===================================================
+======================= ============================ ================================================
+Signal                  From, to                     Meaning
+======================= ============================ ================================================
+ord_req_t.lsu           gsc_collector, gsc_gang_arb  per slot, the request needs the LSU input ready
+ord_req_t.credit        gsc_collector, gsc_gang_arb  per slot, the request takes an event credit
+ord_gnt_t.credit        gsc_gang_arb, gsc_diverge    the granted group holds a credit of every member
+event_credit_q          gsc_gang_arb                 per slice, event credits left (0 to 4)
+credit_claim_q          gsc_gang_arb                 a ganged candidate claims its slices' credits
+event_credit_o          gsc_diverge, gsc_gang        per slice, an entry has left the queue (returns
+                                                     one credit)
+backlog_o               gsc_lsu_input, schedulers    the LSU input holds a group it has not
+                                                     dispatched
+gate_q                  gsc_sched                    the share holds LSU-path heads in this cycle
+sched_gang_held_o       gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's
+                                                     ready LSU-path head is held by a full member
+                                                     share
+sched_gang_held_here_o  gsc_decode, gsc_sched        per slice, some joined gang with a member here
+                                                     has its head held in that way
+sched_gang_held_other_o gsc_decode, gsc_sched        per slice, such a held gang head is not a load
+                                                     or store
+perf_evt_t.memstall     gsc_sched, gsc_ras           memory stall of the slice in this cycle
+======================= ============================ ================================================
 
 Divergence and gangs
 --------------------
@@ -561,11 +585,14 @@ from res_q, or from the slice's four-entry resolution queue when one is
 waiting there, oldest first. Parks, initializations and re-joins wait as a
 pending bit per slot and take the free cycles, in round-robin order picked a
 cycle ahead. A picked request that has waited seven cycles goes ahead of the
-resolutions, which wait in the queue meanwhile. A picked request is
-therefore served within eight cycles, and with the round robin over 32 slots
-no request waits more than 256 cycles. The queue never overflows, because
-every resolution in it holds an event credit (see Event credits). The context stays invalid from the event
-until the load stage loads it, so the next event of a warp always reads the
+resolutions, which wait in the queue meanwhile, unless a resolution of its
+own slot is queued, which keeps the events of a warp in order. That
+resolution leaves within four cycles, because the queue holds four. A
+picked request is therefore served within eight cycles, or twelve behind a
+resolution of its own slot, and with the round robin over 32 slots no
+request waits more than 384 cycles. The queue never overflows, because
+every resolution in it holds an event credit (see Event credits). The
+context stays invalid from the event until the load stage loads it, so the next event of a warp always reads the
 row after it was written. Events of one slot that follow each other closer
 than that still work, because a read in the cycle of the write returns the
 old row: the correct stage then takes the row from the write stage or from
@@ -633,6 +660,14 @@ instructions reports the PC of its lowest lane. A release and a new
 placement clear the candidate, and so does a halt of the candidate's warp,
 because its threads leave the arrivals. Exits, halts and arrivals of a
 killed CTA are ignored, so late events cannot wrap its counts.
+
+An arrival can still come out of the LSU input after its warp has halted.
+For example, split A of a warp waits at the barrier behind a scattered store
+in the LSU input while split B halts on an invalid opcode. gsc_cta_barrier
+therefore keeps a halted bit per warp slot, set by the halt and cleared at
+the slot's next initialization, and ignores the arrivals of a halted warp.
+Each member slice of a gang has its own bit, so only the halted members'
+threads are ignored.
 
 Load-store unit
 ---------------

@@ -153,8 +153,9 @@ means the test runs and is listed in the known-issues document.
      - test-top
      - passes
    * - CTA barrier
-     - unit cta barrier tests; unit diverge barrier programs; case:barrier_exit,
-       case:barrier_exit@gang=2, case:sys_prodcons
+     - unit cta barrier tests, also a late arrival of a halted warp; unit
+       diverge barrier programs; case:barrier_exit, case:barrier_exit@gang=2,
+       case:sys_prodcons
      - unit-cta, unit-diverge, test-top
      - passes
    * - Branches with their reconvergence PC
@@ -199,12 +200,34 @@ means the test runs and is listed in the known-issues document.
      - unit fe issue test; harness monitor (one group, one cycle)
      - unit-fe, test-top
      - passes
-   * - Ordered-path limit of four collectors per slice, for lone warps and
+   * - LSU-path share of four collectors per slice, for lone warps and
        gangs
      - unit fe issue test, ordered-limit case (one slice held at the limit
        beside gangs of four and two and lone warps)
      - unit-fe
      - passes at unit level only
+   * - Branches granted without the LSU, event credits and the credit claim
+     - unit gang credit cases (a branch granted while the LSU is not ready,
+       random kinds against the testbench's own credit count, a gang of four
+       that claims against lone branches, a claim held by an exit pair with
+       the LSU input closed); the arbiter's and the core's credit assertions
+     - unit-gang, test-top
+     - passes
+   * - Event input of the divergence tables
+     - unit diverge event-input case (a 32-slot table with a resolution or
+       barrier event offered in every cycle within four credits, an
+       initialization requested in every cycle, void entries and kills; no
+       entry lost or served twice, every credit back, each pick served
+       within 12 cycles); every presented event group returns its credits
+       in the other unit diverge phases
+     - unit-diverge
+     - passes
+   * - Issue performance events
+     - unit fe performance case (a gang of four blocked by one slice, held
+       stores with and without an LSU backlog, an ALU warp beside held
+       stores); unit ras counter test with PERF_MEMSTALLS
+     - unit-fe, unit-ras
+     - passes
    * - Split table of eight entries and merge table, interleaved splits
      - unit diverge; case:eight_splits, case:eight_splits_exit
      - unit-diverge, test-top
@@ -257,10 +280,11 @@ means the test runs and is listed in the known-issues document.
      - unit-ras, test-top
      - passes
    * - Per-warp watchdog
-     - unit fe issue test (watchdog window); no system test expects a
-       WATCHDOG record
-     - unit-fe
-     - passes at unit level only
+     - unit fe issue test (watchdog window, and held stores whose count
+       stands still under an LSU backlog and reaches the limit once it
+       clears); case:store_scatter@ctas=16 with no record
+     - unit-fe, test-top
+     - passes
    * - Quiesce and local reset
      - unit ras local reset; unit lsu quiesce; local_reset
      - unit-ras, unit-lsu, test-top
@@ -315,11 +339,12 @@ Targets
    * - Collector stalls at most 5% of issue cycles
      - case:sys_collector; the collector testbench's own stream
      - test-top, unit-collector
-     - passes
+     - known failing (case:sys_collector); the collector testbench passes
    * - Bit-exact with a single-bit error every 1,000 cycles
      - case:sys_prodcons@sbe, case:sys_collector@sbe
      - test-top
-     - passes
+     - passes; case:sys_collector@sbe is known failing for its stall figure
+       only
    * - A double-bit error killed and reported within 200 cycles, others exact
      - double_bit
      - test-top
