@@ -47,8 +47,21 @@ Missed targets
   write stage, the former worst path, now delivers the context load from
   registers and has no path among the worst 20,000 endpoints. The share
   gate is now a register (gate_q), which cuts the path through the
-  ordered-head claim, but synthesis has not been rerun since. Place and
-  route has not been run.
+  ordered-head claim, but make synth has not been rerun since. The units
+  alone give these worst setup slacks (path report, layout estimate):
+
+  ================================ ================== ==================
+  make synth-unit, SYNTH_THREADS=2 before the gate    with the gate
+  ================================ ================== ==================
+  UNIT=gsc_sched                   -112 ps, +24 ps    -140 ps, +5 ps
+  UNIT=gsc_decode                  -531 ps, +4 ps     -927 ps, +29 ps
+  ================================ ================== ==================
+
+  Decode's worst path now runs from sched_ord_full_i through the gang hold
+  (four_held, pair_held) and the gang pick into warp_busy_o, the path that
+  the registered gate leaves in place. The scheduler's runs from ready_i
+  into the watchdog record (err_o) before and after. Place and route has
+  not been run.
 * Cover points of the verification plan: make coverage hits 39 of 42. No
   test fills a register-file write queue (rf_write_queue_full), brings a
   collector's three same-bank operands and a queued scrub of that bank into
