@@ -9,32 +9,16 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* case:store_scatter@ctas=16: scattered single-word stores from 128 warps
-  raise WATCHDOG records in a fault-free run. The records name the store of
-  the loop (PC 0x1030), whose warps wait in the instruction buffer, held by
-  the ordered-path limit, and a held head counts as waiting for the
-  watchdog. The ordered path runs at the LSU's write rate and grants each
-  slice one instruction per 112 cycles (2,176 grants in 61,146 cycles). Every
-  loop iteration of a warp needs two grants, the store and the branch, so
-  with 32 warps per slice an iteration takes about 7,200 cycles, most of it
-  held, and the longest wait of a held head is 5,600 to 6,300 cycles. The
-  pick order is not the cause: serving starving warps in the order in which
-  they started to starve, in place of round robin, gave 5,900 to 6,500
-  cycles. The store_scatter figure is measured with 32 warps, which stay
-  under the limit.
-* store_stall_loop: the looping warps issue their first trip and then stop
-  at the branch until the held write responses come back. In make test-top
-  (seed 1) the responses are held from cycle 445 to 3,445, 32 of the 1,024
-  loop FMAs issue inside that window, and the last loop exit comes at cycle
-  8,511, where the test expects it before cycle 3,445. Seeds 2 to 4 and the
-  two-slice build fail the same way. This is the branch path weakness below.
-* table_sbe and table_dbe (seed 1) give the PC of the branch's
-  reconvergence point in a split and merge table record, not the branch
-  whose event read the row. The row of the warp in slot 2 of slice 1 is
+* table_sbe and table_dbe (seed 1) give the PC after the branch in a split
+  and merge table record, not the branch whose event read the row. The row of the warp in slot 2 of slice 1 is
   flipped when it issues the SUB at 0x1060, and the next event is the
   branch at 0x1068 (reconvergence 0x1070). Both records (TABLE_CORRECTED at
   cycle 9639, TABLE_PARITY at cycle 8331) carry pc 0x1070, and every other
   field is as expected.
+
+Missed targets
+--------------
+
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
   make synth gives a worst setup slack of -560 ps on the path report and
   -466 ps on the tool's layout estimate, and make synth-reduced -466 ps and
@@ -49,7 +33,23 @@ Failing tests
   The divergence unit's table write stage, the worst path before the second
   round, delivers the context load from registers, and the unit has one
   path among the worst 20,000 endpoints, from the gang table into its
-  table's pick (-91 ps). Place and route has not been run.
+  table's pick (-91 ps). The share
+  gate is now a register (gate_q), which cuts the path through the
+  ordered-head claim, but make synth has not been rerun since. The units
+  alone give these worst setup slacks (path report, layout estimate):
+
+  ================================ ================== ==================
+  make synth-unit, SYNTH_THREADS=2 before the gate    with the gate
+  ================================ ================== ==================
+  UNIT=gsc_sched                   -112 ps, +24 ps    -140 ps, +5 ps
+  UNIT=gsc_decode                  -531 ps, +4 ps     -927 ps, +29 ps
+  ================================ ================== ==================
+
+  Decode's worst path now runs from sched_ord_full_i through the gang hold
+  (four_held, pair_held) and the gang pick into warp_busy_o, the path that
+  the registered gate leaves in place. The scheduler's runs from ready_i
+  into the watchdog record (err_o) before and after. Place and route has
+  not been run.
 * Cover points of the verification plan: make coverage hit 39 of 42 in its
   last full run. Since then the collector testbench reaches
   rf_write_queue_full and same_bank_sources_scrub, and case:barrier_all_ctas
@@ -72,10 +72,11 @@ The unit tests that killed the last two survivors reach their faults only in
 directed cases, so the random traffic around them still leaves gaps:
 
 * The issue testbench's random run leaves the slice schedulers' ordered
-  counts at zero, so only its directed case runs with the ordered-path
-  limit. That case holds one slice for 50 cycles, shorter than the 64-cycle
-  starvation claim, and no unit test checks a gang's claim of its member
-  slices.
+  counts at zero, so only its directed cases run with a full share. The
+  ordered-limit case holds one slice for 50 cycles, shorter than the
+  64-cycle starvation claim. The performance-event case keeps two shares
+  full for longer, so a gang of two claims there, but no unit test checks
+  what a gang's claim does to the lone heads of its member slices.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. The collector testbench checks it
   through the held and rewrite cycles of every scrub. quiesce_scrub_reset
@@ -106,27 +107,24 @@ Features not built
 Design weaknesses
 -----------------
 
-* The collector-stall figure of the three-source FMA kernel
-  (case:sys_collector, seed 1) is 41 stalls in 72,096 slice issues (0.06%,
-  make test-top) only because the ordered-path limit keeps four collectors
-  of a slice free. Before the load return was pipelined it was 162 stalls
-  (0.22%), and in 26,700 slice cycles of that run every eligible head was an
-  ordered instruction held by the limit (PERF_HOLDS). Counting those cycles
-  as stalls, the figure would have been 37.3%, against 29.2% before the
-  limit. The held cycles have not been counted again. The run takes 42,235
-  cycles against 43,406 before the limit. Its tail is bound by the kernel's 768 final
-  global stores, which precise mode drains at the AXI write rate (32 writes
-  outstanding against a 200-cycle L2, 0.16 stores per cycle). The banks are
-  not the bottleneck.
 * While four collectors of a slice hold ordered instructions, the other four
   cannot keep up with one three-source FMA per cycle. In the collector
   testbench's spread-register stream with four stores held in collectors,
   stalls rise from 4.4% to 20% of cycles. This was measured once by hand and
   is not part of make unit-collector.
-* Branches need the LSU input to be ready on the ordered path, like memory
-  instructions, so a warp looping over ALU work waits for a slot behind
-  stores during a store burst. The limit only frees collectors for straight
-  ALU code. store_stall_loop fails on it.
+* Only ganged groups claim event credits. A lone branch, barrier or exit
+  relies on the round robin, which serves it whenever its slice has a
+  credit in the cycle of its turn. No test has shown a lone group starving
+  for credits, and none looks for it.
+* A request that has waited its limit at a table's select stage does not go
+  ahead of a queued resolution of its own slot, which keeps the events of a
+  warp in order. A pick is then served within 12 cycles, not eight, so the
+  bound for 32 pending slots is 384 cycles. The event-input case of the
+  divergence testbench saw at most 7 cycles per pick and 113 cycles per
+  initialization (make unit-diverge).
+* A credit claim ends only when its group is granted or its CTA dies. A
+  claimant that stopped requesting for another reason would keep one
+  credit reserved in each claimed slice. No such case is known.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
 * A gang instruction held in the issue stages of its member slices waits
@@ -150,8 +148,6 @@ Design weaknesses
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
   registered context load, which the unit needs to meet 400 MHz.
-* Under a resolution in every cycle of one slice, parks, initializations and
-  re-joins of that slice get through only once per burst (one skid entry).
 * When two slices find a table ECC error in one cycle, only one record is
   written (an uncorrectable one first). Every uncorrectable error still kills
   its CTA.

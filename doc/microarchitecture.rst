@@ -138,26 +138,38 @@ every claim to older warps that kept starving behind memory instructions and
 waited past the watchdog limit. With round robin a claimant waits at most 64
 cycles plus one issue for each claimant ahead of it.
 
-A slice lets at most four of its eight collectors hold ordered-path
-instructions (memory, shuffle, barrier, branch, exit). A lone warp whose head
-goes to the ordered path is held in the instruction buffer while four
-collectors, counting the issue stage, already hold such instructions. We do
-this because the ordered path drains at the LSU's pace. In precise mode a
-burst of global stores leaves at the AXI write rate (32 writes outstanding
-against about 200 cycles, so 0.16 stores per cycle for the core), and without
-the limit the stores take every collector of every slice and block all ALU
-work. A held head is still eligible. It counts as ready for the starvation
-claim and the watchdog, and a held head that has waited 64 cycles takes the
-next free ordered slot through the claim. A ganged ordered head is held while
-any member slice has its share full. Once it has waited 64 cycles it claims
-the share in every member slice, and those slices then hold their lone
-ordered heads until the gang has issued.
+A slice lets at most four of its eight collectors hold instructions that go
+through the LSU input (loads, stores, shuffles, barriers and exits, which we
+call the LSU path). A lone warp whose head takes the LSU path is held in the
+instruction buffer while four collectors, counting the issue stage, already
+hold such instructions. We do this because the LSU path drains at the LSU's
+pace. In precise mode a burst of global stores leaves at the AXI write rate
+(32 writes outstanding against about 200 cycles, so 0.16 stores per cycle for
+the core), and without the limit the stores take every collector of every
+slice and block all ALU work. Branches are outside the share. They neither
+count toward it nor wait for it, so a warp looping over ALU work keeps
+issuing its branches while other warps' stores fill the LSU. A held head is
+still eligible and counts for the starvation claim, and a held head that has
+waited 64 cycles takes the next free place in the share through the claim. A
+ganged head on the LSU path is held while any member slice has its share
+full. Once it has waited 64 cycles it claims the share in every member
+slice, and those slices then hold their lone LSU-path heads until the gang
+has issued.
 
-The scheduler reports two performance events per cycle. A collector stall is
-a cycle in which the slice had an eligible instruction (held heads included)
-but no free collector. An ordered-path hold is a cycle in which a collector
-was free but the only eligible heads were held by the limit, so the slice
-issued nothing. The two never count the same cycle.
+The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
+that is set for the next cycle when the next count reaches four
+(ord_throttle_d, from the collectors' next count and the next issue stage)
+or when decode claims the slice in this cycle (ord_claim_i). The pick sees
+the gate through one AND per slot, beside the decoder's registered
+readiness, and decode's gang hold still reads the registered limit
+(ord_full_o). Before, the claim was formed in decode from the registered
+limit and fed back into the same cycle's pick, and the path from
+ord_throttle through the claim and the pick into decode's warp_busy_o, pc_q
+and sb_q missed 400 MHz by 657 ps (make synth). A claim now takes effect one
+cycle after its gang starved and ends one cycle after the gang issued. Issue
+latency is unchanged, so the scoreboard and the reference model need no
+change. The gain has not been measured yet. The path that remains starts at
+gate_q and has the depth of the pick itself.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -236,12 +248,6 @@ pipe, for every request, with or without a register write. An SFU instruction
 stays in it for all four passes. For example, an INT request in cycle 10
 writes back in cycle 13 and shows in the vector in cycles 11 to 14.
 
-Memory, shuffle, barrier, branch and exit instructions leave the collectors on
-the ordered path, in program order per warp and one group per cycle. A joined
-gang's members leave in the same cycle, so the LSU and the divergence unit
-always see a whole gang. The gang manager grants a group (slot, slice set)
-only when every member collector has it ready and the LSU can take it, and
-the members present their lanes in the next cycle.
 
 A register write whose lane mask is not full is a read-merge-write: the bank
 reads the row, replaces the written lanes with new codewords, keeps the raw
@@ -259,6 +265,243 @@ command. The last of those cycles has no command and no held port, so the
 arbiter keeps a flag per bank for it. The collectors' busy output, and with
 it the core's idle bit, STATUS.quiesced and the local reset's wait for idle,
 therefore never runs ahead of a scrub's write.
+
+Ordered path
+~~~~~~~~~~~~
+
+Memory, shuffle, barrier, branch and exit instructions leave the collectors
+on the ordered path, in program order per warp and one group per cycle for
+the whole core. A joined gang's members leave in the same cycle, so the LSU
+and the divergence unit always see a whole gang. A collector that holds such
+an instruction requests its group (slot, slice set) from the arbiter in the
+gang manager (gsc_gang_arb) with two flags in ord_req_t: lsu, set for
+everything but a branch, and credit, set for a branch, a barrier and an exit.
+The grant register and the presented group (ord_gnt_t, ord_group_t) carry
+the credit flag on to the divergence unit.
+The arbiter grants one group per cycle, round robin over every slot and slice
+set, and the member collectors present their lanes in the cycle after the
+grant. A group is eligible when all of these hold:
+
+* every member collector requests it with the same slice set,
+* its CTA is not dead,
+* the LSU input is ready (ready_o of gsc_lsu), unless the group is a branch,
+* every member slice has an event credit left, if the group takes one,
+* no credit claim of another group covers one of its slices.
+
+A branch group therefore never waits for the LSU. It competes with memory
+groups only for the one grant per cycle, and while the LSU is not ready
+every grant is free for branches. Branch groups do not enter the LSU.
+Barrier, shuffle and exit groups still need the LSU input ready, so their
+order with memory stays as it was: a barrier arrives at its CTA's barrier
+when it passes the LSU input, after the warp's earlier shared accesses
+(replays included) are done and its earlier global stores are queued, and
+an exit is granted only when the LSU input is ready.
+
+Program order needs no new rule. After a load, store or shuffle a warp
+issues nothing until the instruction has passed address check, and fetch
+stops after a branch, barrier or exit until the divergence unit has resolved
+it. A warp therefore has at most one ordered instruction in the collectors,
+and a branch is granted only after every earlier ordered instruction of its
+warp has left them. gsc_collector asserts that no two collectors of a slice
+hold ordered instructions of the same slot.
+
+A joined gang still issues no branch while an earlier load of the gang has
+pieces waiting for their L1 lookup. A split-check load ends its fetch pair
+and leaves the gang's context in the Ctrl state until the LSU's decision, so
+the branch behind it is not even fetched before the load split is decided
+with all members at one PC. Loads that are not split-check never split the
+gang. gsc_diverge asserts that a ganged branch is never presented while a
+member is armed for a decision.
+
+Event credits
+^^^^^^^^^^^^^
+
+Branch, barrier and exit groups become table events, and each slice's event
+input takes at most one resolution per cycle. One grant per cycle already
+gives that at presentation, but a park, initialization or re-join that has
+waited its limit at the table's select stage goes ahead of the resolutions
+(see Table storage), and they then wait in the slice's resolution queue. To
+keep that queue from overflowing, gsc_gang_arb keeps four event credits per
+slice (event_credit_q). A granted group with the credit flag takes one
+credit in every member slice, also in a member slice whose warp has exited
+and presents no lanes. gsc_diverge_table raises credit_o for a slice in the
+cycle in which an entry leaves its queue or goes from res_q straight to the
+select stage, and gsc_diverge passes it to the arbiter (event_credit_o),
+which adds it to the count in that cycle. The
+round trip from the grant decision to the select stage is four cycles
+(grant register, presentation, res_q, select), so four credits let a slice
+take a resolution in every cycle while no request is forced.
+
+A ganged event group needs a credit in every member slice in the same cycle,
+which lone branches of its member slices could keep taking. Each ganged
+candidate (slot and pair or gang of four) therefore counts the cycles in
+which it meets every condition but credits, and the count is kept until the
+group is granted or its CTA dies. At 16 the lowest such candidate claims its
+slices (credit_claim_q). A claim does not block other groups. It reserves
+one credit in each claimed slice, so from the next cycle on another group
+that takes a credit there is granted only while more than one credit is
+left. One claim is held at a time, and it ends when its group is granted or
+its CTA dies. Lone groups never claim, because they need one credit and the
+round robin already brings them their turn. For example, an exit pair in
+slices 0 and 1 that holds the claim while a store stream closes the LSU
+input does not stop the lone branches of slices 0 and 1, which keep being
+granted with three credits per slice while the pair waits for the LSU.
+
+Every credit taken is returned exactly once. Every member slice of a
+granted event group makes exactly one entry in its res_q at presentation,
+taken from the group's credit flag and not from the lanes. The entry is
+void when the slice presents no lane (its collector was flushed by a kill),
+its warp is not running or is dead, or the lane's CTA is not the slot's.
+A void entry passes res_q and the queue like a resolution, and when it
+reaches the head of the queue it leaves and returns its credit without
+taking the select stage. A kill or halt turns the queued resolutions of its
+warps into void entries in the same way. Exactly one entry leaves a slice's
+queue per cycle, void or not, which matches the one-bit credit return.
+gsc_diverge asserts that every member slice of a presented event group makes
+an entry, and gsc_core asserts that, per slice, the credits left plus the
+entries in flight (in the grant register, the presentation, res_q and the
+queue) always make four. The
+counts, the grant registers, res_q and the queues are all on the core reset,
+so a local reset takes every slice back to four credits and an empty queue
+in the same cycle. It comes after quiesce, when no resolution is in flight.
+
+Quiesce stops issue but not the ordered path, so collectors drain and every
+granted resolution completes. gsc_diverge adds the slot of every branch,
+barrier or exit lane presented in a cycle to the busy vector that it
+registers, so a resolution
+shows in event_busy_o from the cycle after its presentation until its event
+has left the load stage, void entries included. The collector keeps its slot
+in busy_slots_o through the presentation cycle, so the slot is never missing
+from both reports, and the CTA drain and the core's idle bit (which
+STATUS.quiesced waits for) see every resolution in flight. Void entries
+count in event_busy_o until they leave the queue, because they still hold
+their credit. The warp's own context does not see them, so a void entry
+never hides a context that is ready. gsc_core asserts that every slice has
+its four credits back whenever the core is idle.
+
+Issue performance events
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice scheduler puts every cycle into at most one of three performance
+events, which RAS adds up in PERF_STALLS, PERF_MEMSTALLS and PERF_HOLDS. The
+events use these signals of the slice in the cycle:
+
+============== ==============================================================
+Signal         Meaning
+============== ==============================================================
+issued         the issue stage hands an instruction to the collectors
+               (issue_o.valid)
+stage waits    the issue stage holds an instruction that neither leaves nor
+               is killed, because a member slice has no free collector
+               (stage_q.valid and not go_i)
+held           an eligible lone head is held by the share gate, or a joined
+               gang with a member here has a ready LSU-path head held by a
+               full share in a member slice (sched_gang_held_here_o of
+               decode)
+full share     a held lone head is held while ord_throttle is set, and a held
+               gang head while some member slice shows ord_full_o, rather
+               than by a claim alone
+backlog        the LSU input holds a group that it has not dispatched, in its
+               skid buffer or in a dispatch stage that waits (backlog_o of
+               gsc_lsu_input, registered)
+============== ==============================================================
+
+The first row that applies gives the event:
+
+============ ================ ==================================================
+Event        Counter          Condition
+============ ================ ==================================================
+stall        PERF_STALLS      nothing issued, and the stage waits, or no
+                              collector of the slice is free while an eligible
+                              head (held or not) or a gang instruction is there
+memory stall PERF_MEMSTALLS   nothing issued, the stage empty, no unheld
+                              eligible head and no gang instruction, at least
+                              one head held, every held head a load or store
+                              held by a full share, and backlog
+stall        PERF_STALLS      nothing issued, the stage empty, no unheld
+                              eligible head and no gang instruction, and at
+                              least one head held (a held shuffle, barrier or
+                              exit, a hold by a claim, or no backlog)
+hold         PERF_HOLDS       issued, and a head of the slice was held in the
+                              same cycle
+none         (none)           every other cycle
+============ ================ ==================================================
+
+A stall thus counts a cycle in which a free collector would have let an
+eligible head issue, and a memory stall one in which only the LSU kept a
+load or store back. Because every member slice of a waiting gang
+instruction holds it in its own issue stage, and every member slice sees
+the gang's held head, a gang blocked by one member slice counts a stall, or
+a memory stall, in every member slice. A hold is not a lost cycle, so it is
+the only event of an issue cycle and tells how often the share was binding
+while other work went on. A cycle with an empty stage and an unheld eligible
+head is none, because the pick fills the stage in that cycle. For example,
+with a gang of four at slot 3 whose instruction waits in all four stages
+because slice 1's collectors are full, slices 0, 2 and 3 each count a stall
+even though they have free collectors. gsc_sched asserts that the three
+events are never raised together. The collector-stall figure of a run is
+PERF_STALLS divided by PERF_ISSUES.
+
+Watchdog
+~~~~~~~~
+
+Each scheduler keeps two wait counts per warp slot, a 7-bit starvation count
+that saturates at 64 for the claim and a 16-bit watchdog count compared with the
+WATCHDOG register. A slot is waiting while it is ready or, for a gang's
+leader slot, gang ready, held heads included. Its head is held by memory
+backpressure when the head takes the LSU path, it is held by a full share
+(as defined above, so a hold by a claim alone does not count), and the LSU
+input has a backlog. Those are the cycles in which the head can go on only
+once the LSU, and behind it the AXI port, takes more work. A lone head held
+by the claim of a gang is held by memory backpressure too when that gang's
+own head is held by a full member share and the LSU input has a backlog,
+because the claim then lasts only as long as the memory backpressure.
+
+=============================================== ================== ==============
+Cycle of the slot                               Starvation count   Watchdog count
+=============================================== ================== ==============
+issues (lone pick or gang load), or is killed   cleared            cleared
+waiting, head held by memory backpressure       counts             holds
+waiting otherwise                               counts             counts
+not waiting                                     cleared            cleared
+=============================================== ================== ==============
+
+A held head stays waiting until it issues or its CTA is killed, so the
+watchdog count of a warp held by memory backpressure stands still and
+clears only on issue, and a starvation on the ordered path under a running
+LSU still reaches the limit. The starvation claim keeps counting held heads.
+For example, a warp whose store has been held for 300 cycles with the share
+full and the skid buffer of the LSU input occupied keeps a watchdog count of
+300 for as long as that lasts, goes on from 300 once the LSU input empties,
+and starts again from zero after the store has issued. A warp that waits in
+decode's memory wait (a load or store not yet past address check, or in
+precise mode not yet complete) is not waiting, as before. A stalled AXI port
+behind it is reported by the LSU's AXI_STALL record.
+
+The signals that carry these rules between units are listed below.
+
+======================= ============================ ================================================
+Signal                  From, to                     Meaning
+======================= ============================ ================================================
+ord_req_t.lsu           gsc_collector, gsc_gang_arb  per slot, the request needs the LSU input ready
+ord_req_t.credit        gsc_collector, gsc_gang_arb  per slot, the request takes an event credit
+ord_gnt_t.credit        gsc_gang_arb, gsc_diverge    the granted group holds a credit of every member
+event_credit_q          gsc_gang_arb                 per slice, event credits left (0 to 4)
+credit_claim_q          gsc_gang_arb                 a ganged candidate claims its slices' credits
+event_credit_o          gsc_diverge, gsc_gang        per slice, an entry has left the queue (returns
+                                                     one credit)
+backlog_o               gsc_lsu_input, schedulers    the LSU input holds a group it has not
+                                                     dispatched
+gate_q                  gsc_sched                    the share holds LSU-path heads in this cycle
+sched_gang_held_o       gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's
+                                                     ready LSU-path head is held by a full member
+                                                     share
+sched_gang_held_here_o  gsc_decode, gsc_sched        per slice, some joined gang with a member here
+                                                     has its head held in that way
+sched_gang_held_other_o gsc_decode, gsc_sched        per slice, such a held gang head is not a load
+                                                     or store
+perf_evt_t.memstall     gsc_sched, gsc_ras           memory stall of the slice in this cycle
+======================= ============================ ================================================
 
 Divergence and gangs
 --------------------
@@ -364,12 +607,19 @@ write   picks the next split round-robin after the stopped one, reads
 load    loads the running context of the warp from flops
 ======= ===============================================================
 
-Resolutions from the ordered path go first. Parks, initializations and
-re-joins wait as a pending bit per slot and take the free cycles, in
-round-robin order picked a cycle ahead. A request
-that has waited seven cycles goes ahead, and the resolution of that cycle
-waits in a one-entry skid register. The context stays invalid from the event
-until the load stage loads it, so the next event of a warp always reads the
+Resolutions from the ordered path go first. They reach the select stage
+from res_q, or from the slice's four-entry resolution queue when one is
+waiting there, oldest first. Parks, initializations and re-joins wait as a
+pending bit per slot and take the free cycles, in round-robin order picked a
+cycle ahead. A picked request that has waited seven cycles goes ahead of the
+resolutions, which wait in the queue meanwhile, unless a resolution of its
+own slot is queued, which keeps the events of a warp in order. That
+resolution leaves within four cycles, because the queue holds four. A
+picked request is therefore served within eight cycles, or twelve behind a
+resolution of its own slot, and with the round robin over 32 slots no
+request waits more than 384 cycles. The queue never overflows, because
+every resolution in it holds an event credit (see Event credits). The
+context stays invalid from the event until the load stage loads it, so the next event of a warp always reads the
 row after it was written. Events of one slot that follow each other closer
 than that still work, because a read in the cycle of the write returns the
 old row: the correct stage then takes the row from the write stage or from
@@ -410,7 +660,8 @@ word loads no context, writes nothing and kills the CTA with a TABLE_PARITY
 record. Initialization writes the row without reading it. A kill or halt sets
 the warp's dead bit and drops its pending and in-flight events, so none of
 them writes the row or loads a context, and the bit clears with the next
-initialization. The unit reports per warp whether an event is pending or in
+initialization. A dropped resolution in the queue stays there as a void
+entry until it has returned its credit. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
 
 Barriers
@@ -437,6 +688,14 @@ placement clear the candidate, and so does a halt of the candidate's warp,
 because its threads leave the arrivals. Exits, halts and arrivals of a
 killed CTA are ignored, so late events cannot wrap its counts.
 
+An arrival can still come out of the LSU input after its warp has halted.
+For example, split A of a warp waits at the barrier behind a scattered store
+in the LSU input while split B halts on an invalid opcode. gsc_cta_barrier
+therefore keeps a halted bit per warp slot, set by the halt and cleared at
+the slot's next initialization, and ignores the arrivals of a halted warp.
+Each member slice of a gang has its own bit, so only the halted members'
+threads are ignored.
+
 Load-store unit
 ---------------
 
@@ -448,7 +707,11 @@ two ready cycles may still bring, plus one. Three entries cover that round
 trip, so while address generation takes a group in every cycle the buffer
 stays empty and ready_o stays high. The entries are three named registers
 rather than an array, because synthesis would read an array of this size as
-a RAM. Buffered groups count in the CTA's busy output like any other work.
+a RAM. Buffered groups count in the CTA's busy output like any other work. Branch groups never reach
+the input, and exit groups need ready_o but are not buffered. The input
+reports a backlog (backlog_o, registered) while its buffer holds a group or
+its dispatch stage holds one that cannot leave, which the schedulers use for
+the memory stall and the watchdog.
 
 Address check comes first: a misaligned address or a shared address outside
 the CTA's allocation faults the group before any lane takes effect. Global
@@ -681,7 +944,8 @@ AXI SLVERR or DECERR                     the issuing warps halt at the instructi
 misaligned or out-of-range address,      as an AXI error                               record, interrupt
 invalid opcode
 ready warp unissued for the watchdog     none                                          record, interrupt
-limit
+limit, a warp held by memory
+backpressure not counting as ready
 AXI request unaccepted or transaction    none                                          record, interrupt
 unanswered for the watchdog limit
 barrier that cannot complete             CTA killed                                    record, interrupt

@@ -160,8 +160,9 @@ means the test runs and is listed in the known-issues document.
      - test-top
      - passes
    * - CTA barrier
-     - unit cta barrier tests; unit diverge barrier programs; case:barrier_exit,
-       case:barrier_exit@gang=2, case:sys_prodcons
+     - unit cta barrier tests, also a late arrival of a halted warp; unit
+       diverge barrier programs; case:barrier_exit, case:barrier_exit@gang=2,
+       case:sys_prodcons
      - unit-cta, unit-diverge, test-top
      - passes
    * - Branches with their reconvergence PC
@@ -206,12 +207,34 @@ means the test runs and is listed in the known-issues document.
      - unit fe issue test; harness monitor (one group, one cycle)
      - unit-fe, test-top
      - passes
-   * - Ordered-path limit of four collectors per slice, for lone warps and
+   * - LSU-path share of four collectors per slice, for lone warps and
        gangs
      - unit fe issue test, ordered-limit case (one slice held at the limit
        beside gangs of four and two and lone warps)
      - unit-fe
      - passes at unit level only
+   * - Branches granted without the LSU, event credits and the credit claim
+     - unit gang credit cases (a branch granted while the LSU is not ready,
+       random kinds against the testbench's own credit count, a gang of four
+       that claims against lone branches, a claim held by an exit pair with
+       the LSU input closed); the arbiter's and the core's credit assertions
+     - unit-gang, test-top
+     - passes
+   * - Event input of the divergence tables
+     - unit diverge event-input case (a 32-slot table with a resolution or
+       barrier event offered in every cycle within four credits, an
+       initialization requested in every cycle, void entries and kills; no
+       entry lost or served twice, every credit back, each pick served
+       within 12 cycles); every presented event group returns its credits
+       in the other unit diverge phases
+     - unit-diverge
+     - passes
+   * - Issue performance events
+     - unit fe performance case (a gang of four blocked by one slice, held
+       stores with and without an LSU backlog, an ALU warp beside held
+       stores); unit ras counter test with PERF_MEMSTALLS
+     - unit-fe, unit-ras
+     - passes
    * - Split table of eight entries and merge table, interleaved splits
      - unit diverge; case:eight_splits, case:eight_splits_exit
      - unit-diverge, test-top
@@ -275,14 +298,17 @@ means the test runs and is listed in the known-issues document.
        and scrub_same_bank against the injector's log; table_sbe and
        table_dbe
      - unit-model, test-top
-     - known failing (the PC and address of split and merge table records)
+     - known failing (the PC of split and merge table records)
    * - Load return buffer errors with their own classes
      - ret_sbe, ret_dbe
      - test-top
-     - known failing
+     - passes
    * - Per-warp watchdog
-     - unit fe issue test (watchdog window); watchdog_fires (WATCHDOG records
-       on real warps at PCs of their path with a 40-cycle limit)
+     - unit fe issue test (watchdog window, and held stores whose count
+       stands still under an LSU backlog and reaches the limit once it
+       clears); case:store_scatter@ctas=16 with no record; watchdog_fires
+       (WATCHDOG records on real warps at PCs of their path with a 40-cycle
+       limit)
      - unit-fe, test-top
      - passes
    * - AXI port watchdog (AXI_STALL records)
@@ -302,11 +328,13 @@ means the test runs and is listed in the known-issues document.
      - unit-ras, unit-diverge, unit-fe, test-top
      - passes
    * - Branches that do not wait for the LSU
-     - store_stall_loop (looping warps finish while write responses are
-       held); branch_barrier_scatter (branch-dense gangs beside barrier
-       arrivals queued behind scattered stores)
-     - test-top
-     - store_stall_loop known failing, branch_barrier_scatter passes
+     - store_stall_loop (looping warps finish their loops while write
+       responses are held); branch_barrier_scatter (branch-dense gangs beside
+       barrier arrivals queued behind scattered stores); unit diverge event
+       input with a resolution, a barrier arrival and an initialization
+       offered every cycle; unit gang credit claim with the LSU input closed
+     - test-top, unit-diverge, unit-gang
+     - passes
    * - Quiesce and local reset
      - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
        warp halted with a stale pending load (precise mode off); local_reset;

@@ -35,6 +35,8 @@ constexpr unsigned kRegPerfLanes = 0x090;
 constexpr unsigned kRegPerfGang = 0x098;
 constexpr unsigned kRegPerfStalls = 0x0a0;
 constexpr unsigned kRegPerfLsplits = 0x0a8;
+constexpr unsigned kRegPerfHolds = 0x0b8;
+constexpr unsigned kRegPerfMemstalls = 0x0c0;
 constexpr unsigned kRegPerfCtrl = 0x0b0;
 constexpr uint32_t kIdValue = 0x47534301;
 constexpr uint32_t kIrqAll = 0x3f;
@@ -74,9 +76,10 @@ std::string hex(uint64_t value) {
 }
 
 struct Counters {
-  uint64_t cycles = 0, issues = 0, lanes = 0, gang = 0, stalls = 0;
+  uint64_t cycles = 0, issues = 0, lanes = 0, gang = 0, stalls = 0, memstalls = 0, holds = 0;
   Counters operator-(const Counters& o) const {
-    return {cycles - o.cycles, issues - o.issues, lanes - o.lanes, gang - o.gang, stalls - o.stalls};
+    return {cycles - o.cycles, issues - o.issues, lanes - o.lanes, gang - o.gang,
+            stalls - o.stalls, memstalls - o.memstalls, holds - o.holds};
   }
 };
 
@@ -279,6 +282,8 @@ class Test {
     counters.lanes = bench_.read_counter(kRegPerfLanes);
     counters.gang = bench_.read_counter(kRegPerfGang);
     counters.stalls = bench_.read_counter(kRegPerfStalls);
+    counters.memstalls = bench_.read_counter(kRegPerfMemstalls);
+    counters.holds = bench_.read_counter(kRegPerfHolds);
     return counters;
   }
 
@@ -943,14 +948,16 @@ int run_case(Bench& bench, const SimOptions& options, const Variant& variant) {
     bench.every_cycle = nullptr;
 
     Counters delta = result.after - result.before;
-    char text[200];
+    char text[300];
     std::string label = kernel.name + (policies.size() > 1 ? (merge ? " merge on" : " merge off") : "") +
                         (split_policies.size() > 1 ? (loadsplit ? " load split on" : " load split off") : "");
     std::snprintf(text, sizeof text,
-                  "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls",
+                  "%s: %llu cycles, %llu slice issues, %llu lane issues, %llu gang issues, %llu collector stalls, "
+                  "%llu memory stalls, %llu ordered-path holds",
                   label.c_str(), static_cast<unsigned long long>(delta.cycles),
                   static_cast<unsigned long long>(delta.issues), static_cast<unsigned long long>(delta.lanes),
-                  static_cast<unsigned long long>(delta.gang), static_cast<unsigned long long>(delta.stalls));
+                  static_cast<unsigned long long>(delta.gang), static_cast<unsigned long long>(delta.stalls),
+                  static_cast<unsigned long long>(delta.memstalls), static_cast<unsigned long long>(delta.holds));
     if (options.verbose || !kernel.header.perf.empty()) test.note(text);
     if (variant.single_bit)
       test.note(kernel.name + ": " + std::to_string(bench.faults.log().size()) + " bits flipped, " +
@@ -2943,6 +2950,8 @@ int run_store_stall_loop(Bench& bench, const SimOptions& options) {
   };
   std::vector<LoopExit> exits;
   uint64_t stores_issued = 0, loop_ffmas = 0, ffmas_in_window = 0, first_ffma = 0;
+  uint64_t last_loop_done = 0;
+  unsigned loops_done = 0;
   bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
     const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
     if (!warp.valid) return;
@@ -2954,6 +2963,12 @@ int run_store_stall_loop(Bench& bench, const SimOptions& options) {
       if (!first_ffma) first_ffma = cycle;
       loop_ffmas++;
       ffmas_in_window += window_start && cycle < window_start + kStoreStallCycles;
+    }
+    // The FADD after the loop marks a warp's loop as finished. Its EXIT takes
+    // the LSU input, so it may wait for the writes like any other LSU work.
+    if (issue.op == kOpFadd) {
+      last_loop_done = cycle;
+      loops_done++;
     }
     if (issue.op == kOpExit) exits.push_back({cycle, bench.l2.writes_outstanding(), stores_issued});
   };
@@ -2977,10 +2992,12 @@ int run_store_stall_loop(Bench& bench, const SimOptions& options) {
             ", last loop exit at cycle " + std::to_string(last.cycle) + " with " +
             std::to_string(last.writes_open) + " writes open and " + std::to_string(last.stores_issued) + " of " +
             std::to_string(store_groups) + " store groups issued, " + std::to_string(ffmas_in_window) + " of " +
-            std::to_string(loop_ffmas) + " loop FMAs inside the window");
-  if (last.cycle >= window_end)
-    test.fail(kernel.name, "every looping warp exits before the writes resume at cycle " + std::to_string(window_end),
-              "last exit at cycle " + std::to_string(last.cycle));
+            std::to_string(loop_ffmas) + " loop FMAs inside the window, last loop finished at cycle " +
+            std::to_string(last_loop_done));
+  if (loops_done != exits.size() || last_loop_done >= window_end)
+    test.fail(kernel.name,
+              "every looping warp finishes its loop before the writes resume at cycle " + std::to_string(window_end),
+              std::to_string(loops_done) + " loops finished, the last at cycle " + std::to_string(last_loop_done));
   if (ffmas_in_window * 2 < loop_ffmas)
     test.fail(kernel.name, "most loop FMAs issued while the writes are held",
               std::to_string(ffmas_in_window) + " of " + std::to_string(loop_ffmas));

@@ -232,6 +232,11 @@ package gsc_pkg;
     logic lsplit;  // ganged global load whose L1 outcome may split the gang
   } dec_t;
 
+  // Instructions that pass the LSU input and count toward the share
+  function automatic logic lsu_path(pipe_e pipe, op_e op);
+    return pipe == PipeMem || (pipe == PipeCtrl && op != OpBra);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Top-level ports
   // ---------------------------------------------------------------------------
@@ -418,6 +423,7 @@ package gsc_pkg;
   localparam logic [11:0] RegPerfLsplits = 12'h0a8;
   localparam logic [11:0] RegPerfCtrl = 12'h0b0;
   localparam logic [11:0] RegPerfHolds = 12'h0b8;
+  localparam logic [11:0] RegPerfMemstalls = 12'h0c0;
 
   localparam logic [31:0] GscIdValue = 32'h4753_4301;
 
@@ -611,15 +617,19 @@ package gsc_pkg;
 
   typedef struct packed {
     logic valid;
+    logic credit;
     slot_t slot;
     smask_t group;
     ord_lane_t [MaxSlices-1:0] lane;
   } ord_group_t;
 
   // Ordered-path request of one slice's collectors: per warp slot, an
-  // instruction waits to leave, and the group it was issued to
+  // instruction waits to leave, whether it needs the LSU input ready, whether
+  // it takes an event credit, and the group it was issued to
   typedef struct packed {
     logic [MaxSlots-1:0]   ready;
+    logic [MaxSlots-1:0]   lsu;
+    logic [MaxSlots-1:0]   credit;
     smask_t [MaxSlots-1:0] group;
   } ord_req_t;
 
@@ -627,6 +637,7 @@ package gsc_pkg;
   // by the member collectors in cycle t+1.
   typedef struct packed {
     logic   valid;
+    logic   credit;  // holds an event credit of every member slice
     slot_t  slot;
     smask_t group;
   } ord_gnt_t;
@@ -710,8 +721,9 @@ package gsc_pkg;
     logic       issue;
     logic [3:0] lanes;
     logic       gang;   // issue belongs to a joined gang (counted once, at the leader)
-    logic       stall;  // eligible instruction but no free collector
-    logic       hold;   // only ordered heads eligible, held by the ordered-path share
+    logic       stall;     // a free collector would have let an eligible head issue
+    logic       memstall;  // only loads and stores held by a full share, LSU input backlogged
+    logic       hold;      // issued while a head was held by the share
   } perf_evt_t;
 
   // Kill of one CTA, gsc_cta to every unit
