@@ -2,8 +2,8 @@
 // Stage 1 only latches the operands, because the fan-out of each operand bit
 // from the collector's dispatch register into every unit of the lane leaves no
 // room for an ALU in that cycle. Stage 2 finishes every single-cycle operation
-// and forms the multiply partial products and the SAD byte differences, and
-// stage 3 sums the products into the 64-bit result and accumulates SAD.
+// and forms the four multiply partial products and the SAD byte differences,
+// and stage 3 sums the products into the 64-bit result and accumulates SAD.
 module gsc_exec_int (
     input  logic               clk,
     input  logic               rst_ni,
@@ -125,17 +125,19 @@ module gsc_exec_int (
       endcase
     end
 
-    // Stage 2: partial products and byte differences
+    // Stage 2: partial products and byte differences. The two cross products
+    // are registered apart and summed in stage 3, which has the room.
     logic [31:0] product_low;
-    logic [32:0] product_middle;
+    logic [31:0] product_cross_low;
+    logic [31:0] product_cross_high;
     logic [31:0] product_high;
     word_t signed_fix;
     logic [3:0][7:0] byte_diff;
     logic [9:0] diff_sum;
 
     assign product_low = multiplicand[15:0] * multiplier[15:0];
-    assign product_middle = 33'(multiplicand[15:0] * multiplier[31:16]) +
-        33'(multiplicand[31:16] * multiplier[15:0]);
+    assign product_cross_low = multiplicand[15:0] * multiplier[31:16];
+    assign product_cross_high = multiplicand[31:16] * multiplier[15:0];
     assign product_high = multiplicand[31:16] * multiplier[31:16];
     assign signed_fix = (multiplicand[31] ? multiplier : '0) + (multiplier[31] ? multiplicand : '0);
 
@@ -153,7 +155,8 @@ module gsc_exec_int (
     word_t s2_c;
     word_t s2_signed_fix;
     logic [31:0] s2_low;
-    logic [32:0] s2_middle;
+    logic [31:0] s2_cross_low;
+    logic [31:0] s2_cross_high;
     logic [31:0] s2_high;
     logic [9:0] s2_diff_sum;
 
@@ -162,7 +165,8 @@ module gsc_exec_int (
       s2_c          <= c;
       s2_signed_fix <= signed_fix;
       s2_low        <= product_low;
-      s2_middle     <= product_middle;
+      s2_cross_low  <= product_cross_low;
+      s2_cross_high <= product_cross_high;
       s2_high       <= product_high;
       s2_diff_sum   <= diff_sum;
     end
@@ -171,7 +175,7 @@ module gsc_exec_int (
     logic [63:0] product;
     word_t sad;
 
-    assign product = {s2_high, s2_low} + (64'(s2_middle) << 16) -
+    assign product = {s2_high, s2_low} + (64'(s2_cross_low) << 16) + (64'(s2_cross_high) << 16) -
         {(s2_signed_high ? s2_signed_fix : '0), 32'b0};
     assign sad = s2_c + 32'(s2_diff_sum);
 

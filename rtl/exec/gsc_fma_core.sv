@@ -14,6 +14,8 @@ module gsc_fma_core #(
     input  logic [                 2:0]               nan_i,
     input  logic [                 2:0][ ExpBits-1:0] exp_i,
     input  logic [                 2:0][MantBits-1:0] mant_i,
+    input  logic [                 1:0][MantBits-1:0] mult_i,
+    input  logic                                      unit_y_i,
     output logic [ExpBits+MantBits-1:0]               result_o
 );
 
@@ -119,11 +121,18 @@ module gsc_fma_core #(
   assign addend_window = addend_below ? '0 :
       ({1'b0, mant_i[2], {(Window - M - 1) {1'b0}}} >> align_shift);
 
+  // The multiplier reads the raw mantissas in mult_i. When y is exactly
+  // 2^(M-1) (unit_y_i) the product is taken from the selected x after the
+  // multiplier, so the operand select does not sit in front of the array.
+  logic [  M+Half-1:0] raw_low;
+  logic [2*M-Half-1:0] raw_high;
   logic [  M+Half-1:0] partial_low;
   logic [2*M-Half-1:0] partial_high;
 
-  assign partial_low  = mant_i[0] * mant_i[1][Half-1:0];
-  assign partial_high = mant_i[0] * mant_i[1][M-1:Half];
+  assign raw_low = mult_i[0] * mult_i[1][Half-1:0];
+  assign raw_high = mult_i[0] * mult_i[1][M-1:Half];
+  assign partial_low = unit_y_i ? '0 : raw_low;
+  assign partial_high = unit_y_i ? ((2 * M - Half)'(mant_i[0]) << (M - 1 - Half)) : raw_high;
 
   logic                 s1_prod_sign;
   logic                 s1_addend_sign;
@@ -171,8 +180,7 @@ module gsc_fma_core #(
   logic [Window+1:0] product_minus_addend;
   window_t addend_minus_product;
   logic effective_sub;
-  window_t magnitude;
-  logic result_sign;
+  logic [Window+1:0] first;
 
   assign product_low = s1_product_below ? '0 : window_t'(s1_partial_low) << (ProdShift + 1);
   assign product_high = s1_product_below ? '0 :
@@ -185,64 +193,79 @@ module gsc_fma_core #(
   assign product_minus_addend = {1'b0, product_low} + {1'b0, product_high} +
       {1'b0, product_sticky} - {1'b0, addend_ext};
   assign addend_minus_product = addend_ext - product_low - product_high - product_sticky;
+  assign first = effective_sub ? product_minus_addend : {1'b0, sum};
 
-  always_comb begin
-    if (!effective_sub) begin
-      magnitude   = sum;
-      result_sign = s1_prod_sign;
-    end else if (!product_minus_addend[Window+1]) begin
-      magnitude   = product_minus_addend[Window:0];
-      result_sign = s1_prod_sign;
-    end else begin
-      magnitude   = addend_minus_product;
-      result_sign = s1_addend_sign;
-    end
-  end
-
-  logic    s2_sign;
-  logic    s2_zero_sign;
-  logic    s2_special_nan;
-  logic    s2_special_inf;
-  logic    s2_special_sign;
-  sexp_t   s2_base_exp;
-  window_t s2_magnitude;
+  // Both differences are registered and the borrow picks one in stage 3,
+  // because the borrow of a 100-bit sum arrives too late to steer a
+  // 100-bit select in this stage.
+  logic              s2_effective_sub;
+  logic              s2_prod_sign;
+  logic              s2_addend_sign;
+  logic              s2_zero_sign;
+  logic              s2_special_nan;
+  logic              s2_special_inf;
+  logic              s2_special_sign;
+  sexp_t             s2_shift_limit;
+  sexp_t             s2_clamp_count;
+  sexp_t             s2_top_exp;
+  logic [Window+1:0] s2_first;
+  window_t           s2_second;
 
   always_ff @(posedge clk) begin
-    s2_sign         <= result_sign;
-    s2_zero_sign    <= s1_prod_sign && !effective_sub;
-    s2_special_nan  <= s1_special_nan;
-    s2_special_inf  <= s1_special_inf;
-    s2_special_sign <= s1_special_sign;
-    s2_base_exp     <= s1_base_exp;
-    s2_magnitude    <= magnitude;
+    s2_effective_sub <= effective_sub;
+    s2_prod_sign     <= s1_prod_sign;
+    s2_addend_sign   <= s1_addend_sign;
+    s2_zero_sign     <= s1_prod_sign && !effective_sub;
+    s2_special_nan   <= s1_special_nan;
+    s2_special_inf   <= s1_special_inf;
+    s2_special_sign  <= s1_special_sign;
+    s2_shift_limit   <= s1_base_exp + sexp_t'(LimitOffset);
+    s2_clamp_count   <= s1_base_exp + sexp_t'(LimitOffset - Pad);
+    s2_top_exp       <= s1_base_exp + sexp_t'(ExpOffset - Pad);
+    s2_first         <= first;
+    s2_second        <= addend_minus_product;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: leading-zero count and exponent
+  // Stage 3: pick the difference, leading-zero count and exponent
   // ---------------------------------------------------------------------------
 
+  logic negative;
+  logic result_sign;
+  window_t magnitude;
   logic [ShiftBits-1:0] leading_zeros;
-  sexp_t shift_limit;
-  sexp_t norm_shift_wide;
+  logic clamp;
   logic [ShiftBits-1:0] norm_shift;
   logic underflow;
   logic exact_zero;
   sexp_t result_exp;
 
-  assign leading_zeros = count_leading_zeros(s2_magnitude);
-  assign exact_zero = (s2_magnitude == '0);
-  assign shift_limit = s2_base_exp + sexp_t'(LimitOffset);
-  assign underflow = shift_limit < 0;
+  // The count runs on both candidates so that the pick is not in front of it
+  assign negative = s2_effective_sub && s2_first[Window+1];
+  assign result_sign = negative ? s2_addend_sign : s2_prod_sign;
+  assign magnitude = negative ? s2_second : s2_first[Window:0];
+  assign leading_zeros = negative ? count_leading_zeros(s2_second) :
+      count_leading_zeros(s2_first[Window:0]);
+  assign exact_zero = !negative && (s2_first[Window:0] == '0);
+  assign underflow = s2_shift_limit < 0;
 
-  // Never normalize below the smallest normal exponent
+  // Never normalize below the smallest normal exponent. The limit and the
+  // exponent terms come registered from stage 2, so the count meets only one
+  // compare and one subtract here.
+  assign clamp = sexp_t'(leading_zeros) > s2_clamp_count;
+
   always_comb begin
-    norm_shift_wide = sexp_t'(leading_zeros) + sexp_t'(Pad);
-    if (shift_limit < norm_shift_wide) norm_shift_wide = shift_limit;
-    if (underflow || exact_zero) norm_shift_wide = '0;
+    if (underflow || exact_zero) begin
+      norm_shift = '0;
+      result_exp = s2_top_exp + sexp_t'(Pad);
+    end else if (clamp) begin
+      norm_shift = ShiftBits'(s2_shift_limit);
+      result_exp = sexp_t'(ExpOffset - LimitOffset);
+    end else begin
+      norm_shift = leading_zeros + ShiftBits'(Pad);
+      result_exp = s2_top_exp - sexp_t'(leading_zeros);
+    end
   end
-
-  assign norm_shift = ShiftBits'(norm_shift_wide);
-  assign result_exp = s2_base_exp + sexp_t'(ExpOffset) - norm_shift_wide;
 
   logic                    s3_sign;
   logic                    s3_zero;
@@ -256,16 +279,16 @@ module gsc_fma_core #(
   window_t                 s3_magnitude;
 
   always_ff @(posedge clk) begin
-    s3_sign         <= s2_sign;
+    s3_sign         <= result_sign;
     s3_zero         <= exact_zero || underflow;
-    s3_zero_sign    <= exact_zero ? s2_zero_sign : s2_sign;
+    s3_zero_sign    <= exact_zero ? s2_zero_sign : result_sign;
     s3_overflow     <= result_exp >= sexp_t'(ExpMax);
     s3_special_nan  <= s2_special_nan;
     s3_special_inf  <= s2_special_inf;
     s3_special_sign <= s2_special_sign;
     s3_exp          <= ExpBits'(result_exp);
     s3_shift        <= norm_shift;
-    s3_magnitude    <= s2_magnitude;
+    s3_magnitude    <= magnitude;
   end
 
   // ---------------------------------------------------------------------------

@@ -140,6 +140,12 @@ module gsc_fma_lane (
     end
   end
 
+  logic [SingleMant-1:0] a_mant;
+  logic [SingleMant-1:0] b_mant;
+
+  assign a_mant = {a_i[30:23] != '0, a_i[22:0]};
+  assign b_mant = {b_i[30:23] != '0, b_i[22:0]};
+
   word_t single_result;
 
   gsc_fma_core #(
@@ -152,6 +158,8 @@ module gsc_fma_lane (
       .nan_i   ({z_core.nan, y_core.nan, x_core.nan}),
       .exp_i   ({z_core.exponent, y_core.exponent, x_core.exponent}),
       .mant_i  ({z_core.mant, y_core.mant, x_core.mant}),
+      .mult_i  ({b_mant, a_mant}),
+      .unit_y_i((op_i == OpFadd) || int_convert),
       .result_o(single_result)
   );
 
@@ -168,6 +176,8 @@ module gsc_fma_lane (
     half_t x_half;
     half_t y_half;
     half_t z_half;
+    logic [HalfMant-1:0] a_mant_half;
+    logic [HalfMant-1:0] b_mant_half;
 
     always_comb begin
       x_bits = a_i[16*h+:16];
@@ -184,6 +194,8 @@ module gsc_fma_lane (
     assign x_half = unpack_half(x_bits);
     assign y_half = unpack_half(y_bits);
     assign z_half = unpack_half(z_bits);
+    assign a_mant_half = {a_i[16*h+10+:5] != '0, a_i[16*h+:10]};
+    assign b_mant_half = {b_i[16*h+10+:5] != '0, b_i[16*h+:10]};
 
     gsc_fma_core #(
         .ExpBits (HalfExp),
@@ -195,86 +207,109 @@ module gsc_fma_lane (
         .nan_i   ({z_half.nan, y_half.nan, x_half.nan}),
         .exp_i   ({z_half.exponent, y_half.exponent, x_half.exponent}),
         .mant_i  ({z_half.mant, y_half.mant, x_half.mant}),
+        .mult_i  ({b_mant_half, a_mant_half}),
+        .unit_y_i(op_i == OpHadd2),
         .result_o(half_result[h])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Compares, min and max
+  // Compares, min, max and float to integer
   // ---------------------------------------------------------------------------
 
-  logic  a_nan;
-  logic  b_nan;
-  logic  both_zero;
-  logic  key_less;
+  // These results take two stages, the compares and the truncating shift in
+  // the first and the selection, saturation and negation in the second, so
+  // the operand fan-out of stage 1 has only the compares behind it.
+  localparam int TruncBase = 158;
+
+  logic a_nan;
+  logic b_nan;
+  logic [SingleExp-1:0] a_exp;
+  logic [8:0] trunc_shift;
+  word_t magnitude;
+  logic at_least_2p32;
+
+  assign a_nan = is_nan(a_i[30:0]);
+  assign b_nan = is_nan(b_i[30:0]);
+  assign a_exp = (a_i[30:23] == '0) ? SingleExp'(1) : a_i[30:23];
+  assign trunc_shift = 9'(TruncBase) - 9'(a_exp);
+  assign magnitude = (a_exp > SingleExp'(TruncBase) || trunc_shift > 9'd31) ? '0 :
+      ({a_i[30:23] != '0, a_i[22:0], 8'b0} >> trunc_shift[4:0]);
+  assign at_least_2p32 = a_exp > SingleExp'(TruncBase);
+
+  op_e   s1_op;
+  word_t s1_a;
+  word_t s1_b;
+  logic  s1_a_nan;
+  logic  s1_b_nan;
+  logic  s1_both_zero;
+  logic  s1_same;
+  logic  s1_key_less;
+  word_t s1_magnitude;
+  logic  s1_at_least_2p32;
+
+  always_ff @(posedge clk) begin
+    s1_op            <= op_i;
+    s1_a             <= a_i;
+    s1_b             <= b_i;
+    s1_a_nan         <= a_nan;
+    s1_b_nan         <= b_nan;
+    s1_both_zero     <= (a_i[30:0] == '0) && (b_i[30:0] == '0);
+    s1_same          <= a_i == b_i;
+    s1_key_less      <= order_key(a_i) < order_key(b_i);
+    s1_magnitude     <= magnitude;
+    s1_at_least_2p32 <= at_least_2p32;
+  end
+
   logic  ordered;
   logic  equal;
   logic  less;
   word_t min_value;
   word_t max_value;
 
-  assign a_nan = is_nan(a_i[30:0]);
-  assign b_nan = is_nan(b_i[30:0]);
-  assign ordered = !a_nan && !b_nan;
-  assign both_zero = (a_i[30:0] == '0) && (b_i[30:0] == '0);
-  assign key_less = order_key(a_i) < order_key(b_i);
-  assign equal = ordered && ((a_i == b_i) || both_zero);
-  assign less = ordered && !both_zero && key_less;
+  assign ordered = !s1_a_nan && !s1_b_nan;
+  assign equal = ordered && (s1_same || s1_both_zero);
+  assign less = ordered && !s1_both_zero && s1_key_less;
 
   always_comb begin
-    if (a_nan && b_nan) begin
+    if (s1_a_nan && s1_b_nan) begin
       min_value = CanonicalNan;
       max_value = CanonicalNan;
-    end else if (a_nan) begin
-      min_value = b_i;
-      max_value = b_i;
-    end else if (b_nan) begin
-      min_value = a_i;
-      max_value = a_i;
+    end else if (s1_a_nan) begin
+      min_value = s1_b;
+      max_value = s1_b;
+    end else if (s1_b_nan) begin
+      min_value = s1_a;
+      max_value = s1_a;
     end else begin
-      min_value = key_less ? a_i : b_i;
-      max_value = key_less ? b_i : a_i;
+      min_value = s1_key_less ? s1_a : s1_b;
+      max_value = s1_key_less ? s1_b : s1_a;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Float to integer, toward zero with saturation
-  // ---------------------------------------------------------------------------
-
-  localparam int TruncBase = 158;
-
-  logic [SingleExp-1:0] a_exp;
-  logic [8:0] trunc_shift;
-  word_t magnitude;
-  logic at_least_2p31;
-  logic at_least_2p32;
+  logic  at_least_2p31;
   word_t to_signed;
   word_t to_unsigned;
 
-  assign a_exp = (a_i[30:23] == '0) ? SingleExp'(1) : a_i[30:23];
-  assign trunc_shift = 9'(TruncBase) - 9'(a_exp);
-  assign magnitude = (a_exp > SingleExp'(TruncBase) || trunc_shift > 9'd31) ? '0 :
-      ({a_i[30:23] != '0, a_i[22:0], 8'b0} >> trunc_shift[4:0]);
-  assign at_least_2p32 = a_exp > SingleExp'(TruncBase);
-  assign at_least_2p31 = at_least_2p32 || magnitude[31];
+  assign at_least_2p31 = s1_at_least_2p32 || s1_magnitude[31];
 
   always_comb begin
-    if (a_nan) begin
+    if (s1_a_nan) begin
       to_signed = '0;
-    end else if (!a_i[31]) begin
-      to_signed = at_least_2p31 ? 32'h7fff_ffff : magnitude;
-    end else if (at_least_2p32 || (magnitude > 32'h8000_0000)) begin
+    end else if (!s1_a[31]) begin
+      to_signed = at_least_2p31 ? 32'h7fff_ffff : s1_magnitude;
+    end else if (s1_at_least_2p32 || (s1_magnitude > 32'h8000_0000)) begin
       to_signed = 32'h8000_0000;
     end else begin
-      to_signed = 32'd0 - magnitude;
+      to_signed = 32'd0 - s1_magnitude;
     end
   end
 
   always_comb begin
-    if (a_nan || a_i[31]) begin
+    if (s1_a_nan || s1_a[31]) begin
       to_unsigned = '0;
     end else begin
-      to_unsigned = at_least_2p32 ? 32'hffff_ffff : magnitude;
+      to_unsigned = s1_at_least_2p32 ? 32'hffff_ffff : s1_magnitude;
     end
   end
 
@@ -286,11 +321,15 @@ module gsc_fma_lane (
   word_t direct;
 
   always_comb begin
-    select = SelDirect;
-    direct = '0;
     unique case (op_i)
       OpFfma, OpFadd, OpFmul, OpI2f, OpU2f: select = SelSingle;
       OpHfma2, OpHadd2, OpHmul2: select = SelHalf;
+      default: select = SelDirect;
+    endcase
+  end
+
+  always_comb begin
+    unique case (s1_op)
       OpFmin: direct = min_value;
       OpFmax: direct = max_value;
       OpFseteq: direct = word_t'(equal);
@@ -305,13 +344,15 @@ module gsc_fma_lane (
   localparam int unsigned Carry = FmaLatency - 1;
 
   sel_e  [Carry-1:0] select_q;
-  word_t [Carry-1:0] direct_q;
+  word_t [Carry-2:0] direct_q;
 
   always_ff @(posedge clk) begin
     select_q[0] <= select;
     direct_q[0] <= direct;
     for (int i = 1; i < Carry; i++) begin
       select_q[i] <= select_q[i-1];
+    end
+    for (int i = 1; i < Carry - 1; i++) begin
       direct_q[i] <= direct_q[i-1];
     end
   end
@@ -320,7 +361,7 @@ module gsc_fma_lane (
     unique case (select_q[Carry-1])
       SelSingle: result_o <= single_result;
       SelHalf:   result_o <= {half_result[1], half_result[0]};
-      default:   result_o <= direct_q[Carry-1];
+      default:   result_o <= direct_q[Carry-2];
     endcase
   end
 
