@@ -111,6 +111,7 @@ module gsc_lsu_l1
   logic   [MshrCount-1:0][         1:0] mshr_beats;
   logic   [MshrCount-1:0][TargetBits:0] mshr_targets;
   wmask_t [MshrCount-1:0]               mshr_write_wait;
+  mmask_t                               mshr_write_idle;
 
   // Lookup pipeline registers
   logic                                 lookup_valid;
@@ -247,6 +248,7 @@ module gsc_lsu_l1
   logic                  merge_any;
   mshr_t                 merge_index;
   logic                  merge_full;
+  logic       [TargetBits:0] merge_count;
   logic                  free_any;
   mshr_t                 free_index;
   wmask_t                line_writes;
@@ -302,11 +304,18 @@ module gsc_lsu_l1
     end
     merge_candidates = line_mshrs & ~mshr_no_merge & ~mshr_data_done;
     merge_any = merge_candidates != '0;
+    // At most one candidate exists, so its index, target count and full test
+    // are OR-ed together rather than picked by priority
     merge_index = '0;
-    for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
-      if (merge_candidates[mshr]) merge_index = mshr_t'(mshr);
+    merge_count = '0;
+    merge_full  = 1'b0;
+    for (int mshr = 0; mshr < MshrCount; mshr++) begin
+      if (merge_candidates[mshr]) begin
+        merge_index = merge_index | mshr_t'(mshr);
+        merge_count = merge_count | mshr_targets[mshr];
+      end
     end
-    merge_full = mshr_targets[merge_index] == (TargetBits + 1)'(TargetsPerMshr);
+    merge_full = merge_count == (TargetBits + 1)'(TargetsPerMshr);
     free_any   = mshr_valid != '1;
     free_index = '0;
     for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
@@ -356,8 +365,8 @@ module gsc_lsu_l1
   target_t target_rdata;
 
   assign target_we = allocate || merge;
-  assign target_waddr = allocate ? {free_index, TargetBits'(0)} :
-      {merge_index, mshr_targets[merge_index][TargetBits-1:0]};
+  assign target_waddr = merge_any ? {merge_index, merge_count[TargetBits-1:0]} :
+      {free_index, TargetBits'(0)};
   assign target_wdata = '{islot: decide.islot, lanes: decide.lanes, offsets: decide.offsets};
 
   gsc_ram_1r1w #(
@@ -411,6 +420,9 @@ module gsc_lsu_l1
   logic                        drain_last;
   logic                        drain_install;
   logic                        install_pending;
+  line_t                       drain_line;
+  way_t                        drain_way;
+  logic                        drain_store_mark;
   set_t                        install_pending_set;
   way_t                        install_pending_way;
 
@@ -436,7 +448,10 @@ module gsc_lsu_l1
 
   assign drain_pop = drain_state == DrainIdle && drain_pending;
   assign drain_send = drain_state == DrainSend;
-  assign drain_accept = drain_send && !(is_load && hit) && !dead_load;
+  // The drain yields to any load whose tag matches, not only to a real hit,
+  // which keeps the data parity check out of the install enable. A load with
+  // a data parity error thus costs the drain one cycle.
+  assign drain_accept = drain_send && !(is_load && tag_match != '0) && !dead_load;
   assign drain_last = drain_target + 1'b1 == mshr_targets[drain_mshr];
   assign linebuf_re = drain_pop;
   assign linebuf_raddr = drain_head;
@@ -444,13 +459,16 @@ module gsc_lsu_l1
   assign target_raddr = drain_pop ? {drain_head, TargetBits'(0)} :
       {drain_mshr, drain_target[TargetBits-1:0] + 1'b1};
 
-  // A store or invalidate in the same cycle cancels the install
+  // A store or invalidate in the same cycle cancels the install. The line
+  // and way of the draining MSHR are copied at the pop, so the store test is
+  // one compare and the install address comes from flops.
+  assign drain_store_mark = enqueue_write && decide.line == drain_line;
   assign drain_install = drain_accept && drain_target == '0 && mshr_has_way[drain_mshr] &&
-      !mshr_no_install[drain_mshr] && !mshr_error[drain_mshr] && !store_marks[drain_mshr] &&
+      !mshr_no_install[drain_mshr] && !mshr_error[drain_mshr] && !drain_store_mark &&
       !inv_req_i;
   assign install_we = drain_install;
-  assign install_set = line_set(mshr_line[drain_mshr]);
-  assign install_way = mshr_way[drain_mshr];
+  assign install_set = line_set(drain_line);
+  assign install_way = drain_way;
   assign install_data = linebuf_rdata;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -458,11 +476,15 @@ module gsc_lsu_l1
       drain_state  <= DrainIdle;
       drain_mshr   <= '0;
       drain_target <= '0;
+      drain_line   <= '0;
+      drain_way    <= '0;
     end else begin
       if (drain_pop) begin
         drain_state  <= DrainSend;
         drain_mshr   <= drain_head;
         drain_target <= '0;
+        drain_line   <= mshr_line[drain_head];
+        drain_way    <= mshr_way[drain_head];
       end else if (drain_accept) begin
         drain_target <= drain_target + 1'b1;
         if (drain_last) drain_state <= DrainIdle;
@@ -480,12 +502,12 @@ module gsc_lsu_l1
       delivery_o.offsets = decide.offsets;
       delivery_o.line = decide.line;
       delivery_o.data = hit_data;
-    end else if (drain_send) begin
+    end else if (drain_accept) begin
       delivery_o.valid = 1'b1;
       delivery_o.islot = target_rdata.islot;
       delivery_o.lanes = target_rdata.lanes;
       delivery_o.offsets = target_rdata.offsets;
-      delivery_o.line = mshr_line[drain_mshr];
+      delivery_o.line = drain_line;
       delivery_o.data = linebuf_rdata;
       delivery_o.error = mshr_error[drain_mshr];
       delivery_o.resp = mshr_resp[drain_mshr];
@@ -516,15 +538,21 @@ module gsc_lsu_l1
   mmask_t read_grant;
   logic   read_any;
   mshr_t  read_index;
+  line_t  read_line;
   logic   read_load;
 
   always_comb begin
     for (int mshr = 0; mshr < MshrCount; mshr++) begin
-      read_ready[mshr] = mshr_valid[mshr] && !mshr_sent[mshr] && mshr_write_wait[mshr] == '0;
+      read_ready[mshr] = mshr_valid[mshr] && !mshr_sent[mshr] && mshr_write_idle[mshr];
     end
+    // The grant is one-hot, so the index and line are OR-ed from it
     read_index = '0;
-    for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
-      if (read_grant[mshr]) read_index = mshr_t'(mshr);
+    read_line  = '0;
+    for (int mshr = 0; mshr < MshrCount; mshr++) begin
+      if (read_grant[mshr]) begin
+        read_index = read_index | mshr_t'(mshr);
+        read_line  = read_line | mshr_line[mshr];
+      end
     end
   end
 
@@ -552,7 +580,7 @@ module gsc_lsu_l1
   end
 
   always_ff @(posedge clk) begin
-    if (read_load) read_req_o <= '{id: axi_id_t'(read_index), line: mshr_line[read_index]};
+    if (read_load) read_req_o <= '{id: axi_id_t'(read_index), line: read_line};
   end
 
   // Write table
@@ -582,6 +610,18 @@ module gsc_lsu_l1
       .empty_o          (write_empty)
   );
 
+  // Next write-wait sets. The first free MSHR takes the set of the piece in
+  // decision in every cycle, and the registered idle flags spare the read
+  // arbiter a reduction of each set.
+  wmask_t [MshrCount-1:0] write_wait_next;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MshrCount; mshr++) begin
+      write_wait_next[mshr] = mshr_write_wait[mshr] & ~write_done_now;
+    end
+    if (free_any) write_wait_next[free_index] = line_writes & ~write_done_now;
+  end
+
   // MSHR and line state
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -596,6 +636,7 @@ module gsc_lsu_l1
       mshr_beats <= '0;
       mshr_targets <= '0;
       for (int mshr = 0; mshr < MshrCount; mshr++) mshr_write_wait[mshr] <= '0;
+      mshr_write_idle <= '1;
       line_valid <= '0;
       line_reserved <= '0;
       victim_turn <= '0;
@@ -616,7 +657,8 @@ module gsc_lsu_l1
       if (read_load) mshr_sent[read_index] <= 1'b1;
 
       for (int mshr = 0; mshr < MshrCount; mshr++) begin
-        mshr_write_wait[mshr] <= mshr_write_wait[mshr] & ~write_done_now;
+        mshr_write_wait[mshr] <= write_wait_next[mshr];
+        mshr_write_idle[mshr] <= write_wait_next[mshr] == '0;
       end
 
       // The line turns valid one cycle after its data write, so a lookup that
@@ -645,8 +687,11 @@ module gsc_lsu_l1
           end
         end
       end
-      if (allocate) begin
-        mshr_valid[free_index] <= 1'b1;
+      // The fields of the first free MSHR are loaded in every cycle and mean
+      // nothing until its valid bit rises. Only the valid bit, the target
+      // count and the victim wait for the late allocate, which keeps that
+      // signal off the enables of the wide fields.
+      if (free_any) begin
         mshr_line[free_index] <= decide.line;
         mshr_way[free_index] <= victim_way;
         mshr_has_way[free_index] <= victim_any;
@@ -657,15 +702,17 @@ module gsc_lsu_l1
         mshr_error[free_index] <= 1'b0;
         mshr_resp[free_index] <= AxiOkay;
         mshr_beats[free_index] <= '0;
+      end
+      if (allocate) begin
+        mshr_valid[free_index] <= 1'b1;
         mshr_targets[free_index] <= 1;
-        mshr_write_wait[free_index] <= line_writes & ~write_done_now;
         if (victim_any) begin
           line_valid[decide_set][victim_way] <= 1'b0;
           line_reserved[decide_set][victim_way] <= 1'b1;
           victim_turn <= victim_turn + 1'b1;
         end
       end
-      if (merge) mshr_targets[merge_index] <= mshr_targets[merge_index] + 1'b1;
+      if (merge) mshr_targets[merge_index] <= merge_count + 1'b1;
       for (int mshr = 0; mshr < MshrCount; mshr++) begin
         if (store_marks[mshr]) begin
           mshr_no_install[mshr] <= 1'b1;
