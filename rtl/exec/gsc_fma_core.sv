@@ -196,8 +196,8 @@ module gsc_fma_core #(
   assign first = effective_sub ? product_minus_addend : {1'b0, sum};
 
   // Both differences are registered and the borrow picks one in stage 3,
-  // because the borrow of a 100-bit sum arrives too late to steer a
-  // 100-bit select in this stage.
+  // because the borrow of a 101-bit sum arrives too late to steer a
+  // 101-bit select in this stage.
   logic              s2_effective_sub;
   logic              s2_prod_sign;
   logic              s2_addend_sign;
