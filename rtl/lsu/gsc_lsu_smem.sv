@@ -248,12 +248,10 @@ module gsc_lsu_smem
   endfunction
 
   // Read check, one cycle after the bank access
-  logic     [SmemBanks-1:0] read_banks;
-  logic                     read_double;
-  logic                     read_single;
-  bank_t                    error_bank;
-  lane_t                    error_lane;
-  err_evt_t                 error_event;
+  logic [SmemBanks-1:0] read_banks;
+  logic                 read_double;
+  logic                 read_single;
+  bank_t                error_bank;
 
   always_comb begin
     read_banks = '0;
@@ -268,24 +266,50 @@ module gsc_lsu_smem
         error_bank = bank_t'(bank);
       end
     end
+  end
+
+  // The record's lane is searched a cycle later from the registered bank,
+  // because the bank search and the lane search do not both fit behind the
+  // array read. The instruction and its words are still held in that cycle.
+  logic          check_valid;
+  logic          check_double;
+  bank_t         check_bank;
+  logic    [6:0] check_syndrome;
+  gmask_t        check_lanes;
+  lane_t         error_lane;
+  err_evt_t      error_event;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) check_valid <= 1'b0;
+    else check_valid <= read_double || read_single;
+  end
+
+  always_ff @(posedge clk) begin
+    check_double   <= read_double;
+    check_bank     <= error_bank;
+    check_syndrome <= bank_syndrome[error_bank];
+    check_lanes    <= read_lanes;
+  end
+
+  always_comb begin
     error_lane = '0;
     for (int lane = GroupLanes - 1; lane >= 0; lane--) begin
-      if (read_lanes[lane] && word[lane][4:0] == error_bank) error_lane = lane_t'(lane);
+      if (check_lanes[lane] && word[lane][4:0] == check_bank) error_lane = lane_t'(lane);
     end
     error_event = '0;
-    error_event.valid = read_active && (read_double || read_single);
-    error_event.irq = read_double;
-    error_event.rec.cls = read_double ? ErrSmemUncorrected : ErrSmemCorrected;
+    error_event.valid = check_valid;
+    error_event.irq = check_double;
+    error_event.rec.cls = check_double ? ErrSmemUncorrected : ErrSmemCorrected;
     error_event.rec.warp = warp_id(error_lane[4:3], instr.slot);
     error_event.rec.cta = instr.cta;
     error_event.rec.lane = group_lane(instr.group, error_lane);
-    error_event.rec.syndrome = bank_syndrome[error_bank];
+    error_event.rec.syndrome = check_syndrome;
     error_event.rec.pc = instr.pc;
     error_event.rec.addr = {16'd0, word[error_lane], 2'b00};
   end
 
-  assign scrub_push = read_active && read_single && !read_double;
-  assign scrub_push_data = '{bank: error_bank, row: word[error_lane][13:5]};
+  assign scrub_push = check_valid && !check_double;
+  assign scrub_push_data = '{bank: check_bank, row: word[error_lane][13:5]};
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) err_o <= '0;
@@ -396,12 +420,17 @@ module gsc_lsu_smem
   // Occupancy
   always_comb begin
     cta_busy_o = '0;
-    if (state != StateIdle) cta_busy_o[instr.cta] = 1'b1;
+    if (state != StateIdle || check_valid) cta_busy_o[instr.cta] = 1'b1;
+    if (err_o.valid) cta_busy_o[err_o.rec.cta] = 1'b1;
   end
 
-  assign idle_o = state == StateIdle;
+  // The read check and its record keep the unit busy until the record has
+  // left, as they did when the record left in the cycle after the read
+  assign idle_o = state == StateIdle && !check_valid && !err_o.valid;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) check_valid |-> state != StateIdle)
+  else $error("gsc_lsu_smem: read check after its instruction left");
   assert property (@(posedge clk) disable iff (!rst_ni) smem_clear_i.valid |-> clear_ready)
   else $error("gsc_lsu_smem: clear request overflow");
   assert property (@(posedge clk) disable iff (!rst_ni)
