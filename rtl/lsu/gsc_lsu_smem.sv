@@ -63,6 +63,8 @@ module gsc_lsu_smem
   logic                              read_active;
   logic                              uncorrected;
   glanes_t                           result;
+  // Store data is encoded at acceptance, so the bank write path is a select
+  code_t      [GroupLanes-1:0]       store_codes;
 
   // Bank ports
   logic       [ SmemBanks-1:0]       bank_req;
@@ -202,8 +204,8 @@ module gsc_lsu_smem
     bank_row = '0;
     bank_wdata = '0;
     for (int bank = 0; bank < SmemBanks; bank++) begin
-      word_t store_word;
-      store_word = '0;
+      code_t store_code;
+      store_code = '0;
       for (int lane = GroupLanes - 1; lane >= 0; lane--) begin
         if (served[lane] && word[lane][4:0] == bank_t'(bank)) begin
           bank_req[bank] = 1'b1;
@@ -211,10 +213,10 @@ module gsc_lsu_smem
         end
       end
       for (int lane = 0; lane < GroupLanes; lane++) begin
-        if (served[lane] && word[lane][4:0] == bank_t'(bank)) store_word = instr.data[lane];
+        if (served[lane] && word[lane][4:0] == bank_t'(bank)) store_code = store_codes[lane];
       end
       bank_we[bank] = store;
-      bank_wdata[bank] = {gsc_secded_check(store_word), store_word};
+      bank_wdata[bank] = store_code;
     end
 
     if (clear_active) begin
@@ -357,6 +359,9 @@ module gsc_lsu_smem
       instr <= instr_i;
       store <= instr_i.kind == KindSharedStore;
       word  <= accept_word;
+      for (int lane = 0; lane < GroupLanes; lane++) begin
+        store_codes[lane] <= {gsc_secded_check(instr_i.data[lane]), instr_i.data[lane]};
+      end
     end
     for (int lane = 0; lane < GroupLanes; lane++) begin
       if (read_active && read_lanes[lane]) result[lane] <= bank_data[word[lane][4:0]];
