@@ -124,6 +124,7 @@ module gsc_fma_core #(
   // The multiplier reads the raw mantissas in mult_i. When y is exactly
   // 2^(M-1) (unit_y_i) the product is taken from the selected x after the
   // multiplier, so the operand select does not sit in front of the array.
+  // A product below the window is dropped here rather than in stage 2.
   logic [  M+Half-1:0] raw_low;
   logic [2*M-Half-1:0] raw_high;
   logic [  M+Half-1:0] partial_low;
@@ -131,8 +132,18 @@ module gsc_fma_core #(
 
   assign raw_low = mult_i[0] * mult_i[1][Half-1:0];
   assign raw_high = mult_i[0] * mult_i[1][M-1:Half];
-  assign partial_low = unit_y_i ? '0 : raw_low;
-  assign partial_high = unit_y_i ? ((2 * M - Half)'(mant_i[0]) << (M - 1 - Half)) : raw_high;
+  always_comb begin
+    partial_low  = raw_low;
+    partial_high = raw_high;
+    if (unit_y_i) begin
+      partial_low  = '0;
+      partial_high = (2 * M - Half)'(mant_i[0]) << (M - 1 - Half);
+    end
+    if (product_below) begin
+      partial_low  = '0;
+      partial_high = '0;
+    end
+  end
 
   logic                 s1_prod_sign;
   logic                 s1_addend_sign;
@@ -182,9 +193,8 @@ module gsc_fma_core #(
   logic effective_sub;
   logic [Window+1:0] first;
 
-  assign product_low = s1_product_below ? '0 : window_t'(s1_partial_low) << (ProdShift + 1);
-  assign product_high = s1_product_below ? '0 :
-      window_t'(s1_partial_high) << (ProdShift + 1 + Half);
+  assign product_low = window_t'(s1_partial_low) << (ProdShift + 1);
+  assign product_high = window_t'(s1_partial_high) << (ProdShift + 1 + Half);
   assign product_sticky = window_t'(s1_product_below && s1_product_sticky);
   assign addend_ext = {s1_addend, s1_addend_sticky};
   assign effective_sub = s1_prod_sign ^ s1_addend_sign;
@@ -198,7 +208,7 @@ module gsc_fma_core #(
   // Both differences are registered and the borrow picks one in stage 3,
   // because the borrow of a 101-bit sum arrives too late to steer a
   // 101-bit select in this stage.
-  logic              s2_effective_sub;
+  logic              s2_negative;
   logic              s2_prod_sign;
   logic              s2_addend_sign;
   logic              s2_zero_sign;
@@ -208,11 +218,11 @@ module gsc_fma_core #(
   sexp_t             s2_shift_limit;
   sexp_t             s2_clamp_count;
   sexp_t             s2_top_exp;
-  logic [Window+1:0] s2_first;
+  window_t           s2_first;
   window_t           s2_second;
 
   always_ff @(posedge clk) begin
-    s2_effective_sub <= effective_sub;
+    s2_negative      <= effective_sub && first[Window+1];
     s2_prod_sign     <= s1_prod_sign;
     s2_addend_sign   <= s1_addend_sign;
     s2_zero_sign     <= s1_prod_sign && !effective_sub;
@@ -222,7 +232,7 @@ module gsc_fma_core #(
     s2_shift_limit   <= s1_base_exp + sexp_t'(LimitOffset);
     s2_clamp_count   <= s1_base_exp + sexp_t'(LimitOffset - Pad);
     s2_top_exp       <= s1_base_exp + sexp_t'(ExpOffset - Pad);
-    s2_first         <= first;
+    s2_first         <= first[Window:0];
     s2_second        <= addend_minus_product;
   end
 
@@ -230,40 +240,46 @@ module gsc_fma_core #(
   // Stage 3: pick the difference, leading-zero count and exponent
   // ---------------------------------------------------------------------------
 
-  logic negative;
   logic result_sign;
   window_t magnitude;
-  logic [ShiftBits-1:0] leading_zeros;
-  logic clamp;
+  logic [1:0][ShiftBits-1:0] leading_zeros;
+  logic [1:0][ShiftBits-1:0] candidate_shift;
+  sexp_t [1:0] candidate_exp;
   logic [ShiftBits-1:0] norm_shift;
   logic underflow;
   logic exact_zero;
   sexp_t result_exp;
 
-  // The count runs on both candidates so that the pick is not in front of it
-  assign negative = s2_effective_sub && s2_first[Window+1];
-  assign result_sign = negative ? s2_addend_sign : s2_prod_sign;
-  assign magnitude = negative ? s2_second : s2_first[Window:0];
-  assign leading_zeros = negative ? count_leading_zeros(s2_second) :
-      count_leading_zeros(s2_first[Window:0]);
-  assign exact_zero = !negative && (s2_first[Window:0] == '0);
+  assign result_sign = s2_negative ? s2_addend_sign : s2_prod_sign;
+  assign magnitude = s2_negative ? s2_second : s2_first;
+  assign exact_zero = !s2_negative && (s2_first == '0);
   assign underflow = s2_shift_limit < 0;
 
-  // Never normalize below the smallest normal exponent. The limit and the
-  // exponent terms come registered from stage 2, so the count meets only one
-  // compare and one subtract here.
-  assign clamp = sexp_t'(leading_zeros) > s2_clamp_count;
+  // Both candidates get their own count, shift and exponent, and the borrow
+  // picks among the results. Never normalize below the smallest normal
+  // exponent. The limit and the exponent terms come registered from stage 2.
+  assign leading_zeros[0] = count_leading_zeros(s2_first);
+  assign leading_zeros[1] = count_leading_zeros(s2_second);
+
+  always_comb begin
+    for (int pick = 0; pick < 2; pick++) begin
+      if (sexp_t'(leading_zeros[pick]) > s2_clamp_count) begin
+        candidate_shift[pick] = ShiftBits'(s2_shift_limit);
+        candidate_exp[pick]   = sexp_t'(ExpOffset - LimitOffset);
+      end else begin
+        candidate_shift[pick] = leading_zeros[pick] + ShiftBits'(Pad);
+        candidate_exp[pick]   = s2_top_exp - sexp_t'(leading_zeros[pick]);
+      end
+    end
+  end
 
   always_comb begin
     if (underflow || exact_zero) begin
       norm_shift = '0;
       result_exp = s2_top_exp + sexp_t'(Pad);
-    end else if (clamp) begin
-      norm_shift = ShiftBits'(s2_shift_limit);
-      result_exp = sexp_t'(ExpOffset - LimitOffset);
     end else begin
-      norm_shift = leading_zeros + ShiftBits'(Pad);
-      result_exp = s2_top_exp - sexp_t'(leading_zeros);
+      norm_shift = candidate_shift[s2_negative];
+      result_exp = candidate_exp[s2_negative];
     end
   end
 
