@@ -209,6 +209,17 @@ The INT pipe spends its first stage on the operand latch alone, because the
 collector's dispatch register fans out into every unit of the lane. Single-cycle
 operations finish in stage 2, and the multiply and SAD sums in stage 3.
 
+The FMA pipe multiplies in stage 1, adds in stage 2, counts leading zeros in
+stage 3, and normalizes, rounds and packs in stage 4. Its multiplier always
+reads the raw operand mantissas. For FADD, HADD2, I2F and U2F the second
+factor is a power of two, so the product is taken from the first operand
+after the array and the operand select stays out of the multiplier's path.
+Stage 2 registers both the sum or difference and the reversed difference,
+and stage 3 picks one by the borrow, because the borrow of the 101-bit sum
+comes too late to steer a select in stage 2. Compares, min, max and
+float-to-integer conversions take stages 1 and 2 and are carried to the
+output.
+
 Each slice's pipes report which warp slots have work in them, in a registered
 vector (busy_slots_o of gsc_exec). A slot's bit is set from the cycle after its
 request reaches a pipe input until the cycle after its writeback leaves the
@@ -425,8 +436,10 @@ the CTA's allocation faults the group before any lane takes effect. Global
 accesses are coalesced into 128-byte line pieces, one piece per cycle into
 the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
 per cycle, with a broadcast for equal addresses, and conflicting lanes replay
-in later cycles. Shuffle uses the shared-memory crossbar without an array
-access. Global load data is collected in the load return and written to the
+in later cycles. The read check picks the failing bank in the cycle after
+the read, and the lane, record and scrub request follow a cycle later, while
+the instruction is still held. Shuffle uses the shared-memory crossbar
+without an array access. Global load data is collected in the load return and written to the
 destination register only after the pieces that hold it have returned
 without error, so a faulting load leaves its registers untouched. An
 ordinary load writes its whole group in one writeback. A split-check load
@@ -454,7 +467,10 @@ write-through with no write allocate, and tags and data carry parity. The
 tags of a set's four ways share one RAM row, so an allocation writes the whole
 row back, with the row written in the cycle before forwarded to it. Misses
 allocate one of 64 MSHRs, each owning one AXI read ID, and a later miss to the
-line merges into an open MSHR.
+line merges into an open MSHR. A completed fill drains one target per cycle
+to the load return. A hit takes the delivery port first, and the drain also
+yields to a load whose tag matches but whose data fails parity, so the
+install enable does not wait for the parity check.
 
 Requests are ordered by their age at LSU entry.
 
