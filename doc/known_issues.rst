@@ -29,21 +29,25 @@ Failing tests
 Missed targets
 --------------
 
-* 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
-  make synth gives a worst setup slack of -694 ps on the path report and
-  -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
-  -133 ps. Before the second round the full build gave -984 ps and -505 ps;
-  the layout estimate of the full build is worse now, because the load
-  split added logic to decode, the divergence unit and the load return while
-  the fixes shortened the worst paths. The worst paths run from the load
-  return's picked slot into its skip mask and finish state (-694 ps, a fan-out
-  that the estimate's buffering mostly absorbs), and from the schedulers'
-  registered ordered-path limit through the ordered-head claim and the pick
-  into decode's warp_busy_o, pc_q and sb_q (-657 ps). The two-slice build's
-  worst path is the FMA pipe's second stage. The divergence unit's table
-  write stage, the former worst path, now delivers the context load from
-  registers and has no path among the worst 20,000 endpoints. Place and
-  route has not been run.
+* 400 MHz at the slow corner, missed after three rounds of fixes in the RTL.
+  make synth gave a worst setup slack of -694 ps on the path report and
+  -572 ps on the tool's layout estimate before the third round (the FMA, L1
+  and shared-memory fixes), and has not been run since. make synth-reduced
+  gives -305 ps and -119 ps after the third round, against -383 ps and
+  -133 ps before it. Before the second round the full build gave -984 ps and
+  -505 ps. The layout estimate of the full build got worse in the second
+  round, because the load split added logic to decode, the divergence unit
+  and the load return while the fixes shortened the worst paths. The full
+  build's worst paths run from the load return's picked slot into its skip
+  mask and finish state (-694 ps, a fan-out that the estimate's buffering
+  mostly absorbs), and from the schedulers' registered ordered-path limit
+  through the ordered-head claim and the pick into decode's warp_busy_o,
+  pc_q and sb_q (-657 ps). The two-slice build's worst path is still the FMA
+  pipe's second stage, from the stage 1 signs into the window sums
+  (-305 ps), which is also its layout estimate's latest path. The divergence
+  unit's table write stage, the worst path before the second round, now
+  delivers the context load from registers and has no path among the worst
+  20,000 endpoints. Place and route has not been run.
 * Cover points of the verification plan: make coverage hits 39 of 42. No
   test fills a register-file write queue (rf_write_queue_full), brings a
   collector's three same-bank operands and a queued scrub of that bank into
@@ -119,12 +123,20 @@ Design weaknesses
   is starved of collectors for 400 cycles).
 * The exec's FMA stage 1 and INT stage 2 are negative on the path report of
   make synth, which times the operand flops' fan-out without buffers. The
-  layout estimate meets every register path of the exec.
+  layout estimate meets every register path of the exec. Synthesized alone
+  (make synth-unit UNIT=gsc_exec), the exec meets the estimate with 62 ps to
+  spare and shows -319 ps on the path report, from the FMA operand ports
+  into the stage 1 partial products, whose final adder synthesis builds as a
+  ripple chain to save area. The unit alone sees its inputs 500 ps after the
+  clock. Its worst register paths are the FMA stage 3 (-111 ps) and stage 2
+  (-92 ps).
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 24 ps to spare, but its path report shows -345 ps.
-  The worst paths run from the L1's decision stage into the MSHR it
-  allocates (mshr_has_way, mshr_line). The load return's worst path, from its
-  picked slot into the memory pass, is at -294 ps.
+  the layout estimate with 4 ps to spare, but its path report shows -543 ps.
+  The worst paths run in the LSU input, from the ordered-path port into the
+  dispatch register, and in the load return, from its picked slot into its
+  skip mask (-440 ps). No L1 path fails there. Shared memory's worst paths
+  run from a bank's read register through the scrub's corrected rewrite into
+  the macro write data (-149 ps) and into the macro address (-132 ps).
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
