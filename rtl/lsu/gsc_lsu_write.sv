@@ -232,6 +232,14 @@ module gsc_lsu_write
     store_done_o.resp = write_complete_skipped ? AxiOkay : b_head;
   end
 
+  // The head decision arrives late from the AXI handshake, so the count's
+  // neighbours are formed from the register and the decision only selects
+  logic [WriteBits:0] unissued_up;
+  logic [WriteBits:0] unissued_down;
+
+  assign unissued_up   = write_unissued + 1'b1;
+  assign unissued_down = write_unissued - 1'b1;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid <= '0;
@@ -276,8 +284,11 @@ module gsc_lsu_write
       end
 
       write_count <= write_count + (WriteBits + 1)'(enqueue_i) - (WriteBits + 1)'(write_complete);
-      write_unissued <= write_unissued + (WriteBits + 1)'(enqueue_i) -
-          (WriteBits + 1)'(head_advance);
+      unique case ({enqueue_i, head_advance})
+        2'b10:   write_unissued <= unissued_up;
+        2'b01:   write_unissued <= unissued_down;
+        default: write_unissued <= write_unissued;
+      endcase
       write_outstanding <= write_outstanding + (WriteBits + 1)'(write_sent) -
           (WriteBits + 1)'(b_take);
     end
