@@ -38,26 +38,7 @@ Missed targets
   ordered-head claim, but make synth has not been rerun since. The units
   alone give these worst setup slacks (path report, layout estimate):
 
-  ================================ ================== ==================
-  make synth-unit, SYNTH_THREADS=2 before the gate    with the gate
-  ================================ ================== ==================
-  UNIT=gsc_sched                   -112 ps, +24 ps    -140 ps, +5 ps
-  UNIT=gsc_decode                  -531 ps, +4 ps     -927 ps, +29 ps
-  ================================ ================== ==================
-
-  Decode's worst path now runs from sched_ord_full_i through the gang hold
-  (four_held, pair_held) and the gang pick into warp_busy_o, the path that
-  the registered gate leaves in place. The scheduler's runs from ready_i
-  into the watchdog record (err_o) before and after. Place and route has
-  not been run.
-* Cover points of the verification plan: make coverage hit 39 of 42 in its
-  last full run. Since then the collector testbench reaches
-  rf_write_queue_full and same_bank_sources_scrub, and case:barrier_all_ctas
-  reaches barriers_16_in_use, each seen on the coverage build run alone
-  (make coverage-unit COV_UNITS=unit-collector, and the one test), not in a
-  whole make coverage. Lines (99.6%) and branches (98.9%) of rtl/ are above
-  the 90% limit.
-* Verilator counts no hit on an arm whose statement is a return, so make
+  ================================ ================== ===========* Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
 Mutant survivors
@@ -133,17 +114,20 @@ Design weaknesses
   is starved of collectors for 400 cycles).
 * The exec's FMA stage 1 and INT stage 2 are negative on the path report of
   make synth, which times the operand flops' fan-out without buffers. The
-  layout estimate meets every register path of the exec.
+  layout estimate meets every register path of the exec. Synthesized alone
+  (make synth-unit UNIT=gsc_exec), the exec meets the estimate with 62 ps to
+  spare and shows -319 ps on the path report, from the FMA operand ports
+  into the stage 1 partial products, whose final adder synthesis builds as a
+  ripple chain to save area. The unit alone sees its inputs 500 ps after the
+  clock. Its worst register paths are the FMA stage 3 (-111 ps) and stage 2
+  (-92 ps).
 * The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 72 ps to spare, but its path report shows -488 ps.
-  The worst paths run from ord_i through the LSU input's address check
-  (-488 ps), which sees its input 500 ps after the clock when the unit is
-  synthesized alone, and from shared memory's instruction register into its
-  error output (-277 ps). The load return's worst path runs from the L1's
-  decision stage into the return's piece counters (slot_pending, -273 ps),
-  and none of its finish stages has a negative path. Synthesis draws its
-  cells anew after any change of the text, and that piece-counter path
-  measured between -36 and -348 ps on nearby revisions.
+  the layout estimate with 4 ps to spare, but its path report shows -543 ps.
+  The worst paths run in the LSU input, from the ordered-path port into the
+  dispatch register, and in the load return, from its picked slot into its
+  skip mask (-440 ps). No L1 path fails there. Shared memory's worst paths
+  run from a bank's read register through the scrub's corrected rewrite into
+  the macro write data (-149 ps) and into the macro address (-132 ps).
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
