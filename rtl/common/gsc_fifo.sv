@@ -1,4 +1,4 @@
-// Flop FIFO with valid-ready ports and flush
+// Flop FIFO with flush
 module gsc_fifo #(
     parameter type T = logic,
     parameter int unsigned Depth = 2,
@@ -25,6 +25,7 @@ module gsc_fifo #(
   logic push;
   logic pop;
 
+  // Handshake
   assign push_ready_o = (count != CountBits'(Depth));
   assign pop_valid_o = (count != '0);
   assign pop_data_o = entries[read_ptr];
@@ -36,6 +37,7 @@ module gsc_fifo #(
     return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // Pointers and count
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr <= '0;
@@ -52,13 +54,13 @@ module gsc_fifo #(
     end
   end
 
-  // Data storage needs no reset: an entry is read only after it is written
+  // Entry storage
   always_ff @(posedge clk) begin
     if (push) entries[write_ptr] <= push_data_i;
   end
 
 `ifndef SYNTHESIS
-  // A refused push leaves the count to the pop alone
+  // Queue checks
   assert property (@(posedge clk) disable iff (!rst_ni) push_valid_i && !push_ready_o && !flush_i
                    |=> count == $past(count) - CountBits'($past(pop)) || flush_i)
   else $error("gsc_fifo: count moved on a refused push");
