@@ -1,6 +1,4 @@
-// One-read one-write RAM wrapper, one-cycle read latency, behavioral model
-//
-// A read and a write of the same row in one cycle return the old contents.
+// One-read one-write RAM wrapper, behavioral model
 module gsc_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
@@ -17,11 +15,14 @@ module gsc_ram_1r1w #(
 
   logic [Width-1:0] mem[Depth];
 
+  // A read of the row being written returns the old contents. Callers that
+  // need the new word must bypass it themselves.
   always_ff @(posedge clk) begin
     if (we_i) mem[waddr_i] <= wdata_i;
     if (re_i) rdata_o <= mem[raddr_i];
   end
 
+// Fault injection hooks
 `ifdef GSC_FAULT_INJECT
   import "DPI-C" context function void gsc_ram_register(
     input string path,
