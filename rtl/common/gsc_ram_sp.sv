@@ -1,8 +1,4 @@
-// Single-port RAM wrapper, one-cycle read latency, behavioral model
-//
-// Synthesis maps arrays over 4,096 bits to the platform's macros through the
-// macro mapping in syn/. Contents are not reset. With GSC_FAULT_INJECT the
-// testbench can flip stored bits through DPI.
+// Single-port RAM wrapper, behavioral model
 module gsc_ram_sp #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
@@ -16,6 +12,8 @@ module gsc_ram_sp #(
     output logic [   Width-1:0] rdata_o
 );
 
+  // Arrays over 4,096 bits become macros through the mapping in syn/, so
+  // this array must stay a plain unreset memory.
   logic [Width-1:0] mem[Depth];
 
   always_ff @(posedge clk) begin
@@ -25,6 +23,7 @@ module gsc_ram_sp #(
     end
   end
 
+// Fault injection hooks
 `ifdef GSC_FAULT_INJECT
   import "DPI-C" context function void gsc_ram_register(
     input string path,
