@@ -1,4 +1,4 @@
-// Round-robin arbiter: one grant per cycle, pointer moves past the winner
+// Round-robin arbiter
 module gsc_rr_arb #(
     parameter int unsigned N = 4
 ) (
@@ -16,9 +16,8 @@ module gsc_rr_arb #(
   logic [N-1:0] plain_below;
   logic [N-1:0] winner_below;
 
-  // Bit i is set when a bit below i is set. We build the prefix OR as a tree
-  // of shifts, because the usual x & -x becomes a carry chain across all
-  // requesters, which is too slow for the 128 warps of decode.
+  // We build the prefix OR as a tree of shifts. The usual x & -x becomes a
+  // carry chain across all requesters, too slow for the 128 warps of decode.
   function automatic logic [N-1:0] any_below(logic [N-1:0] bits);
     logic [N-1:0] acc;
     acc = bits << 1;
@@ -26,6 +25,7 @@ module gsc_rr_arb #(
     return acc;
   endfunction
 
+  // Grant selection
   assign masked_req = req_i & priority_mask;
   assign masked_below = any_below(masked_req);
   assign plain_below = any_below(req_i);
@@ -33,7 +33,7 @@ module gsc_rr_arb #(
   assign gnt_o = (masked_req != '0) ? (masked_req & ~masked_below) : (req_i & ~plain_below);
   assign valid_o = (req_i != '0);
 
-  // Requesters above the last winner go first next time
+  // Priority pointer
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       priority_mask <= '1;
