@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, two-flop synchronous release
+// Reset synchronizer, two-flop release
 module gsc_rst_sync (
     input  logic clk,
     input  logic rst_ni,
