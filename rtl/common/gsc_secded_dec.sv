@@ -1,4 +1,4 @@
-// SECDED (39,32) decoder: corrects one bit, flags two or more
+// SECDED (39,32) decoder
 module gsc_secded_dec
   import gsc_pkg::*;
 (
@@ -12,6 +12,7 @@ module gsc_secded_dec
   logic [6:0] syndrome;
   word_t flip;
 
+  // Syndrome
   always_comb begin
     syndrome = code_i[38:32];
     for (int bit_index = 0; bit_index < WordBits; bit_index++) begin
@@ -19,6 +20,7 @@ module gsc_secded_dec
     end
   end
 
+  // Correction mask
   always_comb begin
     for (int bit_index = 0; bit_index < WordBits; bit_index++) begin
       flip[bit_index] = (syndrome == gsc_secded_pkg::DataColumn[bit_index]);
