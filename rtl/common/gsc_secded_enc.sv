@@ -8,6 +8,7 @@ module gsc_secded_enc
 
   logic [6:0] check;
 
+  // Check bits
   always_comb begin
     check = '0;
     for (int bit_index = 0; bit_index < WordBits; bit_index++) begin
