@@ -43,10 +43,7 @@ module gsc_ras
     LocalRelease
   } local_state_e;
 
-  // ---------------------------------------------------------------------------
   // Error log
-  // ---------------------------------------------------------------------------
-
   logic [7:0][31:0] error_count;
   logic [3:0][31:0] record_head;
   logic [4:0] record_count;
@@ -68,10 +65,7 @@ module gsc_ras
       .irq_set_o (irq_set)
   );
 
-  // ---------------------------------------------------------------------------
   // Performance counters
-  // ---------------------------------------------------------------------------
-
   localparam logic [NumPerf-1:0][11:0] PerfAddr = {
     RegPerfHolds,
     RegPerfLsplits,
@@ -92,6 +86,7 @@ module gsc_ras
   logic [NumPerf-1:0][31:0] perf_high;
   logic perf_clear;
 
+  // Event inputs
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_q <= '0;
@@ -102,6 +97,7 @@ module gsc_ras
     end
   end
 
+  // Counter steps
   always_comb begin
     perf_step = '0;
     perf_step[0] = 6'd1;
@@ -115,9 +111,9 @@ module gsc_ras
     end
   end
 
-  // The carry out of the low word reaches the upper word one cycle late,
-  // which keeps a 64-bit add out of the counter loop. A read of the low
-  // word adds the pending carry when it latches the high word.
+  // The low word carries into the upper word one cycle late to keep a 64-bit
+  // add out of the counter loop. A read of the low word adds the pending carry
+  // when it latches the high word.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_step_q <= '0;
@@ -139,10 +135,7 @@ module gsc_ras
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // APB decode, captured in the setup phase
-  // ---------------------------------------------------------------------------
-
+  // APB decode
   logic setup;
   logic access;
   logic capture;
@@ -166,11 +159,12 @@ module gsc_ras
   assign access = apb_req_i.psel && apb_req_i.penable;
 
   // A setup phase that fell in reset is caught up in the access phase, at
-  // the cost of one wait state
+  // the cost of one wait state.
   assign capture = setup || (access && !apb_rsp_o.pready);
   assign addr = apb_req_i.paddr;
   assign quiesced = quiesce_o && core_idle_i && core_idle_q;
 
+  // Read mux
   always_comb begin
     read_data = '0;
     mapped = 1'b1;
@@ -229,12 +223,14 @@ module gsc_ras
     endcase
   end
 
+  // Write strobes
   logic write;
 
   assign write = access && apb_rsp_o.pready && apb_req_i.pwrite && !apb_rsp_o.pslverr;
   assign record_pop = write && addr == RegRecPop;
   assign perf_clear = write && addr == RegPerfCtrl && apb_req_i.pwdata[0];
 
+  // Response
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       apb_rsp_o <= '0;
@@ -255,10 +251,7 @@ module gsc_ras
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Registers
-  // ---------------------------------------------------------------------------
-
+  // Control registers
   logic local_start;
 
   assign local_start = write && addr == RegCtrl && apb_req_i.pwdata[CtrlLocalReset] &&
@@ -282,7 +275,7 @@ module gsc_ras
       if (write && addr == RegIrqEnable) irq_enable <= apb_req_i.pwdata[5:0];
       if (write && addr == RegWatchdog) watchdog <= apb_req_i.pwdata[15:0];
 
-      // New events win over a clear in the same cycle
+      // A new event wins over a clear in the same cycle
       if (write && addr == RegIrqStatus)
         irq_status <= (irq_status & ~apb_req_i.pwdata[5:0]) | irq_set;
       else irq_status <= irq_status | irq_set;
@@ -294,17 +287,16 @@ module gsc_ras
   assign policy_o = policy;
   assign watchdog_limit_o = watchdog;
 
-  // ---------------------------------------------------------------------------
   // Quiesce and local reset
-  // ---------------------------------------------------------------------------
 
   // Idle must hold for two cycles, because a hand-off between two units can
-  // leave one cycle in which neither shows the work as busy
+  // leave one cycle in which neither shows the work as busy.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) core_idle_q <= 1'b0;
     else core_idle_q <= core_idle_i;
   end
 
+  // Local-reset sequence
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       local_state <= LocalIdle;
