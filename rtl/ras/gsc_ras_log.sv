@@ -29,6 +29,7 @@ module gsc_ras_log
     err_rec_t rec;
   } entry_t;
 
+  // Class to counter and interrupt
   function automatic logic [2:0] counter_index(err_class_e cls);
     unique case (cls)
       ErrRfCorrected: return 3'd0;
@@ -53,7 +54,8 @@ module gsc_ras_log
     endcase
   endfunction
 
-  // Input register, with each record's rank among the records of its kind.
+  // Input register and ranks
+  //
   // We count the ranks ahead of the register because the serial count over
   // all sources, followed by the slot decode, did not fit one cycle.
   logic [NumErrSources-1:0] event_valid;
@@ -66,8 +68,7 @@ module gsc_ras_log
   logic [NumErrSources-1:0] urgent_in;
   logic [NumErrSources-1:0] plain_in;
 
-  // Every rank is a count of the sources below it, which keeps the ranks
-  // parallel rather than a chain through all sources
+  // Rank among the sources below
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
       urgent_in[i] = err_i[i].valid && err_i[i].irq;
@@ -96,7 +97,7 @@ module gsc_ras_log
     event_q <= err_i;
   end
 
-  // FIFO slot of every record of this cycle
+  // Slot assignment
   logic [4:0] count;
   logic [3:0] write_ptr;
   logic [3:0] read_ptr;
@@ -176,6 +177,7 @@ module gsc_ras_log
     end
   end
 
+  // Record write
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumErrSources; i++) begin
       if (accept[i]) begin
