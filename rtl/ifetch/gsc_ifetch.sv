@@ -1,9 +1,8 @@
-// Instruction fetch: fetch arbitration, 4-way I-cache with parity and line fills.
+// Instruction fetch with a 4-way I-cache, parity and four line-fill slots.
 // Two lookups run per cycle, one per data bank (bank = pc[4]). A lookup
-// selects a ready context, checks the tags (flops) in the next stage, reads the
-// data bank in the stage after and checks instruction parity before the pair
-// goes to decode. Misses allocate one of four fill slots, the warp parks until
-// a fill completes, and lookups for other warps keep going.
+// selects a ready context, checks the flop tags in the next stage, reads the
+// data bank in the stage after and checks parity before the pair goes to
+// decode. A missing warp parks until a fill completes while other warps go on.
 module gsc_ifetch #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -101,14 +100,12 @@ module gsc_ifetch #(
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Tag parity
   function automatic logic tag_parity(tag_t tag, logic [1:0] resp);
     return ^{tag, resp};
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // State
-  // ---------------------------------------------------------------------------
-
+  // Cache and pipeline state
   logic [Ways-1:0] tag_valid_q[Sets];
   tag_entry_t tag_q[Sets][Ways];
   way_t victim_q[Sets];
@@ -132,6 +129,7 @@ module gsc_ifetch #(
 
   warp_vec_t warp_used;
 
+  // Warps present in this configuration
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       warp_used[w] = ((w / MaxSlots) < Cfg.num_slices) && ((w % MaxSlots) < Cfg.warps_per_slice);
@@ -141,10 +139,7 @@ module gsc_ifetch #(
   assign fetch_o = out_q[0];
   assign fetch_odd_o = out_q[1];
 
-  // ---------------------------------------------------------------------------
-  // Select: one context per bank
-  // ---------------------------------------------------------------------------
-
+  // Select, one context per bank
   warp_vec_t eligible;
   warp_vec_t lane_request[Lanes2];
   warp_vec_t lane_grant  [Lanes2];
@@ -184,10 +179,7 @@ module gsc_ifetch #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Tag check
-  // ---------------------------------------------------------------------------
-
   logic [Ways-1:0] tag_error[Lanes2];
 
   for (genvar lane = 0; lane < Lanes2; lane++) begin : g_tag
@@ -217,10 +209,7 @@ module gsc_ifetch #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Miss handling, one miss per cycle
-  // ---------------------------------------------------------------------------
-
   logic [Lanes2-1:0] miss;
   logic miss_lane;
   logic miss_valid;
@@ -249,10 +238,7 @@ module gsc_ifetch #(
     for (int f = 0; f < Fills; f++) fill_finished |= fill_q[f].valid && fill_q[f].done;
   end
 
-  // ---------------------------------------------------------------------------
   // Data banks
-  // ---------------------------------------------------------------------------
-
   logic [BankAddrBits-1:0] write_addr;
   logic [BankWidth-1:0] write_data[Lanes2];
   logic write_enable;
@@ -287,10 +273,7 @@ module gsc_ifetch #(
     );
   end
 
-  // ---------------------------------------------------------------------------
   // Parity check and output
-  // ---------------------------------------------------------------------------
-
   logic [Lanes2-1:0] data_error;
 
   for (genvar lane = 0; lane < Lanes2; lane++) begin : g_out
@@ -328,10 +311,7 @@ module gsc_ifetch #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Pipeline and warp state
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int lane = 0; lane < Lanes2; lane++) begin
@@ -376,7 +356,7 @@ module gsc_ifetch #(
       waiting_d[s2_q[miss_lane].warp] = 1'b1;
     end
 
-    // Every finished fill wakes every parked warp, which then looks up again
+    // A finished fill wakes all parked warps, which then look up again
     if (fill_finished) waiting_d = '0;
 
     // A warp placed again starts without the wait of the slot's last owner
@@ -391,6 +371,7 @@ module gsc_ifetch #(
     end
   end
 
+  // Warp state registers
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
@@ -401,10 +382,7 @@ module gsc_ifetch #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Tags, victims and fill slots
-  // ---------------------------------------------------------------------------
-
   set_t miss_set;
   logic [Fills-1:0] unsent;
   fill_id_t unsent_id;
@@ -414,9 +392,9 @@ module gsc_ifetch #(
 
   assign miss_set = set_of(s2_q[miss_lane].ctx.pc);
 
-  // The victim skips ways that an older fill of the same set still writes,
-  // because that fill's late beats would land on top of the new line. With a
-  // free fill slot at most three ways are taken, so one is always left.
+  // Victim choice skips ways that an older fill of the same set still writes,
+  // because its late beats would land on the new line. With a fill slot free
+  // at most three ways are taken, so one is always left.
   always_comb begin
     way_filling = '0;
     for (int f = 0; f < Fills; f++) begin
@@ -432,6 +410,7 @@ module gsc_ifetch #(
     end
   end
 
+  // First unsent fill slot
   always_comb begin
     unsent_id = '0;
     for (int f = 0; f < Fills; f++) unsent[f] = fill_q[f].valid && !fill_q[f].sent;
@@ -452,7 +431,7 @@ module gsc_ifetch #(
     end else begin
       rsp_q <= fill_rsp_i;
 
-      // Parity errors and faulted lines drop the line
+      // Drop bad and faulted lines
       for (int lane = 0; lane < Lanes2; lane++) begin
         for (int way = 0; way < Ways; way++) begin
           if (tag_error[lane][way]) tag_valid_q[set_of(s1_q[lane].ctx.pc)][way] <= 1'b0;
@@ -463,13 +442,13 @@ module gsc_ifetch #(
         if (data_error[lane]) tag_valid_q[set_of(s3_q[lane].ctx.pc)][s3_q[lane].way] <= 1'b0;
       end
 
-      // Finished fills leave one cycle after install, so a miss that looked
-      // up the old tags still finds the slot and waits instead of refilling
+      // A finished fill leaves one cycle after install. A miss that looked up
+      // the old tags then still finds the slot and waits instead of refilling.
       for (int f = 0; f < Fills; f++) begin
         if (fill_q[f].valid && fill_q[f].done) fill_q[f].valid <= 1'b0;
       end
 
-      // New fill: the victim is dropped at once
+      // New fill
       if (allocate) begin
         fill_q[free_id] <= '{
             valid: 1'b1,
@@ -503,6 +482,7 @@ module gsc_ifetch #(
         end
       end
 
+      // Invalidate
       if (inv_req_i) begin
         for (int set = 0; set < Sets; set++) tag_valid_q[set] <= '0;
         for (int f = 0; f < Fills; f++) fill_q[f].cancel <= 1'b1;
@@ -510,7 +490,7 @@ module gsc_ifetch #(
     end
   end
 
-  // Tag payload, read only under its valid bit
+  // Tag payload, not reset
   always_ff @(posedge clk) begin
     if (rsp_q.valid && rsp_q.last) begin
       tag_q[set_of(
@@ -530,17 +510,16 @@ module gsc_ifetch #(
 
   assign fill_req_o = req_q;
 
+  // Busy
   always_comb begin
     busy_o = req_q.valid;
     for (int f = 0; f < Fills; f++) busy_o |= fill_q[f].valid;
   end
 
-  // ---------------------------------------------------------------------------
   // Parity records and invalidate handshake
-  // ---------------------------------------------------------------------------
 
-  // Each lookup has its own tag and data record, so that a tag error and a
-  // data error of one cycle both reach RAS
+  // Each lookup has its own tag and data record, so a tag error and a data
+  // error of one cycle both reach RAS.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
