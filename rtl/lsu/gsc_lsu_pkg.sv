@@ -3,6 +3,7 @@ package gsc_lsu_pkg;
 
   import gsc_pkg::*;
 
+  // Sizes
   localparam int unsigned GroupLanes = MaxGangLanes;
   localparam int unsigned LineBits = LineBytes * 8;
   localparam int unsigned LineStrbBits = LineBytes;
@@ -14,6 +15,7 @@ package gsc_lsu_pkg;
   localparam int unsigned SmemBanks = 32;
   localparam int unsigned SmemRows = 512;
 
+  // Index and data types
   typedef logic [$clog2(InstrSlots)-1:0] islot_t;
   typedef logic [$clog2(MshrCount)-1:0] mshr_t;
   typedef logic [LineAddrBits-1:0] line_t;
@@ -133,7 +135,7 @@ package gsc_lsu_pkg;
     glanes_t data;
   } group_wb_t;
 
-  // SLVERR and DECERR both have the upper bit set
+  // SLVERR and DECERR both have the upper bit set, so one bit flags either.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic axi_error(logic [1:0] resp);
     return resp[1];
@@ -150,7 +152,7 @@ package gsc_lsu_pkg;
     return index;
   endfunction
 
-  // Lowest member slice of an issuing group, the leader of a gang
+  // Gang leader slice
   /* verilator lint_off UNUSEDSIGNAL */
   // A group whose lower three slices are clear can only be the top slice
   function automatic slice_t group_base(smask_t group);
@@ -165,13 +167,14 @@ package gsc_lsu_pkg;
     return members;
   endfunction
 
+  // Lanes of member slices
   function automatic gmask_t member_lanes(smask_t members);
     gmask_t lanes;
     for (int slice = 0; slice < MaxSlices; slice++) lanes[slice*Lanes+:Lanes] = {Lanes{members[slice]}};
     return lanes;
   endfunction
 
-  // Lane index within the issuing group, members counted from the lowest slice
+  // Lane index within the group
   function automatic lane_t group_lane(smask_t group, lane_t lane);
     return lane - lane_t'({group_base(group), 3'b000});
   endfunction
