@@ -1,8 +1,7 @@
-// Global coalescer: one 128-byte line piece per cycle
-//
-// The held instruction gives up, each cycle, the lanes that share the line of
-// its lowest remaining lane. A second stage builds the piece's store data and
-// byte strobes, where the highest lane wins a word written by several lanes.
+// Global coalescer, one 128-byte line piece per cycle. Each cycle the held
+// instruction gives up the lanes that share the line of its lowest remaining
+// lane. A second stage builds the store data and byte strobes, and the highest
+// lane wins a word that several lanes write.
 module gsc_lsu_coalesce
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -35,6 +34,7 @@ module gsc_lsu_coalesce
   logic          split_valid;
   logic          split_ready;
 
+  // Lanes on the leader's line
   always_comb begin
     leader = first_lane(remaining);
     leader_line = held.addr[leader][31:7];
@@ -43,6 +43,7 @@ module gsc_lsu_coalesce
     end
   end
 
+  // Issue handshake
   assign issue_o = held_valid && split_ready && remaining != '0;
   assign issue_islot_o = held.islot;
   assign issue_last_o = (remaining & ~same_line) == '0;
@@ -61,6 +62,7 @@ module gsc_lsu_coalesce
     end
   end
 
+  // Held payload, not reset
   always_ff @(posedge clk) begin
     if (instr_valid_i && instr_ready_o) held <= instr_i;
   end
@@ -121,6 +123,7 @@ module gsc_lsu_coalesce
   assign piece_valid_o = split_valid;
   assign empty_o = !held_valid && !split_valid;
 
+  // Busy CTAs
   always_comb begin
     cta_busy_o = '0;
     if (held_valid) cta_busy_o[held.cta] = 1'b1;
