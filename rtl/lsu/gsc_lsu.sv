@@ -1,11 +1,8 @@
-// Load-store unit
-//
-// Groups from the ordered path are checked and dispatched in order: global
-// accesses through the coalescer into the L1 and the AXI master, shared
-// accesses into the banked shared memory, shuffles through their own network.
-// Results of all three meet in one writeback register toward the slices. The
-// load return also tells the divergence unit whether a split-check load hit
-// for some members and missed for others.
+// Load-store unit. Groups from the ordered path are checked and dispatched in
+// order, global accesses through the coalescer, L1 and AXI master, shared
+// accesses to the banked shared memory and shuffles to their own network. All
+// results meet in one writeback register toward the slices. The load return
+// also tells divergence whether a split-check load hit for only some members.
 module gsc_lsu
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -223,8 +220,9 @@ module gsc_lsu
       .cta_busy_o       (l1_busy)
   );
 
-  // Returned pieces and lookups are registered on their way to the load
-  // return. A hit's lookup and delivery arrive there in the same cycle.
+  // Return register
+  //
+  // A hit's lookup and delivery reach the load return in the same cycle.
   logic        delivery_valid;
   logic        store_done_valid;
   delivery_t   delivery_q;
@@ -242,6 +240,7 @@ module gsc_lsu
     end
   end
 
+  // Return payload, not reset
   always_ff @(posedge clk) begin
     if (l1_delivery.valid) delivery_q <= l1_delivery;
     if (l1_store_done.valid) store_done_q <= l1_store_done;
@@ -330,6 +329,7 @@ module gsc_lsu
       .cta_busy_o   (return_busy)
   );
 
+  // Barrier clear
   assign bar_clear = smem_idle && coalesce_empty && l1_empty;
 
   // Writeback register
@@ -343,6 +343,7 @@ module gsc_lsu
   logic      wb_take;
   group_wb_t wb_next;
 
+  // Writeback priority
   assign wb_free = !wb_busy || (wb_pending & ~wb_ready_i) == '0 || killed[wb_hold.cta];
   assign return_wb_ready = wb_free;
   assign smem_wb_ready = wb_free && !return_wb_valid;
@@ -350,7 +351,7 @@ module gsc_lsu
   assign wb_take = wb_free && (return_wb_valid || smem_wb_valid || shuffle_valid);
   assign wb_next = return_wb_valid ? return_wb : smem_wb_valid ? smem_wb : shuffle_result;
 
-  // A load result with an uncorrectable lane is taken and thrown away here
+  // A load result with an uncorrectable lane is taken and dropped here
   logic wb_next_drop;
 
   assign wb_next_drop = return_wb_valid && return_wb_drop;
@@ -371,6 +372,7 @@ module gsc_lsu
     if (wb_free && wb_take) wb_hold <= wb_next;
   end
 
+  // Slice ports
   always_comb begin
     for (int slice = 0; slice < MaxSlices; slice++) begin
       wb_o[slice].valid = wb_busy && wb_pending[slice] && !killed[wb_hold.cta];
