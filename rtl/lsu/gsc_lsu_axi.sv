@@ -1,11 +1,8 @@
-// AXI4 master: line reads for the MSHRs and instruction fills, line writes
-//
-// AR carries one request at a time from a register, instruction fills first.
-// Read data is always accepted and routed by ID, so the read path takes a
-// beat every cycle. A write sends its address and four data beats, and
-// responses pass straight back to the write table. A stall counter per
-// channel raises one AXI_STALL record when a request waits for its handshake,
-// or a transaction for its answer, for the watchdog limit.
+// AXI4 master for the line reads of the MSHRs and instruction fills, and for
+// line writes. AR sends one request at a time from a register, fills first.
+// Read data is always accepted and routed by ID, and write responses pass
+// straight back to the write table. A stall counter per channel raises one
+// AXI_STALL record when a handshake or an answer waits for the watchdog limit.
 module gsc_lsu_axi
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -44,6 +41,7 @@ module gsc_lsu_axi
   localparam logic [2:0] BeatSize = 3'($clog2(AxiDataBits / 8));
   localparam logic [7:0] BurstLen = 8'(BeatsPerLine - 1);
 
+  // Line burst
   function automatic axi_ax_t line_burst(axi_id_t id, line_t line);
     axi_ax_t request;
     request = '0;
@@ -72,12 +70,13 @@ module gsc_lsu_axi
   end
 
   assign ar_free = !ar_valid;
-  // Quiesce holds back instruction fills only. Reads and writes of instructions
-  // already in the LSU still go out, so that the LSU can drain and go idle.
+  // Quiesce holds back instruction fills only. Reads and writes already in
+  // the LSU still go out, so the LSU can drain and go idle.
   assign fill_ready_o = running && ar_free && !quiesce_i;
   assign read_req_ready_o = running && ar_free && !fill_req_i.valid;
   assign ar_done = ar_valid && axi_rsp_i.ar_ready;
 
+  // Request register
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid <= 1'b0;
@@ -117,6 +116,7 @@ module gsc_lsu_axi
     read_beat_o.last = axi_rsp_i.r.last;
   end
 
+  // Beat and read counts
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_beat <= '0;
@@ -129,7 +129,7 @@ module gsc_lsu_axi
     end
   end
 
-  // Fill data goes to the I-cache from a register
+  // Fill data register
   logic       fill_valid_q;
   ifill_rsp_t fill_q;
 
@@ -159,7 +159,7 @@ module gsc_lsu_axi
   logic       [WriteCountBits-1:0] writes_outstanding;
 
   // The next write is taken in the cycle that the last beat leaves, so
-  // back-to-back writes keep W busy in every cycle
+  // back-to-back writes keep W busy in every cycle.
   assign aw_done = aw_pending && axi_rsp_i.aw_ready;
   assign w_done = w_pending && axi_rsp_i.w_ready;
   assign write_finish = (!aw_pending || aw_done) &&
@@ -192,10 +192,12 @@ module gsc_lsu_axi
     end
   end
 
+  // Write payload, not reset
   always_ff @(posedge clk) begin
     if (write_req_valid_i && write_req_ready_o) write <= write_req_i;
   end
 
+  // Write response
   assign b_valid_o = axi_rsp_i.b_valid;
   assign b_resp_o  = axi_rsp_i.b.resp;
 
@@ -214,6 +216,7 @@ module gsc_lsu_axi
     axi_req_o.b_ready = b_ready_i;
   end
 
+  // Idle
   assign idle_o = !ar_valid && reads_outstanding == '0 && !write_active && writes_outstanding == '0;
 
   // Stall watchdog
@@ -239,8 +242,8 @@ module gsc_lsu_axi
     stall_addr[AxiChanW] = {write.line, 7'd0};
   end
 
-  // As in the schedulers, the limit is compared against the count before its
-  // increment, so at_limit_q is a flop. A limit of zero turns the check off.
+  // We compare the limit with the count before its increment, so at_limit_q
+  // can be a flop. A limit of zero turns the check off.
   assign limit_less_one = watchdog_limit_i - 16'd1;
   assign report = at_limit_q & ~reported_q;
 
@@ -259,14 +262,15 @@ module gsc_lsu_axi
     end
   end
 
-  // The record leaves with the address of the cycle that reached the limit,
-  // which is still the waiting request's because the channel has not moved
+  // The record takes the address of the cycle that reached the limit. It is
+  // still the waiting request's because the channel has not moved.
   addr_t [AxiChannels-1:0] stall_addr_q;
 
   always_ff @(posedge clk) begin
     stall_addr_q <= stall_addr;
   end
 
+  // Stall records
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_err_o <= '0;
