@@ -1,10 +1,8 @@
-// Shared memory: 32 SECDED banks, conflict replay, scrub and clear
-//
-// One instruction is held at a time. Each cycle every bank serves the row of
-// its lowest pending lane, together with every other pending lane on that
-// row (a broadcast for loads), and the other lanes replay in later cycles.
-// Read data is corrected one cycle later. A single-bit error queues a locked
-// read-correct-write scrub, which runs between instructions as clearing does.
+// Shared memory with 32 SECDED banks, conflict replay, scrub and clear. One
+// instruction is held at a time. Each cycle a bank serves the row of its
+// lowest pending lane and all pending lanes on that row, and the other lanes
+// replay later. A single-bit error queues a locked read-correct-write scrub,
+// which runs between instructions as clearing does.
 module gsc_lsu_smem
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -106,7 +104,7 @@ module gsc_lsu_smem
   scrub_t       scrub_entry;
   scrub_state_e scrub_state;
 
-  // A scrub found with the queue full is dropped, and the next read finds it again
+  // A scrub found with the queue full is dropped. The next read finds it again.
   /* verilator lint_off PINCONNECTEMPTY */
   gsc_fifo #(
       .T    (scrub_t),
@@ -238,6 +236,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Check bits
   function automatic logic [6:0] gsc_secded_check(word_t data);
     logic [6:0] check;
     check = '0;
@@ -287,6 +286,7 @@ module gsc_lsu_smem
   assign scrub_push = read_active && read_single && !read_double;
   assign scrub_push_data = '{bank: error_bank, row: word[error_lane][13:5]};
 
+  // Error record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) err_o <= '0;
     else err_o <= error_event;
@@ -328,6 +328,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Instruction payload and load data
   always_ff @(posedge clk) begin
     if (state == StateIdle && instr_valid_i && instr_ready_o) begin
       instr <= instr_i;
@@ -365,6 +366,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Scrub entry
   always_ff @(posedge clk) begin
     if (start_scrub) scrub_entry <= scrub_head;
   end
