@@ -1,14 +1,9 @@
-// Global instruction slots and load return
-//
-// Every global load or store holds a slot from dispatch until its last piece
-// has returned. Load pieces are written into one SECDED RAM per lane as they
-// come back, and the destination register is written once, when every piece
-// has returned without error. A split-check load sends its load-split
-// decision once every piece has had its first L1 lookup, and each of its
-// members is then written back as soon as that member's pieces are in. An
-// AXI error instead raises the fault, an uncorrectable lane drops the result
-// and asks for a kill of the CTA, and a store slot ends on its last write
-// response.
+// Global instruction slots and load return. Every global load or store holds
+// a slot until its last piece is in, and load pieces are kept in one SECDED RAM
+// per lane. A load is written back once all pieces are in without error, but a
+// split-check load writes back each member as soon as its own pieces are in.
+// An AXI error raises the fault, and an uncorrectable lane drops the result and
+// asks for a kill of the CTA.
 module gsc_lsu_return
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -102,8 +97,9 @@ module gsc_lsu_return
     end
   end
 
-  // A marked load with no lane is decided at allocation, which must not meet
-  // the decision of a last piece in the same cycle
+  // A split-check load with no lane is decided at allocation. Allocation waits
+  // when a last piece decides in the same cycle, because only one decision can
+  // leave per cycle.
   logic empty_decide;
   logic lookup_decide;
 
@@ -132,9 +128,10 @@ module gsc_lsu_return
     end
   end
 
-  // Pieces per member that were looked up and have not returned. The count
-  // is complete once the last piece has been looked up, which is when the
-  // decision is made.
+  // Outstanding pieces per member
+  //
+  // The count is complete only after the last piece's lookup, which is when
+  // the decision is made.
   logic [InstrSlots-1:0][MaxSlices-1:0][MemberBits-1:0] member_pending;
   logic [InstrSlots-1:0][MaxSlices-1:0]                 member_clear;
 
@@ -154,6 +151,7 @@ module gsc_lsu_return
     end
   end
 
+  // Members with nothing outstanding
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
       for (int slice = 0; slice < MaxSlices; slice++) begin
@@ -197,19 +195,12 @@ module gsc_lsu_return
   end
 
   // Completion
-  // Ordinary loads and stores finish once, when every piece is in. A
-  // split-check load finishes member by member after its decision has left:
-  // first every member whose pieces have all returned without error, and once
-  // the whole load is in, the members with a failed piece. Members that are
-  // ready together finish together.
   //
-  // Finishing runs in three stages: pick, read and finish. The pick chooses a
-  // slot and works out everything the read and finish stages need from it
-  // (action, members, lanes, last finish) through a one-hot mux, so no later
-  // stage decodes the picked slot number. The read stage hands its slot to
-  // the finish stage, reading the lane RAMs on the way, in the cycle that the
-  // finish stage frees, so one load finishes per cycle. The pick leaves out
-  // the slots held by the read and finish stages.
+  // A split-check load finishes member by member once its decision has left,
+  // clean members first and failed members when the whole load is in. The
+  // pick, read and finish stages finish one load per cycle. The pick works out
+  // all that later stages need through a one-hot mux, so no later stage
+  // decodes the slot number.
   smask_slots_t                  whole_slots;
   smask_slots_t                  dead_slots;
   smask_t       [InstrSlots-1:0] ready_members;
@@ -343,6 +334,7 @@ module gsc_lsu_return
     end
   end
 
+  // Read stage payload
   always_ff @(posedge clk) begin
     if (read_take) begin
       done_slot    <= pick_slot;
@@ -368,10 +360,9 @@ module gsc_lsu_return
   gmask_t  lane_double;
   logic    [GroupLanes-1:0][6:0] lane_syndrome;
 
-  // The read stage reads its row in every cycle, whether or not the finish
-  // stage frees, so the write-queue ready never reaches the read enable of
-  // 32 macros. The finish stage takes the row from the RAM output in its first
-  // cycle and from a copy after that.
+  // We read the row every cycle, whether or not the finish stage frees, to
+  // keep the write-queue ready off the read enable of 32 macros. The finish
+  // stage takes the RAM output in its first cycle and a held copy after that.
   assign lane_read = done_any && done_action == ReadWriteback;
   assign finish_code = read_fresh ? lane_code : hold_code;
 
@@ -417,8 +408,8 @@ module gsc_lsu_return
     );
   end
 
-  // Lanes outside the finishing members were not written for this load, so
-  // only their own lanes count
+  // Only the finishing members' lanes count, because the other lanes were not
+  // written for this load.
   gmask_t read_single;
   gmask_t read_double;
   logic   finish_single;
@@ -430,8 +421,8 @@ module gsc_lsu_return
   assign finish_double = finish_state == FinishWriteback && read_double != '0;
   assign finish_single = finish_state == FinishWriteback && read_single != '0 && !finish_double;
 
-  // An uncorrectable lane drops the result of its own member only when the
-  // load is split-check, and of the whole group otherwise
+  // An uncorrectable lane drops only its own member's result when the load is
+  // split-check, and the whole group's result otherwise.
   always_comb begin
     drop_members = '0;
     if (finish_double) begin
@@ -440,10 +431,11 @@ module gsc_lsu_return
   end
 
   // Finish sequencing
+  //
   // A finishing load does not wait for its SECDED check. An uncorrectable
-  // result goes to the writeback register marked as dropped, its record and
-  // kill request leave from registers a cycle later, and its memory pass,
-  // which is delayed by that cycle, is withdrawn.
+  // result is written back marked as dropped, and its record and kill request
+  // follow a cycle later. The memory pass is delayed by that cycle so that it
+  // can be withdrawn.
   logic     pass_now;
   logic     load_pass_now;
   smask_t   load_pass_members;
@@ -524,11 +516,12 @@ module gsc_lsu_return
   end
 
   // Failed pieces
-  // The record of a failed access names its lowest lane in a failed line, so
-  // that it does not depend on the order in which the lines return. A failed
-  // piece is registered first, and each slot then compares its lane with its
-  // own, which keeps the lane pick and the slot read off one path. The fault
-  // reads the record three cycles after the piece at the earliest.
+  //
+  // The record names the lowest lane in a failed line, so it does not depend
+  // on the order in which lines return. We register the failed piece before
+  // each slot compares lanes, to keep the lane pick and the slot read off one
+  // path. The fault reads the record three cycles after the piece at the
+  // earliest.
   typedef struct packed {
     islot_t     islot;
     lane_t      lane;
@@ -551,6 +544,7 @@ module gsc_lsu_return
     end
   end
 
+  // Failure payload
   always_ff @(posedge clk) begin
     load_failure.islot  <= delivery_i.islot;
     load_failure.lane   <= delivery_lane;
@@ -601,6 +595,7 @@ module gsc_lsu_return
     end
   end
 
+  // Slot payload and error record
   always_ff @(posedge clk) begin
     if (alloc_i) begin
       slot_store[alloc_islot_o] <= instr_i.kind == KindGlobalStore;
@@ -630,10 +625,10 @@ module gsc_lsu_return
   end
 
   // Error record and kill request
-  // The check result is registered before the record picks its lane, so the
-  // lane RAM read, the decoders and the lane pick fall in two cycles. The
-  // record and the kill request leave a cycle after the writeback. The slot
-  // may be freed meanwhile, but is not written again before that cycle ends.
+  //
+  // We register the check result before the lane pick, so the RAM read, the
+  // decoders and the pick span two cycles. The slot may be freed before the
+  // record leaves, but it is not written again until that cycle ends.
   logic                          check_valid;
   islot_t                        check_slot;
   gmask_t                        check_single;
@@ -689,8 +684,9 @@ module gsc_lsu_return
   assign err_o = record_q;
 
   // Outputs
-  // A load waits while the check or the record of the one before is still
-  // in flight, so a finishing load always has room for its own record
+  //
+  // A load waits while the check or record of the one before is still in
+  // flight, so a finishing load always has room for its own record.
   assign wb_valid_o = finish_state == FinishWriteback && !finish_killed && !check_valid &&
       !record_q.valid;
   assign wb_drop_o = (finish_members & ~drop_members) == '0;
@@ -706,7 +702,7 @@ module gsc_lsu_return
   assign fault_valid_o = finish_state == FinishFault && !finish_killed;
 
   // A split-check load in precise mode halts only its failed members, and its
-  // record names the narrow warp of the faulting lane
+  // record names the narrow warp of the faulting lane.
   lane_t fault_lane;
   logic  fault_member;
 
@@ -733,6 +729,7 @@ module gsc_lsu_return
     fault_o.rec.addr = slot_error_addr[finish_slot];
   end
 
+  // Busy CTAs
   always_comb begin
     cta_busy_o = '0;
     for (int index = 0; index < InstrSlots; index++) begin
@@ -783,6 +780,7 @@ module gsc_lsu_return
   assert property (@(posedge clk) disable iff (!rst_ni)
       alloc_i |-> slot_pending[alloc_islot_o] == '0 && member_pending[alloc_islot_o] == '0)
   else $error("gsc_lsu_return: slot allocated with pieces outstanding");
+  // Member count check
   logic member_underflow;
 
   always_comb begin
