@@ -22,7 +22,7 @@ module gsc_ram_1r1w #(
     if (re_i) rdata_o <= mem[raddr_i];
   end
 
-// Fault injection hooks
+  // Fault injection hooks
 `ifdef GSC_FAULT_INJECT
   import "DPI-C" context function void gsc_ram_register(
     input string path,
