@@ -23,7 +23,7 @@ module gsc_ram_sp #(
     end
   end
 
-// Fault injection hooks
+  // Fault injection hooks
 `ifdef GSC_FAULT_INJECT
   import "DPI-C" context function void gsc_ram_register(
     input string path,
