@@ -1,4 +1,4 @@
-// One-read one-write RAM wrapper, behavioral model
+// One-read one-write RAM model
 module gsc_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
@@ -15,8 +15,7 @@ module gsc_ram_1r1w #(
 
   logic [Width-1:0] mem[Depth];
 
-  // A read of the row being written returns the old contents. Callers that
-  // need the new word must bypass it themselves.
+  // A read of the row being written returns the old contents.
   always_ff @(posedge clk) begin
     if (we_i) mem[waddr_i] <= wdata_i;
     if (re_i) rdata_o <= mem[raddr_i];
