@@ -209,7 +209,7 @@ module gsc_ifetch #(
     end
   end
 
-  // Miss handling, one miss per cycle
+  // Miss handling, one per cycle
   logic [Lanes2-1:0] miss;
   logic miss_lane;
   logic miss_valid;
@@ -528,6 +528,7 @@ module gsc_ifetch #(
       inv_done_o <= inv_req_i;
       err_o <= '0;
       for (int lane = 0; lane < Lanes2; lane++) begin
+        // Tag error record
         if (tag_error[lane] != '0) begin
           err_o[lane].valid <= 1'b1;
           err_o[lane].rec.cls <= ErrIcacheParity;
@@ -536,6 +537,7 @@ module gsc_ifetch #(
           err_o[lane].rec.syndrome <= 7'(tag_error[lane]);
           err_o[lane].rec.addr <= addr_t'(set_of(s1_q[lane].ctx.pc));
         end
+        // Data error record
         if (data_error[lane]) begin
           err_o[Lanes2+lane].valid <= 1'b1;
           err_o[Lanes2+lane].rec.cls <= ErrIcacheParity;
