@@ -44,7 +44,7 @@ module gsc_lsu
     output logic                        idle_o
 );
 
-  // Killed CTAs, until their slot is freed
+  // Killed CTAs
   logic [MaxCtas-1:0] killed;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -399,7 +399,7 @@ module gsc_lsu
     end
   end
 
-  // Error events, shared memory first, then L1, then the load return
+  // Error event priority
   err_evt_t err_held;
   err_evt_t return_err_q;
   logic     return_err_take;
@@ -429,7 +429,7 @@ module gsc_lsu
     end
   end
 
-  // Uncorrectable data kills the CTA of the consuming instruction
+  // Kill requests
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_req_o <= '0;
