@@ -46,13 +46,13 @@ package gsc_lsu_pkg;
     pc_t     pc;
     reg_t    rd;
     logic    precise;
-    logic    lsplit;   // ganged load that reports its load-split decision
+    logic    lsplit;   // reports a load-split decision
     gmask_t  mask;
     glanes_t addr;     // address, or shuffle value
-    glanes_t data;     // store data, or shuffle lane operand
+    glanes_t data;     // store data or shuffle operand
   } lsu_instr_t;
 
-  // Global instruction handed to the coalescer and the load return
+  // Global instruction
   typedef struct packed {
     logic    store;
     islot_t  islot;
@@ -62,7 +62,7 @@ package gsc_lsu_pkg;
     glanes_t data;
   } global_instr_t;
 
-  // One 128-byte line piece of a global access
+  // 128-byte line piece
   typedef struct packed {
     logic       store;
     logic       last;     // last piece of its instruction
@@ -75,7 +75,7 @@ package gsc_lsu_pkg;
     line_strb_t strb;
   } piece_t;
 
-  // Load piece returned to the load return, from a hit or a fill
+  // Load piece from hit or fill
   typedef struct packed {
     logic       valid;
     islot_t     islot;
@@ -87,7 +87,7 @@ package gsc_lsu_pkg;
     logic [1:0] resp;
   } delivery_t;
 
-  // First L1 decision of a load piece, in piece order
+  // First L1 lookup, in order
   typedef struct packed {
     logic   valid;
     logic   last;
@@ -96,7 +96,7 @@ package gsc_lsu_pkg;
     gmask_t lanes;
   } lookup_t;
 
-  // Store piece completion (write response, or dropped on kill)
+  // Store piece completion
   typedef struct packed {
     logic       valid;
     islot_t     islot;
@@ -105,7 +105,7 @@ package gsc_lsu_pkg;
     logic [1:0] resp;
   } store_done_t;
 
-  // Line read and write requests to the AXI master
+  // AXI master requests
   typedef struct packed {
     axi_id_t id;
     line_t   line;
@@ -125,7 +125,7 @@ package gsc_lsu_pkg;
     logic                   last;
   } read_beat_t;
 
-  // Group result for the register file
+  // Register file result
   typedef struct packed {
     slot_t   slot;
     smask_t  group;
@@ -142,7 +142,7 @@ package gsc_lsu_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest set bit as an index
+  // Index of lowest set bit
   function automatic lane_t first_lane(gmask_t mask);
     lane_t index;
     index = '0;
@@ -160,7 +160,7 @@ package gsc_lsu_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Member slices that own lanes of a group mask
+  // Members owning any lane
   function automatic smask_t lane_members(gmask_t lanes);
     smask_t members;
     for (int slice = 0; slice < MaxSlices; slice++) members[slice] = lanes[slice*Lanes+:Lanes] != '0;
