@@ -446,7 +446,7 @@ module gsc_lsu_return
   logic     finish_release;
   logic     wb_taken;
 
-  // A killed slot is released only once all its pieces have returned
+  // Finish stage control
   assign finish_killed = killed_i[finish_cta];
   assign wb_taken = wb_valid_o && wb_ready_i;
   assign wb_done = finish_state == FinishWriteback && (finish_killed || wb_taken);
@@ -497,6 +497,7 @@ module gsc_lsu_return
         finish_mask <= '0;
       end
 
+      // Memory pass
       mem_pass_o <= '0;
       for (int slice = 0; slice < MaxSlices; slice++) begin
         if (load_pass_members[slice] && !load_pass_drop[slice]) begin
@@ -583,6 +584,7 @@ module gsc_lsu_return
       if (wb_done) slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
       if (read_release) slot_valid[done_slot] <= 1'b0;
       if (finish_release) slot_valid[finish_slot] <= 1'b0;
+      // New slot
       if (alloc_i) begin
         slot_valid[alloc_islot_o]    <= 1'b1;
         slot_issued[alloc_islot_o]   <= instr_i.mask == '0;
@@ -607,6 +609,7 @@ module gsc_lsu_return
       slot_pc[alloc_islot_o] <= instr_i.pc;
       slot_mask[alloc_islot_o] <= instr_i.mask;
     end
+    // Lowest failing lane
     for (int index = 0; index < InstrSlots; index++) begin
       if (alloc_i && alloc_islot_o == islot_t'(index)) begin
         slot_error_lane[index] <= '1;
@@ -709,6 +712,7 @@ module gsc_lsu_return
   assign fault_lane   = slot_error_lane[finish_slot];
   assign fault_member = slot_lsplit[finish_slot] && slot_precise[finish_slot];
 
+  // Fault record
   always_comb begin
     fault_o = '0;
     fault_o.valid = fault_valid_o;
