@@ -164,7 +164,7 @@ module gsc_lsu_smem
   assign clear_pop = start_clear;
   assign scrub_pop = start_scrub;
 
-  // Lane addresses within the whole array
+  // Lane word addresses
   logic [GroupLanes-1:0][13:0] accept_word;
 
   always_comb begin
@@ -199,6 +199,7 @@ module gsc_lsu_smem
     bank_we = '0;
     bank_row = '0;
     bank_wdata = '0;
+    // Served lanes
     for (int bank = 0; bank < SmemBanks; bank++) begin
       word_t store_word;
       store_word = '0;
@@ -215,6 +216,7 @@ module gsc_lsu_smem
       bank_wdata[bank] = {gsc_secded_check(store_word), store_word};
     end
 
+    // Granule clear
     if (clear_active) begin
       bank_req = '1;
       bank_we = '1;
@@ -222,6 +224,7 @@ module gsc_lsu_smem
       bank_wdata = '0;
     end
 
+    // Scrub read and rewrite
     if (scrub_state == ScrubRead) begin
       bank_req[scrub_entry.bank] = 1'b1;
       bank_we[scrub_entry.bank]  = 1'b0;
@@ -246,7 +249,7 @@ module gsc_lsu_smem
     return check;
   endfunction
 
-  // Read check, one cycle after the bank access
+  // Read check
   logic     [SmemBanks-1:0] read_banks;
   logic                     read_double;
   logic                     read_single;
