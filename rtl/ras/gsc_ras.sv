@@ -275,7 +275,7 @@ module gsc_ras
       if (write && addr == RegIrqEnable) irq_enable <= apb_req_i.pwdata[5:0];
       if (write && addr == RegWatchdog) watchdog <= apb_req_i.pwdata[15:0];
 
-      // A new event wins over a clear in the same cycle
+      // New events win over clears
       if (write && addr == RegIrqStatus)
         irq_status <= (irq_status & ~apb_req_i.pwdata[5:0]) | irq_set;
       else irq_status <= irq_status | irq_set;
