@@ -3,6 +3,7 @@ package gsc_lsu_pkg;
 
   import gsc_pkg::*;
 
+  // Sizes
   localparam int unsigned GroupLanes = MaxGangLanes;
   localparam int unsigned LineBits = LineBytes * 8;
   localparam int unsigned LineStrbBits = LineBytes;
@@ -14,6 +15,7 @@ package gsc_lsu_pkg;
   localparam int unsigned SmemBanks = 32;
   localparam int unsigned SmemRows = 512;
 
+  // Index and data types
   typedef logic [$clog2(InstrSlots)-1:0] islot_t;
   typedef logic [$clog2(MshrCount)-1:0] mshr_t;
   typedef logic [LineAddrBits-1:0] line_t;
@@ -44,13 +46,13 @@ package gsc_lsu_pkg;
     pc_t     pc;
     reg_t    rd;
     logic    precise;
-    logic    lsplit;   // ganged load that reports its load-split decision
+    logic    lsplit;   // reports a load-split decision
     gmask_t  mask;
     glanes_t addr;     // address, or shuffle value
-    glanes_t data;     // store data, or shuffle lane operand
+    glanes_t data;     // store data or shuffle operand
   } lsu_instr_t;
 
-  // Global instruction handed to the coalescer and the load return
+  // Global instruction
   typedef struct packed {
     logic    store;
     islot_t  islot;
@@ -60,7 +62,7 @@ package gsc_lsu_pkg;
     glanes_t data;
   } global_instr_t;
 
-  // One 128-byte line piece of a global access
+  // 128-byte line piece
   typedef struct packed {
     logic       store;
     logic       last;     // last piece of its instruction
@@ -73,7 +75,7 @@ package gsc_lsu_pkg;
     line_strb_t strb;
   } piece_t;
 
-  // Load piece returned to the load return, from a hit or a fill
+  // Load piece from hit or fill
   typedef struct packed {
     logic       valid;
     islot_t     islot;
@@ -85,7 +87,7 @@ package gsc_lsu_pkg;
     logic [1:0] resp;
   } delivery_t;
 
-  // First L1 decision of a load piece, in piece order
+  // First L1 lookup, in order
   typedef struct packed {
     logic   valid;
     logic   last;
@@ -94,7 +96,7 @@ package gsc_lsu_pkg;
     gmask_t lanes;
   } lookup_t;
 
-  // Store piece completion (write response, or dropped on kill)
+  // Store piece completion
   typedef struct packed {
     logic       valid;
     islot_t     islot;
@@ -103,7 +105,7 @@ package gsc_lsu_pkg;
     logic [1:0] resp;
   } store_done_t;
 
-  // Line read and write requests to the AXI master
+  // AXI master requests
   typedef struct packed {
     axi_id_t id;
     line_t   line;
@@ -123,7 +125,7 @@ package gsc_lsu_pkg;
     logic                   last;
   } read_beat_t;
 
-  // Group result for the register file
+  // Register file result
   typedef struct packed {
     slot_t   slot;
     smask_t  group;
@@ -133,14 +135,14 @@ package gsc_lsu_pkg;
     glanes_t data;
   } group_wb_t;
 
-  // SLVERR and DECERR both have the upper bit set
+  // SLVERR and DECERR both have the upper bit set, so one bit flags either.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic axi_error(logic [1:0] resp);
     return resp[1];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest set bit as an index
+  // Index of lowest set bit
   function automatic lane_t first_lane(gmask_t mask);
     lane_t index;
     index = '0;
@@ -150,7 +152,7 @@ package gsc_lsu_pkg;
     return index;
   endfunction
 
-  // Lowest member slice of an issuing group, the leader of a gang
+  // Gang leader slice
   /* verilator lint_off UNUSEDSIGNAL */
   // A group whose lower three slices are clear can only be the top slice
   function automatic slice_t group_base(smask_t group);
@@ -158,20 +160,21 @@ package gsc_lsu_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Member slices that own lanes of a group mask
+  // Members owning any lane
   function automatic smask_t lane_members(gmask_t lanes);
     smask_t members;
     for (int slice = 0; slice < MaxSlices; slice++) members[slice] = lanes[slice*Lanes+:Lanes] != '0;
     return members;
   endfunction
 
+  // Lanes of member slices
   function automatic gmask_t member_lanes(smask_t members);
     gmask_t lanes;
     for (int slice = 0; slice < MaxSlices; slice++) lanes[slice*Lanes+:Lanes] = {Lanes{members[slice]}};
     return lanes;
   endfunction
 
-  // Lane index within the issuing group, members counted from the lowest slice
+  // Lane index within the group
   function automatic lane_t group_lane(smask_t group, lane_t lane);
     return lane - lane_t'({group_base(group), 3'b000});
   endfunction

@@ -1,10 +1,8 @@
-// Shared memory: 32 SECDED banks, conflict replay, scrub and clear
-//
-// One instruction is held at a time. Each cycle every bank serves the row of
-// its lowest pending lane, together with every other pending lane on that
-// row (a broadcast for loads), and the other lanes replay in later cycles.
-// Read data is corrected one cycle later. A single-bit error queues a locked
-// read-correct-write scrub, which runs between instructions as clearing does.
+// Shared memory with 32 SECDED banks, conflict replay, scrub and clear. One
+// instruction is held at a time. Each cycle a bank serves the row of its
+// lowest pending lane and all pending lanes on that row, and the other lanes
+// replay later. A single-bit error queues a locked read-correct-write scrub,
+// which runs between instructions as clearing does.
 module gsc_lsu_smem
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -108,7 +106,7 @@ module gsc_lsu_smem
   scrub_t       scrub_entry;
   scrub_state_e scrub_state;
 
-  // A scrub found with the queue full is dropped, and the next read finds it again
+  // A scrub found with the queue full is dropped. The next read finds it again.
   /* verilator lint_off PINCONNECTEMPTY */
   gsc_fifo #(
       .T    (scrub_t),
@@ -168,7 +166,7 @@ module gsc_lsu_smem
   assign clear_pop = start_clear;
   assign scrub_pop = start_scrub;
 
-  // Lane addresses within the whole array
+  // Lane word addresses
   logic [GroupLanes-1:0][13:0] accept_word;
 
   always_comb begin
@@ -203,6 +201,7 @@ module gsc_lsu_smem
     bank_we = '0;
     bank_row = '0;
     bank_wdata = '0;
+    // Served lanes
     for (int bank = 0; bank < SmemBanks; bank++) begin
       code_t store_code;
       store_code = '0;
@@ -219,6 +218,7 @@ module gsc_lsu_smem
       bank_wdata[bank] = store_code;
     end
 
+    // Granule clear
     if (clear_active) begin
       bank_req = '1;
       bank_we = '1;
@@ -226,6 +226,7 @@ module gsc_lsu_smem
       bank_wdata = '0;
     end
 
+    // Scrub read and rewrite
     if (scrub_state == ScrubRead) begin
       bank_req[scrub_entry.bank] = 1'b1;
       bank_we[scrub_entry.bank]  = 1'b0;
@@ -240,6 +241,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Check bits
   function automatic logic [6:0] gsc_secded_check(word_t data);
     logic [6:0] check;
     check = '0;
@@ -249,7 +251,7 @@ module gsc_lsu_smem
     return check;
   endfunction
 
-  // Read check, one cycle after the bank access
+  // Read check, a cycle after the access
   logic [SmemBanks-1:0] read_banks;
   logic                 read_double;
   logic                 read_single;
@@ -313,6 +315,7 @@ module gsc_lsu_smem
   assign scrub_push = check_valid && !check_double;
   assign scrub_push_data = '{bank: check_bank, row: word[error_lane][13:5]};
 
+  // Error record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) err_o <= '0;
     else err_o <= error_event;
@@ -354,6 +357,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Instruction payload and load data
   always_ff @(posedge clk) begin
     if (state == StateIdle && instr_valid_i && instr_ready_o) begin
       instr <= instr_i;
@@ -394,6 +398,7 @@ module gsc_lsu_smem
     end
   end
 
+  // Scrub entry
   always_ff @(posedge clk) begin
     if (start_scrub) scrub_entry <= scrub_head;
   end
