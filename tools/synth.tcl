@@ -1,7 +1,7 @@
 # Synthesis of one Greta-SC build at the ASAP7 slow corner, run from synth.mk
 
 # Settings as key and value pairs
-array set option {threads 4 dont_use {} keep {}}
+array set option {threads 4 dont_use {} keep {} parameters {} stages {}}
 foreach {key value} $argv {
   set option($key) $value
 }
@@ -38,11 +38,20 @@ foreach line [split [read $list] \n] {
   lappend sources $line
 }
 close $list
-read_rtl -top $option(top) {*}$sources
+set parameter_args {}
+foreach parameter $option(parameters) {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $option(top) {*}$parameter_args {*}$sources
 link_design $option(top)
 read_sdc $option(sdc)
 
-synthesize
+# The inner stages guide the equivalence check
+if {$option(stages) ne ""} {
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # Results
 report_results > $option(out)/results.txt

@@ -26,3 +26,4 @@ unit-exec-sim:
 	  --top tb_exec --seed 1 +vectors=100000 +seed=1
 
 include tools/synth.mk
+include tools/layout.mk

@@ -1,0 +1,84 @@
+# Unit layouts of the reduced build: gatesyn, the stock flow on laypnr, eqcheck
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+PNR_CORES ?= 3
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG := $(abspath syn/layout/config.mk)
+
+# Smallest first
+PNR_UNITS ?= gsc_sched gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge gsc_collector \
+  gsc_regfile gsc_decode gsc_lsu gsc_exec
+
+# Parameters each unit has in gsc_core_reduced; the sliced units are laid
+# out as slice 0
+PNR_PARAMETERS = Cfg=gsc_pkg::GscReducedCfg $(PNR_PARAMETERS_$1)
+PNR_PARAMETERS_gsc_ras := NumErrSources=7+2*gsc_pkg::MaxSlices
+PNR_PARAMETERS_gsc_sched := Slice=0
+PNR_PARAMETERS_gsc_collector := Slice=0
+PNR_PARAMETERS_gsc_regfile := Slice=0
+PNR_PARAMETERS_gsc_exec := Slice=0
+
+PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+space := $(subst ,, )
+comma := ,
+
+.PHONY: pnr pnr-table $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_UNITS)))
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory pnr-table; exit $$status
+
+pnr-table:
+	python3 syn/layout/check_layout.py --table $(PNR_DIR) $(PNR_UNITS)
+
+# Each unit runs in three steps, which can also be run alone
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(MAKE) --no-print-directory pnr-synth-$*
+	$(MAKE) --no-print-directory pnr-layout-$*
+	$(MAKE) --no-print-directory pnr-eq-$*
+
+# Synthesis with the unit's parameters of the reduced build
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%: synth-list
+	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
+	@mkdir -p $(PNR_DIR)/$*/synth
+	$(SYNTH_RUN) top $* parameters "$(call PNR_PARAMETERS,$*)" sdc syn/layout/gsc_unit.sdc \
+	  files $(SYNTH_DIR)/gsc_core_syn.f out $(PNR_DIR)/$*/synth stages $(PNR_DIR)/$*/stages \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+
+# Layout in the stock flow, then its reports read back
+$(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
+	@rm -rf $(PNR_DIR)/$*/flow
+	@mkdir -p $(PNR_DIR)/$*/flow
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* \
+	  WORK_HOME=$(PNR_DIR)/$*/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* | tee $(PNR_DIR)/$*/check.txt
+
+# Equivalence of the routed netlist with the RTL, macros compared at their pins
+$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
+	@rm -rf $(PNR_DIR)/$*/eq
+	@mkdir -p $(PNR_DIR)/$*/eq/in
+	$(GATESYN) ref --top $* $(addprefix -G ,$(call PNR_PARAMETERS,$*)) $(addprefix --lib ,$(PNR_LIBS)) \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt \
+	  $$(grep -v '^//' $(SYNTH_DIR)/gsc_core_syn.f) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/final.v
+	cp -r $(PNR_DIR)/$*/stages $(PNR_DIR)/$*/eq/in/stages
+	printf '%s\n' "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/final.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$*'" \
+	  "verilog_design2_top: '$*'" \
+	  "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_LIBS)))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: 3600" > $(PNR_DIR)/$*/eq/job.yaml
+	cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	  echo $$? > eqcheck.rc; tail -n 5 eqcheck.log; test $$(cat eqcheck.rc) = 0
