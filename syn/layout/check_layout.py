@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Check one unit's layout reports, or print the results table of several."""
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SIGNOFF = re.compile(r"^(setup|hold) (WC|BC) (-?\d+\.\d+)$|^(unrouted|cells) (\d+)$|^area (\d+\.\d+)$")
+DRC_ENTRY = re.compile(r"^violation type: ")
+DRC_DETAIL = re.compile(r"^\s+(srcs|bbox|comment|type)\b|^\s*$")
+
+
+def read_signoff(reports):
+    path = reports / "6_signoff.rpt"
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        match = SIGNOFF.match(line)
+        if not match:
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+        if match.group(1):
+            figures[f"{match.group(1)} {match.group(2)}"] = float(match.group(3))
+        elif match.group(4):
+            figures[match.group(4)] = int(match.group(5))
+        else:
+            figures["area"] = float(match.group(6))
+    wanted = [f"{check} {corner}" for check in ("setup", "hold") for corner in CORNERS]
+    for key in wanted + ["unrouted", "cells", "area"]:
+        if key not in figures:
+            raise ValueError(f"{path}: no line for {key}")
+    return figures
+
+
+def count_drc(reports):
+    path = reports / "5_route_drc.rpt"
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if DRC_ENTRY.match(line):
+            count += 1
+        elif not DRC_DETAIL.match(line):
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+    return count
+
+
+def check(flow, unit):
+    reports = Path(flow) / "reports" / "asap7" / unit / "base"
+    figures = read_signoff(reports)
+    figures["drc"] = count_drc(reports)
+    failures = [f"{key} {value}" for key, value in figures.items()
+                if key.startswith(("setup", "hold")) and value < 0]
+    if figures["unrouted"]:
+        failures.append(f"unrouted nets {figures['unrouted']}")
+    if figures["drc"]:
+        failures.append(f"router DRC violations {figures['drc']}")
+    return figures, failures
+
+
+def table(build, units):
+    header = ["Unit", "Cells", "Area (um2)", "Setup WC (ps)", "Setup BC (ps)",
+              "Hold WC (ps)", "Hold BC (ps)", "DRC", "Equivalence"]
+    rows = []
+    for unit in units:
+        try:
+            figures, failures = check(Path(build) / unit / "flow", unit)
+        except ValueError:
+            rows.append([unit] + ["no result"] * 8)
+            continue
+        rc_file = Path(build) / unit / "eq" / "eqcheck.rc"
+        rc = rc_file.read_text().strip() if rc_file.is_file() else ""
+        equal = {"0": "equal", "1": "not equal", "": "not run"}.get(rc, f"no answer ({rc})")
+        rows.append([unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}"]
+                    + [f"{figures[f'{check} {corner}']:.0f}"
+                       for check in ("setup", "hold") for corner in CORNERS]
+                    + [str(figures["drc"]), equal])
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    rule = " ".join("=" * width for width in widths)
+    lines = [rule, " ".join(h.ljust(w) for h, w in zip(header, widths)), rule]
+    lines += [" ".join(c.ljust(w) for c, w in zip(row, widths)) for row in rows]
+    print("\n".join(lines + [rule]))
+
+
+def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--table":
+        table(sys.argv[2], sys.argv[3:])
+        return 0
+    if len(sys.argv) != 3:
+        print("usage: check_layout.py FLOW_DIR UNIT | --table BUILD_DIR UNIT...", file=sys.stderr)
+        return 2
+    try:
+        figures, failures = check(sys.argv[1], sys.argv[2])
+    except ValueError as error:
+        print(f"{sys.argv[2]}: FAIL: {error}")
+        return 1
+    print(f"{sys.argv[2]}: " + ", ".join(f"{key} {value}" for key, value in figures.items()))
+    for failure in failures:
+        print(f"{sys.argv[2]}: FAIL: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
