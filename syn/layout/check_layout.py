@@ -72,13 +72,13 @@ def table(build, units):
         rc = rc_file.read_text().strip() if rc_file.is_file() else ""
         equal = {"0": "equal", "1": "not equal", "": "not run"}.get(rc, f"no answer ({rc})")
         rows.append([unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}"]
-                    + [f"{figures[f'{check} {corner}']:.0f}"
+                    + [f"{figures[f'{check} {corner}']:,.0f}"
                        for check in ("setup", "hold") for corner in CORNERS]
                     + [str(figures["drc"]), equal])
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     rule = " ".join("=" * width for width in widths)
-    lines = [rule, " ".join(h.ljust(w) for h, w in zip(header, widths)), rule]
-    lines += [" ".join(c.ljust(w) for c, w in zip(row, widths)) for row in rows]
+    lines = [rule, " ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
+    lines += [" ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip() for row in rows]
     print("\n".join(lines + [rule]))
 
 
