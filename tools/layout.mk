@@ -9,7 +9,7 @@ PNR_CONFIG := $(abspath syn/layout/config.mk)
 
 # Smallest first
 PNR_UNITS ?= gsc_sched gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge gsc_collector \
-  gsc_regfile gsc_decode gsc_lsu gsc_exec
+  gsc_regfile gsc_exec gsc_decode gsc_lsu
 
 # Parameters each unit has in gsc_core_reduced; the sliced units are laid
 # out as slice 0
@@ -41,6 +41,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(MAKE) --no-print-directory pnr-eq-$*
 
 # Synthesis with the unit's parameters of the reduced build
+$(addprefix pnr-synth-,$(PNR_UNITS)): SYNTH_THREADS = $(PNR_CORES)
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%: synth-list
 	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
 	@mkdir -p $(PNR_DIR)/$*/synth
