@@ -14,7 +14,6 @@ LAYOUT_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
-export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_orient.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
