@@ -63,18 +63,23 @@ def table(build, units):
               "Hold WC (ps)", "Hold BC (ps)", "DRC", "Equivalence"]
     rows = []
     for unit in units:
-        try:
-            figures, failures = check(Path(build) / unit / "flow", unit)
-        except ValueError:
-            rows.append([unit] + ["no result"] * 8)
-            continue
+        reports = Path(build) / unit / "flow" / "reports" / "asap7" / unit / "base"
         rc_file = Path(build) / unit / "eq" / "eqcheck.rc"
         rc = rc_file.read_text().strip() if rc_file.is_file() else ""
         equal = {"0": "equal", "1": "not equal", "": "not run"}.get(rc, f"no answer ({rc})")
+        try:
+            drc = f"{count_drc(reports):,}"
+        except ValueError:
+            drc = "no report"
+        try:
+            figures = read_signoff(reports)
+        except ValueError:
+            rows.append([unit] + ["no report"] * 6 + [drc, equal])
+            continue
         rows.append([unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}"]
                     + [f"{figures[f'{check} {corner}']:,.0f}"
                        for check in ("setup", "hold") for corner in CORNERS]
-                    + [str(figures["drc"]), equal])
+                    + [drc, equal])
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     rule = " ".join("=" * width for width in widths)
     lines = [rule, " ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
