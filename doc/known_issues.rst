@@ -29,6 +29,31 @@ Failing tests
 Missed targets
 --------------
 
+* gsc_ifetch does not route clean (make pnr-gsc_ifetch). After global
+  routing it meets 400 MHz at the slow corner with 879 ps to spare and has no
+  hold violation, but the detailed router leaves 2,144 faults after seven
+  rounds. Nearly all are M4 spacing, end-of-line and short faults within
+  0.1 um of the edges of its 24 ``fakeregfile_128x64`` macros, most of them
+  against the macros' own M4 supply pins, which stop 0.048 um inside the
+  edge beside the signal pins. Extraction refuses a layout with shorts, so the
+  flow stops before its final timing report, and the unit has no entry in the
+  sign-off table beyond its fault count. The first attempt left 2,260 faults,
+  2,223 of them at the macros that the macro placer had turned to R0 or R180.
+  The second mirrored those macros to MX or MY, realigned to the M4 tracks,
+  and the faults moved with them. The gsc_regfile layout, whose macros are
+  ``fakeram7`` shapes, routes with no fault, so the cause lies in the pin
+  access of the ``fakeregfile`` macro at a 2 um halo, not in the RTL. The
+  routed netlist with the faults is still proven equal to the RTL.
+* gsc_lsu misses 400 MHz in layout (make pnr-gsc_lsu). After detailed
+  placement at the slow corner, 4,127 endpoints fail setup. The worst path
+  runs from the input port ``ord_i[2554]`` to
+  ``u_input.dispatch_fault_lanes[2]`` (-820 ps, of which 500 ps is the input
+  delay), and the worst register path from ``u_smem.instr[1699]`` to
+  ``u_smem.err_o[15]`` (-638 ps), a chain of about 30 cells and buffers from
+  the shared memory's held instruction to its error record. The macro placer
+  left 136,363 um2 of rows for 45,905 um2 of cells around the unit's 284
+  macros, so wires between the input stage, the shared memory and the L1 are
+  long. The layout was stopped in routing to keep to the time set for the run.
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
   make synth gives a worst setup slack of -694 ps on the path report and
   -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
@@ -81,8 +106,13 @@ Features not built
 
 * The formal properties run in Verilator only (make formal-sim), not yet in
   the team's simulator.
-* Place and route and the equivalence check of the routed netlist have not
-  been run.
+* The unit layouts (make pnr) take slice 0 of the four units that the
+  two-slice build has once per slice (gsc_sched, gsc_collector, gsc_regfile
+  and gsc_exec). Slice 1 differs only in constants, such as its slice number
+  in warp numbers and grant masks, and has not been laid out. No layout of
+  the whole two-slice build or of the full build has been run, so the paths
+  between units are timed only by synthesis, against the 500 ps port delays
+  of the unit constraints.
 * The Murphi message model does not yet contain the drop of a killed CTA's
   held store, which retires it from the write table as if answered.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
