@@ -60,7 +60,7 @@ $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* | tee $(PNR_DIR)/$*/check.txt
 
 # Equivalence of the routed netlist with the RTL, macros compared at their pins
-$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
+$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%: synth-list
 	@rm -rf $(PNR_DIR)/$*/eq
 	@mkdir -p $(PNR_DIR)/$*/eq/in
 	$(GATESYN) ref --top $* $(addprefix -G ,$(call PNR_PARAMETERS,$*)) $(addprefix --lib ,$(PNR_LIBS)) \
