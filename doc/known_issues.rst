@@ -30,30 +30,38 @@ Missed targets
 --------------
 
 * gsc_ifetch does not route clean (make pnr-gsc_ifetch). After global
-  routing it meets 400 MHz at the slow corner with 879 ps to spare and has no
-  hold violation, but the detailed router leaves 2,144 faults after seven
+  routing it meets 400 MHz at the slow corner with 837 ps to spare and has no
+  hold violation, but the detailed router leaves 2,260 faults after seven
   rounds. Nearly all are M4 spacing, end-of-line and short faults within
   0.1 um of the edges of its 24 ``fakeregfile_128x64`` macros, most of them
-  against the macros' own M4 supply pins, which stop 0.048 um inside the
-  edge beside the signal pins. Extraction refuses a layout with shorts, so the
-  flow stops before its final timing report, and the unit has no entry in the
-  sign-off table beyond its fault count. The first attempt left 2,260 faults,
-  2,223 of them at the macros that the macro placer had turned to R0 or R180.
-  The second mirrored those macros to MX or MY, realigned to the M4 tracks,
-  and the faults moved with them. The gsc_regfile layout, whose macros are
-  ``fakeram7`` shapes, routes with no fault, so the cause lies in the pin
-  access of the ``fakeregfile`` macro at a 2 um halo, not in the RTL. The
-  routed netlist with the faults is still proven equal to the RTL.
-* gsc_lsu misses 400 MHz in layout (make pnr-gsc_lsu). After detailed
-  placement at the slow corner, 4,127 endpoints fail setup. The worst path
-  runs from the input port ``ord_i[2554]`` to
-  ``u_input.dispatch_fault_lanes[2]`` (-820 ps, of which 500 ps is the input
-  delay), and the worst register path from ``u_smem.instr[1699]`` to
-  ``u_smem.err_o[15]`` (-638 ps), a chain of about 30 cells and buffers from
-  the shared memory's held instruction to its error record. The macro placer
-  left 136,363 um2 of rows for 45,905 um2 of cells around the unit's 284
-  macros, so wires between the input stage, the shared memory and the L1 are
-  long. The layout was stopped in routing to keep to the time set for the run.
+  against the macros' own M4 supply pins, which end 0.048 um inside the edge
+  beside the signal pins. Extraction refuses a layout with shorts, so the
+  flow stops before its final timing report, and the table of the README
+  gives only the fault count. 2,223 of the faults lay at the macros that the
+  macro placer had turned to R0 or R180. A second attempt mirrored those
+  macros to MX or MY, realigned to the M4 tracks, and left 2,144 faults,
+  which had moved with the mirrored macros. A third attempt at 30% core
+  utilization still had 1,622 faults after four rounds and was stopped. The
+  gsc_regfile layout, whose macros are ``fakeram7`` shapes, routes with no
+  fault, so we take the cause to be the pin access of the ``fakeregfile``
+  macro at a 2 um halo rather than the RTL. The routed netlist with the
+  faults is still proven equal to the RTL.
+* gsc_lsu has no finished layout (make pnr-gsc_lsu). Its one attempt was
+  stopped in global routing after 35 minutes, where the first routes were
+  short of tracks on 70,595 of the grid's edges. The unit has 284 macros,
+  and the macro placer left 136,363 um2 of rows for 45,905 um2 of cells.
+  After detailed placement, 4,127 endpoints failed setup at the slow corner.
+  The worst path ran from the input port ``ord_i[2554]`` to
+  ``u_input.dispatch_fault_lanes[2]`` (-820 ps, of which 500 ps is the
+  input delay), and the worst register path from ``u_smem.instr[1699]`` to
+  ``u_smem.err_o[15]`` (-638 ps, about 30 cells and buffers from the shared
+  memory's held instruction to its error record). Repair during the clock
+  tree step brought this to 36 failing endpoints and -29 ps, with
+  ``u_input.buffer_valid`` to ``u_input.dispatch[1375]`` at -2 ps as the
+  worst register path, but left 7,964 endpoints counted as missing hold at
+  the fast corner. These figures come from the flow's reports of those
+  steps, before routing, and we have not checked how much of the two paths
+  is wire between the macros.
 * 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
   make synth gives a worst setup slack of -694 ps on the path report and
   -572 ps on the tool's layout estimate, and make synth-reduced -383 ps and
