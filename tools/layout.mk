@@ -82,4 +82,4 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%: synth-list
 	  "hints: ['in/stages']" \
 	  "budget_wall_s: 3600" > $(PNR_DIR)/$*/eq/job.yaml
 	cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-	  echo $$? > eqcheck.rc; tail -n 5 eqcheck.log; test $$(cat eqcheck.rc) = 0
+	  echo $$? > equivalence.rc; tail -n 5 eqcheck.log; test $$(cat equivalence.rc) = 0
