@@ -64,7 +64,7 @@ def table(build, units):
     rows = []
     for unit in units:
         reports = Path(build) / unit / "flow" / "reports" / "asap7" / unit / "base"
-        rc_file = Path(build) / unit / "eq" / "eqcheck.rc"
+        rc_file = Path(build) / unit / "eq" / "equivalence.rc"
         rc = rc_file.read_text().strip() if rc_file.is_file() else ""
         equal = {"0": "equal", "1": "not equal", "": "not run"}.get(rc, f"no answer ({rc})")
         try:
