@@ -60,3 +60,4 @@ unit-lsu-sim:
 
 include tools/synth.mk
 include tools/gls.mk
+include tools/layout.mk
