@@ -452,9 +452,9 @@ fail today.
        presentation, a void one when its lanes are empty, its warp is not
        running or dead, or its CTA differs, and every entry returns its
        credit; an assertion checks it
-     - unit-diverge (void presentation of an exited member);
-       case:gang_member_exit with more than four ganged branches after the
-       exit, also @gang=4, with the core's credit assertion
+     - unit-diverge (presented entries against returned credits per slice);
+       case:gang_exit_loop and case:gang_exit_loop@gang=2 (eight ganged
+       branches after a member exited), with the core's credit assertion
    * - 53
      - a barrier or exit group holds the credit claim while the LSU input is
        closed by a store stream, so for about 100 cycles (or for an AXI
@@ -475,7 +475,7 @@ fail today.
      - arrivals of a warp that has halted are ignored (a halted bit per warp
        slot, cleared at the slot's next initialization, per member slice
        for gangs)
-     - unit-cta (arrival after halt); case:barrier_halt_arrival
+     - unit-cta (a late arrival after a halt)
    * - 55
      - a gang holds the share claim in a slice while AXI is stalled, and a lone
        warp's store head held by that claim alone keeps counting for the
@@ -483,8 +483,9 @@ fail today.
      - low
      - a lone head held by the claim of a gang whose own head is held by memory
        backpressure is itself held by memory backpressure
-     - unit-fe (claim under backpressure); case:axi_stall_aw expects no WATCHDOG
-       record
+     - case:axi_stall_aw and case:axi_stall_ar, which allow no WATCHDOG
+       record; no unit test holds a lone head behind a gang's claim under
+       backpressure
    * - 56
      - a void entry and a valid resolution leave the event queue in one cycle,
        but the one-bit credit return gives back one credit, so four such
