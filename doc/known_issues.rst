@@ -119,9 +119,8 @@ Features not built
   of the unit constraints.
 * Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
   the line.
-* No system test raises an AXI_STALL record, a table error in two slices in
-  one cycle, or an I-cache tag and data error in one cycle. The LSU, the
-  divergence and the I-cache testbenches cover them.
+* No system test raises an I-cache tag and data error in one cycle, which
+  the I-cache testbench covers.
 
 Design weaknesses
 -----------------

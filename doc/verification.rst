@@ -323,8 +323,9 @@ means the test runs and is listed in the known-issues document.
      - unit ras, every source in one cycle against the log model, and the
        four-free rule; unit diverge, a ganged branch with table errors in
        both member slices; unit fe, a tag and a data error of one lookup lane
-       in one cycle and tag errors of both lanes; case:sys_collector@sbe with
-       seeds 1 to 3
+       in one cycle and tag errors of both lanes; table_pair at the top
+       level (table errors of two slices read in one cycle);
+       case:sys_collector@sbe with seeds 1 to 3
      - unit-ras, unit-diverge, unit-fe, test-top
      - passes
    * - Branches that do not wait for the LSU

@@ -3441,6 +3441,116 @@ Runner poison_runner(PoisonCase poison_case) {
   return [poison_case](Bench& bench, const SimOptions& options) { return run_poison(bench, options, poison_case); };
 }
 
+// Table errors of two slices found in one cycle: a joined gang of two whose
+// leader row holds a single-bit error and whose member row holds a double-bit
+// error. The gang's next ganged branch reads both rows in the same cycle, and
+// each error must get its own record.
+int run_table_pair(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("table_flip", kernel)) return test.finish();
+  if (bench.num_slices() < 2) {
+    test.fail(kernel.name, "a build with two slices or more", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Variant variant;
+  variant.gang = 2;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 1;
+  scenario.not_modelled = {victim};
+  scenario.allowed_classes = {kErrTableParity};
+  scenario.corrected_allowed = true;
+
+  unsigned leader_slice = 0, member_slice = 0, slot = 0;
+  int leader_ram = -1, member_ram = -1;
+  bool armed = false, plant_due = false, flipped = false;
+  uint64_t flip_cycle = 0;
+  const uint32_t join_pc = pc_of(kernel, kOpSub);
+  bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t) {
+    if (armed && !flipped && issue_slice == leader_slice && issue.slot == slot && issue.pc == join_pc)
+      plant_due = true;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (!plant_due || flipped) return;
+    bench.faults.flip(static_cast<unsigned>(leader_ram), static_cast<int>(slot), 0, cycle);
+    bench.faults.flip(static_cast<unsigned>(member_ram), static_cast<int>(slot), 0, cycle);
+    bench.faults.flip(static_cast<unsigned>(member_ram), static_cast<int>(slot), 1, cycle);
+    test.note_flips();
+    flipped = true;
+    flip_cycle = cycle;
+  };
+
+  scenario.after_launch = [&] {
+    unsigned warps = narrow_warps(scenario.ctas);
+    if (!bench.run_until([&] { return placed_warps(bench.monitor) == warps; }, 100000)) return;
+    bench.run(300);
+    bool leader_found = false, member_found = false;
+    unsigned member_slot = 0;
+    for (unsigned s = 0; s < bench.num_slices(); s++)
+      for (unsigned w = 0; w < kMaxSlots; w++) {
+        const WarpSlot& warp = bench.monitor.warp(s, w);
+        if (!warp.valid || warp.cta_id != victim) continue;
+        if (warp.tid_base == 0) {
+          leader_slice = s;
+          slot = w;
+          leader_found = true;
+        }
+        if (warp.tid_base == kLanes) {
+          member_slice = s;
+          member_slot = w;
+          member_found = true;
+        }
+      }
+    if (!leader_found || !member_found || member_slot != slot || member_slice == leader_slice) {
+      test.fail(kernel.name, "narrow warps 0 and 1 of CTA 1 ganged at one slot in two slices", "not placed so");
+      return;
+    }
+    leader_ram = table_ram(leader_slice, bench.num_slices());
+    member_ram = table_ram(member_slice, bench.num_slices());
+    if (leader_ram < 0 || member_ram < 0) {
+      test.fail(kernel.name, "split and merge table RAMs of both slices", "not in this build");
+      return;
+    }
+    armed = true;
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (!flipped) {
+    test.fail(kernel.name, "the gang's leader issuing " + hex(join_pc) + " after placement", "never");
+    return test.finish();
+  }
+  test.note("rows of slot " + std::to_string(slot) + " flipped in slices " + std::to_string(leader_slice) + " and " +
+            std::to_string(member_slice) + " at cycle " + std::to_string(flip_cycle));
+
+  // The PC of a table record is checked by table_sbe and table_dbe
+  const CtaTrace* trace = bench.monitor.trace(victim);
+  const unsigned cta_slot = trace ? trace->cta_slot : 0;
+  struct Want {
+    unsigned cls, slice, syndrome;
+  };
+  for (const Want& want : {Want{kErrTableCorrected, leader_slice, bench.syndrome_of({0})},
+                           Want{kErrTableParity, member_slice, bench.syndrome_of({0, 1})}}) {
+    unsigned warp = want.slice * kMaxSlots + slot;
+    bool found = std::any_of(result.records.begin(), result.records.end(), [&](const Record& record) {
+      return record.cls == want.cls && record.warp == warp && record.cta == cta_slot && record.addr == slot &&
+             record.syndrome == want.syndrome;
+    });
+    if (!found)
+      test.fail(kernel.name,
+                "a record of class " + std::to_string(want.cls) + " for warp " + hex(warp) + " at row " +
+                    std::to_string(slot),
+                "none among " + std::to_string(result.records.size()) + " records");
+  }
+  auto report = bench.distributor.reports().find(victim);
+  if (report == bench.distributor.reports().end() ||
+      report->second.done.status != static_cast<unsigned>(Status::Killed))
+    test.fail(kernel.name, "CTA 1 KILLED", "another report or none");
+  return test.finish();
+}
+
 Runner table_runner(bool gang_table, bool double_bit) {
   return [gang_table, double_bit](Bench& bench, const SimOptions& options) {
     return run_table_error(bench, options, gang_table, double_bit);
@@ -3481,6 +3591,7 @@ const std::map<std::string, Runner>& registry() {
       {"halt_quiesce", run_halt_quiesce},
       {"table_dbe", table_runner(false, true)},
       {"table_sbe", table_runner(false, false)},
+      {"table_pair", run_table_pair},
       {"gang_table_parity", table_runner(true, true)},
       {"scrub_same_bank", run_scrub_same_bank},
       {"rf_queue_scrub", run_rf_queue_scrub},
