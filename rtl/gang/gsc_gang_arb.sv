@@ -27,6 +27,7 @@ module gsc_gang_arb
   localparam int unsigned NumSets = 7;
   localparam int unsigned NumCand = MaxSlots * NumSets;
   localparam int unsigned CandBits = $clog2(NumCand);
+  localparam int unsigned CandSpan = 1 << CandBits;
   localparam smask_t [NumSets-1:0] SliceSets = {
     4'b1111, 4'b1100, 4'b0011, 4'b1000, 4'b0100, 4'b0010, 4'b0001
   };
@@ -170,6 +171,13 @@ module gsc_gang_arb
   logic claim_take;
   logic claim_end;
 
+  // The claimant index spans a power of two, so its reads stay in range
+  logic [CandSpan-1:0] grant_span;
+  logic [CandSpan-1:0] dead_span;
+
+  assign grant_span = CandSpan'(grant);
+  assign dead_span  = CandSpan'(dead);
+
   always_comb begin
     at_limit = '0;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -189,7 +197,7 @@ module gsc_gang_arb
       end
     end
     claim_take = !credit_claim_q && at_limit != '0;
-    claim_end  = credit_claim_q && (grant[claim_cand_q] || dead[claim_cand_q]);
+    claim_end  = credit_claim_q && (grant_span[claim_cand_q] || dead_span[claim_cand_q]);
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
