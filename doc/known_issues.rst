@@ -52,26 +52,28 @@ Missed targets
   the fast corner. These figures come from the flow's reports of those
   steps, before routing, and we have not checked how much of the two paths
   is wire between the macros.
-* 400 MHz at the slow corner, missed after two rounds of fixes in the RTL.
-  make synth gives a worst setup slack of -560 ps on the path report and
-  -466 ps on the tool's layout estimate, and make synth-reduced -466 ps and
-  -143 ps. The full build's worst paths run from the schedulers'
-  registered ordered-path limit (ord_throttle) through the ordered-head claim
-  and the pick into decode's warp_busy_o, pc_q and sb_q (-560 ps), and from
-  the L1's decision stage into the load return's piece counters
-  (slot_pending, -436 ps). The load return's finish stages, whose picked slot
-  drove the former worst path into the skip mask (-694 ps), have no negative
-  path left. The two-slice build's worst paths run from the L1's decision
-  stage into the MSHR it allocates (mshr_targets, mshr_valid, -466 ps).
-  The divergence unit's table write stage, the worst path before the second
-  round, delivers the context load from registers, and the unit has one
-  path among the worst 20,000 endpoints, from the gang table into its
-  table's pick (-91 ps). The share
-  gate is now a register (gate_q), which cuts the path through the
-  ordered-head claim, but make synth has not been rerun since. The units
-  alone give these worst setup slacks (path report, layout estimate):
-
-  ================================ ================== ===========* Verilator counts no hit on an arm whose statement is a return, so make
+* 400 MHz at the slow corner, missed after three rounds of fixes in the RTL.
+  On this revision make synth gives a worst setup slack of -461 ps on the
+  path report and -315 ps on the tool's layout estimate (2,202,256 cells),
+  and make synth-reduced -244 ps and -204 ps (1,069,458 cells). Before this
+  round they gave -694 ps and -572 ps, and -383 ps and -133 ps. The full
+  build's worst path still runs from a scheduler's registered ordered-path
+  limit (ord_throttle) into decode's warp_busy_o (-461 ps) and sb_q
+  (-326 ps). The share gate (gate_q) cut the path through the scheduler's
+  pick, but decode's gang hold reads the registered limit of every member
+  slice (ord_full_o) and feeds its gang pick in the same cycle, so the path
+  into decode remains. Next come the FMA pipe's second stage, from the stage
+  1 signs into the window sums (-332 ps, also the two-slice build's worst
+  path at -244 ps), the share gate's own update (-264 ps), the RAS error
+  counters (-215 ps) and an LSU fault into the divergence table's read
+  enable (-212 ps). Synthesis draws its cells anew after any change of the
+  text, so an unchanged path can move by about 80 ps between runs.
+* Cover points of the verification plan: make coverage hit 39 of 42 in its
+  last full run. Since then the collector testbench reaches
+  rf_write_queue_full and same_bank_sources_scrub, and case:barrier_all_ctas
+  reaches barriers_16_in_use, each seen on the coverage build run alone
+  (make coverage-unit COV_UNITS=unit-collector, and the one test).
+* Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
 Mutant survivors
@@ -169,9 +171,6 @@ Design weaknesses
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
   registered context load, which the unit needs to meet 400 MHz.
-* When two slices find a table ECC error in one cycle, only one record is
-  written (an uncorrectable one first). Every uncorrectable error still kills
-  its CTA.
 * While the writeback register is full, the load return's read stage holds
   the next load, and stores whose last write response has arrived wait
   behind it for their release and memory pass. Under precise mode a burst of
@@ -196,8 +195,8 @@ Design weaknesses
   counts rewritten as parallel counts. make synth-unit UNIT=gsc_ras gives
   -84 ps on the path report and +5 ps on the layout estimate, against -90 ps
   and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
-  in both runs is the error counters' add of the registered events. make
-  synth of the whole core has not been run on this change.
+  in both runs is the error counters' add of the registered events, which
+  make synth times at -215 ps in the core.
 * make coverage has not been run on this change. Corrected records turned
   away by the four-free rule no longer count as dropped, so the cover point
   record_dropped_overflow now needs a dropped interrupting record, and
@@ -218,8 +217,10 @@ Design weaknesses
   a shared or global load). ICACHE_PARITY and L1_PARITY records are checked
   for class, line alignment and syndrome range only, because the layout of
   those RAMs is not specified. No test plants an I-cache or L1 parity error
-  at the top level, and no test raises an AXI_STALL record on the AW, W, R or
-  B channel.
+  at the top level. AXI_STALL records of the AR and AW channels are checked
+  field by field (axi_stall_ar, axi_stall_aw, axi_stall_load), those of the
+  R and B channels only for their channel (watchdog_fires), and no top-level
+  test raises one on the W channel.
 * Three L1 RAMs have widths with no room for check or parity bits: the line
   buffers (64 x 256), the fill targets (256 x 197) and the write data
   (64 x 1152, 128 bytes and their strobes), as ``gsc_sim --rams`` lists them.
