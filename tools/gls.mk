@@ -7,7 +7,7 @@ GLS_SEED ?= 1
 GLS_JOBS ?= 3
 ASAP7_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 ASAP7_MACRO_MODELS := $(wildcard syn/asap7/models/*.sv)
-GLS_PKG := $(RTL)/pkg/gsc_pkg.sv
+GLS_PKG := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv
 GLS_MODELS = $(abspath $(GLS_PKG) $(ASAP7_MACRO_MODELS) $(ASAP7_CELL_MODELS) $(GLS_NETLIST))
 
 .PHONY: gls gls-test gls-xreset
