@@ -68,11 +68,6 @@ Missed targets
   counters (-215 ps) and an LSU fault into the divergence table's read
   enable (-212 ps). Synthesis draws its cells anew after any change of the
   text, so an unchanged path can move by about 80 ps between runs.
-* Cover points of the verification plan: make coverage hit 39 of 42 in its
-  last full run. Since then the collector testbench reaches
-  rf_write_queue_full and same_bank_sources_scrub, and case:barrier_all_ctas
-  reaches barriers_16_in_use, each seen on the coverage build run alone
-  (make coverage-unit COV_UNITS=unit-collector, and the one test).
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
@@ -197,10 +192,6 @@ Design weaknesses
   and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
   in both runs is the error counters' add of the registered events, which
   make synth times at -215 ps in the core.
-* make coverage has not been run on this change. Corrected records turned
-  away by the four-free rule no longer count as dropped, so the cover point
-  record_dropped_overflow now needs a dropped interrupting record, and
-  whether the system tests still reach it has not been checked.
 * The warp watchdog keeps counting while quiesce holds issue, so a quiesce
   that lasts past the limit logs WATCHDOG records for warps that are only
   held by the quiesce. The interface does not say whether quiesced cycles

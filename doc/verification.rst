@@ -855,26 +855,19 @@ reached no line, branch or cover point that the CI list misses.
 =================================== ===================== ============
 Figure                              Result                Make target
 =================================== ===================== ============
-lines of ``rtl/``                   4,831 of 4,848, 99.6% coverage
-branches of ``rtl/``                1,821 of 1,842, 98.9% coverage
-cover points                        39 of 42 hit          coverage
+lines of ``rtl/``                   5,118 of 5,135, 99.7% coverage
+branches of ``rtl/``                1,916 of 1,934, 99.1% coverage
+cover points                        42 of 42 hit          coverage
 =================================== ===================== ============
-
-These figures predate the collector testbench's same-bank scrub case and
-fill phase. Those reach rf_write_queue_full (14 cycles) and
-same_bank_sources_scrub (2 cycles) in the collector unit's coverage run
-alone (make coverage-unit COV_UNITS=unit-collector, then make
-coverage-report), so a full run should hit 41 of 42.
 
 The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
 branches, because no test invalidates the caches), ``gsc_lsu.sv`` (97% and
-94%, a second L1 error held behind the first) and ``gsc_coll_arb.sv`` (91% of
-branches, a scrub granted because it has aged). The annotated sources show
+94%, a second L1 error held behind the first) and ``gsc_ras_log.sv`` (98%
+and 93%). The annotated sources show
 every missed line.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
-and the report counts the points each one removes. Without the last two rows
-the figures are 98.8% of lines and 96.6% of branches.
+and the report counts the points each one removes.
 
 =============================== ================================================
 Points                          Reason
