@@ -53,21 +53,21 @@ Missed targets
   steps, before routing, and we have not checked how much of the two paths
   is wire between the macros.
 * 400 MHz at the slow corner, missed after three rounds of fixes in the RTL.
-  On this revision make synth gives a worst setup slack of -461 ps on the
-  path report and -315 ps on the tool's layout estimate (2,202,256 cells),
-  and make synth-reduced -244 ps and -204 ps (1,069,458 cells). Before this
-  round they gave -694 ps and -572 ps, and -383 ps and -133 ps. The full
-  build's worst path still runs from a scheduler's registered ordered-path
-  limit (ord_throttle) into decode's warp_busy_o (-461 ps) and sb_q
-  (-326 ps). The share gate (gate_q) cut the path through the scheduler's
-  pick, but decode's gang hold reads the registered limit of every member
-  slice (ord_full_o) and feeds its gang pick in the same cycle, so the path
-  into decode remains. Next come the FMA pipe's second stage, from the stage
-  1 signs into the window sums (-332 ps, also the two-slice build's worst
-  path at -244 ps), the share gate's own update (-264 ps), the RAS error
-  counters (-215 ps) and an LSU fault into the divergence table's read
-  enable (-212 ps). Synthesis draws its cells anew after any change of the
-  text, so an unchanged path can move by about 80 ps between runs.
+  On this revision make synth gives a worst setup slack of -450 ps on the
+  path report and -211 ps on the tool's layout estimate (2,205,962 cells),
+  and make synth-reduced -244 ps and -234 ps (1,069,719 cells). Before this
+  round they gave -694 ps and -572 ps, and -383 ps and -133 ps. A run of the
+  full build a few minutes earlier, on RTL that differed only in one index
+  width of the gang arbiter, gave -461 ps and -315 ps, which shows how far
+  the figures move between runs. The worst groups of the full build run
+  from the RAS log's record count into its FIFO entries (-450 ps, a fan-out
+  into 16 entries), from the schedulers' share gate and ordered-path limit
+  into decode's warp_busy_o and pc_q (-384 ps, through decode's gang hold,
+  which reads the registered limit of every member slice and feeds its gang
+  pick in the same cycle), through the FMA pipe's second stage, from the
+  stage 1 signs into the window sums (-332 ps, also the two-slice build's
+  worst path at -244 ps), and from the collectors into the share gate
+  (-269 ps).
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
