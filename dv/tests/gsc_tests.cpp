@@ -92,6 +92,11 @@ struct Record {
   }
 };
 
+unsigned count_class(const std::vector<Record>& records, unsigned cls) {
+  return static_cast<unsigned>(
+      std::count_if(records.begin(), records.end(), [cls](const Record& record) { return record.cls == cls; }));
+}
+
 Record to_record(const ErrRec& rec) {
   Record record;
   record.cls = rec.cls;
@@ -2324,8 +2329,7 @@ int run_scrub_same_bank(Bench& bench, const SimOptions& options) {
   test.run(scenario, result);
   bench.write_hook = nullptr;
   bench.every_cycle = nullptr;
-  unsigned corrected = static_cast<unsigned>(std::count_if(
-      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrRfCorrected; }));
+  unsigned corrected = count_class(result.records, kErrRfCorrected);
   test.note(kernel.name + ": " + std::to_string(flips) + " bits flipped, " + std::to_string(corrected) +
             " RF_CORRECTED records");
   if (flips != 3 * flip_warps)
@@ -2379,8 +2383,7 @@ int run_rf_queue_scrub(Bench& bench, const SimOptions& options) {
   RunResult result;
   test.run(scenario, result);
   bench.every_cycle = nullptr;
-  unsigned corrected = static_cast<unsigned>(std::count_if(
-      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrRfCorrected; }));
+  unsigned corrected = count_class(result.records, kErrRfCorrected);
   test.note(kernel.name + ": " + std::to_string(flips) + " bits flipped, " + std::to_string(corrected) +
             " RF_CORRECTED records kept");
   if (!flips) test.fail(kernel.name, "flips in the rows of r1 and r62", "none");
@@ -2899,8 +2902,7 @@ int run_store_stream(Bench& bench, const SimOptions& options) {
   test.run(scenario, result);
   bench.issue_hook = nullptr;
 
-  unsigned watchdogs = static_cast<unsigned>(std::count_if(
-      result.records.begin(), result.records.end(), [](const Record& record) { return record.cls == kErrWatchdog; }));
+  unsigned watchdogs = count_class(result.records, kErrWatchdog);
   if (watchdogs) test.fail(kernel.name, "no WATCHDOG record", std::to_string(watchdogs) + " records");
   test.note(kernel.name + ": " + std::to_string(beside) + " of " + std::to_string(lone_alu) +
             " lone ALU issues while the gangs ran, longest wait between two of a warp " + std::to_string(longest) +
@@ -3022,11 +3024,6 @@ constexpr uint64_t kStallWindow = 2000;
 // not-ready cycle, and the record takes some cycles to reach irq_o
 constexpr uint64_t kStallEarly = 8;
 constexpr uint64_t kStallLate = 200;
-
-unsigned count_class(const std::vector<Record>& records, unsigned cls) {
-  return static_cast<unsigned>(
-      std::count_if(records.begin(), records.end(), [cls](const Record& record) { return record.cls == cls; }));
-}
 
 int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
   Test test(bench, options);
