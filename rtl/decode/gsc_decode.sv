@@ -280,10 +280,6 @@ module gsc_decode #(
   // A gang member checks its own registers against its leader's head
   /* verilator lint_off UNUSEDSIGNAL */
   // Hazards look at the register fields only
-  function automatic logic load_store(op_e op);
-    return op inside {OpLdg, OpStg, OpLds, OpSts};
-  endfunction
-
   function automatic logic is_ordered(pipe_e pipe);
     return pipe == PipeMem || pipe == PipeCtrl;
   endfunction

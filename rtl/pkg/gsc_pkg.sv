@@ -237,6 +237,11 @@ package gsc_pkg;
     return pipe == PipeMem || (pipe == PipeCtrl && op != OpBra);
   endfunction
 
+  // Loads and stores, whose share holds count as memory stalls
+  function automatic logic load_store(op_e op);
+    return op inside {OpLdg, OpStg, OpLds, OpSts};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Top-level ports
   // ---------------------------------------------------------------------------

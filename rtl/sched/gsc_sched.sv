@@ -368,7 +368,7 @@ module gsc_sched #(
     lane_count = '0;
     for (int l = 0; l < Lanes; l++) lane_count = lane_count + 4'(stage_q.mask[l]);
     for (int i = 0; i < MaxSlots; i++) begin
-      load_store_head[i] = head_i[i].dec.op inside {OpLdg, OpStg, OpLds, OpSts};
+      load_store_head[i] = load_store(head_i[i].dec.op);
     end
 
     stage_waits = stage_q.valid && !go_i && !stage_killed;
