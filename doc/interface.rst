@@ -140,6 +140,12 @@ Class Name                    Raised by
                               (consumed lane)
 21    AXI_STALL               AXI request waiting for its handshake, or
                               transaction unanswered, for the watchdog limit
+22    LINE_CORRECTED          single-bit error in an L1 line buffer
+23    LINE_UNCORRECTED        double-bit error in an L1 line buffer
+24    TARGET_CORRECTED        single-bit error in an MSHR target row
+25    TARGET_UNCORRECTED      double-bit error in an MSHR target row
+26    WDATA_CORRECTED         single-bit error in a store's write data
+27    WDATA_UNCORRECTED       double-bit error in a store's write data
 ===== ======================= ===========================================
 
 Most records are raised by one instruction, and they name it by its issuing
@@ -263,6 +269,27 @@ below does not give is 0.
      - 0
      - AxADDR of the waiting request (AR, AW), AWADDR of the burst whose data
        waits (W), 0 (R, B)
+   * - LINE_CORRECTED, LINE_UNCORRECTED
+     - 0 (cta is 0 as well)
+     - 0
+     - of the word
+     - 0
+     - 0
+     - byte address of the word (the fill's line address + 4 × word)
+   * - TARGET_CORRECTED, TARGET_UNCORRECTED
+     - 0 (cta is the target's CTA slot)
+     - 0
+     - of the word
+     - 0
+     - 0
+     - word × 256 + row, where row is MSHR × 4 + target (0 to 255)
+   * - WDATA_CORRECTED, WDATA_UNCORRECTED
+     - issuing group of the store
+     - 0
+     - of the word
+     - 0
+     - the store
+     - word × 64 + row, where row is the write's entry (0 to 63)
 
 A shared address is the byte address the lane computed, which lies inside
 the CTA's allocation (0x10c for the word at byte 0x10c of the CTA's shared
@@ -272,11 +299,17 @@ report the RAM location, because that is what shows a weak cell when errors
 repeat, and the register follows from the warp's placement. Row 1 of bank 1,
 for example, reads 0x101.
 
-The syndrome of a SECDED word is its stored check bits XOR the check bits
-computed again from its stored data. A flip of check bit j therefore gives
-1 << j, and a flip of data bit i gives column i of the code's matrix (the
-``DataColumn`` constant of ``gsc_secded_pkg``). Two flips give the XOR of
-their columns, which is non-zero and differs from every column. The launch
+Every SECDED word in the core is a (39,32) Hsiao code. A codeword holds its
+32 data bits in bits 0 to 31 and its seven check bits in bits 32 to 38, and a
+RAM row of several codewords holds codeword w in bits 39w to 39w + 38. Check
+bit j is the XOR of the data bits whose column has bit j set. The column of
+data bit i is the i-th seven-bit value of weight three in ascending order, so
+data bit 0 has column 0x07, bit 1 0x0b, bit 2 0x0d, bit 3 0x0e, bit 4 0x13
+and bit 31 0x62. The syndrome of a word is its stored check bits XOR the
+check bits computed again from its stored data. A flip of check bit j
+therefore gives 1 << j, and a flip of data bit i gives the column of bit i.
+Two flips give the XOR of their columns, which is non-zero and differs from
+every column. The launch
 reasons are the bits 0 threads, 1 regs, 2 gang_size, 3 smem_bytes and 4
 placement, and several can be set. Bit 4 means that the placement rule cannot
 place the CTA's warps in an empty core. It is judged only when threads and
@@ -295,17 +328,35 @@ failed lane and that lane (0 to 7), because only that member halts.
 SMEM_UNCORRECTED and RET_UNCORRECTED kill the CTA of the consuming
 instruction, whose destination register is not written.
 
-An AXI_STALL record comes from one of five stall counters, one per AXI
-channel. The AR, AW and W counters count the cycles in which the master holds
-VALID while READY is low. The R counter counts the cycles in which at least
-one read (data or fill) is outstanding and no R beat arrives, and the B
-counter the cycles in which at least one write is outstanding and no B
-response arrives. A counter clears on a handshake of its channel and
-whenever its channel has nothing waiting or outstanding. When a counter
-reaches the WATCHDOG limit, one AXI_STALL record is written and
-IRQ_STATUS.watchdog is set, and the counter then holds until it clears. One
-stall episode therefore gives one record per channel. No CTA is killed or
-halted by it.
+The L1's line buffers, the MSHR target rows and the stores' write data are
+SECDED-protected like the register file. A line buffer holds each 32-byte
+beat of a fill as eight codewords, word w of the line in codeword w mod 8 of
+beat w / 8. A target row holds its fields in the data bits of consecutive
+codewords, and its CTA slot is also kept in flops beside the row. A write
+entry holds 36 codewords: codeword w (0 to 31) holds bytes 4w to 4w + 3 of
+the 128-byte piece, and codeword 32 + k holds the strobes of bytes 32k to
+32k + 31, strobe of byte 32k + b in data bit b. A single-bit error is
+corrected where the word is read and gives a record of the CORRECTED class.
+A double-bit error has these outcomes.
+
+================== ==========================================================
+Class              Outcome
+================== ==========================================================
+LINE_UNCORRECTED   the fill is neither installed nor returned to any target,
+                   and its MSHR reads the line again; no interrupt, and it
+                   counts with L1_PARITY
+TARGET_UNCORRECTED the target's CTA is killed (interrupt) and that target
+                   writes nothing; the other targets of the MSHR are served
+                   as usual. If the CTA is already dead, nothing is recorded
+WDATA_UNCORRECTED  the piece's whole write data is read and checked before
+                   its AW is sent, so the piece never reaches the L2; it is
+                   retired as if answered and the store's CTA is killed
+                   (interrupt)
+================== ==========================================================
+
+One read of a line buffer, target row or write entry gives at most one
+record. It names the lowest word with an uncorrectable error if there is one,
+and otherwise the lowest word with a correctable error.
 
 The AXI master keeps one stall counter per channel. For AR, AW and W it
 counts the cycles in which the master holds VALID while READY is low. For R

@@ -15,7 +15,9 @@ Offset      Name         Access Reset      Fields
 0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
                                            shared corrected, shared uncorrected, I-cache
                                            parity, L1 parity, AXI, other (wrap around);
-                                           RET classes count as shared, AXI_STALL as AXI
+                                           RET, LINE, TARGET and WDATA classes count as
+                                           shared, except LINE_UNCORRECTED, which counts
+                                           as L1 parity, and AXI_STALL counts as AXI
 0x040       REC_STATUS   RO     0          [4:0] records held, [31:16] records dropped
 0x044       REC_WORD0    RO     0          head record [29:25] class, [24:18] warp,
                                            [17:14] CTA, [13:9] lane, [8:2] syndrome, [1:0] resp
@@ -52,22 +54,36 @@ PERF_LSPLITS adds one for every load split of a joined gang.
 A read of the low word of a performance counter latches its high word, which
 the next read of the high address returns, so software reads a consistent
 64-bit value low word first. The record FIFO holds 16 records, and an empty
-FIFO reads as zero. A record that raises the interrupt takes any free entry.
-When none is free it is dropped, which moves the dropped count and sets the
-overflow bit. Corrected and unconsumed errors raise no interrupt. Their
-records are kept only while more than four entries are free, and otherwise
-only their class counters move, so they are never counted as dropped.
+FIFO reads as zero.
+
+Each error source (one per place that can find an error in a cycle) has a
+holding register for one record, and records move from the holding
+registers into the FIFO at up to two per cycle. Interrupting records move
+first, and within each kind the sources take turns round robin. The class
+counters and the IRQ_STATUS bits move in the cycle of the event, not when the
+record moves. An interrupting record waits in its holding register until an
+entry is free. Corrected and unconsumed errors raise no interrupt, and their
+records move only while more than four entries are free, so they never take
+the room of a kill or fault record. A new record of a source replaces a
+non-interrupting record still waiting in its holding register, and the
+replaced record is discarded. A non-interrupting record that arrives while
+an interrupting one waits is discarded. An interrupting record that arrives
+while another interrupting record of its source waits is dropped, which
+moves the dropped count and sets the overflow bit. Discarded and dropped
+records still count in their class counters.
 
 A warp counts toward the WATCHDOG limit while it is ready but unissued. A
 warp whose head waits only for the LSU to take work (held by a full share
 while the LSU input has groups waiting) is not ready, so its count stands
-still in those cycles, and the count clears on issue.
+still in those cycles. Cycles under quiesce do not count either. The count
+clears on issue, on the initialization of the warp's slot and on local
+reset.
 
 ================ ===========================================================
 IRQ_STATUS bit   Classes that set it
 ================ ===========================================================
 0 kill           RF_UNCORRECTED, SMEM_UNCORRECTED, RET_UNCORRECTED,
-                 TABLE_PARITY
+                 TABLE_PARITY, TARGET_UNCORRECTED, WDATA_UNCORRECTED
 1 fault          AXI_READ, AXI_WRITE, AXI_FILL, MISALIGNED, SMEM_RANGE,
                  INVALID_OP
 2 watchdog       WATCHDOG, AXI_STALL

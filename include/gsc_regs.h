@@ -87,27 +87,33 @@
 #define GSC_REC_IRQ            (1u << 31)
 
 /* Record classes */
-#define GSC_CLASS_RF_CORRECTED     1
-#define GSC_CLASS_RF_UNCORRECTED   2
-#define GSC_CLASS_SMEM_CORRECTED   3
-#define GSC_CLASS_SMEM_UNCORRECTED 4
-#define GSC_CLASS_ICACHE_PARITY    5
-#define GSC_CLASS_L1_PARITY        6
-#define GSC_CLASS_TABLE_PARITY     7
-#define GSC_CLASS_AXI_READ         8
-#define GSC_CLASS_AXI_WRITE        9
-#define GSC_CLASS_AXI_FILL         10
-#define GSC_CLASS_MISALIGNED       11
-#define GSC_CLASS_SMEM_RANGE       12
-#define GSC_CLASS_INVALID_OP       13
-#define GSC_CLASS_WATCHDOG         14
-#define GSC_CLASS_BARRIER          15
-#define GSC_CLASS_LAUNCH           16
-#define GSC_CLASS_RF_UNCONSUMED    17
-#define GSC_CLASS_TABLE_CORRECTED  18
-#define GSC_CLASS_RET_CORRECTED    19
-#define GSC_CLASS_RET_UNCORRECTED  20
-#define GSC_CLASS_AXI_STALL        21
+#define GSC_CLASS_RF_CORRECTED         1
+#define GSC_CLASS_RF_UNCORRECTED       2
+#define GSC_CLASS_SMEM_CORRECTED       3
+#define GSC_CLASS_SMEM_UNCORRECTED     4
+#define GSC_CLASS_ICACHE_PARITY        5
+#define GSC_CLASS_L1_PARITY            6
+#define GSC_CLASS_TABLE_PARITY         7
+#define GSC_CLASS_AXI_READ             8
+#define GSC_CLASS_AXI_WRITE            9
+#define GSC_CLASS_AXI_FILL             10
+#define GSC_CLASS_MISALIGNED           11
+#define GSC_CLASS_SMEM_RANGE           12
+#define GSC_CLASS_INVALID_OP           13
+#define GSC_CLASS_WATCHDOG             14
+#define GSC_CLASS_BARRIER              15
+#define GSC_CLASS_LAUNCH               16
+#define GSC_CLASS_RF_UNCONSUMED        17
+#define GSC_CLASS_TABLE_CORRECTED      18
+#define GSC_CLASS_RET_CORRECTED        19
+#define GSC_CLASS_RET_UNCORRECTED      20
+#define GSC_CLASS_AXI_STALL            21
+#define GSC_CLASS_LINE_CORRECTED       22
+#define GSC_CLASS_LINE_UNCORRECTED     23
+#define GSC_CLASS_TARGET_CORRECTED     24
+#define GSC_CLASS_TARGET_UNCORRECTED   25
+#define GSC_CLASS_WDATA_CORRECTED      26
+#define GSC_CLASS_WDATA_UNCORRECTED    27
 
 /* Syndrome bits of a launch-error record */
 #define GSC_LAUNCH_THREADS     (1u << 0)

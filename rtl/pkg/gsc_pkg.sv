@@ -293,7 +293,13 @@ package gsc_pkg;
     ErrTableCorrected = 5'd18,
     ErrRetCorrected = 5'd19,
     ErrRetUncorrected = 5'd20,
-    ErrAxiStall = 5'd21
+    ErrAxiStall = 5'd21,
+    ErrLineCorrected = 5'd22,
+    ErrLineUncorrected = 5'd23,
+    ErrTargetCorrected = 5'd24,
+    ErrTargetUncorrected = 5'd25,
+    ErrWdataCorrected = 5'd26,
+    ErrWdataUncorrected = 5'd27
   } err_class_e;
 
   // Error record, also the first-error field of a completion report
