@@ -1008,22 +1008,37 @@ passing from the LSU to a write queue, say) that no busy output shows for
 one cycle.
 
 Every unit that can find several errors in one cycle has a record output for
-each of them, and RAS takes all 26 sources of a cycle at once: gsc_cta, the
-two fault ports, the gang manager, the LSU, a tag and a data check for each
-of the two I-cache lookups, the divergence table of each slice, the watchdog
-and the collector of each slice, and the five AXI channels. For example, a
-ganged branch that reads a correctable row in one member slice and an
-uncorrectable row in another gives a TABLE_CORRECTED and a TABLE_PARITY
-record in the same cycle. RAS ranks the records of a cycle by counting, for
-each source, the valid sources below it, so that the ranks come out of
-parallel counts rather than a chain through all sources.
+each of them, and RAS (gsc_ras_log) keeps a one-record holding register for
+every source: gsc_cta, the two fault ports, the gang manager, the LSU, a tag
+and a data check for each of the two I-cache lookups, the divergence table of
+each slice, the watchdog and the collector of each slice, and the five AXI
+channels. For example, a ganged branch that reads a correctable row in one
+member slice and an uncorrectable row in another gives a TABLE_CORRECTED and a
+TABLE_PARITY record in the same cycle, each in its own holding register.
 
-Records that raise no interrupt (corrected errors, unconsumed double-bit
-errors) enter the 16-entry record FIFO only while more than four entries are
-free. Otherwise only their class counters move, and they do not count as
-dropped. A record that raises the interrupt takes any free entry, and only
-when none is left is it dropped, which moves the dropped count and sets
-IRQ_STATUS.overflow.
+An event first passes an input register, where it takes its cycle stamp. In
+the next cycle its class counter and its IRQ_STATUS bit move, and its record
+enters the source's holding register. From there records move into the
+16-entry record FIFO at up to two per cycle, at the earliest in the cycle
+after they entered. Waiting interrupting records go first and
+non-interrupting ones take what is left of the two moves. Within each kind
+the sources take turns, starting after the last source of that kind that
+moved. An interrupting record moves while an entry is free, and a
+non-interrupting record only while more than four are free, so that the
+record of a kill or fault always finds room. The free entries are counted
+before the pop of the same cycle, which keeps the decision on the count
+flops. The first record of a cycle is written at the write pointer and the
+second at the entry after it, so every FIFO entry has two writers, each fed
+by a one-hot select of the holding registers.
+
+A new record replaces a non-interrupting record that still waits in its
+source's register. While an interrupting record waits, a new
+non-interrupting record of that source is discarded, and a new interrupting
+one is dropped, which moves the dropped count and sets IRQ_STATUS.overflow.
+Replaced, discarded and dropped records have all been counted in their
+class counters. A record that moves in the cycle a new one arrives leaves
+its register to the new one. The dropped count in REC_STATUS is added a
+cycle after the drop, to keep its adder off the move decision.
 
 The AXI master (gsc_lsu_axi) keeps the stall counter of each channel that
 the interface describes for AXI_STALL records. Each 16-bit counter saturates,

@@ -1,8 +1,8 @@
-// Error log of the RAS block, with per-class counters and the record FIFO.
-// All events of a cycle move their counters and are written to the FIFO
-// together. Records with irq set may take any free entry and count as
-// overflow when none is left. The others are kept only while more than four
-// entries stay free, and otherwise only their counters move.
+// Error log of the RAS block: class counters, one holding register per source
+// and the 16-entry record FIFO. Each source writes only its own holding
+// register, and at most two records a cycle move from there into the FIFO,
+// interrupting ones first and round robin within each kind, so a FIFO entry has
+// two writers. Counters and interrupt bits move when the event arrives.
 module gsc_ras_log
   import gsc_pkg::*;
 #(
@@ -21,7 +21,11 @@ module gsc_ras_log
 
   localparam int unsigned Depth = 16;
   localparam int unsigned FreeReserve = 4;
-  localparam int unsigned RankBits = $clog2(NumErrSources + 1);
+  localparam int unsigned NumCounters = 8;
+  localparam int unsigned NumIrqBits = 6;
+  localparam int unsigned HitBits = $clog2(NumErrSources + 1);
+
+  typedef logic [NumErrSources-1:0] source_vec_t;
 
   typedef struct packed {
     logic irq;
@@ -29,67 +33,69 @@ module gsc_ras_log
     err_rec_t rec;
   } entry_t;
 
-  // Class to counter and interrupt
-  function automatic logic [2:0] counter_index(err_class_e cls);
+  // Class to counter
+  function automatic logic [NumCounters-1:0] counter_of(err_class_e cls);
+    logic [2:0] index;
     unique case (cls)
-      ErrRfCorrected: return 3'd0;
-      ErrRfUncorrected, ErrRfUnconsumed: return 3'd1;
-      ErrSmemCorrected, ErrRetCorrected: return 3'd2;
-      ErrSmemUncorrected, ErrRetUncorrected: return 3'd3;
-      ErrIcacheParity: return 3'd4;
-      ErrL1Parity: return 3'd5;
-      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrAxiStall: return 3'd6;
-      default: return 3'd7;
+      ErrRfCorrected: index = 3'd0;
+      ErrRfUncorrected, ErrRfUnconsumed: index = 3'd1;
+      ErrSmemCorrected, ErrRetCorrected, ErrLineCorrected, ErrTargetCorrected, ErrWdataCorrected:
+      index = 3'd2;
+      ErrSmemUncorrected, ErrRetUncorrected, ErrTargetUncorrected, ErrWdataUncorrected:
+      index = 3'd3;
+      ErrIcacheParity: index = 3'd4;
+      ErrL1Parity, ErrLineUncorrected: index = 3'd5;
+      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrAxiStall: index = 3'd6;
+      default: index = 3'd7;
+    endcase
+    return NumCounters'(1) << index;
+  endfunction
+
+  // Class to interrupt bit
+  function automatic logic [NumIrqBits-1:0] irq_of(err_class_e cls);
+    unique case (cls)
+      ErrRfUncorrected,
+      ErrSmemUncorrected,
+      ErrRetUncorrected,
+      ErrTableParity,
+      ErrTargetUncorrected,
+      ErrWdataUncorrected:
+      return NumIrqBits'(1) << IrqKill;
+      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrMisaligned, ErrSmemRange, ErrInvalidOp:
+      return NumIrqBits'(1) << IrqFault;
+      ErrWatchdog, ErrAxiStall: return NumIrqBits'(1) << IrqWatchdog;
+      ErrBarrier: return NumIrqBits'(1) << IrqBarrier;
+      ErrLaunch: return NumIrqBits'(1) << IrqLaunch;
+      default: return '0;
     endcase
   endfunction
 
-  function automatic logic [2:0] irq_index(err_class_e cls);
-    unique case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
-      return 3'(IrqKill);
-      ErrWatchdog, ErrAxiStall: return 3'(IrqWatchdog);
-      ErrBarrier: return 3'(IrqBarrier);
-      ErrLaunch: return 3'(IrqLaunch);
-      default: return 3'(IrqFault);
-    endcase
+  // First requester at or above the pointer, else the lowest one
+  function automatic source_vec_t first_from(source_vec_t request, source_vec_t upper);
+    source_vec_t above;
+    above = request & upper;
+    if (above != '0) return above & (~above + 1'b1);
+    return request & (~request + 1'b1);
   endfunction
 
-  // Input register and ranks
-  //
-  // We count the ranks ahead of the register because the serial count over
-  // all sources, followed by the slot decode, did not fit one cycle.
-  logic [NumErrSources-1:0] event_valid;
+  // Input register
+  source_vec_t event_valid;
   err_evt_t [NumErrSources-1:0] event_q;
-  logic [NumErrSources-1:0][4:0] rank;
-  logic [NumErrSources-1:0][4:0] rank_q;
-  logic [4:0] urgent_total;
-  logic [4:0] urgent_total_q;
-
-  logic [NumErrSources-1:0] urgent_in;
-  logic [NumErrSources-1:0] plain_in;
-
-  // Rank among the sources below
-  always_comb begin
-    for (int i = 0; i < NumErrSources; i++) begin
-      urgent_in[i] = err_i[i].valid && err_i[i].irq;
-      plain_in[i]  = err_i[i].valid && !err_i[i].irq;
-    end
-    for (int i = 0; i < NumErrSources; i++) begin
-      automatic logic [NumErrSources-1:0] below = (NumErrSources'(1) << i) - NumErrSources'(1);
-      rank[i] = err_i[i].irq ? 5'($countones(urgent_in & below)) : 5'($countones(plain_in & below));
-    end
-    urgent_total = 5'($countones(urgent_in));
-  end
+  logic [NumErrSources-1:0][NumCounters-1:0] event_counter;
+  logic [NumErrSources-1:0][NumIrqBits-1:0] event_irq;
+  logic [15:0] stamp;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid <= '0;
-      rank_q <= '0;
-      urgent_total_q <= '0;
+      event_counter <= '0;
+      event_irq <= '0;
     end else begin
-      for (int i = 0; i < NumErrSources; i++) event_valid[i] <= err_i[i].valid;
-      rank_q <= rank;
-      urgent_total_q <= urgent_total;
+      for (int i = 0; i < NumErrSources; i++) begin
+        event_valid[i] <= err_i[i].valid;
+        event_counter[i] <= err_i[i].valid ? counter_of(err_i[i].rec.cls) : '0;
+        event_irq[i] <= (err_i[i].valid && err_i[i].irq) ? irq_of(err_i[i].rec.cls) : '0;
+      end
     end
   end
 
@@ -97,61 +103,145 @@ module gsc_ras_log
     event_q <= err_i;
   end
 
-  // Slot assignment
-  logic [4:0] count;
-  logic [3:0] write_ptr;
-  logic [3:0] read_ptr;
-  logic [4:0] free_now;
-  logic [NumErrSources-1:0] urgent;
-  logic [NumErrSources-1:0] plain;
-  logic [NumErrSources-1:0] accept;
-  logic [NumErrSources-1:0][4:0] offset;
-  logic [4:0] urgent_taken;
-  logic [4:0] plain_room;
-  logic [4:0] accepted;
-  logic [RankBits-1:0] dropped;
-
-  assign free_now = 5'(Depth) - count;
-  assign urgent_taken = (urgent_total_q < free_now) ? urgent_total_q : free_now;
-  assign plain_room = free_now - urgent_taken;
+  // Holding registers
+  source_vec_t hold_valid;
+  entry_t [NumErrSources-1:0] hold;
+  source_vec_t urgent_wait;
+  source_vec_t plain_wait;
+  source_vec_t moving;
+  source_vec_t keep;
+  source_vec_t dropped;
 
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
-      urgent[i] = event_valid[i] && event_q[i].irq;
-      plain[i]  = event_valid[i] && !event_q[i].irq;
-      accept[i] = 1'b0;
-      offset[i] = rank_q[i];
-      if (urgent[i]) accept[i] = rank_q[i] < free_now;
-      if (plain[i]) begin
-        accept[i] = 6'(rank_q[i]) + 6'(FreeReserve) < 6'(plain_room);
-        offset[i] = urgent_taken + rank_q[i];
+      urgent_wait[i] = hold_valid[i] && hold[i].irq;
+      plain_wait[i]  = hold_valid[i] && !hold[i].irq;
+    end
+  end
+
+  // A waiting interrupting record keeps its register, so a new record of the
+  // source is discarded, or dropped if it interrupts too
+  assign keep = urgent_wait & ~moving;
+
+  always_comb begin
+    for (int i = 0; i < NumErrSources; i++) begin
+      dropped[i] = event_valid[i] && event_q[i].irq && keep[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid <= '0;
+    end else begin
+      hold_valid <= (hold_valid & ~moving) | (event_valid & ~keep);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumErrSources; i++) begin
+      if (event_valid[i] && !keep[i]) begin
+        hold[i] <= '{irq: event_q[i].irq, stamp: stamp, rec: event_q[i].rec};
       end
     end
+  end
 
-    accepted = 5'($countones(accept));
-    dropped  = RankBits'($countones(urgent & ~accept));
+  // Round-robin picks, two of each kind
+  source_vec_t urgent_upper;
+  source_vec_t plain_upper;
+  source_vec_t urgent_first;
+  source_vec_t urgent_second;
+  source_vec_t plain_first;
+  source_vec_t plain_second;
+
+  assign urgent_first  = first_from(urgent_wait, urgent_upper);
+  assign urgent_second = first_from(urgent_wait & ~urgent_first, urgent_upper);
+  assign plain_first   = first_from(plain_wait, plain_upper);
+  assign plain_second  = first_from(plain_wait & ~plain_first, plain_upper);
+
+  // Moves
+  //
+  // The room checks use the count before this cycle's pop, so they come
+  // straight from flops.
+  logic [4:0] count;
+  logic urgent_move_first;
+  logic urgent_move_second;
+  logic plain_move_first;
+  logic plain_move_second;
+  logic [1:0] slot_valid;
+  source_vec_t [1:0] slot_select;
+  entry_t [1:0] slot_entry;
+  logic [1:0] moves;
+
+  always_comb begin
+    urgent_move_first = urgent_first != '0 && count < 5'(Depth);
+    urgent_move_second = urgent_second != '0 && count < 5'(Depth - 1);
+    plain_move_first = plain_first != '0 && !urgent_move_second &&
+        (urgent_move_first ? count < 5'(Depth - FreeReserve - 1) :
+                             count < 5'(Depth - FreeReserve));
+    plain_move_second = plain_second != '0 && !urgent_move_first &&
+        count < 5'(Depth - FreeReserve - 1);
+
+    slot_valid[0] = urgent_move_first || plain_move_first;
+    slot_valid[1] = urgent_move_second || (urgent_move_first && plain_move_first) ||
+        plain_move_second;
+    slot_select[0] = urgent_move_first ? urgent_first : plain_move_first ? plain_first : '0;
+    if (urgent_move_second) slot_select[1] = urgent_second;
+    else if (urgent_move_first) slot_select[1] = plain_move_first ? plain_first : '0;
+    else slot_select[1] = plain_move_second ? plain_second : '0;
+
+    moving = slot_select[0] | slot_select[1];
+    moves  = 2'(slot_valid[0]) + 2'(slot_valid[1]);
+  end
+
+  always_comb begin
+    slot_entry = '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < NumErrSources; i++) begin
+        if (slot_select[k][i]) slot_entry[k] = slot_entry[k] | hold[i];
+      end
+    end
+  end
+
+  // The pointer of a kind moves past its last record moved
+  source_vec_t urgent_last;
+  source_vec_t plain_last;
+
+  assign urgent_last = urgent_move_second ? urgent_second : urgent_first;
+  assign plain_last  = plain_move_second ? plain_second : plain_first;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_upper <= '1;
+      plain_upper  <= '1;
+    end else begin
+      if (urgent_move_first) urgent_upper <= ~((urgent_last << 1) - 1'b1);
+      if (plain_move_first) plain_upper <= ~((plain_last << 1) - 1'b1);
+    end
   end
 
   // Counters and interrupt bits
-  logic [7:0][RankBits-1:0] class_hits;
-  logic [5:0] irq_hits;
+  logic [NumCounters-1:0][HitBits-1:0] class_hits;
+  logic [NumIrqBits-1:0] irq_hits;
+  logic [HitBits-1:0] dropped_count;
+  logic [HitBits-1:0] dropped_count_q;
 
   always_comb begin
     class_hits = '0;
     irq_hits   = '0;
     for (int i = 0; i < NumErrSources; i++) begin
-      if (event_valid[i]) begin
-        class_hits[counter_index(event_q[i].rec.cls)] =
-            class_hits[counter_index(event_q[i].rec.cls)] + RankBits'(1);
-        if (event_q[i].irq) irq_hits[irq_index(event_q[i].rec.cls)] = 1'b1;
+      for (int k = 0; k < NumCounters; k++) begin
+        class_hits[k] = class_hits[k] + HitBits'(event_counter[i][k]);
       end
+      irq_hits = irq_hits | event_irq[i];
     end
     if (dropped != '0) irq_hits[IrqOverflow] = 1'b1;
+    dropped_count = HitBits'($countones(dropped));
   end
 
-  // FIFO storage
-  entry_t [Depth-1:0] entries;
-  logic [15:0] stamp;
+  // FIFO pointers, counters and the overflow count, which takes the dropped
+  // records a cycle late to keep the add off the move decision
+  logic [3:0] write_ptr;
+  logic [3:0] read_ptr;
   logic pop;
 
   assign pop = pop_i && count != '0;
@@ -163,30 +253,32 @@ module gsc_ras_log
       read_ptr <= '0;
       counter_o <= '0;
       overflow_o <= '0;
+      dropped_count_q <= '0;
       irq_set_o <= '0;
       stamp <= '0;
     end else begin
       stamp <= stamp + 16'd1;
-      count <= count + accepted - 5'(pop);
-      write_ptr <= write_ptr + accepted[3:0];
+      count <= count + 5'(moves) - 5'(pop);
+      write_ptr <= write_ptr + 4'(moves);
       if (pop) read_ptr <= read_ptr + 4'd1;
-      for (int k = 0; k < 8; k++) counter_o[k] <= counter_o[k] + 32'(class_hits[k]);
-      if (17'(overflow_o) + 17'(dropped) > 17'hffff) overflow_o <= '1;
-      else overflow_o <= overflow_o + 16'(dropped);
+      for (int k = 0; k < NumCounters; k++) counter_o[k] <= counter_o[k] + 32'(class_hits[k]);
+      dropped_count_q <= dropped_count;
+      if (17'(overflow_o) + 17'(dropped_count_q) > 17'hffff) overflow_o <= '1;
+      else overflow_o <= overflow_o + 16'(dropped_count_q);
       irq_set_o <= irq_hits;
     end
   end
 
-  // Record write
+  // FIFO entries, each written from one of the two slots
+  entry_t [Depth-1:0] entries;
+  logic [3:0] second_ptr;
+
+  assign second_ptr = write_ptr + 4'd1;
+
   always_ff @(posedge clk) begin
-    for (int i = 0; i < NumErrSources; i++) begin
-      if (accept[i]) begin
-        entries[write_ptr+offset[i][3:0]] <= '{
-            irq: event_q[i].irq,
-            stamp: stamp,
-            rec: event_q[i].rec
-        };
-      end
+    for (int e = 0; e < Depth; e++) begin
+      if (slot_valid[0] && write_ptr == 4'(e)) entries[e] <= slot_entry[0];
+      else if (slot_valid[1] && second_ptr == 4'(e)) entries[e] <= slot_entry[1];
     end
   end
 
@@ -219,10 +311,61 @@ module gsc_ras_log
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_ni) count <= 5'(Depth))
   else $error("gsc_ras_log: record count above depth");
-  assert property (@(posedge clk) disable iff (!rst_ni) 6'(count) + 6'(accepted) <= 6'(Depth))
-  else $error("gsc_ras_log: more records written than entries free");
+  assert property (@(posedge clk) disable iff (!rst_ni) 6'(count) + 6'(moves) <= 6'(Depth))
+  else $error("gsc_ras_log: more records moved than entries free");
+  assert property (@(posedge clk) disable iff (!rst_ni) $countones(
+      moving
+  ) == int'(moves) && moves <= 2'd2)
+  else $error("gsc_ras_log: more than two records moved in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_ni) (moving & ~hold_valid) == '0)
+  else $error("gsc_ras_log: empty holding register moved");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (moving & plain_wait) != '0 |-> (urgent_wait & ~moving) == '0)
+  else $error("gsc_ras_log: record moved ahead of a waiting interrupting record");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (moving & plain_wait) != '0 |-> 6'(count) + 6'(moves) <= 6'(Depth - FreeReserve))
+  else $error("gsc_ras_log: record without interrupt took a reserved entry");
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_valid[1] |-> slot_valid[0])
+  else $error("gsc_ras_log: second slot used alone");
+  assert property (@(posedge clk) disable iff (!rst_ni) count == $past(count + 5'(moves) - 5'(pop)))
+  else $error("gsc_ras_log: record count lost a move or a pop");
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_valid[0] |=> entries[$past(
+      write_ptr
+  )] == $past(
+      slot_entry[0]
+  ))
+  else $error("gsc_ras_log: moved record not in its entry");
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_valid[1] |=> entries[$past(
+      second_ptr
+  )] == $past(
+      slot_entry[1]
+  ))
+  else $error("gsc_ras_log: second moved record not in its entry");
   assert property (@(posedge clk) disable iff (!rst_ni) count != '0 |-> !$isunknown(head_o))
   else $error("gsc_ras_log: unknown head record");
+
+  // Nothing leaves a holding register except by a move, a replacement or the
+  // arrival of a newer record
+  for (genvar i = 0; i < NumErrSources; i++) begin : g_hold_checks
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     hold_valid[i] && !moving[i] && !event_valid[i] |=>
+                     hold_valid[i] && hold[i] == $past(
+        hold[i]
+    ))
+    else $error("gsc_ras_log: waiting record of source %0d lost", i);
+    assert property (@(posedge clk) disable iff (!rst_ni) keep[i] |=>
+                     hold_valid[i] && hold[i] == $past(
+        hold[i]
+    ))
+    else $error("gsc_ras_log: waiting interrupting record of source %0d replaced", i);
+    assert property (@(posedge clk) disable iff (!rst_ni) event_valid[i] && !keep[i] |=>
+                     hold_valid[i] && hold[i].rec == $past(
+        event_q[i].rec
+    ) && hold[i].irq == $past(
+        event_q[i].irq
+    ))
+    else $error("gsc_ras_log: record of source %0d not taken", i);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -120,40 +120,61 @@ module tb_ras;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Model of the error log
+  // Reference of the error log
   // ---------------------------------------------------------------------------
 
+  // Events reach the holding registers one cycle after they are driven, and a
+  // record moves at the earliest in the cycle after that. The room for a move
+  // is counted before the pop of the same cycle.
   typedef struct {
     bit irq;
     err_rec_t rec;
   } record_t;
 
+  typedef struct {
+    bit valid;
+    bit irq;
+    err_rec_t rec;
+  } holding_t;
+
   record_t fifo[$];
+  holding_t holding[NumErrSources];
+  err_evt_t arriving[NumErrSources];
+  int urgent_next = 0;
+  int plain_next = 0;
   int overflow = 0;
   int unsigned class_count[8];
   bit [5:0] irq_expected;
+  int log_cycles = 0;
+  int log_mismatches = 0;
 
+  // Counter of each class, as in ERR_COUNT0-7
   function automatic int class_of(err_class_e cls);
     case (cls)
       ErrRfCorrected: return 0;
       ErrRfUncorrected, ErrRfUnconsumed: return 1;
-      ErrSmemCorrected, ErrRetCorrected: return 2;
-      ErrSmemUncorrected, ErrRetUncorrected: return 3;
+      ErrSmemCorrected, ErrRetCorrected, ErrLineCorrected, ErrTargetCorrected, ErrWdataCorrected:
+      return 2;
+      ErrSmemUncorrected, ErrRetUncorrected, ErrTargetUncorrected, ErrWdataUncorrected: return 3;
       ErrIcacheParity: return 4;
-      ErrL1Parity: return 5;
+      ErrL1Parity, ErrLineUncorrected: return 5;
       ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrAxiStall: return 6;
       default: return 7;
     endcase
   endfunction
 
+  // IRQ_STATUS bit of each class, -1 for a class that raises none
   function automatic int irq_bit_of(err_class_e cls);
     case (cls)
-      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrRfUnconsumed, ErrTableParity:
+      ErrRfUncorrected, ErrSmemUncorrected, ErrRetUncorrected, ErrTableParity,
+          ErrTargetUncorrected, ErrWdataUncorrected:
       return IrqKill;
+      ErrAxiRead, ErrAxiWrite, ErrAxiFill, ErrMisaligned, ErrSmemRange, ErrInvalidOp:
+      return IrqFault;
       ErrWatchdog, ErrAxiStall: return IrqWatchdog;
       ErrBarrier: return IrqBarrier;
       ErrLaunch: return IrqLaunch;
-      default: return IrqFault;
+      default: return -1;
     endcase
   endfunction
 
@@ -170,40 +191,126 @@ module tb_ras;
     return rec;
   endfunction
 
-  // One cycle of events, with irq records written ahead of the others
-  task automatic send(err_evt_t events[$]);
+  function automatic logic [31:0] word0_of(err_rec_t rec);
+    return {2'b00, rec.cls, rec.warp, rec.cta, rec.lane, rec.syndrome, rec.resp};
+  endfunction
+
+  function automatic void model_reset();
+    fifo.delete();
+    foreach (holding[i]) holding[i] = '{valid: 1'b0, irq: 1'b0, rec: '0};
+    foreach (arriving[i]) arriving[i] = '0;
+    urgent_next = 0;
+    plain_next = 0;
+    overflow = 0;
+    foreach (class_count[k]) class_count[k] = 0;
+    irq_expected = '0;
+  endfunction
+
+  function automatic bit pop_seen();
+    return apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+        !apb_rsp.pslverr && apb_req.paddr == RegRecPop;
+  endfunction
+
+  // One cycle: moves, the pop, then the records that arrive
+  function automatic void model_step();
+    bit moved[NumErrSources];
     int free = Depth - fifo.size();
-    int dropped_before = overflow;
+    bit pop = pop_seen() && fifo.size() != 0;
+    int moves = 0;
+    int last = -1;
+
+    foreach (moved[i]) moved[i] = 1'b0;
+    for (int k = 0; k < NumErrSources && moves < 2; k++) begin
+      int i = (urgent_next + k) % NumErrSources;
+      if (holding[i].valid && holding[i].irq && free - moves > 0) begin
+        fifo.push_back('{irq: 1'b1, rec: holding[i].rec});
+        moved[i] = 1'b1;
+        moves++;
+        last = i;
+      end
+    end
+    if (last >= 0) urgent_next = (last + 1) % NumErrSources;
+
+    last = -1;
+    for (int k = 0; k < NumErrSources && moves < 2; k++) begin
+      int i = (plain_next + k) % NumErrSources;
+      if (holding[i].valid && !holding[i].irq && free - moves > FreeReserveModel) begin
+        fifo.push_back('{irq: 1'b0, rec: holding[i].rec});
+        moved[i] = 1'b1;
+        moves++;
+        last = i;
+      end
+    end
+    if (last >= 0) plain_next = (last + 1) % NumErrSources;
+
+    if (pop) void'(fifo.pop_front());
+
+    for (int i = 0; i < NumErrSources; i++) begin
+      if (moved[i]) holding[i].valid = 1'b0;
+      if (arriving[i].valid) begin
+        class_count[class_of(arriving[i].rec.cls)]++;
+        if (arriving[i].irq && irq_bit_of(arriving[i].rec.cls) >= 0) begin
+          irq_expected[irq_bit_of(arriving[i].rec.cls)] = 1'b1;
+        end
+        if (holding[i].valid && holding[i].irq) begin
+          if (arriving[i].irq) begin
+            overflow++;
+            irq_expected[IrqOverflow] = 1'b1;
+          end
+        end else begin
+          holding[i] = '{valid: 1'b1, irq: arriving[i].irq, rec: arriving[i].rec};
+        end
+      end
+      arriving[i] = err[i];
+    end
+  endfunction
+
+  // Record count and head record against the reference in every cycle
+  function automatic void model_compare();
+    bit same = dut.record_count == 5'(fifo.size());
+    if (same && fifo.size() != 0) begin
+      same = dut.record_head[0] == word0_of(fifo[0].rec) && dut.record_head[1] == fifo[0].rec.pc &&
+          dut.record_head[2] == fifo[0].rec.addr && dut.record_head[3][31] == fifo[0].irq;
+    end
+    log_cycles++;
+    if (!same) begin
+      log_mismatches++;
+      if (log_mismatches <= 10) begin
+        check(1'b0, $sformatf(
+              "record log: count %0d, expected %0d; head %08h pc %08h",
+              dut.record_count,
+              fifo.size(),
+              dut.record_head[0],
+              dut.record_head[1]
+              ));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) model_reset();
+    else begin
+      model_compare();
+      model_step();
+    end
+  end
+
+  // One cycle of events
+  task automatic send(err_evt_t events[$]);
     err = '0;
     foreach (events[i]) err[i] = events[i];
     cycles(1);
     err = '0;
-    foreach (events[i]) begin
-      class_count[class_of(events[i].rec.cls)]++;
-      if (events[i].irq) irq_expected[irq_bit_of(events[i].rec.cls)] = 1'b1;
-    end
-    foreach (events[i]) begin
-      if (events[i].irq) begin
-        if (free > 0) begin
-          fifo.push_back(record_t'{irq: 1'b1, rec: events[i].rec});
-          free--;
-        end else overflow++;
-      end
-    end
-    foreach (events[i]) begin
-      if (!events[i].irq) begin
-        if (free > FreeReserveModel) begin
-          fifo.push_back(record_t'{irq: 1'b0, rec: events[i].rec});
-          free--;
-        end
-      end
-    end
-    if (overflow != dropped_before) irq_expected[IrqOverflow] = 1'b1;
     cycles(3);
   endtask
 
+  // Wait until every record that can move has moved
+  task automatic settle();
+    cycles(NumErrSources + 8);
+  endtask
+
   task automatic check_log(string what);
-    logic [31:0] data;
+    settle();
     read_expect(RegRecStatus, {16'(overflow), 11'b0, 5'(fifo.size())}, {what, ": record status"});
     for (int k = 0; k < 8; k++) begin
       read_expect(RegErrCount + 12'(4 * k), class_count[k], $sformatf("%s: counter %0d", what, k));
@@ -211,15 +318,14 @@ module tb_ras;
     read_expect(RegIrqStatus, 32'(irq_expected), {what, ": interrupt status"});
   endtask
 
+  // The reference pops when it sees the write
   task automatic pop_and_check(string what);
     logic [31:0] data;
     if (fifo.size() == 0) begin
       read_expect(RegRecWord, '0, {what, ": empty word 0"});
     end else begin
-      record_t r = fifo.pop_front();
-      read_expect(RegRecWord, {
-                  2'b00, r.rec.cls, r.rec.warp, r.rec.cta, r.rec.lane, r.rec.syndrome, r.rec.resp},
-                  {what, ": word 0"});
+      record_t r = fifo[0];
+      read_expect(RegRecWord, word0_of(r.rec), {what, ": word 0"});
       read_expect(RegRecWord + 12'h4, r.rec.pc, {what, ": word 1"});
       read_expect(RegRecWord + 12'h8, r.rec.addr, {what, ": word 2"});
       read_value(RegRecWord + 12'hc, data);
@@ -397,8 +503,9 @@ module tb_ras;
       ev.push_back('{valid: 1'b1, irq: 1'b0, rec: make_rec(ErrRfCorrected, n++)});
       send(ev);
     end
-    check(fifo.size() == Depth - FreeReserveModel, "model keeps four entries free");
-    check(overflow == 0, "model drops no plain record");
+    settle();
+    check(fifo.size() == Depth - FreeReserveModel, "reference keeps four entries free");
+    check(overflow == 0, "reference drops no plain record");
     check_log("plain records");
     // Records with irq take the reserve
     for (int i = 0; i < 6; i++) begin
@@ -438,7 +545,7 @@ module tb_ras;
   // Every class once, for the counter mapping
   task automatic test_classes();
     err_evt_t ev[$];
-    for (int c = int'(ErrRfCorrected); c <= int'(ErrAxiStall); c++) begin
+    for (int c = int'(ErrRfCorrected); c <= int'(ErrWdataUncorrected); c++) begin
       ev.delete();
       ev.push_back('{valid: 1'b1, irq: 1'b0, rec: make_rec(err_class_e'(c), c)});
       send(ev);
@@ -446,6 +553,102 @@ module tb_ras;
     end
     check_log("class sweep");
     while (fifo.size() != 0) pop_and_check("drain class sweep");
+  endtask
+
+  // Pop the head record and count it when it is the one looked for
+  task automatic pop_and_find(err_rec_t wanted, ref int found, input string what);
+    logic [31:0] data;
+    read_value(RegRecWord, data);
+    if (data == word0_of(wanted)) begin
+      read_expect(RegRecWord + 12'h4, wanted.pc, {what, ": PC of the record looked for"});
+      read_value(RegRecWord + 12'hc, data);
+      check(data[31], {what, ": record looked for raised the interrupt"});
+      found++;
+    end
+    pop_and_check(what);
+  endtask
+
+  // Two sources log corrected errors in every cycle for 100 cycles, and one of
+  // them finds a double-bit error in cycle kill_cycle. Its record and the kill
+  // interrupt must arrive whatever the corrected records did to the FIFO.
+  task automatic test_kill_beside_corrected(int kill_cycle, int pops, string what);
+    localparam int First = 3;
+    localparam int Second = NumErrSources - 2;
+    err_rec_t kill = make_rec(ErrRfUncorrected, 77 + kill_cycle);
+    logic [31:0] rf_corrected;
+    logic [31:0] rf_uncorrected;
+    logic [31:0] shared_corrected;
+    logic [31:0] data;
+    int found = 0;
+
+    read_value(RegErrCount, rf_corrected);
+    read_value(RegErrCount + 12'h4, rf_uncorrected);
+    read_value(RegErrCount + 12'h8, shared_corrected);
+    fork
+      begin
+        for (int c = 0; c < 100; c++) begin
+          err = '0;
+          err[First] = '{valid: 1'b1, irq: 1'b0, rec: make_rec(ErrRfCorrected, 1000 + c)};
+          err[Second] = '{valid: 1'b1, irq: 1'b0, rec: make_rec(ErrSmemCorrected, 3000 + c)};
+          if (c == kill_cycle) err[First] = '{valid: 1'b1, irq: 1'b1, rec: kill};
+          cycles(1);
+        end
+        err = '0;
+      end
+      begin
+        for (int k = 0; k < pops; k++) begin
+          if (fifo.size() != 0) pop_and_find(kill, found, {what, ": pop during traffic"});
+          else cycles(1);
+        end
+      end
+    join
+    check_log(what);
+
+    read_expect(RegErrCount, rf_corrected + 99, {what, ": RF corrected count"});
+    read_expect(RegErrCount + 12'h4, rf_uncorrected + 1, {what, ": RF uncorrected count"});
+    read_expect(RegErrCount + 12'h8, shared_corrected + 100, {what, ": shared corrected count"});
+    read_value(RegIrqStatus, data);
+    check(data[IrqKill] && !data[IrqOverflow], {what, ": kill interrupt"});
+    while (fifo.size() != 0) pop_and_find(kill, found, {what, ": drain"});
+    check(found == 1, $sformatf("%s: kill record found %0d times", what, found));
+    write_expect(RegIrqStatus, 32'h3f, 1'b0, "clear interrupt status");
+    irq_expected = '0;
+  endtask
+
+  // Random traffic from a random set of sources, with pops beside it
+  task automatic test_random(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int rate = (round % 3 == 0) ? 3 : (round % 3 == 1) ? 25 : 70;
+      int pops = $urandom_range(60);
+      logic [NumErrSources-1:0] active;
+      for (int i = 0; i < NumErrSources; i++) active[i] = $urandom_range(3) != 0;
+      fork
+        begin
+          for (int c = 0; c < 200; c++) begin
+            err = '0;
+            for (int i = 0; i < NumErrSources; i++) begin
+              if (active[i] && $urandom_range(99) < rate) begin
+                err_class_e cls = err_class_e'($urandom_range(1, int'(ErrWdataUncorrected)));
+                err[i] = '{valid: 1'b1, irq: irq_bit_of(cls) >= 0, rec: make_rec(cls, $urandom)};
+              end
+            end
+            cycles(1);
+          end
+          err = '0;
+        end
+        begin
+          for (int k = 0; k < pops; k++) begin
+            if (fifo.size() != 0 && $urandom_range(3) != 0) pop_and_check("pop in random traffic");
+            else cycles($urandom_range(1, 6));
+          end
+        end
+      join
+      check_log($sformatf("random round %0d", round));
+      while (fifo.size() != 0) pop_and_check("drain random traffic");
+      check_log($sformatf("random round %0d drained", round));
+      write_expect(RegIrqStatus, 32'h3f, 1'b0, "clear interrupt status");
+      irq_expected = '0;
+    end
   endtask
 
   task automatic test_perf();
@@ -615,10 +818,6 @@ module tb_ras;
     check(!irq && quiesce == 1'b0 && core_rst_n && !abort, "outputs in reset");
     @(negedge clk);
     rst_ni = 1'b1;
-    fifo.delete();
-    overflow = 0;
-    foreach (class_count[k]) class_count[k] = 0;
-    irq_expected = '0;
     read_expect(RegWatchdog, Cfg.watchdog_reset, "first access after reset");
     read_expect(RegCtrl, 32'h7, "CTRL after reset");
     check_log("log after reset");
@@ -654,10 +853,6 @@ module tb_ras;
     @(negedge clk);
     apb_req = '0;
     cycles(1);
-    fifo.delete();
-    overflow = 0;
-    foreach (class_count[k]) class_count[k] = 0;
-    irq_expected = '0;
   endtask
 
   task automatic test_access_across_reset();
@@ -685,10 +880,18 @@ module tb_ras;
     test_irq();
     test_records();
     test_classes();
+    test_kill_beside_corrected(50, 0, "kill with the FIFO held full");
+    test_kill_beside_corrected(0, 20, "kill in the first cycle");
+    test_kill_beside_corrected(99, 40, "kill in the last cycle");
+    test_random(9);
     test_perf();
     test_local_reset();
     test_rst_mid_traffic();
     test_access_across_reset();
+    check(
+        log_cycles > 5000 && log_mismatches == 0, $sformatf(
+        "record log against its reference: %0d mismatches in %0d cycles", log_mismatches, log_cycles
+        ));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-ras failed");
     $finish(0);
