@@ -70,12 +70,23 @@ module gsc_ras_log
     endcase
   endfunction
 
-  // First requester at or above the pointer, else the lowest one
+  // Every bit at or above the lowest set bit, in log depth
+  function automatic source_vec_t at_or_above(source_vec_t bits);
+    source_vec_t spread;
+    spread = bits;
+    for (int step = 1; step < NumErrSources; step = 2 * step) spread = spread | (spread << step);
+    return spread;
+  endfunction
+
+  // First requester at or above the pointer, else the lowest one. The lowest
+  // set bit is isolated with a prefix OR, because the usual x & -x puts a carry
+  // chain on the move decision.
   function automatic source_vec_t first_from(source_vec_t request, source_vec_t upper);
     source_vec_t above;
+    source_vec_t pick;
     above = request & upper;
-    if (above != '0) return above & (~above + 1'b1);
-    return request & (~request + 1'b1);
+    pick  = (above != '0) ? above : request;
+    return pick & ~(at_or_above(pick) << 1);
   endfunction
 
   // Input register
@@ -214,8 +225,8 @@ module gsc_ras_log
       urgent_upper <= '1;
       plain_upper  <= '1;
     end else begin
-      if (urgent_move_first) urgent_upper <= ~((urgent_last << 1) - 1'b1);
-      if (plain_move_first) plain_upper <= ~((plain_last << 1) - 1'b1);
+      if (urgent_move_first) urgent_upper <= at_or_above(urgent_last) << 1;
+      if (plain_move_first) plain_upper <= at_or_above(plain_last) << 1;
     end
   end
 
