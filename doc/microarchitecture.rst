@@ -668,7 +668,12 @@ can use it in the cycle after that.
 Every event corrects and rewrites its row, so it also scrubs it. A corrected
 word gives a TABLE_CORRECTED record without the interrupt. An uncorrectable
 word loads no context, writes nothing and kills the CTA with a TABLE_PARITY
-record. Initialization writes the row without reading it. A kill or halt sets
+record. Both records name the instruction whose event read the row. A
+resolution carries only the fall-through PC, so the write stage steps it
+back by one instruction to the branch, barrier or exit, and a park or re-join
+names the context PC taken at the select stage. The context PC at the time
+of the record would be wrong, because the load stage has already moved it
+past the branch. Initialization writes the row without reading it. A kill or halt sets
 the warp's dead bit and drops its pending and in-flight events, so none of
 them writes the row or loads a context, and the bit clears with the next
 initialization. A dropped resolution in the queue stays there as a void

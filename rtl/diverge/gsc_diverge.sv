@@ -700,7 +700,7 @@ module gsc_diverge
       err_d[s].rec.warp     = warp_id(slice_t'(s), table_err_s[s].slot);
       err_d[s].rec.cta      = cta_w[s][table_err_s[s].slot];
       err_d[s].rec.syndrome = table_err_s[s].syndrome;
-      err_d[s].rec.pc       = ctx_pc_w[s][table_err_s[s].slot];
+      err_d[s].rec.pc       = table_err_s[s].pc;
       err_d[s].rec.addr     = addr_t'({table_err_s[s].word, 8'(table_err_s[s].slot)});
       if (table_err_s[s].valid && table_err_s[s].uncorrectable) begin
         kill_req_d[cta_w[s][table_err_s[s].slot]] = 1'b1;

@@ -90,6 +90,7 @@ package gsc_diverge_pkg;
     slot_t      slot;
     logic [RowWordBits-1:0] word;
     logic [6:0] syndrome;
+    pc_t        pc;
   } table_err_t;
 
   function automatic pc_t pc_of(ipc_t ipc);

@@ -271,7 +271,7 @@ module gsc_diverge_table
     stop_hit = raw.stop_valid && (ev.uniform_pc == raw.stop_pc);
     gang_hit = raw.gang_split && raw.merge_en && !raw.linked && (ev.uniform_pc == raw.reconv_pc);
     unique case (raw.kind)
-      EventInit, EventPark: ev.pc = raw.pc;
+      EventInit, EventPark, EventRejoin: ev.pc = raw.pc;
       EventBar:             ev.pc = raw.fall_pc;
       default:              ev.pc = ev.uniform_pc;
     endcase
@@ -769,6 +769,8 @@ module gsc_diverge_table
     w_err.slot          = w_q.slot;
     w_err.syndrome      = w_syndrome_q;
     w_err.word          = w_word_q;
+    w_err.pc            = pc_of(w_q.pc);
+    if (w_q.kind inside {EventBranch, EventBar, EventExit}) w_err.pc = pc_of(w_q.fall_pc - 1'b1);
   end
 
   // ---------------------------------------------------------------------------

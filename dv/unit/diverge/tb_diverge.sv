@@ -1425,8 +1425,9 @@ module tb_diverge;
 
   // Advance over a control instruction and resolve it on the ordered path
   task automatic ecc_resolve(op_e op, output bit seen_err, output err_evt_t seen,
-                             output logic [MaxCtas-1:0] seen_kill);
+                             output logic [MaxCtas-1:0] seen_kill, output pc_t at_pc);
     fetch_ctx_t c = ctx_u[warp_of(EccWarp)];
+    at_pc     = c.pc;
     seen_err  = 1'b0;
     seen      = '0;
     seen_kill = '0;
@@ -1462,6 +1463,7 @@ module tb_diverge;
     bit              seen_err;
     err_evt_t        seen;
     logic [MaxCtas-1:0] seen_kill;
+    pc_t             at_pc;
 
     // One flipped bit is corrected, logged without the interrupt, and written back
     ecc_expected = 1'b1;
@@ -1469,12 +1471,14 @@ module tb_diverge;
     dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
     exits_expected.delete();
     mcta[EccWarp] = EccCta;
-    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    ecc_resolve(OpBra, seen_err, seen, seen_kill, at_pc);
     check(seen_err && seen.rec.cls == ErrTableCorrected && !seen.irq &&
           seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta) &&
           seen.rec.addr == addr_t'(EccWarp), $sformatf(
           "corrected table error: seen %0d class %0d irq %0d warp %h cta %0d", seen_err,
           seen.rec.cls, seen.irq, seen.rec.warp, seen.rec.cta));
+    check(seen.rec.pc == at_pc, $sformatf(
+          "corrected table error: pc %08h, expected the branch at %08h", seen.rec.pc, at_pc));
     check(seen_kill == '0, "corrected table error killed a CTA");
     check(ctx_u[warp_of(EccWarp)].valid && ctx_u[warp_of(EccWarp)].pc == BasePc + 16 &&
           ctx_u[warp_of(EccWarp)].mask == gmask_t'(8'hff),
@@ -1482,7 +1486,7 @@ module tb_diverge;
 
     // The scrubbed row reads clean on the next event
     exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b0});
-    ecc_resolve(OpExit, seen_err, seen, seen_kill);
+    ecc_resolve(OpExit, seen_err, seen, seen_kill, at_pc);
     check(exits_expected.size() == 0, "exit report missing after the scrub");
     check(!seen_err && seen_kill == '0, "table error reported again after the scrub");
     check(!warp_live[warp_of(EccWarp)], "warp still live after its exit");
@@ -1492,10 +1496,12 @@ module tb_diverge;
     ecc_start();
     dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 6);
     dut.g_slice[0].g_table.u_table.u_ram.gsc_ram_flip(EccWarp, 9);
-    ecc_resolve(OpBra, seen_err, seen, seen_kill);
+    ecc_resolve(OpBra, seen_err, seen, seen_kill, at_pc);
     check(seen_err && seen.rec.cls == ErrTableParity && seen.irq &&
           seen.rec.warp == warp_of(EccWarp) && seen.rec.cta == cta_t'(EccCta), $sformatf(
           "uncorrectable table error: seen %0d class %0d irq %0d", seen_err, seen.rec.cls, seen.irq));
+    check(seen.rec.pc == at_pc, $sformatf(
+          "uncorrectable table error: pc %08h, expected the branch at %08h", seen.rec.pc, at_pc));
     check(seen_kill == 16'(1 << EccCta), "uncorrectable table error killed the wrong CTA");
     check(!ctx_u[warp_of(EccWarp)].valid, "context loaded from an uncorrectable row");
     kill.valid = 1'b1;
@@ -1604,6 +1610,7 @@ module tb_diverge;
     bit              seen_err;
     err_evt_t        seen;
     logic [MaxCtas-1:0] seen_kill;
+    pc_t             at_pc;
     string           tag = use_halt ? "halt with an event in flight" : "kill with an event in flight";
     ecc_expected = 1'b0;
     ecc_start();
@@ -1612,7 +1619,7 @@ module tb_diverge;
     mcta[EccWarp] = EccCta;
     if (use_halt) exits_expected.push_back('{w: EccWarp, mask: 8'hff, halt: 1'b1});
     fork
-      ecc_resolve(OpBra, seen_err, seen, seen_kill);
+      ecc_resolve(OpBra, seen_err, seen, seen_kill, at_pc);
       begin
         repeat (2) @(posedge clk);
         #2;
