@@ -335,9 +335,10 @@ waited its limit at the table's select stage goes ahead of the resolutions
 keep that queue from overflowing, gsc_gang_arb keeps four event credits per
 slice (event_credit_q). A granted group with the credit flag takes one
 credit in every member slice, also in a member slice whose warp has exited
-and presents no lanes. gsc_diverge_table raises credit_o for a slice in the
-cycle in which an entry leaves its queue or goes from res_q straight to the
-select stage, and gsc_diverge passes it to the arbiter (event_credit_o),
+and presents no lanes. The table's event select (gsc_diverge_select) raises
+credit_o for a slice in the cycle in which an entry leaves its queue or goes
+from res_q straight to the select stage, and gsc_diverge passes it to the
+arbiter (event_credit_o),
 which adds it to the count in that cycle. The
 round trip from the grant decision to the select stage is four cycles
 (grant register, presentation, res_q, select), so four credits let a slice
@@ -618,7 +619,10 @@ write   picks the next split round-robin after the stopped one, reads
 load    loads the running context of the warp from flops
 ======= ===============================================================
 
-Resolutions from the ordered path go first. They reach the select stage
+The select stage is a module of its own (gsc_diverge_select), which holds
+the pending requests and the resolution queue and hands the chosen event to
+the rest of the table (gsc_diverge_table). Resolutions from the ordered path
+go first. They reach the select stage
 from res_q, or from the slice's four-entry resolution queue when one is
 waiting there, oldest first. Parks, initializations and re-joins wait as a
 pending bit per slot and take the free cycles, in round-robin order picked a

@@ -17,7 +17,7 @@ FV_SIM_gang := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/gang/gsc
   $(RTL)/gang/gsc_gang.sv formal/gang/gsc_gang_fv.sv
 FV_SIM_diverge := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/diverge/gsc_diverge_pkg.sv \
   $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv $(RTL)/common/gsc_secded_enc.sv \
-  $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_table.sv \
+  $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_select.sv $(RTL)/diverge/gsc_diverge_table.sv \
   formal/diverge/gsc_diverge_table_fv.sv
 FV_SIM_diverge_sched := $(FV_SIM_diverge)
 # Every property group of the arbiter's proof tasks, in one form and the other

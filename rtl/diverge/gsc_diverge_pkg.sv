@@ -66,6 +66,33 @@ package gsc_diverge_pkg;
     logic   epoch;
   } resolve_t;
 
+  // Table event, from the select stage on
+  typedef struct packed {
+    logic   valid;
+    event_e kind;
+    slot_t  slot;
+    split_t split;
+    lmask_t mask;
+    ipc_t   pc;
+    lmask_t taken;
+    lmask_t fall;
+    logic   uniform;
+    ipc_t   uniform_pc;
+    logic   park;
+    logic   elide;
+    logic   taken_at_reconv;
+    logic   fall_at_reconv;
+    ipc_t   target_pc;
+    ipc_t   fall_pc;
+    ipc_t   reconv_pc;
+    logic   gang_split;
+    logic   merge_en;
+    logic   epoch;
+    logic   linked;
+    logic   stop_valid;
+    ipc_t   stop_pc;
+  } stage_t;
+
   // Context of one warp slot, loaded when its event leaves the pipeline
   typedef struct packed {
     logic   valid;

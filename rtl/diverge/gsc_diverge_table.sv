@@ -2,11 +2,10 @@
 //
 // Every change to a warp's tables is an event that runs through a five-stage
 // pipeline at one event per cycle: select and read, correct, modify, write
-// back with the pick of the next split, and load the running context.
-// Resolutions from the ordered path go first, through a four-entry queue,
-// and parks, initializations and re-joins wait as one pending bit per slot.
-// The load stage starts from flops with a one-hot slot valid, because it
-// fans out to every warp of the slice.
+// back with the pick of the next split, and load the running context. The
+// event itself is chosen in gsc_diverge_select. The load stage starts from
+// flops with a one-hot slot valid, because it fans out to every warp of the
+// slice.
 module gsc_diverge_table
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -46,215 +45,34 @@ module gsc_diverge_table
 );
 
   localparam int unsigned AddrBits = (NumSlots > 1) ? $clog2(NumSlots) : 1;
-  localparam int unsigned StarveLimit = 7;
 
-  // Prepared event, from the select stage on
-  typedef struct packed {
-    logic   valid;
-    event_e kind;
-    slot_t  slot;
-    split_t split;
-    lmask_t mask;
-    ipc_t   pc;
-    lmask_t taken;
-    lmask_t fall;
-    logic   uniform;
-    ipc_t   uniform_pc;
-    logic   park;
-    logic   elide;
-    logic   taken_at_reconv;
-    logic   fall_at_reconv;
-    ipc_t   target_pc;
-    ipc_t   fall_pc;
-    ipc_t   reconv_pc;
-    logic   gang_split;
-    logic   merge_en;
-    logic   epoch;
-    logic   linked;
-    logic   stop_valid;
-    ipc_t   stop_pc;
-  } stage_t;
+  // Event select
+  stage_t    sel;
+  slot_vec_t select_busy;
 
-  // Running context as the select stage reads it
-  typedef struct packed {
-    split_t split;
-    lmask_t mask;
-    logic   merge_en;
-    logic   linked;
-    logic   stop_valid;
-    ipc_t   stop_pc;
-    ipc_t   pc;
-  } running_t;
-
-  // Pending requests. The round-robin pick runs one cycle ahead into
-  // pick_slot_q, so the select stage starts from flops. A picked slot stays
-  // pending until it is served or dropped, so the pick alone is the request.
-  slot_vec_t init_pend_q;
-  slot_vec_t park_pend_q;
-  slot_vec_t rejoin_pend_q;
-  slot_vec_t init_pend_d;
-  slot_vec_t park_pend_d;
-  slot_vec_t rejoin_pend_d;
-  slot_vec_t pend_q;
-  slot_vec_t served;
-  logic      take_req;
-  slot_vec_t next_gnt;
-  logic      next_valid;
-  logic      pick_valid_q;
-  slot_t     pick_slot_q;
-  logic      pick_hold;
-  logic      req_valid;
-  slot_t     req_slot;
-  event_e    req_kind;
-
-  assign pend_q    = init_pend_q | park_pend_q | rejoin_pend_q;
-  assign req_valid = pick_valid_q;
-  assign req_slot  = pick_slot_q;
-
-  always_comb begin
-    if (init_pend_q[req_slot]) begin
-      req_kind = EventInit;
-    end else if (rejoin_pend_q[req_slot]) begin
-      req_kind = EventRejoin;
-    end else begin
-      req_kind = EventPark;
-    end
-  end
-
-  assign served = take_req ? slot_vec_t'(1) << req_slot : '0;
-  assign init_pend_d = (init_pend_q & ~served & ~drop_i) | init_req_i;
-  assign rejoin_pend_d = (rejoin_pend_q & ~(served & ~init_pend_q) & ~drop_i) | rejoin_req_i;
-  assign park_pend_d = (park_pend_q & ~(served & ~init_pend_q & ~rejoin_pend_q) & ~drop_i) |
-      park_req_i;
-  assign pick_hold = req_valid && !take_req && !drop_i[req_slot];
-
-  gsc_rr_arb #(
-      .N(MaxSlots)
-  ) u_req_arb (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .req_i    (init_pend_d | park_pend_d | rejoin_pend_d),
-      .advance_i(!pick_hold),
-      .gnt_o    (next_gnt),
-      .valid_o  (next_valid)
+  gsc_diverge_select u_select (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .res_i           (res_i),
+      .res_entry_i     (res_entry_i),
+      .init_req_i      (init_req_i),
+      .park_req_i      (park_req_i),
+      .rejoin_req_i    (rejoin_req_i),
+      .drop_i          (drop_i),
+      .ctx_split_i     (ctx_split_i),
+      .ctx_pc_i        (ctx_pc_i),
+      .ctx_mask_i      (ctx_mask_i),
+      .ctx_linked_i    (ctx_linked_i),
+      .ctx_stop_valid_i(ctx_stop_valid_i),
+      .ctx_stop_pc_i   (ctx_stop_pc_i),
+      .live_i          (live_i),
+      .merge_en_i      (merge_en_i),
+      .sel_o           (sel),
+      .busy_o          (select_busy),
+      .entry_busy_o    (entry_busy_o),
+      .credit_o        (credit_o),
+      .entries_o       (entries_o)
   );
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_slot_q  <= '0;
-    end else if (!pick_hold) begin
-      pick_valid_q <= next_valid;
-      for (int t = 0; t < MaxSlots; t++) begin
-        if (next_gnt[t]) pick_slot_q <= slot_t'(t);
-      end
-    end
-  end
-
-  // Event select: the oldest resolution, then a request. A request that has
-  // waited StarveLimit cycles goes ahead, and the resolutions wait in the
-  // queue meanwhile. Every entry holds an event credit of the gang arbiter,
-  // so the queue cannot overflow. Exactly one entry leaves per cycle, and a
-  // void one (its warp gone or dropped) leaves without the select stage.
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueueBits = $clog2(QueueDepth + 1);
-
-  resolve_t [QueueDepth-1:0] queue_q;
-  logic     [ QueueBits-1:0] queue_count_q;
-  logic     [           2:0] starve_q;
-  logic                      forced;
-  resolve_t                  head_res;
-  logic                      head_entry;
-  logic                      head_live;
-  logic                      head_leaves;
-  logic                      from_queue;
-  logic                      queue_push;
-  /* verilator lint_off UNUSEDSIGNAL */  // the select stage has its own valid
-  resolve_t                  pick_res;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      sel_valid;
-  event_e                    sel_kind;
-  slot_t                     sel_slot;
-
-  assign from_queue = queue_count_q != '0;
-  assign head_res   = from_queue ? queue_q[0] : res_i;
-  assign head_entry = from_queue || res_entry_i;
-  assign head_live  = head_entry && head_res.valid && !drop_i[head_res.slot];
-
-  // A forced request never overtakes a queued resolution of its own slot
-  logic queued_same_slot;
-
-  always_comb begin
-    queued_same_slot = 1'b0;
-    for (int i = 0; i < QueueDepth; i++) begin
-      if (QueueBits'(i) < queue_count_q && queue_q[i].slot == req_slot) queued_same_slot = 1'b1;
-    end
-  end
-
-  assign forced      = req_valid && (starve_q == 3'(StarveLimit)) && !queued_same_slot;
-  assign take_req    = req_valid && (forced || !head_live);
-  assign head_leaves = head_entry && (!head_live || !take_req);
-  assign queue_push  = res_entry_i && (from_queue || !head_leaves);
-  assign pick_res    = (head_live && !take_req) ? head_res : '0;
-  assign credit_o    = head_leaves;
-
-  assign sel_valid = take_req ? !drop_i[req_slot] : head_live;
-  assign sel_kind  = take_req ? req_kind : pick_res.kind;
-  assign sel_slot  = take_req ? req_slot : pick_res.slot;
-
-  // Running context of the event's warp, which holds still while its event is
-  // busy. The comparisons wait for the correct stage to keep this one short.
-  // Both candidate slots are known from flops, so both contexts are read and
-  // the request-or-resolution choice comes last.
-  slot_t    res_slot;
-  running_t req_ctx;
-  running_t res_ctx;
-  running_t sel_ctx;
-  stage_t   sel;
-
-  assign res_slot = head_res.slot;
-
-  always_comb begin
-    req_ctx.split      = ctx_split_i[req_slot];
-    req_ctx.mask       = (req_kind == EventInit) ? live_i[req_slot] : ctx_mask_i[req_slot];
-    req_ctx.merge_en   = merge_en_i[req_slot];
-    req_ctx.linked     = ctx_linked_i[req_slot];
-    req_ctx.stop_valid = ctx_stop_valid_i[req_slot];
-    req_ctx.stop_pc    = ipc_of(ctx_stop_pc_i[req_slot]);
-    req_ctx.pc         = ipc_of(ctx_pc_i[req_slot]);
-
-    res_ctx.split      = ctx_split_i[res_slot];
-    res_ctx.mask       = ctx_mask_i[res_slot];
-    res_ctx.merge_en   = merge_en_i[res_slot];
-    res_ctx.linked     = ctx_linked_i[res_slot];
-    res_ctx.stop_valid = ctx_stop_valid_i[res_slot];
-    res_ctx.stop_pc    = ipc_of(ctx_stop_pc_i[res_slot]);
-    res_ctx.pc         = ipc_of(ctx_pc_i[res_slot]);
-  end
-
-  assign sel_ctx = take_req ? req_ctx : res_ctx;
-
-  always_comb begin
-    sel            = '0;
-    sel.valid      = sel_valid;
-    sel.kind       = sel_kind;
-    sel.slot       = sel_slot;
-    sel.split      = sel_ctx.split;
-    sel.mask       = sel_ctx.mask;
-    sel.merge_en   = sel_ctx.merge_en;
-    sel.linked     = sel_ctx.linked;
-    sel.stop_valid = sel_ctx.stop_valid;
-    sel.stop_pc    = sel_ctx.stop_pc;
-    sel.pc         = sel_ctx.pc;
-    sel.target_pc  = ipc_of(pick_res.target);
-    sel.fall_pc    = ipc_of(pick_res.fall);
-    sel.reconv_pc  = ipc_of(pick_res.reconv);
-    sel.gang_split = pick_res.gang_split;
-    sel.epoch      = pick_res.epoch;
-    sel.taken      = pick_res.taken;
-    if (sel_kind == EventExit) sel.mask = pick_res.lanes;
-  end
-
   // Branch outcome against the running split
   function automatic stage_t prepare(stage_t raw);
     stage_t ev;
@@ -280,61 +98,6 @@ module gsc_diverge_table
     return ev;
   endfunction
 
-  // Requests and the starvation count
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_pend_q   <= '0;
-      park_pend_q   <= '0;
-      rejoin_pend_q <= '0;
-      starve_q      <= '0;
-    end else begin
-      init_pend_q   <= init_pend_d;
-      park_pend_q   <= park_pend_d;
-      rejoin_pend_q <= rejoin_pend_d;
-      if (!req_valid || take_req) begin
-        starve_q <= '0;
-      end else if (starve_q != 3'(StarveLimit)) begin
-        starve_q <= starve_q + 3'd1;
-      end
-    end
-  end
-
-  // Resolution queue, shifted toward entry 0
-  resolve_t [QueueDepth-1:0] queue_d;
-  logic     [ QueueBits-1:0] queue_count_d;
-  logic     [ QueueBits-1:0] queue_tail;
-
-  always_comb begin
-    queue_d = queue_q;
-    queue_count_d = queue_count_q;
-    if (from_queue && head_leaves) begin
-      for (int i = 0; i < QueueDepth - 1; i++) queue_d[i] = queue_q[i+1];
-      queue_d[QueueDepth-1] = '0;
-      queue_count_d = queue_count_d - 1'b1;
-    end
-    queue_tail = queue_count_d;
-    if (queue_push) begin
-      for (int i = 0; i < QueueDepth; i++) begin
-        if (queue_tail == QueueBits'(i)) queue_d[i] = res_i;
-      end
-      queue_count_d = queue_count_d + 1'b1;
-    end
-    for (int i = 0; i < QueueDepth; i++) begin
-      if (drop_i[queue_d[i].slot]) queue_d[i].valid = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_q       <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_q       <= queue_d;
-      queue_count_q <= queue_count_d;
-    end
-  end
-
-  assign entries_o = queue_count_q;
 
   // ---------------------------------------------------------------------------
   // Table RAM
@@ -350,8 +113,8 @@ module gsc_diverge_table
       .Width(RamBits)
   ) u_ram (
       .clk    (clk),
-      .re_i   (sel_valid && sel_kind != EventInit),
-      .raddr_i(AddrBits'(sel_slot)),
+      .re_i   (sel.valid && sel.kind != EventInit),
+      .raddr_i(AddrBits'(sel.slot)),
       .rdata_o(ram_rdata),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
@@ -867,44 +630,21 @@ module gsc_diverge_table
     end
   end
 
-  // Busy: an event of the slot is pending or will be in a stage next cycle.
-  // The select stage and the queue are counted at their sources, to keep the
-  // request choice off this path (an untaken request stays pending).
-  slot_vec_t busy_d;
+  // Busy: an event of the slot is pending or will be in a stage next cycle
   slot_vec_t busy_stage;
 
   always_comb begin
     busy_stage = '0;
-    if (req_valid) busy_stage[req_slot] = 1'b1;
-    if (res_i.valid) busy_stage[res_i.slot] = 1'b1;
-    for (int i = 0; i < QueueDepth; i++) begin
-      if (QueueBits'(i) < queue_count_q && queue_q[i].valid) busy_stage[queue_q[i].slot] = 1'b1;
-    end
     if (d_q.valid) busy_stage[d_q.slot] = 1'b1;
     if (m_q.valid) busy_stage[m_q.slot] = 1'b1;
     if (w_q.valid) busy_stage[w_q.slot] = 1'b1;
-    busy_d = init_pend_d | park_pend_d | rejoin_pend_d | (busy_stage & ~drop_i);
-  end
-
-  // Entries of the queue, void ones included, because they still hold their
-  // credit. These go to the drain only, so a void entry never hides a context.
-  slot_vec_t entry_busy_d;
-
-  always_comb begin
-    entry_busy_d = '0;
-    if (res_entry_i) entry_busy_d[res_i.slot] = 1'b1;
-    for (int i = 0; i < QueueDepth; i++) begin
-      if (QueueBits'(i) < queue_count_d) entry_busy_d[queue_d[i].slot] = 1'b1;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_o <= '0;
-      entry_busy_o <= '0;
     end else begin
-      busy_o <= busy_d;
-      entry_busy_o <= entry_busy_d;
+      busy_o <= select_busy | (busy_stage & ~drop_i);
     end
   end
 
@@ -950,22 +690,6 @@ module gsc_diverge_table
       w_ready | w_bar | w_gang
   ))
   else $error("gsc_diverge_table: gang-parked warp with more than one split");
-
-  assert property (@(posedge clk) disable iff (!rst_ni) res_i.valid |-> res_entry_i)
-  else $error("gsc_diverge_table: resolution without an entry");
-
-  assert property (@(posedge clk) disable iff (!rst_ni)
-                   queue_push |-> queue_count_q < QueueBits'(QueueDepth) || head_leaves)
-  else $error("gsc_diverge_table: resolution arrived at a full queue");
-
-  assert property (@(posedge clk) disable iff (!rst_ni) res_entry_i |-> queue_push || credit_o)
-  else $error("gsc_diverge_table: entry neither queued nor returned");
-
-  assert property (@(posedge clk) disable iff (!rst_ni) queue_count_q <= QueueBits'(QueueDepth))
-  else $error("gsc_diverge_table: queue count past its depth");
-
-  assert property (@(posedge clk) disable iff (!rst_ni) pick_valid_q |-> pend_q[pick_slot_q])
-  else $error("gsc_diverge_table: picked slot has no pending request");
 
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(
       load_slot_q

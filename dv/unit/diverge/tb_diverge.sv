@@ -1973,10 +1973,10 @@ module tb_diverge;
 
     #1;
     // Resolution served at the select stage: the oldest entry still live
-    if (u_stress_table.sel_valid && !u_stress_table.take_req) begin
+    if (u_stress_table.u_select.sel_valid && !u_stress_table.u_select.take_req) begin
       int id;
       bit found = 1'b0;
-      id = int'((u_stress_table.pick_res.target - 32'h0010_0000) / 8);
+      id = int'((u_stress_table.u_select.pick_res.target - 32'h0010_0000) / 8);
       while (st_sent.size() > 0 && !found) begin
         st_event_t e;
         e = st_sent.pop_front();
@@ -1994,18 +1994,18 @@ module tb_diverge;
     end
 
     // Requests: each pick is served within PickBound cycles
-    if (u_stress_table.req_valid && !u_stress_table.take_req) begin
-      if (int'(u_stress_table.req_slot) == st_pick_slot) st_pick_wait++;
+    if (u_stress_table.u_select.req_valid && !u_stress_table.u_select.take_req) begin
+      if (int'(u_stress_table.u_select.req_slot) == st_pick_slot) st_pick_wait++;
       else st_pick_wait = 1;
-      st_pick_slot = int'(u_stress_table.req_slot);
+      st_pick_slot = int'(u_stress_table.u_select.req_slot);
       if (st_pick_wait > st_pick_wait_max) st_pick_wait_max = st_pick_wait;
     end else begin
       st_pick_wait = 0;
       st_pick_slot = -1;
     end
-    if (u_stress_table.take_req && u_stress_table.req_kind == EventInit &&
-        !st_drop[u_stress_table.req_slot]) begin
-      slot = int'(u_stress_table.req_slot);
+    if (u_stress_table.u_select.take_req && u_stress_table.u_select.req_kind == EventInit &&
+        !st_drop[u_stress_table.u_select.req_slot]) begin
+      slot = int'(u_stress_table.u_select.req_slot);
       if (st_init_at[slot] >= 0) begin
         if (cycle - st_init_at[slot] > st_init_wait_max) st_init_wait_max = cycle - st_init_at[slot];
         st_init_at[slot] = st_init[slot] ? cycle : -1;
