@@ -1,12 +1,9 @@
-// Divergence unit: split and merge tables for every narrow warp.
-//
-// Each slice keeps its warps' tables in one RAM (gsc_diverge_table), and each
-// warp's running context in flops (gsc_diverge_warp). Branch, barrier and exit
-// groups from the ordered path are registered once per slice and become table
-// events. A ganged branch that is not uniform over the gang splits it until
-// every live member has parked at the branch's reconvergence PC. A load split
-// runs the members alone until each has parked in front of its next ordered
-// instruction, and it never reaches the tables.
+// The divergence unit keeps the split and merge tables of every narrow warp,
+// in one RAM per slice (gsc_diverge_table), and each warp's running context in
+// flops (gsc_diverge_warp). Branch, barrier and exit groups from the ordered
+// path become table events. A ganged branch that is not uniform over the gang
+// splits it until every live member has parked at the reconvergence PC, and a
+// load split runs the members alone without reaching the tables.
 module gsc_diverge
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -139,7 +136,8 @@ module gsc_diverge
         };
   end
 
-  // A ganged branch splits the gang when its outcome differs between lanes.
+  // Gang divergence
+  //
   // Only one group resolves per cycle, so one flag serves every slice.
   logic gang_any_taken;
   logic gang_any_fall;
@@ -243,14 +241,16 @@ module gsc_diverge
         // Joined while formed and not split
         assign joined_w[s][t] = gang_joined_i[Warp] && !gang_split_q && !lsplit_w[s][t];
 
-        // A split-check load passing the ordered path arms the member for its decision
+        // Load-split check and decision
         assign lsplit_check = ord_i.valid && ord_i.group[s] && (ord_i.slot == slot_t'(t)) &&
             ord_i.lane[s].dec.lsplit && (ord_i.lane[s].cta == cta_q);
         assign lsplit_hit = lsplit_i.valid && lsplit_i.group[s] &&
             (lsplit_i.slot == slot_t'(t)) && (lsplit_i.cta == cta_q);
 
-        // A joined member follows its leader's advance, and so does a member
-        // whose ganged resolution overtook that advance.
+        // Advance, own or the leader's
+        //
+        // A member whose ganged resolution overtook the leader's advance
+        // still follows that advance.
         assign adv_own = adv_i.valid && (adv_i.warp == Warp);
         assign adv_lead = adv_i.valid && (leader != slice_t'(s)) && (adv_i.warp == warp_id(
             leader, slot_t'(t)
@@ -259,18 +259,19 @@ module gsc_diverge
         assign adv_split = adv_own ? adv_i.split : ctx_split_w[s][t];
 
         assign res_hit = (res_q[s].slot == slot_t'(t)) && (res_q[s].cta == cta_q);
-        // A member that has left still gets the gang's group with no lanes
+        // A member that has left still takes the gang split, with no lanes.
         assign gang_split = res_q[s].bra && res_q[s].ganged && res_hit && gang_diverges &&
             gang_joined_i[Warp];
 
-        // Re-join once every live member waits at the gang's PC. A member's
-        // own instructions may still sit in decode behind a long-latency
-        // source after it parked, and the gang's next instruction must not
-        // pass them, so the re-join also waits for those entries to drain.
-        // The load split re-joins in front of the ordered instruction, also
-        // with merge disabled, so that a shuffle always sees the whole gang.
-        // There each member's own work must be done first, so that a fault of
-        // the split region still lands while the gang is split.
+        // Re-join
+        //
+        // A parked member's own instructions may still wait in decode behind
+        // a long-latency source, and the gang's next instruction must not pass
+        // them, so the re-join also waits for those entries to drain. A load
+        // split re-joins in front of the ordered instruction even with merge
+        // disabled, because a shuffle must see the whole gang. Each member's
+        // own work must be done first there, so that a fault of the split
+        // region still lands while the gang is split.
         always_comb begin
           logic   any_live;
           logic   all_parked;
@@ -467,8 +468,7 @@ module gsc_diverge
                          |-> (res_q[s].split == ctx_split_w[s][t]))
         else $error("gsc_diverge: resolution of a split that is not running");
 
-        // Load split: one PC on the way out and on the way back, and never
-        // a joined presentation while a live member still runs alone
+        // Load-split PC checks
         logic lsplit_same_pc;
         logic rejoin_same_pc;
         logic gang_lsplit;
@@ -684,9 +684,10 @@ module gsc_diverge
     end
   end
 
-  // Table ECC: an uncorrectable row kills its CTA and raises the interrupt, a
-  // corrected one is logged only. Every slice has its own record output, so
-  // errors of several slices in one cycle each get their record.
+  // Table ECC records and kills
+  //
+  // Every slice has its own record output, because a ganged event can find
+  // errors in several slices in one cycle.
   err_evt_t [MaxSlices-1:0] err_d;
   logic     [  MaxCtas-1:0] kill_req_d;
 
@@ -720,7 +721,7 @@ module gsc_diverge
 
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MaxSlices; s++) begin : g_assert
-    // An exit presented in the cycle of its CTA's kill resolves on a dead warp
+    // An exit presented in the cycle of its CTA's kill resolves on a dead warp.
     assert property (@(posedge clk) disable iff (!rst_ni)
                      (res_q[s].ret && !dead_w[s][res_q[s].slot])
                      |-> ((res_q[s].active & ~live_w[s][res_q[s].slot]) == '0))

@@ -47,9 +47,11 @@ module gsc_diverge_select
 
   localparam int unsigned StarveLimit = 7;
 
-  // Pending requests. The round-robin pick runs one cycle ahead into
-  // pick_slot_q, so the select stage starts from flops. A picked slot stays
-  // pending until it is served or dropped, so the pick alone is the request.
+  // Pending requests
+  //
+  // The round-robin pick runs one cycle ahead into pick_slot_q, so that the
+  // select stage starts from flops. A picked slot stays pending until it is
+  // served or dropped.
   slot_vec_t init_pend_q;
   slot_vec_t park_pend_q;
   slot_vec_t rejoin_pend_q;
@@ -112,11 +114,12 @@ module gsc_diverge_select
     end
   end
 
-  // Event select: the oldest resolution, then a request. A request that has
-  // waited StarveLimit cycles goes ahead, and the resolutions wait in the
-  // queue meanwhile. Every entry holds an event credit of the gang arbiter,
-  // so the queue cannot overflow. Exactly one entry leaves per cycle, and a
-  // void one (its warp gone or dropped) leaves without the select stage.
+  // Event select
+  //
+  // A request that has waited StarveLimit cycles goes ahead of the
+  // resolutions, which wait in the queue meanwhile. Every entry holds an event
+  // credit of the gang arbiter, so the queue cannot overflow. A void entry
+  // (its warp gone or dropped) leaves without the select stage.
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueBits = $clog2(QueueDepth + 1);
 
@@ -163,10 +166,11 @@ module gsc_diverge_select
   assign sel_kind    = take_req ? req_kind : pick_res.kind;
   assign sel_slot    = take_req ? req_slot : pick_res.slot;
 
-  // Running context of the event's warp, which holds still while its event is
-  // busy. The comparisons wait for the correct stage to keep this one short.
-  // Both candidate slots are known from flops, so both contexts are read and
-  // the request-or-resolution choice comes last.
+  // Running context read
+  //
+  // Both candidate slots come from flops, so we read both contexts and choose
+  // between request and resolution last. The comparisons wait for the correct
+  // stage, to keep this one short.
   slot_t    res_slot;
   running_t req_ctx;
   running_t res_ctx;
@@ -274,10 +278,10 @@ module gsc_diverge_select
 
   assign entries_o = queue_count_q;
 
-  // Busy before the table's stages: a pending request, the picked request,
-  // the arriving resolution and the queue. They are counted at their sources,
-  // to keep the request choice off this path (an untaken request stays
-  // pending).
+  // Busy before the table's stages
+  //
+  // Requests count at their source, to keep the request choice off this path
+  // (an untaken request stays pending).
   slot_vec_t busy_stage;
 
   always_comb begin
@@ -290,8 +294,9 @@ module gsc_diverge_select
     busy_o = init_pend_d | park_pend_d | rejoin_pend_d | (busy_stage & ~drop_i);
   end
 
-  // Entries of the queue, void ones included, because they still hold their
-  // credit. These go to the drain only, so a void entry never hides a context.
+  // Queue entries for the drain
+  //
+  // Void entries count as well, because they still hold their credit.
   slot_vec_t entry_busy_d;
 
   always_comb begin

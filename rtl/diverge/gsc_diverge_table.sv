@@ -1,11 +1,10 @@
-// Split and merge tables of one slice, one RAM row per warp slot.
-//
-// Every change to a warp's tables is an event that runs through a five-stage
-// pipeline at one event per cycle: select and read, correct, modify, write
-// back with the pick of the next split, and load the running context. The
-// event itself is chosen in gsc_diverge_select. The load stage starts from
-// flops with a one-hot slot valid, because it fans out to every warp of the
-// slice.
+// This module holds the split and merge tables of one slice, one RAM row per
+// warp slot. Every change to a warp's tables is an event that runs through a
+// five-stage pipeline at one event per cycle (select and read, correct,
+// modify, write back with the pick of the next split, and load of the running
+// context), and gsc_diverge_select chooses the event. The load stage starts
+// from flops with a one-hot slot valid, because it fans out to every warp of
+// the slice.
 module gsc_diverge_table
   import gsc_pkg::*;
   import gsc_diverge_pkg::*;
@@ -230,7 +229,7 @@ module gsc_diverge_table
     return entry;
   endfunction
 
-  // A merge entry that fires at base level on the gang's re-join PC parks there
+  // A merge entry that fires at base level on the gang's re-join PC parks there.
   /* verilator lint_off UNUSEDSIGNAL */  // masks of the entry are replaced by the caller
   function automatic split_entry_t fired_split(merge_entry_t entry, lmask_t mask, logic gang_wait,
                                                ipc_t gang_pc);
@@ -295,7 +294,7 @@ module gsc_diverge_table
           m_row.split[s] = taken_side;
           m_row.split[m_split_free] = fall_side;
         end else if (m_q.elide) begin
-          // The new merge point is the current one, so both sides link there
+          // The new merge point is the current one, so both sides link there.
           if (m_q.taken_at_reconv) begin
             m_row.merge[running.link].arrived = m_in.merge[running.link].arrived | m_q.taken;
             m_row.split[s] = fall_side;
@@ -394,7 +393,7 @@ module gsc_diverge_table
       end
     end
 
-    // Waits whose barrier has completed are ready again
+    // Barrier waits released
     for (int i = 0; i < MaxSplits; i++) begin
       if (m_row.split[i].state == SplitBar && m_row.split[i].epoch != epoch_i[m_q.slot]) begin
         m_row.split[i].state = SplitReady;
@@ -405,7 +404,7 @@ module gsc_diverge_table
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Write stage: pick the next running split and its stop PC
+  // Write stage
   // ---------------------------------------------------------------------------
 
   // The next split is the first ready one after the stopped split, else the
@@ -455,7 +454,7 @@ module gsc_diverge_table
   assign w_ready_any   = (w_ready != '0);
   assign w_bar_any     = (w_bar != '0);
 
-  // With nothing to pick, split 0 is loaded as not ready
+  // With nothing to pick, split 0 is loaded as not ready.
   always_comb begin
     if (w_ready_any) begin
       w_pick_vec = w_ready_first;
@@ -479,7 +478,7 @@ module gsc_diverge_table
     end
   end
 
-  // The slot arrives one-hot, so the dead and drop checks need no slot mux
+  // The slot arrives one-hot, so the dead and drop checks need no slot mux.
   slot_vec_t w_slot_vec_q;
   logic      w_dead;
   logic      w_blocked;
@@ -507,7 +506,7 @@ module gsc_diverge_table
     w_load.stop_pc     = pc_of(w_entry_stop_pc);
   end
 
-  // Encode and write back, which also scrubs the row
+  // Encode and write back
   logic [RowWords*WordBits-1:0] w_data;
 
   assign w_data = (RowWords * WordBits)'(w_row_q);
@@ -630,7 +629,7 @@ module gsc_diverge_table
     end
   end
 
-  // Busy: an event of the slot is pending or will be in a stage next cycle
+  // Busy slots
   slot_vec_t busy_stage;
 
   always_comb begin
@@ -649,7 +648,7 @@ module gsc_diverge_table
   end
 
 `ifndef SYNTHESIS
-  // Splits and parked lanes of the row as written are disjoint and cover the live threads
+  // Masks of the written row
   lmask_t covered;
   logic   overlap;
 

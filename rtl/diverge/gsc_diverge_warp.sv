@@ -177,8 +177,10 @@ module gsc_diverge_warp
     lsplit_d        = lsplit_q;
     lsplit_parked_d = lsplit_parked_q;
 
-    // Released from the barrier: the comparison runs every cycle, so a
-    // release that lands while the arrival is still queued is kept
+    // Barrier release
+    //
+    // The comparison runs every cycle, so a release that lands while the
+    // arrival is still queued is kept.
     if (state_q == CtxWait && epoch_i != epoch_q) state_d = CtxReady;
 
     // Context load at the end of an event

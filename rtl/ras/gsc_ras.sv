@@ -1,8 +1,8 @@
-// APB3 registers, interrupt, performance counters and the local-reset
-// sequence. We capture read data and pslverr in the setup phase, so an
-// access completes without wait states. A local reset quiesces the core,
-// waits for idle, lets the CTA unit report every CTA as aborted, and then
-// holds the core in reset for 16 cycles.
+// RAS holds the APB3 registers, the interrupt, the performance counters and
+// the local-reset sequence. Read data and pslverr are captured in the setup
+// phase, so an access completes without wait states. A local reset quiesces
+// the core, waits for idle, lets the CTA unit report every CTA as aborted and
+// then holds the core in reset for 16 cycles.
 module gsc_ras
   import gsc_pkg::*;
 #(
@@ -113,6 +113,8 @@ module gsc_ras
     end
   end
 
+  // Counter words
+  //
   // The low word carries into the upper word one cycle late to keep a 64-bit
   // add out of the counter loop. A read of the low word adds the pending carry
   // when it latches the high word.
@@ -160,8 +162,8 @@ module gsc_ras
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
 
-  // A setup phase that fell in reset is caught up in the access phase, at
-  // the cost of one wait state.
+  // A setup phase that fell in reset is caught up in the access phase, at the
+  // cost of one wait state.
   assign capture = setup || (access && !apb_rsp_o.pready);
   assign addr = apb_req_i.paddr;
   assign quiesced = quiesce_o && core_idle_i && core_idle_q;
@@ -290,7 +292,7 @@ module gsc_ras
   assign watchdog_limit_o = watchdog;
 
   // Quiesce and local reset
-
+  //
   // Idle must hold for two cycles, because a hand-off between two units can
   // leave one cycle in which neither shows the work as busy.
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -344,7 +346,7 @@ module gsc_ras
   end
 
 `ifndef SYNTHESIS
-  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_ni) apb_req_i.psel && apb_req_i.penable &&
                    $past(

@@ -1,8 +1,8 @@
-// Error log of the RAS block: class counters, one holding register per source
-// and the 16-entry record FIFO. Each source writes only its own holding
-// register, and at most two records a cycle move from there into the FIFO,
-// interrupting ones first and round robin within each kind, so a FIFO entry has
-// two writers. Counters and interrupt bits move when the event arrives.
+// The error log keeps the class counters, a holding register for each source
+// and the 16-entry record FIFO. A source writes only its own holding register,
+// and at most two records a cycle move from there into the FIFO, interrupting
+// ones first and round robin within each kind. Counters and interrupt bits move
+// when the event arrives, not when its record moves.
 module gsc_ras_log
   import gsc_pkg::*;
 #(
@@ -70,7 +70,7 @@ module gsc_ras_log
     endcase
   endfunction
 
-  // Every bit at or above the lowest set bit, in log depth
+  // Prefix OR upward
   function automatic source_vec_t at_or_above(source_vec_t bits);
     source_vec_t spread;
     spread = bits;
@@ -78,9 +78,10 @@ module gsc_ras_log
     return spread;
   endfunction
 
-  // First requester at or above the pointer, else the lowest one. The lowest
-  // set bit is isolated with a prefix OR, because the usual x & -x puts a carry
-  // chain on the move decision.
+  // First requester from the pointer
+  //
+  // We isolate the lowest set bit with a prefix OR, because x & -x puts a
+  // carry chain on the move decision.
   function automatic source_vec_t first_from(source_vec_t request, source_vec_t upper);
     source_vec_t above;
     source_vec_t pick;
@@ -130,8 +131,7 @@ module gsc_ras_log
     end
   end
 
-  // A waiting interrupting record keeps its register, so a new record of the
-  // source is discarded, or dropped if it interrupts too
+  // Discard and drop
   assign keep = urgent_wait & ~moving;
 
   always_comb begin
@@ -171,7 +171,7 @@ module gsc_ras_log
 
   // Moves
   //
-  // The room checks use the count before this cycle's pop, so they come
+  // The room checks use the count before this cycle's pop, so that they come
   // straight from flops.
   logic [4:0] count;
   logic urgent_move_first;
@@ -213,7 +213,7 @@ module gsc_ras_log
     end
   end
 
-  // The pointer of a kind moves past its last record moved
+  // Round-robin pointers
   source_vec_t urgent_last;
   source_vec_t plain_last;
 
@@ -249,8 +249,10 @@ module gsc_ras_log
     dropped_count = HitBits'($countones(dropped));
   end
 
-  // FIFO pointers, counters and the overflow count, which takes the dropped
-  // records a cycle late to keep the add off the move decision
+  // FIFO pointers and counters
+  //
+  // The dropped count is added a cycle late to keep its adder off the move
+  // decision.
   logic [3:0] write_ptr;
   logic [3:0] read_ptr;
   logic pop;
@@ -280,7 +282,7 @@ module gsc_ras_log
     end
   end
 
-  // FIFO entries, each written from one of the two slots
+  // FIFO entries, two writers each
   entry_t [Depth-1:0] entries;
   logic [3:0] second_ptr;
 
@@ -318,7 +320,7 @@ module gsc_ras_log
   assign count_o = count;
 
 `ifndef SYNTHESIS
-  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_ni) count <= 5'(Depth))
   else $error("gsc_ras_log: record count above depth");
@@ -355,8 +357,7 @@ module gsc_ras_log
   assert property (@(posedge clk) disable iff (!rst_ni) count != '0 |-> !$isunknown(head_o))
   else $error("gsc_ras_log: unknown head record");
 
-  // Nothing leaves a holding register except by a move, a replacement or the
-  // arrival of a newer record
+  // Holding register checks
   for (genvar i = 0; i < NumErrSources; i++) begin : g_hold_checks
     assert property (@(posedge clk) disable iff (!rst_ni)
                      hold_valid[i] && !moving[i] && !event_valid[i] |=>
