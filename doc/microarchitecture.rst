@@ -161,8 +161,7 @@ that is set for the next cycle when the next count reaches four
 (ord_throttle_d, from the collectors' next count and the next issue stage)
 or when decode claims the slice in this cycle (ord_claim_i). The pick sees
 the gate through one AND per slot, beside the decoder's registered
-readiness, and decode's gang hold still reads the registered limit
-(ord_full_o). Before, the claim was formed in decode from the registered
+readiness. Before, the claim was formed in decode from the registered
 limit and fed back into the same cycle's pick, and the path from
 ord_throttle through the claim and the pick into decode's warp_busy_o, pc_q
 and sb_q missed 400 MHz by 657 ps (make synth). A claim now takes effect one
@@ -170,6 +169,22 @@ cycle after its gang starved and ends one cycle after the gang issued. Issue
 latency is unchanged, so the scoreboard and the reference model need no
 change. The gain has not been measured yet. The path that remains starts at
 gate_q and has the depth of the pick itself.
+
+Decode keeps the gang hold in one flop per gang (four_held, pair_held). The
+flop is set from the gang's head in this cycle and the limit that each
+member slice will show in the next cycle (ord_full_next_o of gsc_sched,
+which is ord_throttle_d). The head can change in between only for a gang
+that is not ready in the next cycle anyway, because it was picked, its
+entries were dropped or its CTA is being killed. Whenever the gang pick
+reads the flop, it therefore holds the hold of that cycle, and issue timing,
+the scoreboard and the reference model are unchanged. Before, the
+gang pick read the registered limit of every member slice and decoded the
+leader's head in the same cycle, and the path from ord_throttle through the
+hold and the gang pick into decode's warp_busy_o and pc_q missed 400 MHz by
+384 ps (make synth). gsc_decode asserts that the registered hold of a ready
+gang equals the hold of the same cycle, and gsc_sched asserts that no
+LSU-path instruction enters the issue stage while its slice's share is
+full.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -410,8 +425,8 @@ held           an eligible lone head is held by the share gate, or a joined
                full share in a member slice (sched_gang_held_here_o of
                decode)
 full share     a held lone head is held while ord_throttle is set, and a held
-               gang head while some member slice shows ord_full_o, rather
-               than by a claim alone
+               gang head while ord_throttle is set in some member slice,
+               rather than by a claim alone
 backlog        the LSU input holds a group that it has not dispatched, in its
                skid buffer or in a dispatch stage that waits (backlog_o of
                gsc_lsu_input, registered)

@@ -110,7 +110,7 @@ module gsc_core
   issue_t [MaxSlices-1:0] sched_stage;
   logic [MaxSlices-1:0] sched_starve;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
-  logic [MaxSlices-1:0] sched_ord_full;
+  logic [MaxSlices-1:0] sched_ord_full_next;
   logic [MaxSlices-1:0] sched_ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_held;
   logic [MaxSlices-1:0] sched_gang_held_here;
@@ -343,7 +343,7 @@ module gsc_core
       .sched_stage_i      (sched_stage),
       .sched_starve_i     (sched_starve),
       .sched_gang_starve_i(sched_gang_starve),
-      .sched_ord_full_i   (sched_ord_full),
+      .sched_ord_full_next_i(sched_ord_full_next),
       .sched_ord_claim_o  (sched_ord_claim),
       .sched_gang_held_o  (sched_gang_held),
       .sched_gang_held_here_o(sched_gang_held_here),
@@ -431,7 +431,7 @@ module gsc_core
           .issue_o         (issue[slice]),
           .coll_free_i     (coll_free[slice]),
           .ord_held_i      (ord_held_next),
-          .ord_full_o      (sched_ord_full[slice]),
+          .ord_full_next_o (sched_ord_full_next[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
           .backlog_i       (lsu_backlog),
           .quiesce_i       (quiesce),
@@ -558,7 +558,7 @@ module gsc_core
       assign sched_stage[slice] = '0;
       assign sched_starve[slice] = 1'b0;
       assign sched_gang_starve[slice] = '0;
-      assign sched_ord_full[slice] = 1'b0;
+      assign sched_ord_full_next[slice] = 1'b0;
 
       // Signals towards a slice that this build leaves out
       /* verilator lint_off UNUSEDSIGNAL */

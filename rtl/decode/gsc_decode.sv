@@ -56,7 +56,7 @@ module gsc_decode #(
     input  gsc_pkg::issue_t [gsc_pkg::MaxSlices-1:0]                        sched_stage_i,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_starve_i,
     input  logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_starve_i,
-    input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_full_i,
+    input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_full_next_i,
     output logic            [gsc_pkg::MaxSlices-1:0]                        sched_ord_claim_o,
     output logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_gang_held_o,
     output logic            [gsc_pkg::MaxSlices-1:0]                        sched_gang_held_here_o,
@@ -445,17 +445,43 @@ module gsc_decode #(
   // slice, which then holds its own lone ordered heads until the gang is in.
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
+  slot_vec_t four_held_next;
+  slot_vec_t [1:0] pair_held_next;
   slot_vec_t four_open;
   slot_vec_t [1:0] pair_open;
+
+  // The hold is registered from this cycle's head and the schedulers' limit
+  // of the next cycle, which keeps the limit and the head decode off the gang
+  // pick. A head that changes meanwhile belongs to a gang that is not ready
+  // in the next cycle (picked, emptied or killed), so the late head is never
+  // seen and the hold is that of the same cycle.
+  warp_vec_t lsu_head;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) lsu_head[w] = lsu_path(head_dec[w].pipe, head_dec[w].op);
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_held_next[t] = lsu_head[t] && (sched_ord_full_next_i != '0);
+      for (int p = 0; p < 2; p++) begin
+        pair_held_next[p][t] = lsu_head[2*p*MaxSlots+t] && (sched_ord_full_next_i[2*p+:2] != 2'b00);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      four_held <= '0;
+      pair_held <= '0;
+    end else begin
+      four_held <= four_held_next;
+      pair_held <= pair_held_next;
+    end
+  end
 
   always_comb begin
     sched_ord_claim_o = '0;
     for (int t = 0; t < MaxSlots; t++) begin
-      four_held[t] = lsu_path(head_dec[t].pipe, head_dec[t].op) && (sched_ord_full_i != '0);
       if (four_ready[t] && four_held[t] && sched_gang_starve_i[0][t]) sched_ord_claim_o = '1;
       for (int p = 0; p < 2; p++) begin
-        pair_held[p][t] = lsu_path(head_dec[2*p*MaxSlots+t].pipe, head_dec[2*p*MaxSlots+t].op) &&
-            (sched_ord_full_i[2*p+:2] != 2'b00);
         if (pair_ready[p][t] && pair_held[p][t] && sched_gang_starve_i[2*p][t]) begin
           sched_ord_claim_o[2*p+:2] = 2'b11;
         end
@@ -988,6 +1014,26 @@ module gsc_decode #(
   end
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
   else $error("gsc_decode: park advance marked as a control stop");
+
+  // Registered gang hold against the hold of the same cycle
+  logic [MaxSlices-1:0] ord_full_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ord_full_q <= '0;
+    else ord_full_q <= sched_ord_full_next_i;
+  end
+
+  for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_ready[t] |-> four_held[t] == (lsu_head[t] && ord_full_q != '0))
+    else $error("gsc_decode: registered hold of the gang of four at slot %0d out of step", t);
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_ready[p][t] |->
+                       pair_held[p][t] == (lsu_head[2*p*MaxSlots+t] && ord_full_q[2*p+:2] != '0))
+      else $error("gsc_decode: registered hold of pair %0d at slot %0d out of step", p, t);
+    end
+  end
   for (genvar w = 0; w < MaxWarps; w++) begin : g_dead_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      live_q[w] |-> killing[w] == (cta_dead_i[cta_q[w]] || (kill_i.valid && cta_q[w] == kill_i.cta)))

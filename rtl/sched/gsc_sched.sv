@@ -18,7 +18,7 @@ module gsc_sched #(
     input  logic                      coll_free_i,
     // Collectors that hold ordered-path instructions in the next cycle
     input  logic               [ 3:0] ord_held_i,
-    output logic                      ord_full_o,
+    output logic                      ord_full_next_o,
     input  logic                      ord_claim_i,
     input  logic                      backlog_i,
     input  logic                      quiesce_i,
@@ -148,7 +148,7 @@ module gsc_sched #(
 
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
-  assign ord_full_o = ord_throttle;
+  assign ord_full_next_o = ord_throttle_d;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
 
@@ -425,6 +425,9 @@ module gsc_sched #(
   else $error("gsc_sched: hold counted without an issue");
   assert property (@(posedge clk) disable iff (!rst_ni) gate_q == (ord_throttle || claim_q))
   else $error("gsc_sched: share gate out of step");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   ord_throttle && loaded != '0 |-> !lsu_path(stage_d.dec.pipe, stage_d.dec.op))
+  else $error("gsc_sched: LSU-path instruction issued with the share full");
 `endif
 
 endmodule
