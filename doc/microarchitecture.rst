@@ -126,6 +126,24 @@ lanes. A halt of the leader keeps the gang's buffered pair and its fetch
 eligibility, because the re-joined gang is still fetched through the
 leader's entries.
 
+gsc_decode holds the buffer entries and the per-warp state, works out the
+hazards of every head and applies the pops, halts and kills. The rest of the
+unit sits in these submodules:
+
+================ ==========================================================
+Module           Job
+================ ==========================================================
+gsc_decode_pair  decodes one fetched pair (one instance per fetch lane) and
+                 cuts it at the rules above
+gsc_decode_sb    pending-write bits of every narrow warp, and the
+                 destination of its memory instruction for an LSU fault
+gsc_decode_issue registered readiness of the heads, the gang hold and claim,
+                 and the gang arbiter (gsc_decode_gang)
+gsc_decode_fault fault reports of heads whose fill failed or whose word is
+                 invalid, one per cycle
+gsc_decode_adv   advance events to the divergence unit, one per cycle
+================ ==========================================================
+
 Joined gangs are arbitrated first over disjoint slice sets, and each slice
 scheduler fills a slice that no gang claimed, greedy-then-oldest over its
 slots. A ganged instruction issues only when every member slice has a free
@@ -181,8 +199,8 @@ the scoreboard and the reference model are unchanged. Before, the
 gang pick read the registered limit of every member slice and decoded the
 leader's head in the same cycle, and the path from ord_throttle through the
 hold and the gang pick into decode's warp_busy_o and pc_q missed 400 MHz by
-384 ps (make synth). gsc_decode asserts that the registered hold of a ready
-gang equals the hold of the same cycle, and gsc_sched asserts that no
+384 ps (make synth). gsc_decode_issue asserts that the registered hold of a
+ready gang equals the hold of the same cycle, and gsc_sched asserts that no
 LSU-path instruction enters the issue stage while its slice's share is
 full.
 

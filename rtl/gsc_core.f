@@ -19,7 +19,12 @@ rtl/cta/gsc_cta.sv
 rtl/ras/gsc_ras_log.sv
 rtl/ras/gsc_ras.sv
 rtl/ifetch/gsc_ifetch.sv
+rtl/decode/gsc_decode_adv.sv
+rtl/decode/gsc_decode_fault.sv
 rtl/decode/gsc_decode_gang.sv
+rtl/decode/gsc_decode_issue.sv
+rtl/decode/gsc_decode_pair.sv
+rtl/decode/gsc_decode_sb.sv
 rtl/decode/gsc_decode.sv
 rtl/decode/gsc_decode_instr.sv
 rtl/sched/gsc_sched.sv

@@ -71,7 +71,6 @@ module gsc_decode #(
   localparam pc_t InstrBytes = pc_t'(8);
 
   typedef logic [NumRegs-1:0] reg_vec_t;
-  typedef logic [MaxSlots-1:0] slot_vec_t;
 
   // Decoded write of one fetched pair
   typedef struct packed {
@@ -92,50 +91,34 @@ module gsc_decode #(
   logic [1:0] ent_valid_q[MaxWarps];
   logic [1:0] ent_fault_q[MaxWarps];
   dec_t ent_dec_q[MaxWarps][2];
-  pc_t pc_q[MaxWarps];
-  split_t split_q[MaxWarps];
+  pc_t [MaxWarps-1:0] pc_q;
+  split_t [MaxWarps-1:0] split_q;
   gmask_t mask_q[MaxWarps];
-  gang_e width_q[MaxWarps];
-  logic [1:0] resp_q[MaxWarps];
-  cta_t cta_q[MaxWarps];
-  reg_vec_t sb_q[MaxWarps];
+  gang_e [MaxWarps-1:0] width_q;
+  logic [MaxWarps-1:0][1:0] resp_q;
+  cta_t [MaxWarps-1:0] cta_q;
   warp_vec_t live_q;
   warp_vec_t halted_q;
   warp_vec_t memwait_q;
   warp_vec_t ordwait_q;
-  warp_vec_t advq_q;
-  warp_vec_t advpend_q;
-  pc_t adv_pc_q[MaxWarps];
-  logic adv_ctrl_q[MaxWarps];
-  logic adv_park_q[MaxWarps];
   warp_vec_t lsplit_en_q;
   warp_vec_t leader_q;
-  warp_vec_t mem_wr_q;
-  reg_t mem_rd_q[MaxWarps];
 
   logic [1:0] ent_valid_d[MaxWarps];
   logic [1:0] ent_fault_d[MaxWarps];
   dec_t ent_dec_d[MaxWarps][2];
-  pc_t pc_d[MaxWarps];
-  split_t split_d[MaxWarps];
+  pc_t [MaxWarps-1:0] pc_d;
+  split_t [MaxWarps-1:0] split_d;
   gmask_t mask_d[MaxWarps];
-  gang_e width_d[MaxWarps];
-  logic [1:0] resp_d[MaxWarps];
-  cta_t cta_d[MaxWarps];
-  reg_vec_t sb_d[MaxWarps];
+  gang_e [MaxWarps-1:0] width_d;
+  logic [MaxWarps-1:0][1:0] resp_d;
+  cta_t [MaxWarps-1:0] cta_d;
   warp_vec_t live_d;
   warp_vec_t halted_d;
   warp_vec_t memwait_d;
   warp_vec_t ordwait_d;
-  warp_vec_t advq_d;
-  warp_vec_t advpend_d;
-  pc_t adv_pc_d[MaxWarps];
-  logic adv_ctrl_d[MaxWarps];
-  logic adv_park_d[MaxWarps];
   warp_vec_t lsplit_en_d;
   warp_vec_t leader_d;
-  warp_vec_t mem_wr_d;
-  reg_t mem_rd_d[MaxWarps];
 
   warp_vec_t warp_used;
 
@@ -155,6 +138,26 @@ module gsc_decode #(
     end
   end
 
+  // Warps halted by an LSU fault, killed or placed
+  warp_vec_t lsu_halt;
+  warp_vec_t killed;
+  warp_vec_t placed;
+  warp_vec_t freed;
+
+  always_comb begin
+    lsu_halt = '0;
+    for (int s = 0; s < MaxSlices; s++) begin
+      automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
+      lsu_halt[warp] = lsu_fault_i.valid && lsu_fault_i.group[s] && live_q[warp] &&
+          cta_q[warp] == lsu_fault_i.cta;
+    end
+    for (int w = 0; w < MaxWarps; w++) begin
+      killed[w] = live_q[w] && killing[w];
+      placed[w] = warp_init_i.valid && warp_init_i.warp == warp_t'(w);
+      freed[w]  = cta_freed_i.valid && cta_q[w] == cta_freed_i.cta;
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       warp_used[w] = ((w / MaxSlots) < Slices) && ((w % MaxSlots) < Slots);
@@ -171,91 +174,25 @@ module gsc_decode #(
   assign packet[0] = fetch_i;
   assign packet[1] = fetch_odd_i;
 
-  function automatic logic is_ctrl(op_e op);
-    return op == OpBra || op == OpBar || op == OpExit;
-  endfunction
-
-  // A load-split member parks for the re-join in front of anything that can
-  // fault or pass data between members, so it runs INT, FMA and SFU work only
-  function automatic logic is_rejoin(pipe_e pipe, logic invalid);
-    return is_ordered(pipe) || invalid;
-  endfunction
-
-  // A load is checked for a split only when two members or more have lanes in it
-  function automatic logic shared_load(gmask_t mask);
-    int unsigned members;
-    members = 0;
-    for (int m = 0; m < MaxSlices; m++) members += int'(mask[Lanes*m+:Lanes] != '0);
-    return members >= 2;
-  endfunction
-
   for (genvar lane = 0; lane < 2; lane++) begin : g_pair
-    dec_t dec0;
-    dec_t dec1;
-    pc_t  pc1;
-    logic stop0;
-    logic stop1;
-    logic check0;
-    logic check1;
-
-    gsc_decode_instr u_dec0 (
-        .instr_i(packet[lane].instr[0]),
-        .dec_o  (dec0)
+    gsc_decode_pair u_pair (
+        .packet_i   (packet[lane]),
+        .live_i     (live_q[packet[lane].warp]),
+        .halted_i   (halted_q[packet[lane].warp]),
+        .lsplit_en_i(lsplit_en_q[packet[lane].warp]),
+        .valid_o    (pair_write[lane].valid),
+        .write0_o   (pair_write[lane].write0),
+        .write1_o   (pair_write[lane].write1),
+        .fault_o    (pair_write[lane].fault),
+        .dec0_o     (pair_write[lane].dec0),
+        .dec1_o     (pair_write[lane].dec1),
+        .next_pc_o  (pair_write[lane].next_pc),
+        .ctrl_o     (pair_write[lane].ctrl),
+        .park_o     (pair_write[lane].park)
     );
 
-    gsc_decode_instr u_dec1 (
-        .instr_i(packet[lane].instr[1]),
-        .dec_o  (dec1)
-    );
-
-    assign pc1   = packet[lane].pc + InstrBytes;
-    assign stop0 = packet[lane].stop_valid && packet[lane].pc == packet[lane].stop_pc;
-    assign stop1 = packet[lane].stop_valid && pc1 == packet[lane].stop_pc;
-
-    // A ganged global load is checked for a load split, so the pair ends after it
-    assign check0 = packet[lane].width != GangOne && lsplit_en_q[packet[lane].warp] &&
-        shared_load(packet[lane].mask) && dec0.op == OpLdg;
-    assign check1 = packet[lane].width != GangOne && lsplit_en_q[packet[lane].warp] &&
-        shared_load(packet[lane].mask) && dec1.op == OpLdg;
-
-    always_comb begin
-      pair_write[lane] = '0;
-      pair_write[lane].valid = packet[lane].valid && live_q[packet[lane].warp] &&
-          (!halted_q[packet[lane].warp] || packet[lane].width != GangOne);
-      pair_write[lane].warp = packet[lane].warp;
-      pair_write[lane].dec0 = dec0;
-      pair_write[lane].dec1 = dec1;
-      pair_write[lane].dec0.lsplit = check0;
-      pair_write[lane].dec1.lsplit = check1;
-      pair_write[lane].pc = packet[lane].pc;
-
-      if (packet[lane].lsplit && (packet[lane].fault || is_rejoin(dec0.pipe, dec0.invalid))) begin
-        pair_write[lane].next_pc = packet[lane].pc;
-        pair_write[lane].park = 1'b1;
-      end else if (packet[lane].fault) begin
-        // The faulted entry waits at the head for its record, and fetch waits too
-        pair_write[lane].write0 = 1'b1;
-        pair_write[lane].fault = 1'b1;
-        pair_write[lane].next_pc = packet[lane].pc;
-        pair_write[lane].ctrl = 1'b1;
-      end else if (stop0) begin
-        pair_write[lane].next_pc = packet[lane].stop_pc;
-      end else begin
-        pair_write[lane].write0  = 1'b1;
-        pair_write[lane].next_pc = pc1;
-        if (is_ctrl(dec0.op) || dec0.invalid || check0) begin
-          pair_write[lane].ctrl = 1'b1;
-        end else if (packet[lane].count == 2'd2 && !stop1) begin
-          if (packet[lane].lsplit && is_rejoin(dec1.pipe, dec1.invalid)) begin
-            pair_write[lane].park = 1'b1;
-          end else begin
-            pair_write[lane].write1 = 1'b1;
-            pair_write[lane].next_pc = pc1 + InstrBytes;
-            pair_write[lane].ctrl = is_ctrl(dec1.op) || dec1.invalid || check1;
-          end
-        end
-      end
-    end
+    assign pair_write[lane].warp = packet[lane].warp;
+    assign pair_write[lane].pc   = packet[lane].pc;
   end
 
   // ---------------------------------------------------------------------------
@@ -267,23 +204,30 @@ module gsc_decode #(
   logic head_index[MaxWarps];
   dec_t head_dec[MaxWarps];
   warp_vec_t hazard_free;
+  warp_vec_t lsu_head;
+  warp_vec_t load_store_head;
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       head_index[w] = !ent_valid_q[w][0];
       head_valid[w] = (ent_valid_q[w] != 2'b00) && warp_used[w];
-      head_dec[w]   = ent_dec_q[w][head_index[w]];
+      head_dec[w] = ent_dec_q[w][head_index[w]];
       head_fault[w] = ent_fault_q[w][head_index[w]] || head_dec[w].invalid;
+      lsu_head[w] = lsu_path(head_dec[w].pipe, head_dec[w].op);
+      load_store_head[w] = load_store(head_dec[w].op);
     end
   end
 
-  // A gang member checks its own registers against its leader's head
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Hazards look at the register fields only
   function automatic logic is_ordered(pipe_e pipe);
     return pipe == PipeMem || pipe == PipeCtrl;
   endfunction
 
+  reg_vec_t [MaxWarps-1:0] sb_q;
+  warp_vec_t pending_next;
+
+  // A gang member checks its own registers against its leader's head
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Hazards look at the register fields only
   dec_t effective[MaxWarps];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -347,77 +291,47 @@ module gsc_decode #(
   end
 
   // ---------------------------------------------------------------------------
-  // Ready heads
+  // Issue
   // ---------------------------------------------------------------------------
 
-  // Readiness is registered to cut the path from the scoreboard to the
-  // issue stage. A warp picked in the previous cycle has a new head that the
-  // registered copy has not seen yet, so it sits out one cycle. Every other
-  // change to a head or its hazards only makes the copy too cautious.
-  warp_vec_t lone_next;
-  slot_vec_t four_next;
-  slot_vec_t [1:0] pair_next;
-  warp_vec_t lone_ready_q;
-  slot_vec_t four_ready_q;
-  slot_vec_t [1:0] pair_ready_q;
-  warp_vec_t picked;
-  warp_vec_t picked_q;
   warp_vec_t lone_ready;
-  slot_vec_t four_ready;
-  slot_vec_t [1:0] pair_ready;
 
-  always_comb begin
-    for (int w = 0; w < MaxWarps; w++) begin
-      lone_next[w] = head_valid[w] && !head_fault[w] && width_q[w] == GangOne && hazard_free[w];
-    end
+  logic  [MaxSlices-1:0] gang_load;
+  slot_t [MaxSlices-1:0] gang_slot;
+  warp_t [MaxSlices-1:0] gang_leader;
 
-    for (int t = 0; t < MaxSlots; t++) begin
-      four_next[t] = (Slices >= 4) && head_valid[t] && !head_fault[t] &&
-          width_q[t] == GangFour && gang_free[t] && gang_free[MaxSlots+t] &&
-          gang_free[2*MaxSlots+t] && gang_free[3*MaxSlots+t];
-      for (int p = 0; p < 2; p++) begin
-        pair_next[p][t] = (Slices >= 2 * p + 2) && head_valid[2*p*MaxSlots+t] &&
-            !head_fault[2*p*MaxSlots+t] && width_q[2*p*MaxSlots+t] == GangTwo &&
-            gang_free[2*p*MaxSlots+t] && gang_free[(2*p+1)*MaxSlots+t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lone_ready_q <= '0;
-      four_ready_q <= '0;
-      pair_ready_q <= '0;
-      picked_q <= '0;
-    end else begin
-      lone_ready_q <= lone_next;
-      four_ready_q <= four_next;
-      pair_ready_q <= pair_next;
-      picked_q <= picked;
-    end
-  end
-
-  // The registered copy predates a kill or a halt that dropped the entries,
-  // so warps of the CTA being killed and empty buffers are masked here as
-  // well. Members of a gang share the leader's CTA.
-  always_comb begin
-    lone_ready = lone_ready_q & ~picked_q & ~killing & head_valid;
-    for (int t = 0; t < MaxSlots; t++) begin
-      four_ready[t] = four_ready_q[t] && head_valid[t] && !killing[t] && !picked_q[t] &&
-          !picked_q[MaxSlots+t] && !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
-      for (int p = 0; p < 2; p++) begin
-        pair_ready[p][t] = pair_ready_q[p][t] && head_valid[2*p*MaxSlots+t] &&
-            !killing[2*p*MaxSlots+t] && !picked_q[2*p*MaxSlots+t] &&
-            !picked_q[(2*p+1)*MaxSlots+t];
-      end
-    end
-  end
+  gsc_decode_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .head_valid_i     (head_valid),
+      .head_fault_i     (head_fault),
+      .width_i          (width_q),
+      .gang_free_i      (gang_free),
+      .hazard_free_i    (hazard_free),
+      .killing_i        (killing),
+      .lsu_head_i       (lsu_head),
+      .load_store_head_i(load_store_head),
+      .lone_ready_o     (lone_ready),
+      .gang_ready_o     (sched_gang_ready_o),
+      .pick_valid_i     (sched_pick_valid_i),
+      .pick_slot_i      (sched_pick_slot_i),
+      .can_take_i       (sched_can_take_i),
+      .starve_i         (sched_starve_i),
+      .gang_starve_i    (sched_gang_starve_i),
+      .ord_full_next_i  (sched_ord_full_next_i),
+      .ord_claim_o      (sched_ord_claim_o),
+      .gang_held_o      (sched_gang_held_o),
+      .gang_held_here_o (sched_gang_held_here_o),
+      .gang_held_other_o(sched_gang_held_other_o),
+      .gang_load_o      (gang_load),
+      .gang_slot_o      (gang_slot),
+      .gang_leader_o    (gang_leader)
+  );
 
   always_comb begin
     sched_ready_o = lone_ready;
-    sched_gang_ready_o = '0;
-    sched_gang_ready_o[0] = four_ready | pair_ready[0];
-    sched_gang_ready_o[2] = pair_ready[1];
     for (int w = 0; w < MaxWarps; w++) begin
       sched_head_cta_o[w/MaxSlots][w%MaxSlots] = cta_q[w];
       sched_head_o[w/MaxSlots][w%MaxSlots] = '{
@@ -431,99 +345,6 @@ module gsc_decode #(
       };
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Gang arbitration
-  // ---------------------------------------------------------------------------
-
-  logic  [MaxSlices-1:0] gang_load;
-  slot_t [MaxSlices-1:0] gang_slot;
-  warp_t [MaxSlices-1:0] gang_leader;
-
-  // A ganged ordered-path head waits while any member slice has its ordered
-  // share full. Once it has starved it claims the share in every member
-  // slice, which then holds its own lone ordered heads until the gang is in.
-  slot_vec_t four_held;
-  slot_vec_t [1:0] pair_held;
-  slot_vec_t four_held_next;
-  slot_vec_t [1:0] pair_held_next;
-  slot_vec_t four_open;
-  slot_vec_t [1:0] pair_open;
-
-  // The hold is registered from this cycle's head and the schedulers' limit
-  // of the next cycle, which keeps the limit and the head decode off the gang
-  // pick. A head that changes meanwhile belongs to a gang that is not ready
-  // in the next cycle (picked, emptied or killed), so the late head is never
-  // seen and the hold is that of the same cycle.
-  warp_vec_t lsu_head;
-
-  always_comb begin
-    for (int w = 0; w < MaxWarps; w++) lsu_head[w] = lsu_path(head_dec[w].pipe, head_dec[w].op);
-    for (int t = 0; t < MaxSlots; t++) begin
-      four_held_next[t] = lsu_head[t] && (sched_ord_full_next_i != '0);
-      for (int p = 0; p < 2; p++) begin
-        pair_held_next[p][t] = lsu_head[2*p*MaxSlots+t] && (sched_ord_full_next_i[2*p+:2] != 2'b00);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      four_held <= '0;
-      pair_held <= '0;
-    end else begin
-      four_held <= four_held_next;
-      pair_held <= pair_held_next;
-    end
-  end
-
-  always_comb begin
-    sched_ord_claim_o = '0;
-    for (int t = 0; t < MaxSlots; t++) begin
-      if (four_ready[t] && four_held[t] && sched_gang_starve_i[0][t]) sched_ord_claim_o = '1;
-      for (int p = 0; p < 2; p++) begin
-        if (pair_ready[p][t] && pair_held[p][t] && sched_gang_starve_i[2*p][t]) begin
-          sched_ord_claim_o[2*p+:2] = 2'b11;
-        end
-      end
-    end
-    four_open = four_ready & ~four_held;
-    for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
-  end
-
-  // Held gang heads for the schedulers' performance events and watchdog
-  always_comb begin
-    sched_gang_held_o = '0;
-    sched_gang_held_here_o = '0;
-    sched_gang_held_other_o = '0;
-    for (int t = 0; t < MaxSlots; t++) begin
-      if (four_ready[t] && four_held[t]) begin
-        sched_gang_held_o[0][t] = 1'b1;
-        sched_gang_held_here_o = '1;
-        if (!load_store(head_dec[t].op)) sched_gang_held_other_o = '1;
-      end
-      for (int p = 0; p < 2; p++) begin
-        if (pair_ready[p][t] && pair_held[p][t]) begin
-          sched_gang_held_o[2*p][t] = 1'b1;
-          sched_gang_held_here_o[2*p+:2] = 2'b11;
-          if (!load_store(head_dec[2*p*MaxSlots+t].op)) sched_gang_held_other_o[2*p+:2] = 2'b11;
-        end
-      end
-    end
-  end
-
-  gsc_decode_gang u_gang (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .four_ready_i (four_open),
-      .pair_ready_i (pair_open),
-      .can_take_i   (sched_can_take_i),
-      .starve_i     (sched_starve_i),
-      .gang_starve_i(sched_gang_starve_i),
-      .load_o       (gang_load),
-      .slot_o       (gang_slot),
-      .leader_o     (gang_leader)
-  );
 
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
@@ -541,14 +362,6 @@ module gsc_decode #(
         sched_gang_o[s].group = (width_q[gang_leader[s]] == GangFour) ? smask_t'(4'hf) :
             (smask_t'(2'b11) << gang_leader[s][6:5]);
       end
-    end
-  end
-
-  always_comb begin
-    picked = '0;
-    for (int s = 0; s < MaxSlices; s++) begin
-      if (gang_load[s]) picked[warp_id(slice_t'(s), gang_slot[s])] = 1'b1;
-      if (sched_pick_valid_i[s]) picked[warp_id(slice_t'(s), sched_pick_slot_i[s])] = 1'b1;
     end
   end
 
@@ -583,7 +396,7 @@ module gsc_decode #(
   // A fault waits until the instruction ahead of it has left the issue stage
   // and an earlier memory instruction has passed, which may fault first
   warp_vec_t fault_request;
-  warp_vec_t fault_grant;
+  warp_vec_t fill_fault;
   warp_t fault_warp;
   smask_t fault_group;
 
@@ -592,98 +405,45 @@ module gsc_decode #(
       fault_request[w] = head_valid[w] && head_fault[w] && live_q[w] &&
           (!halted_q[w] || width_q[w] != GangOne) &&
           !memwait_q[w] && !stage_holds[w];
+      fill_fault[w] = ent_fault_q[w][head_index[w]];
     end
   end
 
-  gsc_rr_arb #(
-      .N(MaxWarps)
-  ) u_fault_arb (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .req_i    (fault_request),
-      .advance_i(1'b1),
-      .gnt_o    (fault_grant),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .valid_o  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  gsc_decode_fault u_fault (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .request_i   (fault_request),
+      .fill_fault_i(fill_fault),
+      .width_i     (width_q),
+      .cta_i       (cta_q),
+      .resp_i      (resp_q),
+      .pc_i        (pc_q),
+      .warp_o      (fault_warp),
+      .group_o     (fault_group),
+      .fault_o     (fault_o)
   );
-
-  always_comb begin
-    fault_warp = '0;
-    for (int w = 0; w < MaxWarps; w++) begin
-      if (fault_grant[w]) fault_warp = warp_t'(w);
-    end
-    unique case (width_q[fault_warp])
-      GangFour: fault_group = 4'hf;
-      GangTwo:  fault_group = (smask_t'(2'b11) << fault_warp[6:5]);
-      default:  fault_group = smask_t'(1 << fault_warp[6:5]);
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_o <= '0;
-    end else begin
-      fault_o <= '0;
-      if (fault_request != '0) begin
-        fault_o.valid <= 1'b1;
-        fault_o.slot <= fault_warp[4:0];
-        fault_o.group <= fault_group;
-        fault_o.cta <= cta_q[fault_warp];
-        fault_o.rec.cls <= ent_fault_q[fault_warp][head_index[fault_warp]] ? ErrAxiFill :
-            ErrInvalidOp;
-        fault_o.rec.warp <= fault_warp;
-        fault_o.rec.cta <= cta_q[fault_warp];
-        fault_o.rec.resp <= ent_fault_q[fault_warp][head_index[fault_warp]] ?
-            resp_q[fault_warp] : 2'b00;
-        fault_o.rec.pc <= pc_q[fault_warp];
-        fault_o.rec.addr <= pc_q[fault_warp];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Advance events to the divergence unit
   // ---------------------------------------------------------------------------
 
-  warp_vec_t adv_grant;
-  warp_t adv_warp;
+  warp_vec_t adv_pending;
+  warp_vec_t adv_pending_next;
 
-  gsc_rr_arb #(
-      .N(MaxWarps)
-  ) u_adv_arb (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .req_i    (advq_q),
-      .advance_i(1'b1),
-      .gnt_o    (adv_grant),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .valid_o  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  gsc_decode_adv u_adv (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .write_valid_i  ({pair_write[1].valid, pair_write[0].valid}),
+      .write_warp_i   ({pair_write[1].warp, pair_write[0].warp}),
+      .write_next_pc_i({pair_write[1].next_pc, pair_write[0].next_pc}),
+      .write_ctrl_i   ({pair_write[1].ctrl, pair_write[0].ctrl}),
+      .write_park_i   ({pair_write[1].park, pair_write[0].park}),
+      .clear_i        (killed | placed),
+      .split_i        (split_q),
+      .adv_o          (adv_o),
+      .pending_o      (adv_pending),
+      .pending_next_o (adv_pending_next)
   );
-
-  always_comb begin
-    adv_warp = '0;
-    for (int w = 0; w < MaxWarps; w++) begin
-      if (adv_grant[w]) adv_warp = warp_t'(w);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adv_o <= '0;
-    end else begin
-      adv_o <= '0;
-      if (advq_q != '0) begin
-        adv_o.valid <= 1'b1;
-        adv_o.warp <= adv_warp;
-        adv_o.split <= split_q[adv_warp];
-        adv_o.next_pc <= adv_pc_q[adv_warp];
-        adv_o.ctrl <= adv_ctrl_q[adv_warp];
-        adv_o.park <= adv_park_q[adv_warp];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -695,6 +455,37 @@ module gsc_decode #(
       default: return 1'b0;
     endcase
   endfunction
+
+  // Issue per slice: the gang load or the lone pick, and the head it pops
+  logic  [MaxSlices-1:0] issue_load;
+  slot_t [MaxSlices-1:0] issue_slot;
+  warp_t [MaxSlices-1:0] issue_owner;
+  dec_t  [MaxSlices-1:0] issue_dec;
+  logic  [MaxSlices-1:0] issue_mem;
+
+  always_comb begin
+    for (int s = 0; s < MaxSlices; s++) begin
+      issue_load[s]  = gang_load[s] || sched_pick_valid_i[s];
+      issue_slot[s]  = gang_load[s] ? gang_slot[s] : sched_pick_slot_i[s];
+      issue_owner[s] = gang_load[s] ? gang_leader[s] : warp_id(slice_t'(s), issue_slot[s]);
+      issue_dec[s]   = head_dec[issue_owner[s]];
+      issue_mem[s]   = is_mem_wait(issue_dec[s].op);
+    end
+  end
+
+  gsc_decode_sb u_sb (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .sb_clear_i    (sb_clear_i),
+      .issue_valid_i (issue_load),
+      .issue_slot_i  (issue_slot),
+      .issue_dec_i   (issue_dec),
+      .issue_mem_i   (issue_mem),
+      .mem_drop_i    (lsu_halt),
+      .clear_i       (killed | freed | placed),
+      .pending_o     (sb_q),
+      .pending_next_o(pending_next)
+  );
 
   // A leader's entries that hold its gang's pair stay through an LSU fault
   // while another member with lanes in that pair runs on
@@ -728,13 +519,7 @@ module gsc_decode #(
       width_d[w] = width_q[w];
       resp_d[w] = resp_q[w];
       cta_d[w] = cta_q[w];
-      sb_d[w] = sb_q[w];
-      adv_pc_d[w] = adv_pc_q[w];
-      adv_ctrl_d[w] = adv_ctrl_q[w];
-      adv_park_d[w] = adv_park_q[w];
-      mem_rd_d[w] = mem_rd_q[w];
     end
-    mem_wr_d = mem_wr_q;
     live_d = live_q;
     halted_d = halted_q;
     memwait_d = memwait_q & ~mem_pass_i;
@@ -744,25 +529,8 @@ module gsc_decode #(
         if (ord_gnt_i.group[s]) ordwait_d[warp_id(slice_t'(s), ord_gnt_i.slot)] = 1'b0;
       end
     end
-    advq_d = advq_q;
-    advpend_d = advpend_q;
     lsplit_en_d = lsplit_en_q;
     leader_d = leader_q;
-
-    // Writebacks
-    for (int s = 0; s < MaxSlices; s++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (sb_clear_i[s][b].valid) begin
-          automatic warp_t warp = warp_id(slice_t'(s), sb_clear_i[s][b].slot);
-          sb_d[warp][sb_clear_i[s][b].rd] = 1'b0;
-          if (mem_rd_q[warp] == sb_clear_i[s][b].rd) mem_wr_d[warp] = 1'b0;
-        end
-      end
-    end
-
-    // Advance sent
-    if (advq_q != '0) advq_d[adv_warp] = 1'b0;
-    if (adv_o.valid) advpend_d[adv_o.warp] = 1'b0;
 
     // Fetched pairs
     for (int lane = 0; lane < 2; lane++) begin
@@ -776,24 +544,15 @@ module gsc_decode #(
         mask_d[pair_write[lane].warp] = packet[lane].mask;
         width_d[pair_write[lane].warp] = packet[lane].width;
         resp_d[pair_write[lane].warp] = packet[lane].resp;
-        adv_pc_d[pair_write[lane].warp] = pair_write[lane].next_pc;
-        adv_ctrl_d[pair_write[lane].warp] = pair_write[lane].ctrl;
-        adv_park_d[pair_write[lane].warp] = pair_write[lane].park;
-        advq_d[pair_write[lane].warp] = 1'b1;
-        advpend_d[pair_write[lane].warp] = 1'b1;
       end
     end
 
-    // Issue: pop the buffer head, mark the destination and the memory wait
+    // Issue: pop the buffer head, mark the memory and ordered waits
     for (int s = 0; s < MaxSlices; s++) begin
-      logic  load;
-      slot_t slot;
-      warp_t owner;
-      load  = gang_load[s] || sched_pick_valid_i[s];
-      slot  = gang_load[s] ? gang_slot[s] : sched_pick_slot_i[s];
-      owner = gang_load[s] ? gang_leader[s] : warp_id(slice_t'(s), slot);
-      if (load) begin
-        if (owner == warp_id(slice_t'(s), slot)) begin
+      automatic warp_t owner = issue_owner[s];
+      automatic warp_t warp = warp_id(slice_t'(s), issue_slot[s]);
+      if (issue_load[s]) begin
+        if (owner == warp) begin
           if (ent_valid_q[owner][0]) begin
             ent_valid_d[owner][0] = 1'b0;
             pc_d[owner] = pc_q[owner] + InstrBytes;
@@ -801,13 +560,8 @@ module gsc_decode #(
             ent_valid_d[owner][1] = 1'b0;
           end
         end
-        if (head_dec[owner].wr_rd) sb_d[warp_id(slice_t'(s), slot)][head_dec[owner].rd] = 1'b1;
-        if (is_mem_wait(head_dec[owner].op)) begin
-          memwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
-          mem_wr_d[warp_id(slice_t'(s), slot)]  = head_dec[owner].wr_rd;
-          mem_rd_d[warp_id(slice_t'(s), slot)]  = head_dec[owner].rd;
-        end
-        if (is_ordered(head_dec[owner].pipe)) ordwait_d[warp_id(slice_t'(s), slot)] = 1'b1;
+        if (issue_mem[s]) memwait_d[warp] = 1'b1;
+        if (is_ordered(issue_dec[s].pipe)) ordwait_d[warp] = 1'b1;
       end
     end
 
@@ -822,43 +576,27 @@ module gsc_decode #(
     // Halt on a fault found by the LSU. The faulting memory instruction is the
     // warp's last one, except for an AXI error with precise mode off, and its
     // destination would otherwise stay pending until the slot is placed again.
-    if (lsu_fault_i.valid) begin
-      for (int s = 0; s < MaxSlices; s++) begin
-        automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
-        if (lsu_fault_i.group[s] && live_q[warp] && cta_q[warp] == lsu_fault_i.cta) begin
-          halted_d[warp] = 1'b1;
-          if (!lsu_keep[s]) ent_valid_d[warp] = 2'b00;
-          memwait_d[warp] = 1'b0;
-          if (mem_wr_q[warp]) sb_d[warp][mem_rd_q[warp]] = 1'b0;
-          mem_wr_d[warp] = 1'b0;
-        end
+    for (int s = 0; s < MaxSlices; s++) begin
+      automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
+      if (lsu_halt[warp]) begin
+        halted_d[warp] = 1'b1;
+        if (!lsu_keep[s]) ent_valid_d[warp] = 2'b00;
+        memwait_d[warp] = 1'b0;
       end
     end
 
     // Kill, and warps initialized into a dead CTA
     for (int w = 0; w < MaxWarps; w++) begin
-      if (live_q[w] && killing[w]) begin
+      if (killed[w]) begin
         live_d[w] = 1'b0;
         ent_valid_d[w] = 2'b00;
-        sb_d[w] = '0;
         memwait_d[w] = 1'b0;
-        mem_wr_d[w] = 1'b0;
         ordwait_d[w] = 1'b0;
-        advq_d[w] = 1'b0;
-        advpend_d[w] = 1'b0;
       end
     end
 
     // A freed CTA leaves nothing pending, whatever its halted warps still showed
-    if (cta_freed_i.valid) begin
-      for (int w = 0; w < MaxWarps; w++) begin
-        if (cta_q[w] == cta_freed_i.cta) begin
-          sb_d[w] = '0;
-          memwait_d[w] = 1'b0;
-          mem_wr_d[w] = 1'b0;
-        end
-      end
-    end
+    memwait_d = memwait_d & ~freed;
 
     // Warp placement
     if (warp_init_i.valid) begin
@@ -870,12 +608,8 @@ module gsc_decode #(
           warp_init_i.gang == GangTwo && !warp_init_i.warp[5];
       ent_valid_d[warp_init_i.warp] = 2'b00;
       width_d[warp_init_i.warp] = GangOne;
-      sb_d[warp_init_i.warp] = '0;
       memwait_d[warp_init_i.warp] = 1'b0;
-      mem_wr_d[warp_init_i.warp] = 1'b0;
       ordwait_d[warp_init_i.warp] = 1'b0;
-      advq_d[warp_init_i.warp] = 1'b0;
-      advpend_d[warp_init_i.warp] = 1'b0;
     end
   end
 
@@ -897,15 +631,11 @@ module gsc_decode #(
         ent_valid_q[w] <= 2'b00;
         width_q[w] <= GangOne;
         cta_q[w] <= '0;
-        sb_q[w] <= '0;
       end
       live_q <= '0;
       halted_q <= '0;
       memwait_q <= '0;
-      mem_wr_q <= '0;
       ordwait_q <= '0;
-      advq_q <= '0;
-      advpend_q <= '0;
       lsplit_en_q <= '0;
       leader_q <= '0;
       dead_q <= '0;
@@ -914,15 +644,11 @@ module gsc_decode #(
         ent_valid_q[w] <= ent_valid_d[w];
         width_q[w] <= width_d[w];
         cta_q[w] <= cta_d[w];
-        sb_q[w] <= sb_d[w];
       end
       live_q <= live_d;
       halted_q <= halted_d;
       memwait_q <= memwait_d;
-      mem_wr_q <= mem_wr_d;
       ordwait_q <= ordwait_d;
-      advq_q <= advq_d;
-      advpend_q <= advpend_d;
       lsplit_en_q <= lsplit_en_d;
       leader_q <= leader_d;
       for (int w = 0; w < MaxWarps; w++) dead_q[w] <= cta_dead_i[cta_d[w]];
@@ -938,10 +664,6 @@ module gsc_decode #(
       split_q[w] <= split_d[w];
       mask_q[w] <= mask_d[w];
       resp_q[w] <= resp_d[w];
-      adv_pc_q[w] <= adv_pc_d[w];
-      adv_ctrl_q[w] <= adv_ctrl_d[w];
-      adv_park_q[w] <= adv_park_d[w];
-      mem_rd_q[w] <= mem_rd_d[w];
     end
   end
 
@@ -952,12 +674,12 @@ module gsc_decode #(
       warp_busy_o  <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
-        ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !advpend_d[w] && live_d[w] &&
+        ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !adv_pending_next[w] && live_d[w] &&
             (!halted_d[w] || leader_q[w]);
         // A halted warp's scoreboard can hold the destination of a faulted load
         // that no writeback will clear (precise mode off), so it is left out.
         // Its work still in flight shows in the pipes' and the LSU's busy.
-        warp_busy_o[w]  <= (sb_d[w] != '0 && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
+        warp_busy_o[w]  <= (pending_next[w] && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
             collector_holds[w];
       end
     end
@@ -969,25 +691,14 @@ module gsc_decode #(
                      pair_write[lane].valid |-> ent_valid_q[pair_write[lane].warp] == 2'b00)
     else $error("gsc_decode: fetched pair for a warp whose buffer is not empty");
     assert property (@(posedge clk) disable iff (!rst_ni)
-                     pair_write[lane].valid |-> !advpend_q[pair_write[lane].warp])
+                     pair_write[lane].valid |-> !adv_pending[pair_write[lane].warp])
     else $error("gsc_decode: fetched pair before the previous advance went out");
   end
   assert property (@(posedge clk) disable iff (!rst_ni)
                    fetch_i.valid && fetch_odd_i.valid |-> fetch_i.warp != fetch_odd_i.warp)
   else $error("gsc_decode: both fetch lanes deliver to one warp");
-  for (genvar s = 0; s < MaxSlices; s++) begin : g_slice_check
-    assert property (@(posedge clk) disable iff (!rst_ni) gang_load[s] |-> !sched_pick_valid_i[s])
-    else $error("gsc_decode: slice picked a lone warp while a gang claimed it");
-    assert property (@(posedge clk) disable iff (!rst_ni)
-                     sched_pick_valid_i[s] |-> lone_ready[warp_id(
-        slice_t'(s), sched_pick_slot_i[s]
-    )])
-    else $error("gsc_decode: lone pick of a warp that is not ready");
-  end
-  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && live_q[adv_o.warp] |-> advpend_q[adv_o.warp])
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && live_q[adv_o.warp] |-> adv_pending[adv_o.warp])
   else $error("gsc_decode: advance sent twice");
-  assert property (@(posedge clk) disable iff (!rst_ni) fault_o.valid |-> fault_o.group != '0)
-  else $error("gsc_decode: fault without a group");
 
   // Load split
   for (genvar lane = 0; lane < 2; lane++) begin : g_lsplit_check
@@ -995,9 +706,9 @@ module gsc_decode #(
     logic ordered1;
 
     assign ordered0 = pair_write[lane].write0 &&
-        is_rejoin(pair_write[lane].dec0.pipe, pair_write[lane].dec0.invalid);
+        (is_ordered(pair_write[lane].dec0.pipe) || pair_write[lane].dec0.invalid);
     assign ordered1 = pair_write[lane].write1 &&
-        is_rejoin(pair_write[lane].dec1.pipe, pair_write[lane].dec1.invalid);
+        (is_ordered(pair_write[lane].dec1.pipe) || pair_write[lane].dec1.invalid);
 
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pair_write[lane].valid && !pair_write[lane].fault &&
@@ -1012,28 +723,7 @@ module gsc_decode #(
                      pair_write[lane].valid && packet[lane].lsplit |-> packet[lane].width == GangOne)
     else $error("gsc_decode: load-split member fetched as a gang");
   end
-  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
-  else $error("gsc_decode: park advance marked as a control stop");
 
-  // Registered gang hold against the hold of the same cycle
-  logic [MaxSlices-1:0] ord_full_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) ord_full_q <= '0;
-    else ord_full_q <= sched_ord_full_next_i;
-  end
-
-  for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
-    assert property (@(posedge clk) disable iff (!rst_ni)
-                     four_ready[t] |-> four_held[t] == (lsu_head[t] && ord_full_q != '0))
-    else $error("gsc_decode: registered hold of the gang of four at slot %0d out of step", t);
-    for (genvar p = 0; p < 2; p++) begin : g_pair
-      assert property (@(posedge clk) disable iff (!rst_ni)
-                       pair_ready[p][t] |->
-                       pair_held[p][t] == (lsu_head[2*p*MaxSlots+t] && ord_full_q[2*p+:2] != '0))
-      else $error("gsc_decode: registered hold of pair %0d at slot %0d out of step", p, t);
-    end
-  end
   for (genvar w = 0; w < MaxWarps; w++) begin : g_dead_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      live_q[w] |-> killing[w] == (cta_dead_i[cta_q[w]] || (kill_i.valid && cta_q[w] == kill_i.cta)))

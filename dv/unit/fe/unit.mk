@@ -6,8 +6,10 @@ FE_BUILD := $(BUILD)/unit/fe
 FE_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 FE_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv \
-              $(RTL)/decode/gsc_decode_instr.sv $(RTL)/decode/gsc_decode_gang.sv \
-              $(RTL)/decode/gsc_decode.sv \
+              $(RTL)/decode/gsc_decode_instr.sv $(RTL)/decode/gsc_decode_pair.sv \
+              $(RTL)/decode/gsc_decode_gang.sv $(RTL)/decode/gsc_decode_issue.sv \
+              $(RTL)/decode/gsc_decode_sb.sv $(RTL)/decode/gsc_decode_fault.sv \
+              $(RTL)/decode/gsc_decode_adv.sv $(RTL)/decode/gsc_decode.sv \
               $(RTL)/sched/gsc_sched.sv $(RTL)/ifetch/gsc_ifetch.sv
 
 # Testbench builds

@@ -1,0 +1,122 @@
+// Advance events from decode to the divergence unit.
+// Every pair written into a buffer queues one advance for its warp, with the
+// PC that fetch goes on from and whether the pair stopped at a control
+// instruction or parked. One advance is sent per cycle, round robin over the
+// warps, and it stays pending until it has gone out.
+module gsc_decode_adv (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // Assertions sample the reset as their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Pairs written this cycle
+    input logic           [1:0] write_valid_i,
+    input gsc_pkg::warp_t [1:0] write_warp_i,
+    input gsc_pkg::pc_t   [1:0] write_next_pc_i,
+    input logic           [1:0] write_ctrl_i,
+    input logic           [1:0] write_park_i,
+
+    // Warps killed or placed
+    input gsc_pkg::warp_vec_t clear_i,
+
+    input  gsc_pkg::split_t     [gsc_pkg::MaxWarps-1:0] split_i,
+    output gsc_pkg::fetch_adv_t                         adv_o,
+    output gsc_pkg::warp_vec_t                          pending_o,
+    output gsc_pkg::warp_vec_t                          pending_next_o
+);
+
+  import gsc_pkg::*;
+
+  warp_vec_t queued_q;
+  warp_vec_t queued_d;
+  warp_vec_t pending_q;
+  warp_vec_t pending_d;
+  pc_t next_pc_q[MaxWarps];
+  logic ctrl_q[MaxWarps];
+  logic park_q[MaxWarps];
+
+  warp_vec_t grant;
+  warp_t warp;
+
+  gsc_rr_arb #(
+      .N(MaxWarps)
+  ) u_arb (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .req_i    (queued_q),
+      .advance_i(1'b1),
+      .gnt_o    (grant),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .valid_o  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    warp = '0;
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (grant[w]) warp = warp_t'(w);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adv_o <= '0;
+    end else begin
+      adv_o <= '0;
+      if (queued_q != '0) begin
+        adv_o.valid <= 1'b1;
+        adv_o.warp <= warp;
+        adv_o.split <= split_i[warp];
+        adv_o.next_pc <= next_pc_q[warp];
+        adv_o.ctrl <= ctrl_q[warp];
+        adv_o.park <= park_q[warp];
+      end
+    end
+  end
+
+  always_comb begin
+    queued_d  = queued_q;
+    pending_d = pending_q;
+    if (queued_q != '0) queued_d[warp] = 1'b0;
+    if (adv_o.valid) pending_d[adv_o.warp] = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (write_valid_i[lane]) begin
+        queued_d[write_warp_i[lane]]  = 1'b1;
+        pending_d[write_warp_i[lane]] = 1'b1;
+      end
+    end
+    queued_d  = queued_d & ~clear_i;
+    pending_d = pending_d & ~clear_i;
+  end
+
+  assign pending_o = pending_q;
+  assign pending_next_o = pending_d;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= '0;
+      pending_q <= '0;
+    end else begin
+      queued_q  <= queued_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  // Advance payload, read only while the warp's advance is queued
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (write_valid_i[lane]) begin
+        next_pc_q[write_warp_i[lane]] <= write_next_pc_i[lane];
+        ctrl_q[write_warp_i[lane]] <= write_ctrl_i[lane];
+        park_q[write_warp_i[lane]] <= write_park_i[lane];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
+  else $error("gsc_decode_adv: park advance marked as a control stop");
+`endif
+
+endmodule

@@ -1,0 +1,252 @@
+// Issue readiness of the buffer heads and the gang pick.
+// Decode hands in which heads would be ready from their hazards, and we
+// register that, mask it with the picks, kills and drops of this cycle and
+// pass it to the slice schedulers. Joined gangs whose ordered-path head meets
+// a full share are held, and a gang starved that way claims the share.
+module gsc_decode_issue #(
+    parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // Assertions sample the reset as their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input gsc_pkg::warp_vec_t                         head_valid_i,
+    input gsc_pkg::warp_vec_t                         head_fault_i,
+    input gsc_pkg::gang_e     [gsc_pkg::MaxWarps-1:0] width_i,
+    input gsc_pkg::warp_vec_t                         gang_free_i,
+    input gsc_pkg::warp_vec_t                         hazard_free_i,
+    input gsc_pkg::warp_vec_t                         killing_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the gang leaders' heads count
+    input gsc_pkg::warp_vec_t                         lsu_head_i,
+    input gsc_pkg::warp_vec_t                         load_store_head_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Slice schedulers
+    output gsc_pkg::warp_vec_t                                                 lone_ready_o,
+    output logic               [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_ready_o,
+    input  logic               [gsc_pkg::MaxSlices-1:0]                        pick_valid_i,
+    input  gsc_pkg::slot_t     [gsc_pkg::MaxSlices-1:0]                        pick_slot_i,
+    input  logic               [gsc_pkg::MaxSlices-1:0]                        can_take_i,
+    input  logic               [gsc_pkg::MaxSlices-1:0]                        starve_i,
+    input  logic               [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_starve_i,
+    input  logic               [gsc_pkg::MaxSlices-1:0]                        ord_full_next_i,
+    output logic               [gsc_pkg::MaxSlices-1:0]                        ord_claim_o,
+    output logic               [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_held_o,
+    output logic               [gsc_pkg::MaxSlices-1:0]                        gang_held_here_o,
+    output logic               [gsc_pkg::MaxSlices-1:0]                        gang_held_other_o,
+
+    // Gang loads per slice
+    output logic           [gsc_pkg::MaxSlices-1:0] gang_load_o,
+    output gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] gang_slot_o,
+    output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0] gang_leader_o
+);
+
+  import gsc_pkg::*;
+
+  localparam int unsigned Slices = Cfg.num_slices;
+
+  typedef logic [MaxSlots-1:0] slot_vec_t;
+
+  // ---------------------------------------------------------------------------
+  // Ready heads
+  // ---------------------------------------------------------------------------
+
+  // Readiness is registered to cut the path from the scoreboard to the
+  // issue stage. A warp picked in the previous cycle has a new head that the
+  // registered copy has not seen yet, so it sits out one cycle. Every other
+  // change to a head or its hazards only makes the copy too cautious.
+  warp_vec_t lone_next;
+  slot_vec_t four_next;
+  slot_vec_t [1:0] pair_next;
+  warp_vec_t lone_ready_q;
+  slot_vec_t four_ready_q;
+  slot_vec_t [1:0] pair_ready_q;
+  warp_vec_t picked;
+  warp_vec_t picked_q;
+  warp_vec_t lone_ready;
+  slot_vec_t four_ready;
+  slot_vec_t [1:0] pair_ready;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) begin
+      lone_next[w] = head_valid_i[w] && !head_fault_i[w] && width_i[w] == GangOne &&
+          hazard_free_i[w];
+    end
+
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_next[t] = (Slices >= 4) && head_valid_i[t] && !head_fault_i[t] &&
+          width_i[t] == GangFour && gang_free_i[t] && gang_free_i[MaxSlots+t] &&
+          gang_free_i[2*MaxSlots+t] && gang_free_i[3*MaxSlots+t];
+      for (int p = 0; p < 2; p++) begin
+        pair_next[p][t] = (Slices >= 2 * p + 2) && head_valid_i[2*p*MaxSlots+t] &&
+            !head_fault_i[2*p*MaxSlots+t] && width_i[2*p*MaxSlots+t] == GangTwo &&
+            gang_free_i[2*p*MaxSlots+t] && gang_free_i[(2*p+1)*MaxSlots+t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lone_ready_q <= '0;
+      four_ready_q <= '0;
+      pair_ready_q <= '0;
+      picked_q <= '0;
+    end else begin
+      lone_ready_q <= lone_next;
+      four_ready_q <= four_next;
+      pair_ready_q <= pair_next;
+      picked_q <= picked;
+    end
+  end
+
+  // The registered copy predates a kill or a halt that dropped the entries,
+  // so warps of the CTA being killed and empty buffers are masked here as
+  // well. Members of a gang share the leader's CTA.
+  always_comb begin
+    lone_ready = lone_ready_q & ~picked_q & ~killing_i & head_valid_i;
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_ready[t] = four_ready_q[t] && head_valid_i[t] && !killing_i[t] && !picked_q[t] &&
+          !picked_q[MaxSlots+t] && !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
+      for (int p = 0; p < 2; p++) begin
+        pair_ready[p][t] = pair_ready_q[p][t] && head_valid_i[2*p*MaxSlots+t] &&
+            !killing_i[2*p*MaxSlots+t] && !picked_q[2*p*MaxSlots+t] &&
+            !picked_q[(2*p+1)*MaxSlots+t];
+      end
+    end
+  end
+
+  always_comb begin
+    lone_ready_o = lone_ready;
+    gang_ready_o = '0;
+    gang_ready_o[0] = four_ready | pair_ready[0];
+    gang_ready_o[2] = pair_ready[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gang arbitration
+  // ---------------------------------------------------------------------------
+
+  // A ganged ordered-path head waits while any member slice has its ordered
+  // share full. Once it has starved it claims the share in every member
+  // slice, which then holds its own lone ordered heads until the gang is in.
+  slot_vec_t four_held;
+  slot_vec_t [1:0] pair_held;
+  slot_vec_t four_held_next;
+  slot_vec_t [1:0] pair_held_next;
+  slot_vec_t four_open;
+  slot_vec_t [1:0] pair_open;
+
+  // The hold is registered from this cycle's head and the schedulers' limit
+  // of the next cycle, which keeps the limit and the head decode off the gang
+  // pick. A head that changes meanwhile belongs to a gang that is not ready
+  // in the next cycle (picked, emptied or killed), so the late head is never
+  // seen and the hold is that of the same cycle.
+  always_comb begin
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0);
+      for (int p = 0; p < 2; p++) begin
+        pair_held_next[p][t] = lsu_head_i[2*p*MaxSlots+t] && (ord_full_next_i[2*p+:2] != 2'b00);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      four_held <= '0;
+      pair_held <= '0;
+    end else begin
+      four_held <= four_held_next;
+      pair_held <= pair_held_next;
+    end
+  end
+
+  always_comb begin
+    ord_claim_o = '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      if (four_ready[t] && four_held[t] && gang_starve_i[0][t]) ord_claim_o = '1;
+      for (int p = 0; p < 2; p++) begin
+        if (pair_ready[p][t] && pair_held[p][t] && gang_starve_i[2*p][t]) begin
+          ord_claim_o[2*p+:2] = 2'b11;
+        end
+      end
+    end
+    four_open = four_ready & ~four_held;
+    for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
+  end
+
+  // Held gang heads for the schedulers' performance events and watchdog
+  always_comb begin
+    gang_held_o = '0;
+    gang_held_here_o = '0;
+    gang_held_other_o = '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      if (four_ready[t] && four_held[t]) begin
+        gang_held_o[0][t] = 1'b1;
+        gang_held_here_o  = '1;
+        if (!load_store_head_i[t]) gang_held_other_o = '1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (pair_ready[p][t] && pair_held[p][t]) begin
+          gang_held_o[2*p][t] = 1'b1;
+          gang_held_here_o[2*p+:2] = 2'b11;
+          if (!load_store_head_i[2*p*MaxSlots+t]) gang_held_other_o[2*p+:2] = 2'b11;
+        end
+      end
+    end
+  end
+
+  gsc_decode_gang u_gang (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .four_ready_i (four_open),
+      .pair_ready_i (pair_open),
+      .can_take_i   (can_take_i),
+      .starve_i     (starve_i),
+      .gang_starve_i(gang_starve_i),
+      .load_o       (gang_load_o),
+      .slot_o       (gang_slot_o),
+      .leader_o     (gang_leader_o)
+  );
+
+  always_comb begin
+    picked = '0;
+    for (int s = 0; s < MaxSlices; s++) begin
+      if (gang_load_o[s]) picked[warp_id(slice_t'(s), gang_slot_o[s])] = 1'b1;
+      if (pick_valid_i[s]) picked[warp_id(slice_t'(s), pick_slot_i[s])] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < MaxSlices; s++) begin : g_slice_check
+    assert property (@(posedge clk) disable iff (!rst_ni) gang_load_o[s] |-> !pick_valid_i[s])
+    else $error("gsc_decode_issue: slice picked a lone warp while a gang claimed it");
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     pick_valid_i[s] |-> lone_ready[warp_id(slice_t'(s), pick_slot_i[s])])
+    else $error("gsc_decode_issue: lone pick of a warp that is not ready");
+  end
+
+  // Registered gang hold against the hold of the same cycle
+  logic [MaxSlices-1:0] ord_full_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ord_full_q <= '0;
+    else ord_full_q <= ord_full_next_i;
+  end
+
+  for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_ready[t] |-> four_held[t] == (lsu_head_i[t] && ord_full_q != '0))
+    else $error("gsc_decode_issue: registered hold of the gang of four at slot %0d out of step", t);
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_ready[p][t] |->
+                       pair_held[p][t] == (lsu_head_i[2*p*MaxSlots+t] && ord_full_q[2*p+:2] != '0))
+      else $error("gsc_decode_issue: registered hold of pair %0d at slot %0d out of step", p, t);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,105 @@
+// Scoreboard: a pending-write bit per register of every narrow warp.
+// An issued instruction sets its destination and the bank's writeback clears
+// it. The destination of a warp's memory instruction is remembered, so that
+// an LSU fault, after which no writeback comes, can clear it.
+module gsc_decode_sb (
+    input logic clk,
+    input logic rst_ni,
+
+    input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
+
+    // Issue per slice, with the destination of a memory instruction remembered
+    input logic           [gsc_pkg::MaxSlices-1:0] issue_valid_i,
+    input gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] issue_slot_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the destination fields matter here
+    input gsc_pkg::dec_t  [gsc_pkg::MaxSlices-1:0] issue_dec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [gsc_pkg::MaxSlices-1:0] issue_mem_i,
+
+    // Memory destination dropped by an LSU fault, and whole warps cleared
+    input gsc_pkg::warp_vec_t mem_drop_i,
+    input gsc_pkg::warp_vec_t clear_i,
+
+    output logic               [gsc_pkg::MaxWarps-1:0][gsc_pkg::NumRegs-1:0] pending_o,
+    output gsc_pkg::warp_vec_t                                               pending_next_o
+);
+
+  import gsc_pkg::*;
+
+  typedef logic [NumRegs-1:0] reg_vec_t;
+
+  reg_vec_t sb_q[MaxWarps];
+  reg_vec_t sb_d[MaxWarps];
+  warp_vec_t mem_wr_q;
+  warp_vec_t mem_wr_d;
+  reg_t mem_rd_q[MaxWarps];
+  reg_t mem_rd_d[MaxWarps];
+
+  // Next state
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) begin
+      sb_d[w] = sb_q[w];
+      mem_rd_d[w] = mem_rd_q[w];
+    end
+    mem_wr_d = mem_wr_q;
+
+    // Writebacks
+    for (int s = 0; s < MaxSlices; s++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (sb_clear_i[s][b].valid) begin
+          automatic warp_t warp = warp_id(slice_t'(s), sb_clear_i[s][b].slot);
+          sb_d[warp][sb_clear_i[s][b].rd] = 1'b0;
+          if (mem_rd_q[warp] == sb_clear_i[s][b].rd) mem_wr_d[warp] = 1'b0;
+        end
+      end
+    end
+
+    // Issue
+    for (int s = 0; s < MaxSlices; s++) begin
+      if (issue_valid_i[s]) begin
+        automatic warp_t warp = warp_id(slice_t'(s), issue_slot_i[s]);
+        if (issue_dec_i[s].wr_rd) sb_d[warp][issue_dec_i[s].rd] = 1'b1;
+        if (issue_mem_i[s]) begin
+          mem_wr_d[warp] = issue_dec_i[s].wr_rd;
+          mem_rd_d[warp] = issue_dec_i[s].rd;
+        end
+      end
+    end
+
+    // A faulted memory instruction's destination will see no writeback
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (mem_drop_i[w]) begin
+        if (mem_wr_q[w]) sb_d[w][mem_rd_q[w]] = 1'b0;
+        mem_wr_d[w] = 1'b0;
+      end
+      if (clear_i[w]) begin
+        sb_d[w] = '0;
+        mem_wr_d[w] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) begin
+      pending_o[w] = sb_q[w];
+      pending_next_o[w] = (sb_d[w] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < MaxWarps; w++) sb_q[w] <= '0;
+      mem_wr_q <= '0;
+    end else begin
+      for (int w = 0; w < MaxWarps; w++) sb_q[w] <= sb_d[w];
+      mem_wr_q <= mem_wr_d;
+    end
+  end
+
+  // The memory destination is read only while mem_wr_q is set
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < MaxWarps; w++) mem_rd_q[w] <= mem_rd_d[w];
+  end
+
+endmodule
