@@ -1,9 +1,8 @@
-// Decode stage: instruction buffer, scoreboard and gang issue arbitration.
-// Fetched pairs are decoded into two buffer entries per narrow warp, and a
-// joined gang's pair sits in its leader's entries. Each cycle we work out
-// which buffer heads are free of register and memory hazards, hand the
-// joined gangs' heads to the member slice schedulers first, and let each
-// slice scheduler pick among its lone warps for the slices left over.
+// Decode stage with the instruction buffer of every narrow warp.
+// Each fetched pair goes into two buffer entries, and a joined gang's pair
+// sits in its leader's entries. Every cycle we check each head for register,
+// memory and ordered-path hazards, and the issue block hands the ready gangs
+// to their member slices before the slice schedulers pick lone warps.
 module gsc_decode #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -122,13 +121,11 @@ module gsc_decode #(
 
   warp_vec_t warp_used;
 
-  // Warps of a CTA that is being killed or is dead. An init can land in the
-  // kill cycle, so the dead bit is checked in every cycle, not only at the kill.
-  // The dead bit is looked up a cycle ahead at each warp's next CTA and
-  // registered, which keeps the CTA index off the issue path. A CTA that dies
-  // in the next cycle is still caught, because its dead bit rises with kill_i.
-  // A dead bit only falls when the CTA slot is placed again, and no live warp
-  // names that slot then, so the late fall changes nothing.
+  // Warps of a CTA being killed or dead. An init can land in the kill cycle,
+  // so we check the dead bit in every cycle. It is looked up a cycle ahead at
+  // the warp's next CTA to keep the CTA index off the issue path, and kill_i
+  // covers the cycle in which it rises. It falls only when the CTA slot is
+  // placed again, and by then no live warp names that slot.
   warp_vec_t killing;
   warp_vec_t dead_q;
 
@@ -138,7 +135,7 @@ module gsc_decode #(
     end
   end
 
-  // Warps halted by an LSU fault, killed or placed
+  // LSU halts, kills, frees and placements
   warp_vec_t lsu_halt;
   warp_vec_t killed;
   warp_vec_t placed;
@@ -456,7 +453,7 @@ module gsc_decode #(
     endcase
   endfunction
 
-  // Issue per slice: the gang load or the lone pick, and the head it pops
+  // Issued head per slice
   logic  [MaxSlices-1:0] issue_load;
   slot_t [MaxSlices-1:0] issue_slot;
   warp_t [MaxSlices-1:0] issue_owner;
@@ -487,8 +484,8 @@ module gsc_decode #(
       .pending_next_o(pending_next)
   );
 
-  // A leader's entries that hold its gang's pair stay through an LSU fault
-  // while another member with lanes in that pair runs on
+  // A leader keeps its gang's pair through an LSU fault while another member
+  // with lanes in that pair runs on
   logic [MaxSlices-1:0] lsu_keep;
 
   always_comb begin
@@ -547,7 +544,7 @@ module gsc_decode #(
       end
     end
 
-    // Issue: pop the buffer head, mark the memory and ordered waits
+    // Pop the issued heads
     for (int s = 0; s < MaxSlices; s++) begin
       automatic warp_t owner = issue_owner[s];
       automatic warp_t warp = warp_id(slice_t'(s), issue_slot[s]);
@@ -565,7 +562,7 @@ module gsc_decode #(
       end
     end
 
-    // Faulted head: drop the group's entries and halt its members
+    // Faulted head halts its group
     if (fault_request != '0) begin
       ent_valid_d[fault_warp] = 2'b00;
       for (int s = 0; s < MaxSlices; s++) begin
@@ -573,9 +570,7 @@ module gsc_decode #(
       end
     end
 
-    // Halt on a fault found by the LSU. The faulting memory instruction is the
-    // warp's last one, except for an AXI error with precise mode off, and its
-    // destination would otherwise stay pending until the slot is placed again.
+    // Halt on an LSU fault
     for (int s = 0; s < MaxSlices; s++) begin
       automatic warp_t warp = warp_id(slice_t'(s), lsu_fault_i.slot);
       if (lsu_halt[warp]) begin

@@ -1,8 +1,4 @@
-// Advance events from decode to the divergence unit.
-// Every pair written into a buffer queues one advance for its warp, with the
-// PC that fetch goes on from and whether the pair stopped at a control
-// instruction or parked. One advance is sent per cycle, round robin over the
-// warps, and it stays pending until it has gone out.
+// Advance events to the divergence unit, one per written pair
 module gsc_decode_adv (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */

@@ -1,7 +1,4 @@
-// Fault reports for buffer heads that cannot issue.
-// A head whose fill failed or whose word is invalid asks for a report, and we
-// grant one warp per cycle, round robin. The report covers the warp's whole
-// gang and carries the fill's response or names the invalid opcode.
+// Fault reports of failed fills and invalid words at the buffer heads
 module gsc_decode_fault (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -10,7 +7,7 @@ module gsc_decode_fault (
     /* verilator lint_on SYNCASYNCNET */
 
     input gsc_pkg::warp_vec_t                              request_i,
-    // Per warp: a failed fill rather than an invalid word, and the record fields
+    // Record fields per warp
     input gsc_pkg::warp_vec_t                              fill_fault_i,
     input gsc_pkg::gang_e     [gsc_pkg::MaxWarps-1:0]      width_i,
     input gsc_pkg::cta_t      [gsc_pkg::MaxWarps-1:0]      cta_i,

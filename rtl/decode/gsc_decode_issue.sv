@@ -1,8 +1,8 @@
 // Issue readiness of the buffer heads and the gang pick.
-// Decode hands in which heads would be ready from their hazards, and we
-// register that, mask it with the picks, kills and drops of this cycle and
-// pass it to the slice schedulers. Joined gangs whose ordered-path head meets
-// a full share are held, and a gang starved that way claims the share.
+// We register which heads are free of hazards, mask that copy with the picks,
+// kills and dropped entries of the current cycle, and hand the lone warps to
+// the slice schedulers. Joined gangs go through the gang arbiter, which skips
+// a gang whose ordered-path head meets a full share in a member slice.
 module gsc_decode_issue #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -102,9 +102,8 @@ module gsc_decode_issue #(
     end
   end
 
-  // The registered copy predates a kill or a halt that dropped the entries,
-  // so warps of the CTA being killed and empty buffers are masked here as
-  // well. Members of a gang share the leader's CTA.
+  // The copy predates kills and halts that dropped entries, so it is masked
+  // again here. Members of a gang share the leader's CTA.
   always_comb begin
     lone_ready = lone_ready_q & ~picked_q & ~killing_i & head_valid_i;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -139,11 +138,10 @@ module gsc_decode_issue #(
   slot_vec_t four_open;
   slot_vec_t [1:0] pair_open;
 
-  // The hold is registered from this cycle's head and the schedulers' limit
-  // of the next cycle, which keeps the limit and the head decode off the gang
-  // pick. A head that changes meanwhile belongs to a gang that is not ready
-  // in the next cycle (picked, emptied or killed), so the late head is never
-  // seen and the hold is that of the same cycle.
+  // We register the hold from this cycle's head and the schedulers' limit of
+  // the next cycle, to keep both off the gang pick. A head that changes in
+  // between belongs to a gang that is not ready in the next cycle (picked,
+  // emptied or killed), so the flop always matches a same-cycle hold.
   always_comb begin
     for (int t = 0; t < MaxSlots; t++) begin
       four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0);

@@ -1,14 +1,11 @@
-// Scoreboard: a pending-write bit per register of every narrow warp.
-// An issued instruction sets its destination and the bank's writeback clears
-// it. The destination of a warp's memory instruction is remembered, so that
-// an LSU fault, after which no writeback comes, can clear it.
+// Pending-write bits of every narrow warp's registers
 module gsc_decode_sb (
     input logic clk,
     input logic rst_ni,
 
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
 
-    // Issue per slice, with the destination of a memory instruction remembered
+    // Issued head per slice
     input logic           [gsc_pkg::MaxSlices-1:0] issue_valid_i,
     input gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] issue_slot_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -17,7 +14,7 @@ module gsc_decode_sb (
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [gsc_pkg::MaxSlices-1:0] issue_mem_i,
 
-    // Memory destination dropped by an LSU fault, and whole warps cleared
+    // LSU halts, and kills, frees and placements
     input gsc_pkg::warp_vec_t mem_drop_i,
     input gsc_pkg::warp_vec_t clear_i,
 
@@ -67,7 +64,10 @@ module gsc_decode_sb (
       end
     end
 
-    // A faulted memory instruction's destination will see no writeback
+    // We keep the destination of each warp's last memory instruction and
+    // clear it on an LSU fault. The faulting instruction is the warp's last
+    // one, except for an AXI error with precise mode off, and no writeback
+    // comes for it.
     for (int w = 0; w < MaxWarps; w++) begin
       if (mem_drop_i[w]) begin
         if (mem_wr_q[w]) sb_d[w][mem_rd_q[w]] = 1'b0;
