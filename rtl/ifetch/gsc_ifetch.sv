@@ -275,6 +275,7 @@ module gsc_ifetch #(
 
   // Parity check and output
   logic [Lanes2-1:0] data_error;
+  logic [Lanes2-1:0] data_error_high;
 
   for (genvar lane = 0; lane < Lanes2; lane++) begin : g_out
     logic odd;
@@ -286,6 +287,7 @@ module gsc_ifetch #(
       bad[1] = ^bank_rdata[lane][127:64] != bank_rdata[lane][129];
       data_error[lane] = s3_q[lane].valid && s3_q[lane].resp == AxiOkay &&
           (bad[1] || (bad[0] && !odd));
+      data_error_high[lane] = !(bad[0] && !odd);
 
       out_d[lane] = '0;
       out_d[lane].valid = s3_q[lane].valid && !data_error[lane] && !inv_req_i;
@@ -534,8 +536,7 @@ module gsc_ifetch #(
           err_o[lane].rec.cls <= ErrIcacheParity;
           err_o[lane].rec.warp <= s1_q[lane].warp;
           err_o[lane].rec.pc <= s1_q[lane].ctx.pc;
-          err_o[lane].rec.syndrome <= 7'(tag_error[lane]);
-          err_o[lane].rec.addr <= addr_t'(set_of(s1_q[lane].ctx.pc));
+          err_o[lane].rec.addr <= {line_of(s1_q[lane].ctx.pc), OffsetBits'(0)};
         end
         // Data error record
         if (data_error[lane]) begin
@@ -543,10 +544,9 @@ module gsc_ifetch #(
           err_o[Lanes2+lane].rec.cls <= ErrIcacheParity;
           err_o[Lanes2+lane].rec.warp <= s3_q[lane].warp;
           err_o[Lanes2+lane].rec.pc <= s3_q[lane].ctx.pc;
-          err_o[Lanes2+lane].rec.syndrome <= 7'd0;
-          err_o[Lanes2+lane].rec.addr <= addr_t'({
-            set_of(s3_q[lane].ctx.pc), s3_q[lane].way, s3_q[lane].ctx.pc[5+:BlockBits]
-          });
+          err_o[Lanes2+lane].rec.syndrome <=
+              7'd1 + 7'({s3_q[lane].ctx.pc[OffsetBits-1:4], data_error_high[lane]});
+          err_o[Lanes2+lane].rec.addr <= {line_of(s3_q[lane].ctx.pc), OffsetBits'(0)};
         end
       end
     end
