@@ -158,18 +158,27 @@ has issued.
 
 The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
 that is set for the next cycle when the next count reaches four
-(ord_throttle_d, from the collectors' next count and the next issue stage)
-or when decode claims the slice in this cycle (ord_claim_i). The pick sees
-the gate through one AND per slot, beside the decoder's registered
-readiness, and decode's gang hold still reads the registered limit
-(ord_full_o). Before, the claim was formed in decode from the registered
-limit and fed back into the same cycle's pick, and the path from
-ord_throttle through the claim and the pick into decode's warp_busy_o, pc_q
-and sb_q missed 400 MHz by 657 ps (make synth). A claim now takes effect one
-cycle after its gang starved and ends one cycle after the gang issued. Issue
-latency is unchanged, so the scoreboard and the reference model need no
-change. The gain has not been measured yet. The path that remains starts at
-gate_q and has the depth of the pick itself.
+(ord_throttle_d) or when decode claims the slice in this cycle
+(ord_claim_i). The next count adds the collectors that hold LSU-path
+instructions in this cycle (ord_held_o of the collector, a count of
+registered flags), the issue stage unless it is killed, and the instruction
+that enters the stage. A collector that is freed in this cycle is still
+counted, so a held head sees the free place one cycle after the release. We
+accept that cycle because the release depends on the collectors' dispatch,
+and the path from there through the count into the gate missed 400 MHz by
+269 ps in the full build. The count can only be too high, so the share is
+never exceeded, and gsc_sched asserts that the collectors' count plus an
+LSU-path instruction in the issue stage never passes four. The pick sees the
+gate through one AND per slot, beside the decoder's registered readiness,
+and decode's gang hold still reads the registered limit (ord_full_o).
+Before, the claim was formed in decode from the registered limit and fed
+back into the same cycle's pick, and the path from ord_throttle through the
+claim and the pick into decode's warp_busy_o, pc_q and sb_q missed 400 MHz
+by 657 ps (make synth). A claim now takes effect one cycle after its gang
+starved and ends one cycle after the gang issued. Issue latency is
+unchanged, so the scoreboard and the reference model need no change. The
+gain has not been measured yet. The path that remains starts at gate_q and
+has the depth of the pick itself.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit

@@ -23,7 +23,7 @@ module gsc_collector
     input  kill_t                                      kill_i,
     input  cta_vec_t                                   cta_dead_i,
     output slot_vec_t                                  busy_slots_o,
-    output logic       [         3:0]                  ord_held_next_o,
+    output logic       [         3:0]                  ord_held_o,
     output ord_req_t                                   ord_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the grant's credit flag is for the divergence unit
     input  ord_gnt_t                                   ord_gnt_i,
@@ -706,9 +706,8 @@ module gsc_collector
   assign coll_free_o = coll_free_q;
 
   // Collectors holding LSU-path instructions, for the issue share. Branches
-  // are left out. We register one flag per collector from its next state,
-  // and the next count also goes to the scheduler, which registers its
-  // limit from it.
+  // are left out. The scheduler reads the count of the registered flags,
+  // because the next state behind them is too deep to reach its share gate.
   logic [Colls-1:0] ord_flag_d;
   logic [Colls-1:0] ord_flag_q;
 
@@ -727,7 +726,7 @@ module gsc_collector
     else ord_flag_q <= ord_flag_d;
   end
 
-  assign ord_held_next_o = 4'($countones(ord_flag_d));
+  assign ord_held_o = 4'($countones(ord_flag_q));
 
   // Slot presence, registered. The dispatch registers count as well.
   slot_vec_t busy_slots_d;

@@ -420,7 +420,7 @@ module gsc_core
       wb_t int_wb;
       wb_t fma_wb;
       wb_t sfu_wb;
-      logic [3:0] ord_held_next;
+      logic [3:0] ord_held;
 
       gsc_sched #(
           .Cfg  (Cfg),
@@ -430,7 +430,7 @@ module gsc_core
           .rst_ni          (core_rst_n),
           .issue_o         (issue[slice]),
           .coll_free_i     (coll_free[slice]),
-          .ord_held_i      (ord_held_next),
+          .ord_held_i      (ord_held),
           .ord_full_o      (sched_ord_full[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
           .backlog_i       (lsu_backlog),
@@ -473,7 +473,7 @@ module gsc_core
           .kill_i           (kill),
           .cta_dead_i       (cta_dead),
           .busy_slots_o     (coll_busy_slots[slice]),
-          .ord_held_next_o  (ord_held_next),
+          .ord_held_o       (ord_held),
           .ord_req_o        (ord_req[slice]),
           .ord_gnt_i        (ord_gnt),
           .ord_lane_o       (ord_lane[slice]),

@@ -16,7 +16,7 @@ module gsc_sched #(
 
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
-    // Collectors that hold ordered-path instructions in the next cycle
+    // Collectors that hold LSU-path instructions in this cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_o,
     input  logic                      ord_claim_i,
@@ -118,10 +118,14 @@ module gsc_sched #(
   slot_vec_t eligible;
   slot_vec_t held;
 
-  // The limit is registered from the collectors' next count and the next
-  // issue stage, so a head picked now counts toward the next cycle's limit
-  // exactly as it would from the stage register. The gate adds decode's
-  // claim a cycle late, which keeps the claim logic off the pick.
+  // The next cycle's limit adds the collectors' present count, the stage
+  // (leaving or not) and the instruction that enters it. A collector that is
+  // freed now still counts, so the gate opens a cycle after a release. This
+  // keeps the collectors' dispatch off the gate. The gate adds decode's claim
+  // a cycle late, which keeps the claim logic off the pick.
+  logic stage_ordered;
+  logic pick_ordered;
+  logic entering_ordered;
   logic ord_throttle_d;
   logic gate_q;
   logic claim_q;
@@ -130,7 +134,10 @@ module gsc_sched #(
     for (int i = 0; i < MaxSlots; i++) begin
       ordered_head[i] = lsu_path(head_i[i].dec.pipe, head_i[i].dec.op);
     end
-    ord_throttle_d = 5'(ord_held_i) + 5'(stage_d.valid && lsu_path(stage_d.dec.pipe, stage_d.dec.op))
+    stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
+    if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+    else entering_ordered = pick_valid && pick_ordered;
+    ord_throttle_d = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed) + 5'(entering_ordered)
                    >= 5'(OrdLimit);
   end
 
@@ -191,6 +198,13 @@ module gsc_sched #(
         end
       end
     end
+  end
+
+  // The same choice over one-hot vectors, to keep the slot encoder off the gate
+  always_comb begin
+    if (starve_any) pick_ordered = (starve_turn & ordered_head) != '0;
+    else if (prior_valid_q && lone_ready[prior_slot_q]) pick_ordered = ordered_head[prior_slot_q];
+    else pick_ordered = (oldest & ordered_head) != '0;
   end
 
   assign pick_valid_o = pick_valid;
@@ -425,6 +439,12 @@ module gsc_sched #(
   else $error("gsc_sched: hold counted without an issue");
   assert property (@(posedge clk) disable iff (!rst_ni) gate_q == (ord_throttle || claim_q))
   else $error("gsc_sched: share gate out of step");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   5'(ord_held_i) + 5'(stage_ordered) <= 5'(OrdLimit))
+  else $error("gsc_sched: LSU-path share exceeded");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   pick_valid |-> pick_ordered == ordered_head[pick_slot])
+  else $error("gsc_sched: pick's LSU-path flag out of step");
 `endif
 
 endmodule

@@ -36,7 +36,6 @@ module tb_collector;
   slot_vec_t coll_busy_slots;
   slot_vec_t rf_busy_slots;
   logic [3:0] ord_held;
-  logic [3:0] ord_held_next;
   ord_req_t ord_req;
   ord_gnt_t ord_gnt;
   ord_lane_t ord_lane;
@@ -78,13 +77,6 @@ module tb_collector;
     end
   end
 
-  // The collector gives next cycle's ordered count, and the checks compare it
-  // with the cycle that just ended
-  always @(posedge clk) begin
-    if (!rst_ni) ord_held <= #1 '0;
-    else ord_held <= #1 ord_held_next;
-  end
-
   gsc_collector #(
       .Cfg  (Cfg),
       .Slice(Slice)
@@ -99,7 +91,7 @@ module tb_collector;
       .kill_i           (kill),
       .cta_dead_i       (cta_dead),
       .busy_slots_o     (coll_busy_slots),
-      .ord_held_next_o  (ord_held_next),
+      .ord_held_o       (ord_held),
       .ord_req_o        (ord_req),
       .ord_gnt_i        (ord_gnt),
       .ord_lane_o       (ord_lane),
