@@ -480,23 +480,33 @@ because the claim then lasts only as long as the memory backpressure.
 =============================================== ================== ==============
 Cycle of the slot                               Starvation count   Watchdog count
 =============================================== ================== ==============
-issues (lone pick or gang load), or is killed   cleared            cleared
+issues (lone pick or gang load)                 cleared            cleared
+slot initialized                                cleared            cleared
+waiting under quiesce                           counts             holds
 waiting, head held by memory backpressure       counts             holds
 waiting otherwise                               counts             counts
-not waiting                                     cleared            cleared
+not waiting, killed included                    cleared            holds
 =============================================== ================== ==============
 
-A held head stays waiting until it issues or its CTA is killed, so the
-watchdog count of a warp held by memory backpressure stands still and
-clears only on issue, and a starvation on the ordered path under a running
-LSU still reaches the limit. The starvation claim keeps counting held heads.
-For example, a warp whose store has been held for 300 cycles with the share
-full and the skid buffer of the LSU input occupied keeps a watchdog count of
-300 for as long as that lasts, goes on from 300 once the LSU input empties,
-and starts again from zero after the store has issued. A warp that waits in
-decode's memory wait (a load or store not yet past address check, or in
-precise mode not yet complete) is not waiting, as before. A stalled AXI port
-behind it is reported by the LSU's AXI_STALL record.
+The watchdog count of a warp therefore clears only when the warp issues,
+when its slot is initialized for a new warp, and on a local reset, which
+resets the whole core and the schedulers with it. A held head stays waiting
+until it issues or its CTA is killed, so the watchdog count of a warp held
+by memory backpressure stands still, and a starvation on the ordered path
+under a running LSU still reaches the limit. The starvation claim keeps
+counting held heads. For example, a warp whose store has been held for 300
+cycles with the share full and the skid buffer of the LSU input occupied
+keeps a watchdog count of 300 for as long as that lasts, goes on from 300
+once the LSU input empties, and starts again from zero after the store has
+issued. In the same way a warp that is ready when quiesce starts keeps its
+count through the quiesce and goes on from it afterwards. A warp that waits
+in decode's memory wait (a load or store not yet past address check, or in
+precise mode not yet complete) is not waiting. Its count was cleared when
+the load or store issued. A stalled AXI port behind it is reported by the
+LSU's AXI_STALL record.
+
+A slot that reaches the limit gives one WATCHDOG record, and the next one
+can come only after its count has cleared.
 
 The signals that carry these rules between units are listed below.
 

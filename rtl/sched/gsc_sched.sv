@@ -260,12 +260,16 @@ module gsc_sched #(
   end
 
   // Wait counts per slot: a starvation count for the claim, which counts
-  // held heads, and a watchdog count, which stands still while the head
-  // waits only for the LSU to take work. The thresholds are compared one
-  // cycle ahead, against the count before its increment, so starving and
-  // at_limit_q are flops with the same values as a compare of the counts.
+  // held heads, and a watchdog count. The watchdog count stands still while
+  // the head waits only for the LSU to take work, under quiesce and while
+  // the slot is not waiting, and clears only on issue and slot init. The
+  // thresholds are compared one cycle ahead, against the count before its
+  // increment, so starving and at_limit_q are flops with the same values as
+  // a compare of the counts.
   slot_vec_t waiting_base;
   slot_vec_t lone_full;
+  slot_vec_t wait_clear;
+  slot_vec_t wait_still;
   logic [WaitBits-1:0] limit_less_one;
 
   always_comb begin
@@ -278,6 +282,10 @@ module gsc_sched #(
     // full share waits on memory like the gang
     lone_full = ready_i & ordered_head & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
     memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
+
+    wait_clear = loaded;
+    if (init_valid_i) wait_clear[init_slot_i] = 1'b1;
+    wait_still = memory_held | {MaxSlots{quiesce_i}};
   end
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
@@ -296,12 +304,12 @@ module gsc_sched #(
         else if (starve_q[i] != StarveLimit) starve_q[i] <= starve_q[i] + 1'b1;
         starving[i] <= waiting[i] && starve_q[i] >= StarveLimit - StarveBits'(1);
 
-        if (!waiting[i]) wait_q[i] <= '0;
-        else if (!memory_held[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+        if (wait_clear[i]) wait_q[i] <= '0;
+        else if (waiting[i] && !wait_still[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
         at_limit_q[i] <= 1'b0;
         if (watchdog_limit_i != '0) begin
-          at_limit_q[i] <= waiting[i] && (memory_held[i] ? wait_q[i] >= watchdog_limit_i :
-                                          wait_q[i] >= limit_less_one);
+          at_limit_q[i] <= waiting[i] && !wait_clear[i] && (wait_still[i] ?
+              wait_q[i] >= watchdog_limit_i : wait_q[i] >= limit_less_one);
         end
       end
     end
@@ -310,9 +318,10 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
-  // Watchdog, once per episode. The report goes to the lowest overdue slot
-  // that is not loaded in this cycle. We find the lowest two and read their
-  // heads without the load, so the pick only chooses between them at the end.
+  // Watchdog, once until the count clears. The report goes to the lowest
+  // overdue slot that is not loaded in this cycle. We find the lowest two and
+  // read their heads without the load, so the pick only chooses between them
+  // at the end.
   slot_vec_t overdue;
   slot_vec_t first_overdue;
   slot_vec_t other_overdue;
@@ -352,7 +361,7 @@ module gsc_sched #(
       reported_q <= '0;
       err_o <= '0;
     end else begin
-      reported_q <= reported_q & waiting;
+      reported_q <= reported_q & ~wait_clear;
       err_o <= '0;
       if (report) begin
         reported_q[report_slot] <= 1'b1;

@@ -894,6 +894,14 @@ module tb_issue;
           perf_stalls[3] + perf_memstalls[3] + perf_holds[3] == 0);
     check("held stores with a backlog: no watchdog record", perf_records == 0);
 
+    // Under quiesce the counts stand still, so no record comes although the
+    // stores wait three times the limit without a backlog
+    backlog = 1'b0;
+    quiesce = 1'b1;
+    for (int n = 0; n < 3 * PerfWatchLimit; n++) perf_step(init_queue, -1);
+    check("held stores under quiesce: no watchdog record", perf_records == 0);
+    quiesce = 1'b0;
+
     // Without the backlog the same cycles are stalls, and the counts run
     backlog = 1'b0;
     start = cycle;
