@@ -161,20 +161,21 @@ out. A lone LSU-path head that is held and has waited 64 cycles raises a
 lone claim in its slice (lone_claim_q). While the lone claim stands, the
 slice shows its share as full to decode (ord_full_o), so no gang's LSU-path
 head with a member in the slice is handed in, and the share gate ignores
-gang claims. The lone claim ends when a lone LSU-path instruction enters
-the slice's issue stage. If a gang claims the slice at that moment, the gang
-has the next turn (gang_turn_q), and no lone claim is raised until a gang's
-LSU-path instruction has entered the stage or no gang claims the slice any
-more. The bound is one for one: once a lone LSU-path head has waited 64
-cycles, at most one gang LSU-path instruction enters its slice before the
-next lone one, and several starved lone heads are picked in the round-robin
-order of starving warps. A gang that claims waits for at most one lone
-LSU-path instruction in each member slice. For example, with gangs of four
-that stream scattered stores and a starved lone store in slice 1, slice 1
-takes the lone store as soon as its share has room, then one gang store,
-then the next starved lone store. A gang head held only by a lone claim
-counts as held by a full share in the performance events and the watchdog,
-because the lone claim lasts only until the share has room.
+gang claims. The lone claim ends when a lone LSU-path instruction enters the
+slice's issue stage. Whenever a lone LSU-path instruction enters while a
+gang claims the slice, the gang has the next turn (gang_turn_q), and no lone
+claim is raised until a gang's LSU-path instruction has entered the stage or
+no gang claims the slice any more. The bound is one for one: once a lone
+LSU-path head has waited 64 cycles, at most one gang LSU-path instruction
+enters its slice before the next lone one, and several starved lone heads
+are picked in the round-robin order of starving warps. A gang that claims
+waits for at most one lone LSU-path instruction in each member slice. For
+example, with gangs of four that stream scattered stores and a starved lone
+store in slice 1, slice 1 takes the lone store as soon as its share has
+room, then one gang store, then the next starved lone store. A gang head
+held only by a lone claim counts as held by a full share in the performance
+events and the watchdog, because the lone claim lasts only until the share
+has room.
 
 The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
 that is set for the next cycle when the next count reaches four

@@ -141,21 +141,57 @@ module gsc_sched #(
                    >= 5'(OrdLimit);
   end
 
+  // Lone and gang claims take turns. A starved lone head that is held
+  // raises the lone claim, which shows the share as full to decode and keeps
+  // gang claims out of the gate until a lone LSU-path instruction enters.
+  // A lone LSU-path instruction that enters while a gang claims gives the
+  // gang the next turn, which ends when a gang's LSU-path instruction enters
+  // or the gang claim goes away.
+  slot_vec_t lone_claimants;
+  logic lone_entering;
+  logic gang_entering;
+  logic lone_claim_d;
+  logic lone_claim_q;
+  logic gang_turn_d;
+  logic gang_turn_q;
+
+  always_comb begin
+    lone_claimants = ready_i & slot_used & ordered_head & starving;
+    lone_entering  = pick_valid && pick_ordered;
+    gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+
+    // A lone claim raised as the gang's turn ends closes the share to gangs
+    // in the next cycle, so a second gang cannot follow the first
+    if (lone_claim_q) begin
+      lone_claim_d = !lone_entering && lone_claimants != '0;
+    end else begin
+      lone_claim_d = (!gang_turn_q || gang_entering) && !lone_entering &&
+          (lone_claimants & held) != '0;
+    end
+
+    if (gang_turn_q) gang_turn_d = !gang_entering && ord_claim_i;
+    else gang_turn_d = lone_entering && ord_claim_i;
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ord_throttle <= 1'b0;
       gate_q <= 1'b0;
       claim_q <= 1'b0;
+      lone_claim_q <= 1'b0;
+      gang_turn_q <= 1'b0;
     end else begin
       ord_throttle <= ord_throttle_d;
-      gate_q <= ord_throttle_d || ord_claim_i;
-      claim_q <= ord_claim_i;
+      gate_q <= ord_throttle_d || (ord_claim_i && !lone_claim_d);
+      claim_q <= ord_claim_i && !lone_claim_d;
+      lone_claim_q <= lone_claim_d;
+      gang_turn_q <= gang_turn_d;
     end
   end
 
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
-  assign ord_full_o = ord_throttle;
+  assign ord_full_o = ord_throttle || lone_claim_q;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
 
@@ -454,6 +490,10 @@ module gsc_sched #(
   assert property (@(posedge clk) disable iff (!rst_ni)
                    pick_valid |-> pick_ordered == ordered_head[pick_slot])
   else $error("gsc_sched: pick's LSU-path flag out of step");
+  assert property (@(posedge clk) disable iff (!rst_ni) lone_claim_q |-> !gang_entering)
+  else $error("gsc_sched: gang LSU-path instruction entered under a lone claim");
+  assert property (@(posedge clk) disable iff (!rst_ni) !(lone_claim_q && gang_turn_q))
+  else $error("gsc_sched: lone claim during a gang's turn");
 `endif
 
 endmodule

@@ -11,7 +11,7 @@ FE_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gs
               $(RTL)/sched/gsc_sched.sv $(RTL)/ifetch/gsc_ifetch.sv
 
 # Testbench builds
-FE_TESTS := tb_decode_instr tb_ifetch tb_issue tb_decode_lsplit
+FE_TESTS := tb_decode_instr tb_ifetch tb_issue tb_decode_lsplit tb_sched_turns
 
 define fe_build_rule
 $(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES)
