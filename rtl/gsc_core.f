@@ -30,6 +30,7 @@ rtl/gang/gsc_gang.sv
 rtl/gang/gsc_gang_arb.sv
 rtl/collector/gsc_coll_arb.sv
 rtl/collector/gsc_coll_err.sv
+rtl/collector/gsc_coll_read.sv
 rtl/collector/gsc_collector.sv
 rtl/regfile/gsc_regfile.sv
 rtl/regfile/gsc_rf_bank.sv

@@ -51,25 +51,6 @@ module gsc_collector
 
   typedef logic [CollBits-1:0] coll_idx_t;
 
-  typedef struct packed {
-    logic valid;
-    coll_idx_t coll;
-    logic [1:0] src;
-    row_t row;
-  } read_tag_t;
-
-  typedef struct packed {
-    lanes_t data;
-    lmask_t single_err;
-    lmask_t double_err;
-    logic [Lanes-1:0][6:0] syndrome;
-  } read_data_t;
-
-  typedef struct packed {
-    read_tag_t tag;
-    lanes_t data;
-  } read_result_t;
-
   if (Colls != 8) begin : g_bad_cfg
     $error("gsc_collector: the WAR port carries exactly eight collectors");
   end
@@ -193,14 +174,6 @@ module gsc_collector
   row_t [NumBanks-1:0] scrub_row;
   logic arb_busy;
 
-  read_tag_t [NumBanks-1:0] tag_access_q;
-  read_tag_t [NumBanks-1:0] tag_data_q;
-  read_tag_t [NumBanks-1:0] result_tag_q;
-  read_data_t [NumBanks-1:0] result_q;
-  read_result_t [NumBanks-1:0] result;
-  logic [NumBanks-1:0][Colls-1:0] result_coll_q;
-  logic [NumBanks-1:0][NumSrcs-1:0] result_dest_q;
-  lmask_t [NumBanks-1:0] result_mask_q;
 
   gsc_coll_arb #(
       .Cfg(Cfg)
@@ -222,157 +195,53 @@ module gsc_collector
       .busy_o           (arb_busy)
   );
 
-  // Source codes run from 0 to 2, and 3 never occurs
-  function automatic row_t source_row(row_t [NumSrcs-1:0] rows, logic [1:0] src);
-    case (src)
-      2'd1: return rows[1];
-      2'd2: return rows[2];
-      default: return rows[0];
-    endcase
-  endfunction
-
-  // Read tags follow the access through the array and the decoders, so the
-  // decode sits a full stage after the array output. The returning read's
-  // collector, operand slots and lane mask are looked up one stage early,
-  // which is safe because a collector with a read in flight keeps its
-  // instruction.
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
-    lanes_t decode_data;
-    lmask_t decode_single;
-    lmask_t decode_double;
-    logic [Lanes-1:0][6:0] decode_syndrome;
-
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      gsc_secded_dec u_dec (
-          .code_i    (rd_data_i[bank][lane]),
-          .data_o    (decode_data[lane]),
-          .single_o  (decode_single[lane]),
-          .double_o  (decode_double[lane]),
-          .syndrome_o(decode_syndrome[lane])
-      );
-    end
-
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tag_access_q[bank] <= '0;
-        tag_data_q[bank]   <= '0;
-        result_tag_q[bank] <= '0;
-        result_coll_q[bank] <= '0;
-      end else begin
-        tag_access_q[bank].valid <= gnt_valid[bank];
-        tag_access_q[bank].coll <= gnt_coll[bank];
-        tag_access_q[bank].src <= gnt_src[bank];
-        tag_access_q[bank].row <= source_row(src_row_q[gnt_coll[bank]], gnt_src[bank]);
-        tag_data_q[bank] <= tag_access_q[bank];
-        result_tag_q[bank] <= tag_data_q[bank];
-        result_coll_q[bank] <= '0;
-        result_coll_q[bank][tag_data_q[bank].coll] <= tag_data_q[bank].valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      result_mask_q[bank] <= mask_q[tag_data_q[bank].coll];
-      case (tag_data_q[bank].src)
-        2'd1: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][1];
-        2'd2: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][2];
-        default: result_dest_q[bank] <= src_dest_q[tag_data_q[bank].coll][0];
-      endcase
-    end
-
-    always_ff @(posedge clk) begin
-      if (tag_data_q[bank].valid) begin
-        result_q[bank].data <= decode_data;
-        result_q[bank].single_err <= decode_single;
-        result_q[bank].double_err <= decode_double;
-        result_q[bank].syndrome <= decode_syndrome;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // ECC events
-  // ---------------------------------------------------------------------------
-
-  logic [NumBanks-1:0] result_fatal;
-  lmask_t [NumBanks-1:0] result_consumed;
-  slot_t [NumBanks-1:0] result_slot;
-  cta_t [NumBanks-1:0] result_cta;
-  pc_t [NumBanks-1:0] result_pc;
-  smask_t [NumBanks-1:0] result_group;
-  logic [NumBanks-1:0] result_valid;
-  row_t [NumBanks-1:0] result_row;
-  lmask_t [NumBanks-1:0] result_single;
-  lmask_t [NumBanks-1:0] result_double;
-  logic [NumBanks-1:0][Lanes-1:0][6:0] result_syndrome;
-  logic err_busy;
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      result[bank].tag = result_tag_q[bank];
-      result[bank].data = result_q[bank].data;
-
-      result_valid[bank] = result_tag_q[bank].valid;
-      result_row[bank] = result_tag_q[bank].row;
-      result_single[bank] = result_q[bank].single_err;
-      result_double[bank] = result_q[bank].double_err;
-      result_syndrome[bank] = result_q[bank].syndrome;
-      result_consumed[bank] = result_mask_q[bank];
-      result_slot[bank] = slot_q[result_tag_q[bank].coll];
-      result_cta[bank] = cta_q[result_tag_q[bank].coll];
-      result_pc[bank] = pc_q[result_tag_q[bank].coll];
-      result_group[bank] = group_q[result_tag_q[bank].coll];
-
-      scrub_push[bank] = result_tag_q[bank].valid & (|result_q[bank].single_err);
-      scrub_row[bank] = result_tag_q[bank].row;
-    end
-  end
-
-  gsc_coll_err #(
-      .Slice(Slice)
-  ) u_err (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .read_valid_i(result_valid),
-      .read_row_i  (result_row),
-      .single_i    (result_single),
-      .double_i    (result_double),
-      .syndrome_i  (result_syndrome),
-      .consumed_i  (result_consumed),
-      .slot_i      (result_slot),
-      .cta_i       (result_cta),
-      .pc_i        (result_pc),
-      .group_i     (result_group),
-      .fatal_o     (result_fatal),
-      .err_o       (err_o),
-      .kill_req_o  (kill_req_o),
-      .busy_o      (err_busy)
-  );
-
   // Reads returning this cycle. A collector can dispatch in the cycle its
   // last operand is latched, taking that operand from the returning read.
+  logic [NumBanks-1:0] result_valid;
+  coll_idx_t [NumBanks-1:0] result_coll;
+  logic [NumBanks-1:0][1:0] result_src;
+  logic [NumBanks-1:0] result_fatal;
   logic [Colls-1:0][NumSrcs-1:0] arrived;
+  lanes_t [Colls-1:0][NumSrcs-1:0] returned;
   logic [Colls-1:0] fatal_now;
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_now;
+  logic read_busy;
 
-  // At most one read returns for an operand slot, so the operands are an
-  // AND-OR of the banks
-  logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
-  lanes_t [Colls-1:0][NumSrcs-1:0] returned;
+  gsc_coll_read #(
+      .Cfg  (Cfg),
+      .Slice(Slice)
+  ) u_read (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .gnt_valid_i   (gnt_valid),
+      .gnt_coll_i    (gnt_coll),
+      .gnt_src_i     (gnt_src),
+      .src_row_i     (src_row_q),
+      .src_dest_i    (src_dest_q),
+      .mask_i        (mask_q),
+      .slot_i        (slot_q),
+      .cta_i         (cta_q),
+      .pc_i          (pc_q),
+      .group_i       (group_q),
+      .rd_data_i     (rd_data_i),
+      .result_valid_o(result_valid),
+      .result_coll_o (result_coll),
+      .result_src_o  (result_src),
+      .result_fatal_o(result_fatal),
+      .arrived_o     (arrived),
+      .returned_o    (returned),
+      .fatal_now_o   (fatal_now),
+      .scrub_push_o  (scrub_push),
+      .scrub_row_o   (scrub_row),
+      .err_o         (err_o),
+      .kill_req_o    (kill_req_o),
+      .busy_o        (read_busy)
+  );
 
   always_comb begin
-    fatal_now = '0;
-    returned = '0;
     for (int coll = 0; coll < Colls; coll++) begin
       for (int src = 0; src < NumSrcs; src++) begin
-        for (int bank = 0; bank < NumBanks; bank++) begin
-          hit[coll][src][bank] = result_coll_q[bank][coll] && result_dest_q[bank][src];
-          if (hit[coll][src][bank]) returned[coll][src] |= result[bank].data;
-        end
-        arrived[coll][src] = hit[coll][src] != '0;
         operand_now[coll][src] = arrived[coll][src] ? returned[coll][src] : operand_q[coll][src];
-      end
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (result_coll_q[bank][coll] && result_fatal[bank]) fatal_now[coll] = 1'b1;
       end
     end
   end
@@ -632,9 +501,7 @@ module gsc_collector
           pending_q[gnt_coll[bank]][gnt_src[bank]]  <= 1'b0;
           inflight_q[gnt_coll[bank]][gnt_src[bank]] <= 1'b1;
         end
-        if (result[bank].tag.valid) begin
-          inflight_q[result[bank].tag.coll][result[bank].tag.src] <= 1'b0;
-        end
+        if (result_valid[bank]) inflight_q[result_coll[bank]][result_src[bank]] <= 1'b0;
       end
       waiting_q <= waiting_q & ~arrived;
 
@@ -643,8 +510,8 @@ module gsc_collector
       // gang whose other members still hold this one, and the kill frees it.
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (result_fatal[bank]) begin
-          poison_q[result[bank].tag.coll] <= 1'b1;
-          pending_q[result[bank].tag.coll] <= '0;
+          poison_q[result_coll[bank]]  <= 1'b1;
+          pending_q[result_coll[bank]] <= '0;
         end
       end
       for (int coll = 0; coll < Colls; coll++) begin
@@ -763,12 +630,10 @@ module gsc_collector
   end
 
   always_comb begin
-    busy_o = (|busy_q) | arb_busy | err_busy | int_valid_q | fma_valid_q | sfu_valid_q
+    busy_o = (|busy_q) | arb_busy | read_busy | int_valid_q | fma_valid_q | sfu_valid_q
            | ord_valid_q;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (credit_q[bank] != CreditBits'(WqPipeCredits)) busy_o = 1'b1;
-      if (tag_access_q[bank].valid || tag_data_q[bank].valid || result[bank].tag.valid)
-        busy_o = 1'b1;
     end
   end
 
@@ -808,20 +673,14 @@ module gsc_collector
     assert property (@(posedge clk) disable iff (!rst_ni) credit_q[bank] + CreditBits'(wq_credit_i[bank])
                      >= reserve[bank])
     else $error("gsc_collector: slice %0d bank %0d reserved without credit", Slice, bank);
-    assert property (@(posedge clk) disable iff (!rst_ni) result[bank].tag.valid
-                     |-> busy_q[result[bank].tag.coll])
+    assert property (@(posedge clk) disable iff (!rst_ni) result_valid[bank]
+                     |-> busy_q[result_coll[bank]])
     else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
   end
   for (genvar coll = 0; coll < Colls; coll++) begin : g_ord_flag_check
     assert property (@(posedge clk) disable iff (!rst_ni) ord_flag_q[coll] ==
                      (busy_q[coll] && lsu_path(dec_q[coll].pipe, dec_q[coll].op)))
     else $error("gsc_collector: slice %0d ordered flag of collector %0d out of step", Slice, coll);
-  end
-  for (genvar coll = 0; coll < Colls; coll++) begin : g_hit_check
-    for (genvar src = 0; src < NumSrcs; src++) begin : g_src
-      assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(hit[coll][src]))
-      else $error("gsc_collector: two reads return for one operand slot");
-    end
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -16,6 +16,7 @@ COLLECTOR_SOURCES := \
 	$(RTL)/regfile/gsc_regfile.sv \
 	$(RTL)/collector/gsc_coll_arb.sv \
 	$(RTL)/collector/gsc_coll_err.sv \
+	$(RTL)/collector/gsc_coll_read.sv \
 	$(RTL)/collector/gsc_collector.sv \
 	dv/unit/collector/tb_collector.sv
 
