@@ -85,9 +85,7 @@ module gsc_collector
 
   logic [NumBanks-1:0][CreditBits-1:0] credit_q;
 
-  // ---------------------------------------------------------------------------
   // Slot tables
-  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,9 +101,7 @@ module gsc_collector
 
   assign row_base_o = slot_row_q;
 
-  // ---------------------------------------------------------------------------
   // Issue
-  // ---------------------------------------------------------------------------
 
   logic issue_take;
   coll_idx_t alloc;
@@ -163,9 +159,7 @@ module gsc_collector
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Bank arbiter and read pipeline
-  // ---------------------------------------------------------------------------
+  // Bank arbiter and reads
 
   logic [NumBanks-1:0] gnt_valid;
   coll_idx_t [NumBanks-1:0] gnt_coll;
@@ -173,7 +167,6 @@ module gsc_collector
   logic [NumBanks-1:0] scrub_push;
   row_t [NumBanks-1:0] scrub_row;
   logic arb_busy;
-
 
   gsc_coll_arb #(
       .Cfg(Cfg)
@@ -246,9 +239,7 @@ module gsc_collector
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Dispatch
-  // ---------------------------------------------------------------------------
 
   logic [Colls-1:0] kill_hit;
   logic [Colls-1:0] ready;
@@ -396,9 +387,7 @@ module gsc_collector
     sfu_o.valid = sfu_valid_q;
   end
 
-  // ---------------------------------------------------------------------------
   // Ordered path
-  // ---------------------------------------------------------------------------
 
   logic [Colls-1:0] ord_take;
   logic ord_go;
@@ -454,9 +443,7 @@ module gsc_collector
     ord_lane_o.valid = ord_valid_q;
   end
 
-  // ---------------------------------------------------------------------------
-  // Collector state
-  // ---------------------------------------------------------------------------
+  // Allocation and release
 
   logic [Colls-1:0] release_coll;
   logic [Colls-1:0] busy_next;
@@ -525,7 +512,7 @@ module gsc_collector
         end
       end
 
-      // Allocation: every busy collector is older than the new one
+      // Allocation, younger than every busy collector
       if (issue_take) begin
         drop_q[alloc] <= 1'b0;
         poison_q[alloc] <= 1'b0;
@@ -556,7 +543,7 @@ module gsc_collector
       wbank_q[alloc] <= bank_of(issue_i.slot, issue_i.dec.rd);
     end
 
-    // Operand latch. Unused operands are zeroed at issue.
+    // Operand latch, unused operands zeroed at issue
     operand_q <= operand_now;
     if (issue_take) begin
       operand_q[alloc][0] <= (issue_i.dec.op == OpS2r) ? special_value : '0;
@@ -566,15 +553,13 @@ module gsc_collector
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Status outputs
-  // ---------------------------------------------------------------------------
 
   assign coll_free_o = coll_free_q;
 
-  // Collectors holding LSU-path instructions, for the issue share. Branches
-  // are left out. The scheduler reads the count of the registered flags,
-  // because the next state behind them is too deep to reach its share gate.
+  // LSU-path flags for the issue share, branches left out. The scheduler
+  // reads the count of the registered flags, because the next state behind
+  // them is too deep for its share gate.
   logic [Colls-1:0] ord_flag_d;
   logic [Colls-1:0] ord_flag_q;
 
@@ -595,7 +580,7 @@ module gsc_collector
 
   assign ord_held_o = 4'($countones(ord_flag_q));
 
-  // Slot presence, registered. The dispatch registers count as well.
+  // Slot presence, the dispatch registers included
   slot_vec_t busy_slots_d;
   slot_vec_t busy_slots_q;
 
@@ -637,9 +622,7 @@ module gsc_collector
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Checks
-  // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */

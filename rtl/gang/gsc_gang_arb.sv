@@ -1,11 +1,8 @@
-// Ordered-path group arbiter
-//
-// Candidates are every (slot, slice set) pair a group can take: each slice
-// alone, the two pairs and all four. One group is granted per cycle, round
-// robin. Branch groups skip the LSU's ready, and branch, barrier and exit
-// groups take an event credit of every member slice, which the divergence
-// unit returns once the entry has left its queue. A ganged group that keeps
-// missing credits claims them, and its slices then keep one credit for it.
+// Ordered-path group arbiter. Every slot has a candidate for each slice set
+// a group can take (each slice alone, the two pairs and all four), and one
+// group is granted per cycle in round-robin order. Branch, barrier and exit
+// groups take an event credit of every member slice until the divergence
+// unit returns it, and a ganged group that keeps missing credits claims them.
 module gsc_gang_arb
   import gsc_pkg::*;
 #(
@@ -31,7 +28,7 @@ module gsc_gang_arb
   localparam smask_t [NumSets-1:0] SliceSets = {
     4'b1111, 4'b1100, 4'b0011, 4'b1000, 4'b0100, 4'b0010, 4'b0001
   };
-  // Sets 4 to 6 are the ganged ones, and only they claim credits
+  // Only the ganged sets 4 to 6 claim credits
   localparam int unsigned FirstGangSet = 4;
   localparam int unsigned GangSets = NumSets - FirstGangSet;
   localparam int unsigned EventCredits = 4;
@@ -163,8 +160,8 @@ module gsc_gang_arb
     end
   end
 
-  // Credit claim. A ganged candidate counts the cycles in which it had
-  // everything but credits, and the lowest one at the limit claims.
+  // Credit claim. A ganged candidate counts the cycles in which it lacked
+  // only credits, and the lowest one at the limit claims.
   logic [NumCand-1:0] at_limit;
   logic [CandBits-1:0] first_at_limit;
   smask_t first_slices;

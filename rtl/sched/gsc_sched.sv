@@ -1,9 +1,9 @@
-// Slice scheduler: greedy-then-oldest pick over the slice's warp slots, with
-// starving warps (ready but unissued for 64 cycles) taking turns first. A
-// pick, or a joined gang's instruction handed in by the decoder, waits in the
-// issue stage until every member slice has a free collector. A head that
-// takes the LSU path is held back while four collectors of the slice hold
-// such instructions, or while a starving gang claims the slice.
+// Slice scheduler. We pick greedy-then-oldest over the slice's warp slots,
+// and warps that have been ready but unissued for 64 cycles take turns first.
+// A pick or a joined gang's instruction waits in the issue stage until every
+// member slice has a free collector. LSU-path heads are held while four
+// collectors of the slice hold such instructions, and starved lone heads and
+// gangs take turns at that share.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -29,8 +29,7 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
-    // Joined gangs whose LSU-path head is held by a full member share: per
-    // leader slot, with a member in this slice, and with one not a load or store
+    // Gang heads held by a full member share
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
     input  logic                                    gang_held_other_i,
@@ -65,7 +64,7 @@ module gsc_sched #(
   logic stage_leaving;
   logic stage_killed;
 
-  slot_vec_t older_q[MaxSlots];  // older_q[i][j]: slot j was placed before slot i
+  slot_vec_t older_q[MaxSlots];  // older_q[i][j] set when slot j was placed before slot i
   slot_vec_t slot_used;
   logic [WaitBits-1:0] wait_q[MaxSlots];
   logic [StarveBits-1:0] starve_q[MaxSlots];
@@ -110,19 +109,14 @@ module gsc_sched #(
 
   assign stage_o = stage_q;
 
-  // Lone pick: starving first, then greedy, then oldest. The decoder holds a
-  // picked warp back for one cycle, so greedy goes back to the warp picked
-  // two cycles ago and two warps take turns.
-  // LSU-path share. A held head stays eligible, so it is counted for the
-  // performance events and the starvation claim.
+  // LSU-path share
   slot_vec_t eligible;
   slot_vec_t held;
 
-  // The next cycle's limit adds the collectors' present count, the stage
-  // (leaving or not) and the instruction that enters it. A collector that is
-  // freed now still counts, so the gate opens a cycle after a release. This
-  // keeps the collectors' dispatch off the gate. The gate adds decode's claim
-  // a cycle late, which keeps the claim logic off the pick.
+  // The next count starts from the collectors' present count, so a release
+  // opens the gate a cycle late. This keeps the collectors' dispatch off the
+  // gate. Decode's claim also reaches the gate a cycle late, which keeps the
+  // claim logic off the pick.
   logic stage_ordered;
   logic pick_ordered;
   logic entering_ordered;
@@ -141,12 +135,8 @@ module gsc_sched #(
                    >= 5'(OrdLimit);
   end
 
-  // Lone and gang claims take turns. A starved lone head that is held
-  // raises the lone claim, which shows the share as full to decode and keeps
-  // gang claims out of the gate until a lone LSU-path instruction enters.
-  // A lone LSU-path instruction that enters while a gang claims gives the
-  // gang the next turn, which ends when a gang's LSU-path instruction enters
-  // or the gang claim goes away.
+  // Lone and gang turns. The lone claim shows the share as full to decode,
+  // because decode's gang hold reads only ord_full_o.
   slot_vec_t lone_claimants;
   logic lone_entering;
   logic gang_entering;
@@ -161,7 +151,7 @@ module gsc_sched #(
     gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
 
     // A lone claim raised as the gang's turn ends closes the share to gangs
-    // in the next cycle, so a second gang cannot follow the first
+    // in the next cycle, so a second gang cannot follow the first.
     if (lone_claim_q) begin
       lone_claim_d = !lone_entering && lone_claimants != '0;
     end else begin
@@ -189,6 +179,7 @@ module gsc_sched #(
     end
   end
 
+  // A held head stays eligible for the events and the starvation claim
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
   assign ord_full_o = ord_throttle || lone_claim_q;
@@ -196,7 +187,7 @@ module gsc_sched #(
   assign starving_ready = lone_ready & starving;
 
   // The oldest pick serves only when no warp starves, so it looks at the
-  // ready warps alone and keeps the starvation state off its path
+  // ready warps alone and keeps the starvation state off its path.
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
       oldest[i] = lone_ready[i] && ((lone_ready & older_q[i]) == '0);
@@ -217,6 +208,9 @@ module gsc_sched #(
       .valid_o  (starve_any)
   );
 
+  // Lone pick: starving first, then greedy, then oldest. Decode holds a
+  // picked warp back for a cycle, so greedy goes back to the warp picked two
+  // cycles ago.
   always_comb begin
     pick_valid = 1'b0;
     pick_slot  = '0;
@@ -295,13 +289,9 @@ module gsc_sched #(
     end
   end
 
-  // Wait counts per slot: a starvation count for the claim, which counts
-  // held heads, and a watchdog count. The watchdog count stands still while
-  // the head waits only for the LSU to take work, under quiesce and while
-  // the slot is not waiting, and clears only on issue and slot init. The
-  // thresholds are compared one cycle ahead, against the count before its
-  // increment, so starving and at_limit_q are flops with the same values as
-  // a compare of the counts.
+  // Starvation and watchdog counts. The thresholds are compared a cycle
+  // ahead, against the count before its increment, so starving and
+  // at_limit_q are flops that match a compare of the counts.
   slot_vec_t waiting_base;
   slot_vec_t lone_full;
   slot_vec_t wait_clear;
@@ -354,10 +344,9 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
-  // Watchdog, once until the count clears. The report goes to the lowest
-  // overdue slot that is not loaded in this cycle. We find the lowest two and
-  // read their heads without the load, so the pick only chooses between them
-  // at the end.
+  // Watchdog report, once until the count clears. It goes to the lowest
+  // overdue slot that is not loaded now. We read the heads of the lowest two
+  // without the load, so the load only chooses between them at the end.
   slot_vec_t overdue;
   slot_vec_t first_overdue;
   slot_vec_t other_overdue;
