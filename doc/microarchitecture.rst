@@ -208,7 +208,9 @@ pending read (any collector, oldest first), the head of the bank's write
 queue, or a scrub. Writes win when their queue is more than half full, and
 scrubs go last with aging. A collector reads each distinct source register
 once, so a three-source FMA costs three reads and one write of the four bank
-accesses per cycle.
+accesses per cycle. Inside gsc_collector the bank arbiter is gsc_coll_arb,
+and the return of the reads (tag pipeline, SECDED decode, operand fill and
+ECC events) is gsc_coll_read.
 
 Reads age too. Each bank counts the cycles in which its oldest read waits
 while the bank grants something else, and once that count reaches
