@@ -174,24 +174,62 @@ full. Once it has waited 64 cycles it claims the share in every member
 slice, and those slices then hold their lone LSU-path heads until the gang
 has issued.
 
+Lone warps and gangs take turns at the share, so neither can keep the other
+out. A lone LSU-path head that has waited 64 cycles raises a lone claim in
+its slice (lone_claim_q) when it is held, or when a gang's LSU-path
+instruction enters the slice while it waits. While the lone claim stands,
+the slice shows its share as full to decode (ord_full_next_o), so no gang's
+LSU-path head with a member in the slice is handed in, and the share gate
+ignores gang claims. The lone claim ends when a lone LSU-path instruction
+enters the slice's issue stage, or when no starved lone LSU-path head is
+left in the slice (it issued, or its warp was killed or halted). Whenever a
+lone LSU-path instruction enters while a gang claims the slice, the gangs
+have the next turn (gang_turn_q), and no lone claim is raised until a gang's
+LSU-path instruction has entered the stage or no gang claims the slice any
+more.
+
+The bound counts gang instructions, one for one. Once a lone LSU-path head
+has waited 64 cycles, at most one gang LSU-path instruction enters its slice
+before the next lone one, and several starved lone heads are picked in the
+round-robin order of starving warps. A claiming gang waits for one lone
+LSU-path instruction in each member slice for every claiming gang that the
+urgent round robin puts ahead of it, and one more if its turn lapses in a
+cycle in which one of its member slices cannot take it. For example, with
+gangs of four that stream scattered stores and a starved lone store in
+slice 1, slice 1 takes the lone store as soon as its share has room, then
+one gang store, then the next starved lone store. A gang head held only by
+a lone claim counts as held by a full share in the performance events and
+the watchdog. The lone claim lasts until the starved head is picked, which
+takes a few cycles once the head is no longer held by the share.
+
 The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
 that is set for the next cycle when the next count reaches four
-(ord_throttle_d, from the collectors' next count and the next issue stage)
-or when decode claims the slice in this cycle (ord_claim_i). The pick sees
-the gate through one AND per slot, beside the decoder's registered
-readiness. Before, the claim was formed in decode from the registered
-limit and fed back into the same cycle's pick, and the path from
-ord_throttle through the claim and the pick into decode's warp_busy_o, pc_q
-and sb_q missed 400 MHz by 657 ps (make synth). A claim now takes effect one
-cycle after its gang starved and ends one cycle after the gang issued. Issue
-latency is unchanged, so the scoreboard and the reference model need no
-change. The gain has not been measured yet. The path that remains starts at
-gate_q and has the depth of the pick itself.
+(ord_throttle_d) or when decode claims the slice in this cycle
+(ord_claim_i). The next count adds the collectors that hold LSU-path
+instructions in this cycle (ord_held_o of the collector, a count of
+registered flags), the issue stage unless it is killed, and the instruction
+that enters the stage. A collector that is freed in this cycle is still
+counted, so a held head sees the free place one cycle after the release. We
+accept that cycle because the release depends on the collectors' dispatch,
+and the path from there through the count into the gate missed 400 MHz by
+269 ps in the full build. The count can only be too high, so the share is
+never exceeded, and gsc_sched asserts that the collectors' count plus an
+LSU-path instruction in the issue stage never passes four. The pick sees the
+gate through one AND per slot, beside the decoder's registered readiness,
+and decode's gang hold reads a flop set from the next cycle's limit.
+Before, the claim was formed in decode from the registered limit and fed
+back into the same cycle's pick, and the path from ord_throttle through the
+claim and the pick into decode's warp_busy_o, pc_q and sb_q missed 400 MHz
+by 657 ps (make synth). A claim now takes effect one cycle after its gang
+starved and ends one cycle after the gang issued. Issue latency is
+unchanged, so the scoreboard and the reference model need no change. The
+gain has not been measured yet. The path that remains starts at gate_q and
+has the depth of the pick itself.
 
 Decode keeps the gang hold in one flop per gang (four_held, pair_held). The
 flop is set from the gang's head in this cycle and the limit that each
 member slice will show in the next cycle (ord_full_next_o of gsc_sched,
-which is ord_throttle_d). The head can change in between only for a gang
+which is ord_throttle_d or the next cycle's lone claim). The head can change in between only for a gang
 that is not ready in the next cycle anyway, because it was picked, its
 entries were dropped or its CTA is being killed. Whenever the gang pick
 reads the flop, it therefore holds the hold of that cycle, and issue timing,
@@ -211,7 +249,9 @@ pending read (any collector, oldest first), the head of the bank's write
 queue, or a scrub. Writes win when their queue is more than half full, and
 scrubs go last with aging. A collector reads each distinct source register
 once, so a three-source FMA costs three reads and one write of the four bank
-accesses per cycle.
+accesses per cycle. Inside gsc_collector the bank arbiter is gsc_coll_arb,
+and the return of the reads (tag pipeline, SECDED decode, operand fill and
+ECC events) is gsc_coll_read.
 
 Reads age too. Each bank counts the cycles in which its oldest read waits
 while the bank grants something else, and once that count reaches
@@ -505,23 +545,33 @@ because the claim then lasts only as long as the memory backpressure.
 =============================================== ================== ==============
 Cycle of the slot                               Starvation count   Watchdog count
 =============================================== ================== ==============
-issues (lone pick or gang load), or is killed   cleared            cleared
+issues (lone pick or gang load)                 cleared            cleared
+slot initialized                                cleared            cleared
+waiting under quiesce                           counts             holds
 waiting, head held by memory backpressure       counts             holds
 waiting otherwise                               counts             counts
-not waiting                                     cleared            cleared
+not waiting, killed included                    cleared            holds
 =============================================== ================== ==============
 
-A held head stays waiting until it issues or its CTA is killed, so the
-watchdog count of a warp held by memory backpressure stands still and
-clears only on issue, and a starvation on the ordered path under a running
-LSU still reaches the limit. The starvation claim keeps counting held heads.
-For example, a warp whose store has been held for 300 cycles with the share
-full and the skid buffer of the LSU input occupied keeps a watchdog count of
-300 for as long as that lasts, goes on from 300 once the LSU input empties,
-and starts again from zero after the store has issued. A warp that waits in
-decode's memory wait (a load or store not yet past address check, or in
-precise mode not yet complete) is not waiting, as before. A stalled AXI port
-behind it is reported by the LSU's AXI_STALL record.
+The watchdog count of a warp therefore clears only when the warp issues,
+when its slot is initialized for a new warp, and on a local reset, which
+resets the whole core and the schedulers with it. A held head stays waiting
+until it issues or its CTA is killed, so the watchdog count of a warp held
+by memory backpressure stands still, and a starvation on the ordered path
+under a running LSU still reaches the limit. The starvation claim keeps
+counting held heads. For example, a warp whose store has been held for 300
+cycles with the share full and the skid buffer of the LSU input occupied
+keeps a watchdog count of 300 for as long as that lasts, goes on from 300
+once the LSU input empties, and starts again from zero after the store has
+issued. In the same way a warp that is ready when quiesce starts keeps its
+count through the quiesce and goes on from it afterwards. A warp that waits
+in decode's memory wait (a load or store not yet past address check, or in
+precise mode not yet complete) is not waiting. Its count was cleared when
+the load or store issued. A stalled AXI port behind it is reported by the
+LSU's AXI_STALL record.
+
+A slot that reaches the limit gives one WATCHDOG record, and the next one
+can come only after its count has cleared.
 
 The signals that carry these rules between units are listed below.
 

@@ -1,9 +1,9 @@
-// Slice scheduler: greedy-then-oldest pick over the slice's warp slots, with
-// starving warps (ready but unissued for 64 cycles) taking turns first. A
-// pick, or a joined gang's instruction handed in by the decoder, waits in the
-// issue stage until every member slice has a free collector. A head that
-// takes the LSU path is held back while four collectors of the slice hold
-// such instructions, or while a starving gang claims the slice.
+// Slice scheduler. We pick greedy-then-oldest over the slice's warp slots,
+// and warps that have been ready but unissued for 64 cycles take turns first.
+// A pick or a joined gang's instruction waits in the issue stage until every
+// member slice has a free collector. LSU-path heads are held while four
+// collectors of the slice hold such instructions, and starved lone heads and
+// gangs take turns at that share.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -16,7 +16,7 @@ module gsc_sched #(
 
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
-    // Collectors that hold ordered-path instructions in the next cycle
+    // Collectors that hold LSU-path instructions in this cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_next_o,
     input  logic                      ord_claim_i,
@@ -29,8 +29,7 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
-    // Joined gangs whose LSU-path head is held by a full member share: per
-    // leader slot, with a member in this slice, and with one not a load or store
+    // Gang heads held by a full member share
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
     input  logic                                    gang_held_other_i,
@@ -65,7 +64,7 @@ module gsc_sched #(
   logic stage_leaving;
   logic stage_killed;
 
-  slot_vec_t older_q[MaxSlots];  // older_q[i][j]: slot j was placed before slot i
+  slot_vec_t older_q[MaxSlots];  // older_q[i][j] set when slot j was placed before slot i
   slot_vec_t slot_used;
   logic [WaitBits-1:0] wait_q[MaxSlots];
   logic [StarveBits-1:0] starve_q[MaxSlots];
@@ -110,18 +109,17 @@ module gsc_sched #(
 
   assign stage_o = stage_q;
 
-  // Lone pick: starving first, then greedy, then oldest. The decoder holds a
-  // picked warp back for one cycle, so greedy goes back to the warp picked
-  // two cycles ago and two warps take turns.
-  // LSU-path share. A held head stays eligible, so it is counted for the
-  // performance events and the starvation claim.
+  // LSU-path share
   slot_vec_t eligible;
   slot_vec_t held;
 
-  // The limit is registered from the collectors' next count and the next
-  // issue stage, so a head picked now counts toward the next cycle's limit
-  // exactly as it would from the stage register. The gate adds decode's
-  // claim a cycle late, which keeps the claim logic off the pick.
+  // The next count starts from the collectors' present count, so a release
+  // opens the gate a cycle late. This keeps the collectors' dispatch off the
+  // gate. Decode's claim also reaches the gate a cycle late, which keeps the
+  // claim logic off the pick.
+  logic stage_ordered;
+  logic pick_ordered;
+  logic entering_ordered;
   logic ord_throttle_d;
   logic gate_q;
   logic claim_q;
@@ -130,8 +128,39 @@ module gsc_sched #(
     for (int i = 0; i < MaxSlots; i++) begin
       ordered_head[i] = lsu_path(head_i[i].dec.pipe, head_i[i].dec.op);
     end
-    ord_throttle_d = 5'(ord_held_i) + 5'(stage_d.valid && lsu_path(stage_d.dec.pipe, stage_d.dec.op))
+    stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
+    if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+    else entering_ordered = pick_valid && pick_ordered;
+    ord_throttle_d = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed) + 5'(entering_ordered)
                    >= 5'(OrdLimit);
+  end
+
+  // Lone and gang turns. The lone claim shows the share as full to decode,
+  // because decode's gang hold reads only ord_full_next_o.
+  slot_vec_t lone_claimants;
+  logic lone_entering;
+  logic gang_entering;
+  logic lone_claim_d;
+  logic lone_claim_q;
+  logic gang_turn_d;
+  logic gang_turn_q;
+
+  always_comb begin
+    lone_claimants = ready_i & slot_used & ordered_head & starving;
+    lone_entering  = pick_valid && pick_ordered;
+    gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+
+    // A lone claim raised as the gang's turn ends closes the share to gangs
+    // in the next cycle, so a second gang cannot follow the first.
+    if (lone_claim_q) begin
+      lone_claim_d = !lone_entering && lone_claimants != '0;
+    end else begin
+      lone_claim_d = (!gang_turn_q || gang_entering) && !lone_entering &&
+          (lone_claimants & (held | {MaxSlots{gang_entering}})) != '0;
+    end
+
+    if (gang_turn_q) gang_turn_d = !gang_entering && ord_claim_i;
+    else gang_turn_d = lone_entering && ord_claim_i;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -139,21 +168,26 @@ module gsc_sched #(
       ord_throttle <= 1'b0;
       gate_q <= 1'b0;
       claim_q <= 1'b0;
+      lone_claim_q <= 1'b0;
+      gang_turn_q <= 1'b0;
     end else begin
       ord_throttle <= ord_throttle_d;
-      gate_q <= ord_throttle_d || ord_claim_i;
-      claim_q <= ord_claim_i;
+      gate_q <= ord_throttle_d || (ord_claim_i && !lone_claim_d);
+      claim_q <= ord_claim_i && !lone_claim_d;
+      lone_claim_q <= lone_claim_d;
+      gang_turn_q <= gang_turn_d;
     end
   end
 
+  // A held head stays eligible for the events and the starvation claim
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
-  assign ord_full_next_o = ord_throttle_d;
+  assign ord_full_next_o = ord_throttle_d || lone_claim_d;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
 
   // The oldest pick serves only when no warp starves, so it looks at the
-  // ready warps alone and keeps the starvation state off its path
+  // ready warps alone and keeps the starvation state off its path.
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
       oldest[i] = lone_ready[i] && ((lone_ready & older_q[i]) == '0);
@@ -174,6 +208,9 @@ module gsc_sched #(
       .valid_o  (starve_any)
   );
 
+  // Lone pick: starving first, then greedy, then oldest. Decode holds a
+  // picked warp back for a cycle, so greedy goes back to the warp picked two
+  // cycles ago.
   always_comb begin
     pick_valid = 1'b0;
     pick_slot  = '0;
@@ -191,6 +228,13 @@ module gsc_sched #(
         end
       end
     end
+  end
+
+  // The same choice over one-hot vectors, to keep the slot encoder off the gate
+  always_comb begin
+    if (starve_any) pick_ordered = (starve_turn & ordered_head) != '0;
+    else if (prior_valid_q && lone_ready[prior_slot_q]) pick_ordered = ordered_head[prior_slot_q];
+    else pick_ordered = (oldest & ordered_head) != '0;
   end
 
   assign pick_valid_o = pick_valid;
@@ -245,13 +289,13 @@ module gsc_sched #(
     end
   end
 
-  // Wait counts per slot: a starvation count for the claim, which counts
-  // held heads, and a watchdog count, which stands still while the head
-  // waits only for the LSU to take work. The thresholds are compared one
-  // cycle ahead, against the count before its increment, so starving and
-  // at_limit_q are flops with the same values as a compare of the counts.
+  // Starvation and watchdog counts. The thresholds are compared a cycle
+  // ahead, against the count before its increment, so starving and
+  // at_limit_q are flops that match a compare of the counts.
   slot_vec_t waiting_base;
   slot_vec_t lone_full;
+  slot_vec_t wait_clear;
+  slot_vec_t wait_still;
   logic [WaitBits-1:0] limit_less_one;
 
   always_comb begin
@@ -264,6 +308,10 @@ module gsc_sched #(
     // full share waits on memory like the gang
     lone_full = ready_i & ordered_head & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
     memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
+
+    wait_clear = loaded;
+    if (init_valid_i) wait_clear[init_slot_i] = 1'b1;
+    wait_still = memory_held | {MaxSlots{quiesce_i}};
   end
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
@@ -282,12 +330,12 @@ module gsc_sched #(
         else if (starve_q[i] != StarveLimit) starve_q[i] <= starve_q[i] + 1'b1;
         starving[i] <= waiting[i] && starve_q[i] >= StarveLimit - StarveBits'(1);
 
-        if (!waiting[i]) wait_q[i] <= '0;
-        else if (!memory_held[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+        if (wait_clear[i]) wait_q[i] <= '0;
+        else if (waiting[i] && !wait_still[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
         at_limit_q[i] <= 1'b0;
         if (watchdog_limit_i != '0) begin
-          at_limit_q[i] <= waiting[i] && (memory_held[i] ? wait_q[i] >= watchdog_limit_i :
-                                          wait_q[i] >= limit_less_one);
+          at_limit_q[i] <= waiting[i] && !wait_clear[i] && (wait_still[i] ?
+              wait_q[i] >= watchdog_limit_i : wait_q[i] >= limit_less_one);
         end
       end
     end
@@ -296,9 +344,9 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
-  // Watchdog, once per episode. The report goes to the lowest overdue slot
-  // that is not loaded in this cycle. We find the lowest two and read their
-  // heads without the load, so the pick only chooses between them at the end.
+  // Watchdog report, once until the count clears. It goes to the lowest
+  // overdue slot that is not loaded now. We read the heads of the lowest two
+  // without the load, so the load only chooses between them at the end.
   slot_vec_t overdue;
   slot_vec_t first_overdue;
   slot_vec_t other_overdue;
@@ -338,7 +386,7 @@ module gsc_sched #(
       reported_q <= '0;
       err_o <= '0;
     end else begin
-      reported_q <= reported_q & waiting;
+      reported_q <= reported_q & ~wait_clear;
       err_o <= '0;
       if (report) begin
         reported_q[report_slot] <= 1'b1;
@@ -428,6 +476,16 @@ module gsc_sched #(
   assert property (@(posedge clk) disable iff (!rst_ni)
                    ord_throttle && loaded != '0 |-> !lsu_path(stage_d.dec.pipe, stage_d.dec.op))
   else $error("gsc_sched: LSU-path instruction issued with the share full");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   5'(ord_held_i) + 5'(stage_ordered) <= 5'(OrdLimit))
+  else $error("gsc_sched: LSU-path share exceeded");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   pick_valid |-> pick_ordered == ordered_head[pick_slot])
+  else $error("gsc_sched: pick's LSU-path flag out of step");
+  assert property (@(posedge clk) disable iff (!rst_ni) lone_claim_q |-> !gang_entering)
+  else $error("gsc_sched: gang LSU-path instruction entered under a lone claim");
+  assert property (@(posedge clk) disable iff (!rst_ni) !(lone_claim_q && gang_turn_q))
+  else $error("gsc_sched: lone claim during a gang's turn");
 `endif
 
 endmodule
