@@ -535,7 +535,8 @@ that saturates at 64 for the claim and a 16-bit watchdog count compared with the
 WATCHDOG register. A slot is waiting while it is ready or, for a gang's
 leader slot, gang ready, held heads included. Its head is held by memory
 backpressure when the head takes the LSU path, it is held by a full share
-(as defined above, so a hold by a claim alone does not count), and the LSU
+(as defined above, so a hold by a gang's claim alone does not count, while
+a gang head held only by a lone claim does), and the LSU
 input has a backlog. Those are the cycles in which the head can go on only
 once the LSU, and behind it the AXI port, takes more work. A lone head held
 by the claim of a gang is held by memory backpressure too when that gang's
