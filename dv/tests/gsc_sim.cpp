@@ -70,7 +70,20 @@ int main(int argc, char** argv) {
   gsc::Bench* bench_seen = nullptr;
   bool design_error = false;
   gsc::Bench::Driver driver;
+  // From a random start the core's internal reset reaches its flops only at
+  // a clock edge in reset, so an assertion at the first edges would check
+  // random state. The assertions stay off for the first two edges in reset,
+  // the same settle the harness gives the ports, or until an edge out of it.
+  constexpr unsigned kSettleEdges = 2;
+  unsigned reset_edges = 0;
+  bool asserting = false;
+  context->assertOn(false);
   driver.tick = [&] {
+    if (!asserting && (top->rst_ni || reset_edges >= kSettleEdges)) {
+      context->assertOn(true);
+      asserting = true;
+    }
+    reset_edges += !top->rst_ni;
     top->clk = 1;
     top->eval();
     context->timeInc(1);
@@ -82,9 +95,12 @@ int main(int argc, char** argv) {
       bench_seen->error("an assertion or $error fired in the design (see the messages above)");
     }
   };
+  // rst_ni moves in a time step of its own, between the low phase and the
+  // next edge, so its fall is seen before any edge
   driver.set_reset_n = [&](bool value) {
     top->rst_ni = value;
     top->eval();
+    context->timeInc(1);
   };
 
   int code = 1;
@@ -100,6 +116,7 @@ int main(int argc, char** argv) {
     top->clk = 0;
     top->rst_ni = 1;
     top->eval();
+    context->timeInc(1);
     if (!bench.initialized()) {
       std::printf("FAIL %s: the testbench never called gsc_tb_init\n", options.test.c_str());
       return 1;
