@@ -5,7 +5,6 @@
 #include <stdexcept>
 
 extern "C" int gsc_tb_gang_flip(int pair, int slot, int bit_index);
-extern "C" int gsc_tb_secded_column(int bit_index);
 
 namespace gsc {
 
@@ -22,14 +21,7 @@ bool Bench::gang_table_flip(unsigned pair, unsigned slot, unsigned bit) {
 
 unsigned Bench::syndrome_of(std::initializer_list<unsigned> bits) const {
   unsigned syndrome = 0;
-  for (unsigned bit : bits) {
-    if (bit >= kSecdedDataBits) {
-      syndrome ^= 1u << (bit - kSecdedDataBits);
-    } else if (g_tb_scope) {
-      svSetScope(g_tb_scope);
-      syndrome ^= static_cast<unsigned>(gsc_tb_secded_column(static_cast<int>(bit))) & 0x7fu;
-    }
-  }
+  for (unsigned bit : bits) syndrome ^= secded_flip_syndrome(bit);
   return syndrome;
 }
 

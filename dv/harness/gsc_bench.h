@@ -13,6 +13,7 @@
 #include "gsc_fault.h"
 #include "gsc_monitor.h"
 #include "gsc_ports.h"
+#include "gsc_secded.h"
 
 namespace gsc {
 
@@ -68,8 +69,7 @@ class Bench {
   bool gang_table_flip(unsigned pair, unsigned slot, unsigned bit);
 
   // SECDED syndrome of the flipped bits of one codeword ({check, data}, data
-  // in bits 31:0). A data bit's column comes from the design's code table.
-  static constexpr unsigned kSecdedDataBits = 32;
+  // in bits 31:0), from the testbench's own code
   unsigned syndrome_of(std::initializer_list<unsigned> bits) const;
 
   ApbResult apb_read(unsigned addr);

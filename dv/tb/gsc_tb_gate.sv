@@ -55,12 +55,6 @@ module gsc_tb_gate (
     $error("gsc_tb_gate: no RAM of the netlist can flip a bit");
   endfunction
 
-  // Column of a data bit in the SECDED code, for the expected syndromes
-  export "DPI-C" function gsc_tb_secded_column;
-  function automatic int gsc_tb_secded_column(input int bit_index);
-    return int'(gsc_secded_pkg::DataColumn[bit_index]);
-  endfunction
-
   // Core inputs, updated by the harness after every edge
   bit cta_valid;
   bit [DescBits-1:0] cta_desc;

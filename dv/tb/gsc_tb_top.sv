@@ -70,12 +70,6 @@ module gsc_tb_top (
     output bit [ApbReqBits-1:0] apb_req
   );
 
-  // Column of a data bit in the SECDED code, for the expected syndromes
-  export "DPI-C" function gsc_tb_secded_column;
-  function automatic int gsc_tb_secded_column(input int bit_index);
-    return int'(gsc_secded_pkg::DataColumn[bit_index]);
-  endfunction
-
   // Gang table parity flip. The harness names an entry and a bit, and the
   // entry is forced to its value with that bit inverted from one falling
   // edge to the next. Builds whose gang manager has no entry_q flops leave

@@ -11,6 +11,7 @@
 #include "gsc_axi_l2.h"
 #include "gsc_distributor.h"
 #include "gsc_ports.h"
+#include "gsc_secded.h"
 
 namespace {
 
@@ -427,7 +428,35 @@ void check_distributor() {
 
 }  // namespace
 
+// The testbench's SECDED code: every single flip corrected, every double flip detected
+void check_secded() {
+  std::mt19937 rng(11);
+  bool singles = true, doubles = true, distinct = true;
+  std::set<unsigned> syndromes;
+  for (unsigned bit = 0; bit < gsc::kSecdedCodeBits; bit++) syndromes.insert(gsc::secded_flip_syndrome(bit));
+  distinct = syndromes.size() == gsc::kSecdedCodeBits && !syndromes.count(0);
+  for (int word = 0; word < 50; word++) {
+    uint32_t data = static_cast<uint32_t>(rng());
+    uint64_t code = gsc::secded_encode(data);
+    singles &= gsc::secded_decode(code).syndrome == 0;
+    for (unsigned first = 0; first < gsc::kSecdedCodeBits; first++) {
+      gsc::SecdedResult one = gsc::secded_decode(code ^ (uint64_t{1} << first));
+      singles &= one.single && !one.double_bit && one.data == data &&
+                 one.syndrome == gsc::secded_flip_syndrome(first);
+      for (unsigned second = first + 1; second < gsc::kSecdedCodeBits; second++) {
+        gsc::SecdedResult two = gsc::secded_decode(code ^ (uint64_t{1} << first) ^ (uint64_t{1} << second));
+        doubles &= !two.single && two.double_bit &&
+                   two.syndrome == (gsc::secded_flip_syndrome(first) ^ gsc::secded_flip_syndrome(second));
+      }
+    }
+  }
+  check(distinct, "secded: 39 distinct nonzero single-flip syndromes");
+  check(singles, "secded: single flips corrected");
+  check(doubles, "secded: double flips detected");
+}
+
 int main() {
+  check_secded();
   check_layouts();
   check_l2();
   check_l2_violations();
