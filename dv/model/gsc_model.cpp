@@ -52,6 +52,8 @@ enum ErrClass : uint8_t {
   kErrInvalidOp = 13,
   kErrBarrier = 15,
   kErrLaunch = 16,
+  kErrTargetUncorrected = 25,
+  kErrWdataUncorrected = 27,
 };
 
 enum Opcode : uint8_t {
@@ -307,11 +309,15 @@ struct Lane {
 class CtaRun {
  public:
   CtaRun(const ModelConfig& config, Memory& memory, const std::vector<ErrorRegion>& regions,
-         const std::vector<Poison>& poisons, const CtaDesc& desc, std::string& diagnostic)
+         const std::vector<Poison>& poisons, const std::vector<LsuError>& lsu_errors, const CtaDesc& desc,
+         std::string& diagnostic)
       : config_(config), memory_(memory), regions_(regions), desc_(desc),
         diagnostic_(diagnostic) {
     for (const Poison& poison : poisons)
       if (poison.cta_id == desc.cta_id) poisons_.push_back(poison);
+    for (const LsuError& error : lsu_errors)
+      if (error.cta_id == desc.cta_id) lsu_errors_.push_back(error);
+    lsu_seen_.assign(lsu_errors_.size(), 0);
   }
 
   CtaResult run();
@@ -330,6 +336,8 @@ class CtaRun {
   std::vector<uint8_t> shared_bad_;
   std::vector<Poison> poisons_;
   std::vector<bool> armed_;
+  std::vector<LsuError> lsu_errors_;
+  std::vector<unsigned> lsu_seen_;  // issues of each error's instruction by its group
   uint64_t next_split_id_ = 1;
   uint64_t steps_ = 0;
   bool faulted_ = false;
@@ -363,6 +371,7 @@ class CtaRun {
   void check_barrier();
   const ErrorRegion* region_hit(uint32_t addr, int kind) const;
   bool consume_poison(const Instr& in, const std::vector<Lane>& lanes, uint32_t pc);
+  bool lsu_error(const std::vector<Lane>& lanes, uint32_t pc);
   void arm_poison(const std::vector<Lane>& lanes, uint32_t pc);
   bool run_group(int gang, unsigned warp, uint64_t split_id);
 
@@ -560,6 +569,29 @@ bool CtaRun::consume_poison(const Instr& in, const std::vector<Lane>& lanes, uin
   record(kErrRfUncorrected, thread, pc, 0, 0);
   killed_ = true;
   return true;
+}
+
+// A target row or write data error on this access: the CTA is killed and
+// the access writes nothing. A TARGET record names no warp or PC, and a
+// WDATA record names the issuing group with lane 0.
+bool CtaRun::lsu_error(const std::vector<Lane>& lanes, uint32_t pc) {
+  for (size_t e = 0; e < lsu_errors_.size(); e++) {
+    const LsuError& error = lsu_errors_[e];
+    if (error.pc != pc) continue;
+    bool in_group = false;
+    for (const Lane& lane : lanes) in_group |= lane.thread == error.thread;
+    if (!in_group || lsu_seen_[e]++ != error.occurrence) continue;
+    record(error.cls, lanes.front().thread, pc, 0, 0);
+    first_error_.lane = 0;
+    if (error.cls == kErrTargetUncorrected) {
+      first_error_.thread = 0;
+      first_error_.warp = 0;
+      first_error_.pc = 0;
+    }
+    killed_ = true;
+    return true;
+  }
+  return false;
 }
 
 void CtaRun::arm_poison(const std::vector<Lane>& lanes, uint32_t pc) {
@@ -876,6 +908,8 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
         }
       }
 
+      if (!shared && lsu_error(lanes, pc)) return;
+
       if (shared) {
         if (store) {
           for (size_t i = 0; i < count; i++) {
@@ -1123,10 +1157,12 @@ void Model::add_error_region(const ErrorRegion& region) { regions_.push_back(reg
 
 void Model::add_poison(const Poison& poison) { poisons_.push_back(poison); }
 
+void Model::add_lsu_error(const LsuError& error) { lsu_errors_.push_back(error); }
+
 CtaResult Model::run_cta(const CtaDesc& desc) {
   fp::set_host_mode();
   diagnostic_.clear();
-  CtaRun run(config_, memory_, regions_, poisons_, desc, diagnostic_);
+  CtaRun run(config_, memory_, regions_, poisons_, lsu_errors_, desc, diagnostic_);
   return run.run();
 }
 

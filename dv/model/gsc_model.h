@@ -82,6 +82,20 @@ struct Poison {
   uint32_t smem_addr;
 };
 
+// A double-bit error that the LSU finds on the way of one global access: in
+// the target row of a load (TARGET_UNCORRECTED) or in the write data of a
+// store (WDATA_UNCORRECTED). It hits the occurrence-th issue (from 0) of the
+// instruction at pc by the group that holds thread. The access retires, writes
+// nothing and the CTA is killed. The record's RAM location and syndrome come
+// from the testbench.
+struct LsuError {
+  uint32_t cta_id = 0;
+  uint8_t cls = 0;
+  uint32_t pc = 0;
+  uint32_t thread = 0;
+  unsigned occurrence = 0;
+};
+
 struct ErrorRegion {
   uint32_t base, size;
   uint8_t resp;
@@ -94,6 +108,7 @@ class Model {
   Memory& memory();
   void add_error_region(const ErrorRegion& region);
   void add_poison(const Poison& poison);
+  void add_lsu_error(const LsuError& error);
   CtaResult run_cta(const CtaDesc& desc);
 
   // Why the last run ended Aborted (a register past the count or the step limit)
@@ -104,6 +119,7 @@ class Model {
   Memory memory_;
   std::vector<ErrorRegion> regions_;
   std::vector<Poison> poisons_;
+  std::vector<LsuError> lsu_errors_;
   std::string diagnostic_;
 };
 

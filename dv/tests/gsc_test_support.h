@@ -61,6 +61,12 @@ constexpr unsigned kErrTableCorrected = 18;
 constexpr unsigned kErrRetCorrected = 19;
 constexpr unsigned kErrRetUncorrected = 20;
 constexpr unsigned kErrAxiStall = 21;
+constexpr unsigned kErrLineCorrected = 22;
+constexpr unsigned kErrLineUncorrected = 23;
+constexpr unsigned kErrTargetCorrected = 24;
+constexpr unsigned kErrTargetUncorrected = 25;
+constexpr unsigned kErrWdataCorrected = 26;
+constexpr unsigned kErrWdataUncorrected = 27;
 
 constexpr unsigned kCodewordBits = 39;
 constexpr unsigned kSharedBanks = 32;
@@ -111,22 +117,70 @@ inline Record to_record(const ErrRec& rec) {
   return record;
 }
 
+inline const char* class_name(unsigned cls) {
+  static const char* const names[] = {
+      "none",           "RF_CORRECTED",     "RF_UNCORRECTED",   "SMEM_CORRECTED",   "SMEM_UNCORRECTED",
+      "ICACHE_PARITY",  "L1_PARITY",        "TABLE_PARITY",     "AXI_READ",         "AXI_WRITE",
+      "AXI_FILL",       "MISALIGNED",       "SMEM_RANGE",       "INVALID_OP",       "WATCHDOG",
+      "BARRIER",        "LAUNCH",           "RF_UNCONSUMED",    "TABLE_CORRECTED",  "RET_CORRECTED",
+      "RET_UNCORRECTED", "AXI_STALL",       "LINE_CORRECTED",   "LINE_UNCORRECTED", "TARGET_CORRECTED",
+      "TARGET_UNCORRECTED", "WDATA_CORRECTED", "WDATA_UNCORRECTED"};
+  return cls < sizeof names / sizeof names[0] ? names[cls] : "unknown";
+}
+
+// The ERR_COUNT register (0 to 7) that counts a class
+inline unsigned err_counter_of(unsigned cls) {
+  switch (cls) {
+    case kErrRfCorrected:
+      return 0;
+    case kErrRfUncorrected:
+    case kErrRfUnconsumed:
+      return 1;
+    case kErrSmemCorrected:
+    case kErrRetCorrected:
+    case kErrLineCorrected:
+    case kErrTargetCorrected:
+    case kErrWdataCorrected:
+      return 2;
+    case kErrSmemUncorrected:
+    case kErrRetUncorrected:
+    case kErrTargetUncorrected:
+    case kErrWdataUncorrected:
+      return 3;
+    case kErrIcacheParity:
+      return 4;
+    case kErrL1Parity:
+    case kErrLineUncorrected:
+      return 5;
+    case 8:
+    case kErrAxiWrite:
+    case kErrAxiFill:
+    case kErrAxiStall:
+      return 6;
+    default:
+      return 7;
+  }
+}
+
 inline std::string describe(const Record& record) {
-  char text[160];
-  std::snprintf(text, sizeof text, "class %u warp 0x%02x cta %u lane %u syndrome 0x%02x resp %u pc 0x%x addr 0x%x",
-                record.cls, record.warp, record.cta, record.lane, record.syndrome, record.resp, record.pc,
-                record.addr);
+  char text[200];
+  std::snprintf(text, sizeof text, "class %u (%s) warp 0x%02x cta %u lane %u syndrome 0x%02x resp %u pc 0x%x addr 0x%x",
+                record.cls, class_name(record.cls), record.warp, record.cta, record.lane, record.syndrome,
+                record.resp, record.pc, record.addr);
   return text;
 }
 
-// Corrected, parity and unconsumed errors are logged without an interrupt
+// Corrected, parity and unconsumed errors are logged without an interrupt,
+// and so is a line buffer error, whose fill is read again
 inline bool raises_interrupt(unsigned cls) {
   return cls != kErrRfCorrected && cls != kErrSmemCorrected && cls != kErrIcacheParity && cls != kErrL1Parity &&
-         cls != kErrRfUnconsumed && cls != kErrTableCorrected && cls != kErrRetCorrected && cls != 0;
+         cls != kErrRfUnconsumed && cls != kErrTableCorrected && cls != kErrRetCorrected &&
+         cls != kErrLineCorrected && cls != kErrLineUncorrected && cls != kErrTargetCorrected &&
+         cls != kErrWdataCorrected && cls != 0;
 }
 
 // The RAM kinds that the fault injector can flip
-enum class RamKind { RegFile, Shared, Return, Table, Icache, L1, Other };
+enum class RamKind { RegFile, Shared, Return, Table, Icache, L1, LineBuffer, Target, WriteData, Other };
 
 // Index of a generate block in a RAM instance path, for example 2 for g_bank[2]
 inline unsigned path_index(const std::string& path, const std::string& block) {
@@ -140,6 +194,9 @@ inline RamKind ram_kind(const std::string& path) {
   if (path.find("u_return") != std::string::npos) return RamKind::Return;
   if (path.find("u_diverge") != std::string::npos) return RamKind::Table;
   if (path.find("u_ifetch") != std::string::npos) return RamKind::Icache;
+  if (path.find("linebuf") != std::string::npos) return RamKind::LineBuffer;
+  if (path.find("target") != std::string::npos) return RamKind::Target;
+  if (path.find("write_data") != std::string::npos) return RamKind::WriteData;
   if (path.find("u_l1") != std::string::npos) return RamKind::L1;
   return RamKind::Other;
 }
@@ -178,6 +235,7 @@ struct Scenario {
   uint64_t timeout = kDefaultTimeout;
   std::set<uint32_t> not_modelled;  // CTAs hit by an injected fault
   std::vector<Poison> poisons;      // planted errors the model follows
+  std::vector<LsuError> lsu_errors;  // planted target row and write data errors
   std::set<uint32_t> status_only;   // killed CTAs: status and first error only
   std::map<uint32_t, Planted> planted;  // first-error fields the model cannot know (RAM location, syndrome)
   bool check_write_cta = false;             // register writes must carry their row's CTA slot
@@ -377,6 +435,7 @@ class Test {
     model.memory().load64(kCaseCodeBase, scenario.code);
     for (const auto& region : scenario.regions) model.add_error_region(region);
     for (const auto& poison : scenario.poisons) model.add_poison(poison);
+    for (const auto& error : scenario.lsu_errors) model.add_lsu_error(error);
     uint64_t expected_lanes = 0;
     for (const auto& desc : scenario.ctas) {
       CtaResult expected = model.run_cta(desc);
@@ -537,6 +596,7 @@ class Test {
     const CtaTrace* trace = bench_.monitor.trace(desc.cta_id);
     if (!trace) return false;
     want.cta = trace->cta_slot;
+    if (error.cls == kErrTargetUncorrected) return true;  // names the CTA slot only
     for (const auto& [warp, base] : trace->tid_base)
       if (base == error.warp * kLanes) {
         want.warp = warp;
@@ -613,7 +673,9 @@ class Test {
     static const std::set<unsigned> from_flips = {kErrRfCorrected, kErrRfUncorrected, kErrRfUnconsumed,
                                                   kErrSmemCorrected, kErrSmemUncorrected, kErrRetCorrected,
                                                   kErrRetUncorrected, kErrIcacheParity, kErrL1Parity,
-                                                  kErrTableCorrected};
+                                                  kErrTableCorrected, kErrLineCorrected, kErrLineUncorrected,
+                                                  kErrTargetCorrected, kErrTargetUncorrected, kErrWdataCorrected,
+                                                  kErrWdataUncorrected};
     if (!from_flips.count(record.cls)) return;
     auto instr = [&](uint32_t pc) -> uint64_t {
       uint32_t index = (pc - kCaseCodeBase) / 8;
@@ -662,6 +724,21 @@ class Test {
           match = record.cls == kErrL1Parity && record.resp == 0 && record.addr % 128 == 0 &&
                   record.syndrome <= 32 && opcode(record.pc) == kOpLdg;
           break;
+        // The line address of a line buffer row is not known from the flip,
+        // only the word's codeword in its beat
+        case RamKind::LineBuffer:
+          match = (record.cls == kErrLineCorrected || record.cls == kErrLineUncorrected) && common &&
+                  !record.warp && !record.cta && !record.lane && !record.pc && record.addr % 4 == 0 &&
+                  (record.addr / 4) % 8 == word;
+          break;
+        case RamKind::Target:
+          match = (record.cls == kErrTargetCorrected || record.cls == kErrTargetUncorrected) && common &&
+                  !record.warp && !record.lane && !record.pc && record.addr == word * 256 + row;
+          break;
+        case RamKind::WriteData:
+          match = (record.cls == kErrWdataCorrected || record.cls == kErrWdataUncorrected) && common &&
+                  !record.lane && record.addr == word * 64 + row && opcode(record.pc) == kOpStg;
+          break;
         case RamKind::Other:
           break;
       }
@@ -673,6 +750,9 @@ class Test {
                    : record.cls == kErrTableCorrected                                  ? RamKind::Table
                    : record.cls == kErrIcacheParity                                    ? RamKind::Icache
                    : record.cls == kErrL1Parity                                        ? RamKind::L1
+                   : record.cls == kErrLineCorrected || record.cls == kErrLineUncorrected ? RamKind::LineBuffer
+                   : record.cls == kErrTargetCorrected || record.cls == kErrTargetUncorrected ? RamKind::Target
+                   : record.cls == kErrWdataCorrected || record.cls == kErrWdataUncorrected ? RamKind::WriteData
                                                                                        : RamKind::RegFile;
     std::string flips;
     unsigned listed = 0;
@@ -747,8 +827,8 @@ class Test {
     errors_expected |= scenario.expect_irq;
     allowed.insert(scenario.allowed_classes.begin(), scenario.allowed_classes.end());
     if (scenario.corrected_allowed)
-      for (unsigned cls :
-           {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected, kErrRetCorrected})
+      for (unsigned cls : {kErrRfCorrected, kErrSmemCorrected, kErrIcacheParity, kErrL1Parity, kErrTableCorrected,
+                           kErrRetCorrected, kErrLineCorrected, kErrTargetCorrected, kErrWdataCorrected})
         allowed.insert(cls);
     for (const auto& record : result.records)
       if (!allowed.count(record.cls))

@@ -731,6 +731,49 @@ void test_poison() {
   expect(stored.result.status == gsc::Status::Ok, "a store clears the poisoned shared word");
 }
 
+// A target row error kills at the load and names neither warp nor PC; a
+// write data error kills at the store and names its group with lane 0
+void test_lsu_errors() {
+  const char* source =
+      "    s2r r1, tid\n    s2r r2, param\n    shl r3, r1, 2\n    add r3, r3, r2\n"
+      "    ldg r5, [r3]\n    add r6, r5, 1\n    stg [r3 + 0x100], r6\n    movi r7, 1\n    exit\n";
+  Kernel target;
+  gsc::LsuError target_error;
+  target_error.cta_id = 3;
+  target_error.cls = 25;
+  target_error.pc = kCode + 32;
+  target_error.thread = 9;
+  target.model.add_lsu_error(target_error);
+  run(target, source, desc(16));
+  const gsc::CtaResult& t = target.result;
+  expect(t.status == gsc::Status::Killed && t.first_error.cls == 25 && t.first_error.pc == 0 &&
+             t.first_error.warp == 0 && t.first_error.lane == 0 && t.first_error.addr == 0,
+         "target row error kills with a record of no warp or PC");
+  expect(t.retired[9] == 5 && t.regs[9][5] == 0 && t.regs[9][6] == 0, "the load retires and writes nothing");
+
+  Kernel wdata;
+  gsc::LsuError wdata_error;
+  wdata_error.cta_id = 3;
+  wdata_error.cls = 27;
+  wdata_error.pc = kCode + 48;
+  wdata_error.thread = 13;
+  wdata.model.add_lsu_error(wdata_error);
+  run(wdata, source, desc(16, 2));
+  const gsc::CtaResult& w = wdata.result;
+  expect(w.status == gsc::Status::Killed && w.first_error.cls == 27 && w.first_error.pc == kCode + 48 &&
+             w.first_error.warp == 0 && w.first_error.lane == 0,
+         "write data error kills at the store and names the gang's member 0 with lane 0");
+  expect(wdata.model.memory().read32(kData + 0x100 + 4 * 13) == 0, "the killed store writes nothing");
+
+  Kernel later;
+  gsc::LsuError second = wdata_error;
+  second.thread = 0;
+  second.occurrence = 1;
+  later.model.add_lsu_error(second);
+  run(later, source, desc(8));
+  expect(later.result.status == gsc::Status::Ok, "an error on an issue that never comes leaves the CTA OK");
+}
+
 void test_launch() {
   struct Case {
     uint32_t threads, regs, gang, smem, slices;
@@ -814,6 +857,7 @@ void test_model() {
   test_barrier();
   test_faults();
   test_poison();
+  test_lsu_errors();
   test_launch();
   test_memory();
   test_sfu();
