@@ -244,6 +244,16 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
     stall_.aw_addr = req.aw.addr;
     stall_.aw_wait_cycle = cycle;
   }
+  if (stalled(kL2W, cycle) && req.w_valid && !driven_.w_ready && !stall_.w_waited) {
+    stall_.w_waited = true;
+    stall_.w_wait_cycle = cycle;
+    stall_.w_addr = req.aw.addr;
+    for (const auto& write : writes_)
+      if (!write.complete) {
+        stall_.w_addr = write.ax.addr;
+        break;
+      }
+  }
 
   waiting_ar_ = req.ar_valid && !driven_.ar_ready;
   waiting_aw_ = req.aw_valid && !driven_.aw_ready;

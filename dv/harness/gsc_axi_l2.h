@@ -44,13 +44,14 @@ enum L2Channel : unsigned {
 
 // From start to end (exclusive) the channels in the mask stop: AR, AW and W
 // keep READY low, R and B offer no new response. The first request seen
-// waiting on each address channel is kept for the test.
+// waiting on each address channel, and the first W beat, are kept for the test.
 struct L2Stall {
   uint64_t start = 0, end = 0;
   unsigned channels = 0;
-  bool ar_waited = false, aw_waited = false;
+  bool ar_waited = false, aw_waited = false, w_waited = false;
   uint32_t ar_addr = 0, aw_addr = 0;
-  uint64_t ar_wait_cycle = 0, aw_wait_cycle = 0;
+  uint32_t w_addr = 0;  // AWADDR of the burst whose beat waits
+  uint64_t ar_wait_cycle = 0, aw_wait_cycle = 0, w_wait_cycle = 0;
 };
 
 struct L2Stats {

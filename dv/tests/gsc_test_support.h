@@ -1258,4 +1258,8 @@ inline void check_aborted(Test& test, Bench& bench, const std::string& kernel,
   }
 }
 
+// Tests of gsc_tests_ras.cpp
+int run_icache_data_parity(Bench& bench, const SimOptions& options);
+int run_l1_parity(Bench& bench, const SimOptions& options, bool tag);
+
 }  // namespace gsc

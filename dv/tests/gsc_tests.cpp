@@ -1923,14 +1923,14 @@ int run_store_stall_loop(Bench& bench, const SimOptions& options) {
 // ---------------------------------------------------------------------------
 
 
-int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
+int run_axi_stall(Bench& bench, const SimOptions& options, unsigned channel) {
   Test test(bench, options);
   Kernel kernel;
   if (!test.load_kernel("axi_stall", kernel)) return test.finish();
   apply_l2_profile(bench.l2.config(), "fast");
-  const std::string label = kernel.name + (write ? " AW" : " AR");
-  const unsigned channel = write ? kL2Aw : kL2Ar;
-  const unsigned lane = write ? 1 : 0;
+  const bool write = channel != kL2Ar;
+  const std::string label = kernel.name + (channel == kL2Ar ? " AR" : channel == kL2Aw ? " AW" : " W");
+  const unsigned lane = channel == kL2Ar ? 0 : channel == kL2Aw ? 1 : 2;
 
   Scenario scenario = case_scenario(kernel, Variant{}, true);
   scenario.allowed_classes = {kErrAxiStall};
@@ -1956,9 +1956,11 @@ int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
 
   if (limit != kStallLimit) test.fail(label, "WATCHDOG " + std::to_string(kStallLimit), std::to_string(limit));
   const L2Stall& window = bench.l2.stall_window();
-  bool waited = write ? window.aw_waited : window.ar_waited;
-  uint32_t addr = write ? window.aw_addr : window.ar_addr;
-  uint64_t wait_cycle = write ? window.aw_wait_cycle : window.ar_wait_cycle;
+  bool waited = channel == kL2Ar ? window.ar_waited : channel == kL2Aw ? window.aw_waited : window.w_waited;
+  uint32_t addr = channel == kL2Ar ? window.ar_addr : channel == kL2Aw ? window.aw_addr : window.w_addr;
+  uint64_t wait_cycle = channel == kL2Ar   ? window.ar_wait_cycle
+                        : channel == kL2Aw ? window.aw_wait_cycle
+                                           : window.w_wait_cycle;
   if (!opened || !waited) {
     test.fail(label, "a request waiting in the stall window", opened ? "none waited" : "window never opened");
     return test.finish();
@@ -1970,13 +1972,17 @@ int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
             ", ready again at cycle " + std::to_string(window.end) + ", irq_o at cycle " +
             std::to_string(bench.irq_rise()));
 
-  // Exactly one record, with the channel in lane and the waiting address
-  if (count_class(result.records, kErrAxiStall) != 1)
-    test.fail(label, "exactly one AXI_STALL record", std::to_string(count_class(result.records, kErrAxiStall)));
+  // Exactly one record of the held channel, with the channel in lane and the
+  // waiting address. Holding W leaves writes whose address was taken without
+  // a response, so the B counter may reach the limit as well.
+  unsigned held_records = 0, stall_records = 0;
   for (const auto& record : result.records) {
     if (record.cls != kErrAxiStall) continue;
-    if (record.lane != lane || record.addr != addr || record.warp || record.cta || record.syndrome || record.resp ||
-        record.pc)
+    stall_records++;
+    bool quiet = !record.warp && !record.cta && !record.syndrome && !record.resp && !record.pc;
+    if (channel == kL2W && record.lane == 4 && !record.addr && quiet) continue;
+    held_records++;
+    if (record.lane != lane || record.addr != addr || !quiet)
       test.fail(label,
                 "AXI_STALL lane " + std::to_string(lane) + " addr " + hex(addr) + ", warp, cta, syndrome, resp, pc 0",
                 "lane " + std::to_string(record.lane) + " addr " + hex(record.addr) + " warp " +
@@ -1984,6 +1990,8 @@ int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
                     std::to_string(record.syndrome) + " resp " + std::to_string(record.resp) + " pc " +
                     hex(record.pc));
   }
+  if (held_records != 1)
+    test.fail(label, "exactly one AXI_STALL record of lane " + std::to_string(lane), std::to_string(held_records));
   uint64_t rise = bench.irq_rise();
   if (!rise || rise + kStallEarly < wait_cycle + kStallLimit || rise > wait_cycle + kStallLimit + kStallLate)
     test.fail(label, "irq_o between " + std::to_string(wait_cycle + kStallLimit - kStallEarly) + " and " +
@@ -1992,7 +2000,8 @@ int run_axi_stall(Bench& bench, const SimOptions& options, bool write) {
   uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
   if (!(irq_status & kIrqWatchdog)) test.fail(label, "IRQ_STATUS.watchdog set", hex(irq_status));
   uint32_t axi_count = bench.apb_read(kRegErrCount + 4 * kErrCountAxi).data;
-  if (axi_count != 1) test.fail(label, "ERR_COUNT6 1", std::to_string(axi_count));
+  if (axi_count != stall_records)
+    test.fail(label, "ERR_COUNT6 " + std::to_string(stall_records), std::to_string(axi_count));
   return test.finish();
 }
 
@@ -2432,8 +2441,12 @@ const std::map<std::string, Runner>& registry() {
       {"store_scatter", run_store_scatter},
       {"store_stream_gang4", run_store_stream},
       {"store_stall_loop", run_store_stall_loop},
-      {"axi_stall_aw", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, true); }},
-      {"axi_stall_ar", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, false); }},
+      {"axi_stall_aw", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2Aw); }},
+      {"axi_stall_ar", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2Ar); }},
+      {"axi_stall_w", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2W); }},
+      {"icache_data_parity", run_icache_data_parity},
+      {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
+      {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_fires", run_watchdog_fires},
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},

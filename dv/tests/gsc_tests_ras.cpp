@@ -1,0 +1,203 @@
+// Top-level tests of recovery, the watchdog and record staging
+#include "gsc_test_support.h"
+
+namespace gsc {
+
+namespace {
+
+constexpr uint64_t kFlipSettle = 300;  // cycles from the first issue to the flips
+
+// The {slice, slot} of the narrow warp that held thread 0 of a CTA
+unsigned first_warp(const CtaTrace* trace) {
+  if (trace)
+    for (const auto& [warp, base] : trace->tid_base)
+      if (base == 0) return warp;
+  return 0;
+}
+
+void check_one_record(Test& test, const std::string& kernel, const std::vector<Record>& records, unsigned cls,
+                      const Record& want) {
+  unsigned count = count_class(records, cls);
+  if (count != 1) test.fail(kernel, "exactly one record of class " + std::to_string(cls), std::to_string(count));
+  for (const auto& record : records)
+    if (record.cls == cls && !(record == want)) test.fail(kernel, "the record " + describe(want), describe(record));
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// I-cache instruction parity on the line a lone warp loops in
+// ---------------------------------------------------------------------------
+
+// The whole kernel sits in one line, so after the first fill no other line
+// is valid. Bit 0 of every row of one data bank is flipped while the loop
+// runs, which is instruction 0 of every pair that bank holds whatever the
+// order of a row's fields, and only the kernel's line can be read back. The
+// next fetch from that bank must find it, invalidate and refetch the line,
+// and the kernel must finish exactly.
+int run_icache_data_parity(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("icache_loop", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrIcacheParity};
+  scenario.trace_pcs = true;
+  const unsigned bank = 0;
+  const uint32_t line = kCaseCodeBase;
+  const int ram = find_ram({"u_ifetch", indexed("g_bank", bank)});
+  if (ram < 0 || kernel.code.size() > 16) {
+    test.fail(kernel.name, "an I-cache data bank RAM and a kernel of one line",
+              ram < 0 ? "no RAM named u_ifetch.g_bank[0]" : std::to_string(kernel.code.size()) + " instructions");
+    return test.finish();
+  }
+
+  uint64_t first_issue = 0, flip_cycle = 0;
+  bench.issue_hook = [&](unsigned, const Issue&, uint64_t cycle) {
+    if (!first_issue) first_issue = cycle;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || !first_issue || cycle < first_issue + kFlipSettle) return;
+    int depth = ram_instances().at(static_cast<size_t>(ram)).depth;
+    for (int row = 0; row < depth; row++) bench.faults.flip(static_cast<unsigned>(ram), row, 0, cycle);
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  test.mark_issue_base();
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (!flip_cycle) {
+    test.fail(kernel.name, "the loop running " + std::to_string(kFlipSettle) + " cycles after the first issue",
+              "no issue");
+    return test.finish();
+  }
+
+  // The record's PC is the fetch that found the error, so the instruction
+  // named lies in the fetched pair or, for a fetch that spans two pairs, in
+  // the next one, and always in the flipped bank
+  const CtaTrace* trace = bench.monitor.trace(0);
+  auto found = std::find_if(result.records.begin(), result.records.end(),
+                            [](const Record& record) { return record.cls == kErrIcacheParity; });
+  Record want;
+  want.cls = kErrIcacheParity;
+  want.warp = first_warp(trace);
+  want.cta = trace ? trace->cta_slot : 0;
+  want.addr = line;
+  if (found != result.records.end()) {
+    const Record& got = *found;
+    unsigned fetched_pair = (got.pc - line) / 16;
+    unsigned named = got.syndrome ? got.syndrome - 1 : 0;
+    bool on_path = !result.model.at(0).warp_pcs.empty() && result.model.at(0).warp_pcs[0].count(got.pc);
+    bool pair_ok = got.pc >= line && got.pc < line + 128 && named % 2 == 0 && (named / 2) % 2 == bank &&
+                   (named / 2 == fetched_pair || named / 2 == fetched_pair + 1);
+    if (!on_path) test.fail(kernel.name, "an ICACHE_PARITY record at a PC the warp retired", hex(got.pc));
+    if (!pair_ok)
+      test.fail(kernel.name, "syndrome 1 + n for instruction 0 of a pair of bank " + std::to_string(bank) +
+                                 " at or after the fetched PC",
+                describe(got));
+    want.pc = got.pc;
+    want.syndrome = pair_ok ? got.syndrome : 0;
+  }
+  check_one_record(test, kernel.name, result.records, kErrIcacheParity, want);
+  uint32_t count = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrIcacheParity)).data;
+  if (count != 1) test.fail(kernel.name, "ERR_COUNT4 1", std::to_string(count));
+  test.note(kernel.name + ": bank " + std::to_string(bank) + " flipped at cycle " + std::to_string(flip_cycle));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// L1 data or tag parity on the hit of a gang-of-four load
+// ---------------------------------------------------------------------------
+
+// The gang loads one whole line, so lane 8m + l reads word 8m + l and the
+// lowest lane in the line is 0. Once the first load has written its
+// destination, the line is the only valid one in the L1. For a data error we
+// flip bit 0 of beat 0 in every row of every way, which is bit 0 of word 0
+// of every line. For a tag error we flip the top bit of each of the four
+// 20-bit way fields of every tag row, the parity bit above a 19-bit tag.
+// The second load then hits with a parity error, and the line is refetched
+// and the load replayed. The load-split policy is clear, so the gang issues
+// the load as one group.
+int run_l1_parity(Bench& bench, const SimOptions& options, bool tag) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("l1_gang_hit", kernel)) return test.finish();
+  const std::string label = kernel.name + (tag ? " tag" : " data");
+  if (bench.num_slices() < 4) {
+    test.fail(label, "a build with 4 slices for a gang of four", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Scenario scenario = case_scenario(kernel, Variant{}, true, false);
+  scenario.allowed_classes = {kErrL1Parity};
+  const uint32_t line = scenario.ctas[0].param_addr + 0x2000;
+  const uint32_t second_load = pc_of(kernel, kOpLdg, 1);
+  constexpr unsigned kWays = 4, kTagField = 20, kLoadedReg = 5;
+
+  std::vector<int> rams;
+  if (tag) {
+    rams.push_back(find_ram({"u_l1", "u_tags"}));
+  } else {
+    for (unsigned way = 0; way < kWays; way++)
+      rams.push_back(find_ram({"u_l1", indexed("g_way", way), indexed("g_beat", 0), "u_data"}));
+  }
+  if (std::any_of(rams.begin(), rams.end(), [](int ram) { return ram < 0; })) {
+    test.fail(label, tag ? "the L1 tag RAM u_l1.u_tags" : "L1 data RAMs u_l1.g_way[w].g_beat[0].u_data", "missing");
+    return test.finish();
+  }
+
+  uint64_t loaded = 0, flip_cycle = 0, second_issue = 0;
+  bench.write_hook = [&](unsigned, const RegWrite& write, uint64_t cycle) {
+    if (!loaded && write.rd == kLoadedReg) loaded = cycle;
+  };
+  bench.issue_hook = [&](unsigned, const Issue& issue, uint64_t cycle) {
+    if (!second_issue && issue.pc == second_load) second_issue = cycle;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || !loaded || cycle < loaded + kFlipDelay) return;
+    for (int ram : rams) {
+      int depth = ram_instances().at(static_cast<size_t>(ram)).depth;
+      for (int row = 0; row < depth; row++) {
+        if (!tag) {
+          bench.faults.flip(static_cast<unsigned>(ram), row, 0, cycle);
+          continue;
+        }
+        for (unsigned way = 0; way < kWays; way++)
+          bench.faults.flip(static_cast<unsigned>(ram), row, static_cast<int>(way * kTagField + kTagField - 1), cycle);
+      }
+    }
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.write_hook = nullptr;
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (!flip_cycle || !second_issue || second_issue < flip_cycle) {
+    test.fail(label, "the flips between the first load's write and the second load",
+              "write at " + std::to_string(loaded) + ", flips at " + std::to_string(flip_cycle) +
+                  ", second load at " + std::to_string(second_issue));
+    return test.finish();
+  }
+
+  const CtaTrace* trace = bench.monitor.trace(0);
+  Record want;
+  want.cls = kErrL1Parity;
+  want.warp = first_warp(trace);
+  want.cta = trace ? trace->cta_slot : 0;
+  want.lane = 0;
+  want.syndrome = tag ? 0 : 1;
+  want.pc = second_load;
+  want.addr = line;
+  check_one_record(test, label, result.records, kErrL1Parity, want);
+  uint32_t count = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrL1Parity)).data;
+  if (count != 1) test.fail(label, "ERR_COUNT5 1", std::to_string(count));
+  test.note(label + ": flips at cycle " + std::to_string(flip_cycle) + ", second load at cycle " +
+            std::to_string(second_issue));
+  return test.finish();
+}
+
+}  // namespace gsc
