@@ -2447,6 +2447,8 @@ const std::map<std::string, Runner>& registry() {
       {"icache_data_parity", run_icache_data_parity},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
+      {"watchdog_quiesce", run_watchdog_quiesce},
+      {"watchdog_reset", run_watchdog_reset},
       {"watchdog_fires", run_watchdog_fires},
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},

@@ -200,4 +200,112 @@ int run_l1_parity(Bench& bench, const SimOptions& options, bool tag) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Watchdog under quiesce: a hold longer than the limit, then resume
+// ---------------------------------------------------------------------------
+
+constexpr uint32_t kQuiesceWatchdog = 256;
+constexpr uint64_t kQuiesceHold = 4 * kQuiesceWatchdog;
+
+// Every warp is ready while quiesce holds it, and those cycles must not
+// count. The fast L2 answers well inside the limit, so the AXI stall counters
+// stay quiet too, and no record at all is allowed.
+int run_watchdog_quiesce(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("watchdog_quiesce", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "fast");
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  uint32_t limit = 0;
+  uint64_t held = 0, issues_at_resume = 0;
+  scenario.after_launch = [&] {
+    bench.apb_write(kRegWatchdog, kQuiesceWatchdog);
+    limit = bench.apb_read(kRegWatchdog).data;
+    if (!bench.run_until([&] { return bench.monitor.slice_issues() >= 400; }, 100000)) return;
+    if (!quiesce(test, bench, kernel.name, kCtrlPolicy)) return;
+    uint64_t issues = bench.monitor.slice_issues();
+    uint64_t start = bench.cycle();
+    bench.run(kQuiesceHold);
+    uint32_t status = bench.apb_read(kRegStatus).data;
+    if (!(status & kStatusQuiesced) || bench.monitor.slice_issues() != issues)
+      test.fail(kernel.name, "STATUS.quiesced and no issue through the hold", "STATUS " + hex(status));
+    held = bench.cycle() - start;
+    bench.apb_write(kRegCtrl, kCtrlPolicy);
+    issues_at_resume = bench.monitor.slice_issues();
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  if (limit != kQuiesceWatchdog)
+    test.fail(kernel.name, "WATCHDOG " + std::to_string(kQuiesceWatchdog), std::to_string(limit));
+  if (!held) {
+    test.fail(kernel.name, "a quiesce held " + std::to_string(kQuiesceHold) + " cycles while the loop ran", "none");
+    return test.finish();
+  }
+  if (bench.monitor.slice_issues() == issues_at_resume)
+    test.fail(kernel.name, "issues after the resume", "none, the kernel had ended before quiesce");
+  unsigned watchdogs = count_class(result.records, kErrWatchdog);
+  if (watchdogs) test.fail(kernel.name, "no WATCHDOG record", std::to_string(watchdogs));
+  uint32_t other = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrWatchdog)).data;
+  if (other) test.fail(kernel.name, "ERR_COUNT7 0", std::to_string(other));
+  test.note(kernel.name + ": quiesced for " + std::to_string(held + 200) + " cycles against a limit of " +
+            std::to_string(kQuiesceWatchdog));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
+// Watchdog fires, local reset, and a new CTA in the freed slots
+// ---------------------------------------------------------------------------
+
+// watchdog_alu at a limit of 40 fills every slot with ready warps, so the
+// watchdog fires. A local reset then aborts them, and a CTA of one lone warp
+// per slice takes slots that had counts running. Its warps never wait for
+// another, so a WATCHDOG event after the reset can only come from a count
+// that survived the reset or the slot's initialization. The record FIFO may
+// be full of the first run's records by then, so ERR_COUNT7 (WATCHDOG counts
+// there) must not move after the reset.
+constexpr uint32_t kResetWatchdog = 40;
+
+int run_watchdog_reset(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  Scenario first;
+  apply_l2_profile(bench.l2.config(), "fast");
+  if (!start_traffic(test, bench, "watchdog_alu", false, kernel, first)) return test.finish();
+  bench.apb_write(kRegWatchdog, kResetWatchdog);
+  const unsigned ctas = static_cast<unsigned>(first.ctas.size());
+  bool fired = bench.run_until(
+      [&] { return bench.distributor.reports().size() == ctas || (bench.irq() && bench.cycle() % 16 == 0); }, 100000);
+  uint32_t irq_status = bench.apb_read(kRegIrqStatus).data;
+  if (!fired || !(irq_status & kIrqWatchdog) || bench.distributor.reports().size() == ctas) {
+    test.fail(kernel.name, "IRQ_STATUS.watchdog with CTAs still resident",
+              "IRQ_STATUS " + hex(irq_status) + ", " + std::to_string(bench.distributor.reports().size()) +
+                  " CTAs reported");
+    return test.finish();
+  }
+
+  CtaDesc after = case_desc(kernel.header, 100);
+  after.threads = 8 * bench.num_slices();
+  LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
+  if (!reset.accepted) return test.finish();
+  uint32_t other_before = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrWatchdog)).data;
+  bench.apb_write(kRegIrqStatus, kIrqAll);
+  run_after_reset(test, bench, kernel, after);
+
+  uint32_t other_after = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrWatchdog)).data;
+  if (other_after != other_before)
+    test.fail(kernel.name, "ERR_COUNT7 unchanged after the local reset at " + std::to_string(other_before),
+              std::to_string(other_after));
+  uint32_t axi_stalls = bench.apb_read(kRegErrCount + 4 * kErrCountAxi).data;
+  irq_status = bench.apb_read(kRegIrqStatus).data;
+  const CtaTrace* trace = bench.monitor.trace(after.cta_id);
+  std::vector<Record> records = test.drain_records(kernel.name);
+  for (const auto& record : records)
+    if (record.cls == kErrWatchdog && trace && record.cta == trace->cta_slot && trace->tid_base.count(record.warp))
+      test.fail(kernel.name, "no WATCHDOG record for the new CTA", describe(record));
+  test.note(kernel.name + ": " + std::to_string(other_before) + " WATCHDOG events before the reset, IRQ_STATUS " +
+            hex(irq_status) + " and ERR_COUNT6 " + std::to_string(axi_stalls) + " at the end");
+  return test.finish();
+}
+
 }  // namespace gsc
