@@ -1263,5 +1263,6 @@ int run_icache_data_parity(Bench& bench, const SimOptions& options);
 int run_l1_parity(Bench& bench, const SimOptions& options, bool tag);
 int run_watchdog_quiesce(Bench& bench, const SimOptions& options);
 int run_watchdog_reset(Bench& bench, const SimOptions& options);
+int run_store_stream_eight(Bench& bench, const SimOptions& options);
 
 }  // namespace gsc

@@ -2449,6 +2449,7 @@ const std::map<std::string, Runner>& registry() {
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},
       {"watchdog_reset", run_watchdog_reset},
+      {"store_stream_eight", run_store_stream_eight},
       {"watchdog_fires", run_watchdog_fires},
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},

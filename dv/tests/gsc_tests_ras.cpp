@@ -308,4 +308,33 @@ int run_watchdog_reset(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Twelve gangs of four streaming stores beside 64 lone warps
+// ---------------------------------------------------------------------------
+
+// CTA 0 runs the stores in gangs of four, each lane writing eight words to a
+// line of its own. CTAs 1 and 2 start at the lone-warp code, 60 ALU
+// instructions and then a store. No record is allowed, WATCHDOG included.
+int run_store_stream_eight(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("store_stream_eight", kernel)) return test.finish();
+  if (bench.num_slices() < 4) {
+    test.fail(kernel.name, "a build with 4 slices", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  const uint32_t lone_entry = pc_of(kernel, kOpExit) + 8;
+  for (size_t cta = 1; cta < scenario.ctas.size(); cta++) {
+    scenario.ctas[cta].entry_pc = lone_entry;
+    scenario.ctas[cta].threads = 256;
+    scenario.ctas[cta].gang_size = 1;
+  }
+  RunResult result;
+  test.run(scenario, result);
+  unsigned watchdogs = count_class(result.records, kErrWatchdog);
+  if (watchdogs) test.fail(kernel.name, "no WATCHDOG record", std::to_string(watchdogs) + " records");
+  return test.finish();
+}
+
 }  // namespace gsc
