@@ -9,6 +9,7 @@
 #include <random>
 #include <set>
 #include <sstream>
+#include <tuple>
 
 #include "asm/gsc_asm.h"
 #include "gsc_tests.h"
@@ -1264,5 +1265,6 @@ int run_l1_parity(Bench& bench, const SimOptions& options, bool tag);
 int run_watchdog_quiesce(Bench& bench, const SimOptions& options);
 int run_watchdog_reset(Bench& bench, const SimOptions& options);
 int run_store_stream_eight(Bench& bench, const SimOptions& options);
+int run_record_staging(Bench& bench, const SimOptions& options);
 
 }  // namespace gsc

@@ -2450,6 +2450,7 @@ const std::map<std::string, Runner>& registry() {
       {"watchdog_quiesce", run_watchdog_quiesce},
       {"watchdog_reset", run_watchdog_reset},
       {"store_stream_eight", run_store_stream_eight},
+      {"record_staging", run_record_staging},
       {"watchdog_fires", run_watchdog_fires},
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},

@@ -337,4 +337,172 @@ int run_store_stream_eight(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Record staging: corrected records from two sources beside a kill
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kStagingFirstReg = 8;
+constexpr unsigned kStagingRegs = 24;
+constexpr unsigned kStagingVictimReg = 20;
+constexpr uint64_t kStagingBothCycles = 100;
+
+// CTAs 0 and 1 write r8 to r31 and wait in a loop. Once every warp has
+// written r31, we flip one bit in each of those words in the warps of two
+// slices (lane r mod 8, bit r mod 39), and in the victim CTA 2 (one warp) we
+// flip two bits of r20 in lane 0. After the loop every register is read
+// once, so each single flip is exactly one RF_CORRECTED event, and the two
+// register files report corrections in most cycles while the victim's read
+// kills CTA 2. The kill must keep its record and interrupt although the FIFO
+// is flooded, and ERR_COUNT0 and ERR_COUNT1 must count every event.
+int run_record_staging(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("staging_reads", kernel)) return test.finish();
+  if (bench.num_slices() < 2) {
+    test.fail(kernel.name, "a build with two slices or more", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  const uint32_t victim = 2;
+  scenario.ctas[victim].threads = kLanes;
+  const uint32_t writer_pc = kCaseCodeBase + 8 * (2 + kStagingVictimReg - kStagingFirstReg);
+  const uint32_t first_read_pc = pc_of(kernel, kOpBra) + 8;
+  const uint32_t consumer_pc = first_read_pc + 8 * (kStagingVictimReg - kStagingFirstReg);
+  scenario.poisons = {Poison{victim, false, 0, kStagingVictimReg, writer_pc, 0}};
+  scenario.status_only = {victim};
+  scenario.not_modelled = {victim};
+  scenario.corrected_allowed = true;
+  scenario.check_write_cta = true;
+
+  // Warps seen writing their last register, and the flipped words
+  std::set<std::pair<unsigned, unsigned>> written;
+  unsigned warps = narrow_warps(scenario.ctas);
+  struct Word {
+    unsigned slice, slot, reg;
+  };
+  std::map<std::tuple<unsigned, unsigned, unsigned>, uint64_t> first_read;  // {slice, slot, reg} to cycle
+  std::vector<Word> flipped;
+  unsigned sources[2] = {0, 1};
+  uint64_t flip_cycle = 0, consumer_issue = 0;
+  std::map<uint64_t, unsigned> reads_by_cycle;  // bit s set when source s read a flipped word
+  unsigned early_reads = 0;
+
+  bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t) {
+    if (write.rd == kStagingFirstReg + kStagingRegs - 1) written.insert({slice, write.slot});
+  };
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid) return;
+    if (warp.cta_id == victim && issue.pc == consumer_pc && !consumer_issue) consumer_issue = cycle;
+    if (issue.pc < first_read_pc || issue.pc >= first_read_pc + 8 * kStagingRegs) return;
+    unsigned reg = kStagingFirstReg + (issue.pc - first_read_pc) / 8;
+    auto key = std::make_tuple(slice, issue.slot, reg);
+    if (first_read.count(key)) return;
+    first_read[key] = cycle;
+    if (!flip_cycle) early_reads++;
+    for (unsigned s = 0; s < 2; s++)
+      if (slice == sources[s] && warp.cta_id != victim) reads_by_cycle[cycle] |= 1u << s;
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || written.size() < warps) return;
+    // The victim's slice is one of the two sources
+    for (unsigned slice = 0; slice < bench.num_slices(); slice++)
+      for (unsigned slot = 0; slot < kMaxSlots; slot++) {
+        const WarpSlot& warp = bench.monitor.warp(slice, slot);
+        if (warp.valid && warp.cta_id == victim) {
+          sources[0] = slice;
+          sources[1] = (slice + 1) % bench.num_slices();
+        }
+      }
+    for (unsigned slice : sources)
+      for (unsigned slot = 0; slot < kMaxSlots; slot++) {
+        const WarpSlot& warp = bench.monitor.warp(slice, slot);
+        if (!warp.valid) continue;
+        unsigned warp_id = slice * kMaxSlots + slot;
+        for (unsigned reg = kStagingFirstReg; reg < kStagingFirstReg + kStagingRegs; reg++) {
+          bool poisoned = warp.cta_id == victim;
+          if (poisoned && reg != kStagingVictimReg) continue;
+          unsigned bank = (reg % kBanks + warp_id) % kBanks;
+          int row = static_cast<int>(warp.row_base + reg / 4);
+          int ram = regfile_ram(slice, bank);
+          if (ram < 0) continue;
+          unsigned lane = poisoned ? 0 : reg % kLanes;
+          int bit = static_cast<int>(lane * kCodewordBits + reg % kCodewordBits);
+          bench.faults.flip(static_cast<unsigned>(ram), row, bit, cycle);
+          if (poisoned) {
+            bench.faults.flip(static_cast<unsigned>(ram), row, bit + 1, cycle);
+            Planted planted;
+            planted.has_addr = true;
+            planted.addr = bank * 256 + static_cast<unsigned>(row);
+            planted.syndrome = bench.syndrome_of({reg % kCodewordBits, reg % kCodewordBits + 1});
+            scenario.planted[victim] = planted;
+          } else {
+            flipped.push_back({slice, slot, reg});
+          }
+        }
+      }
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.write_hook = nullptr;
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  if (!flip_cycle) {
+    test.fail(kernel.name, "every warp writing r31 before its loop ends", std::to_string(written.size()) + " warps");
+    return test.finish();
+  }
+  if (early_reads) test.fail(kernel.name, "no register read before the flips", std::to_string(early_reads) + " reads");
+
+  // Both sources read flipped words in at least 100 cycles
+  uint64_t both = 0, run = 0, longest = 0, last = 0;
+  for (const auto& [cycle, mask] : reads_by_cycle) {
+    if (mask != 3) continue;
+    both++;
+    run = cycle == last + 1 ? run + 1 : 1;
+    last = cycle;
+    longest = std::max(longest, run);
+  }
+  if (both < kStagingBothCycles)
+    test.fail(kernel.name, "flipped words read by both sources in " + std::to_string(kStagingBothCycles) + " cycles",
+              std::to_string(both));
+
+  // Every flipped word of the surviving CTAs is read once after its flip
+  unsigned unread = 0;
+  for (const Word& word : flipped) {
+    auto found = first_read.find(std::make_tuple(word.slice, word.slot, word.reg));
+    unread += found == first_read.end() || found->second < flip_cycle;
+  }
+  if (unread) test.fail(kernel.name, "every flipped word read after its flip", std::to_string(unread) + " not");
+
+  // The kill arrives in time beside the flood
+  auto report = bench.distributor.reports().find(victim);
+  if (!consumer_issue) {
+    test.fail(kernel.name, "the victim's read of r20 at " + hex(consumer_pc), "never issued");
+  } else {
+    if (report == bench.distributor.reports().end() || report->second.cycle > consumer_issue + kKillLimit)
+      test.fail(kernel.name, "CTA 2 reported within " + std::to_string(kKillLimit) + " cycles of cycle " +
+                                 std::to_string(consumer_issue),
+                report == bench.distributor.reports().end() ? std::string("no report")
+                                                            : "cycle " + std::to_string(report->second.cycle));
+    if (!bench.irq_rise() || bench.irq_rise() > consumer_issue + kKillLimit)
+      test.fail(kernel.name, "irq_o within " + std::to_string(kKillLimit) + " cycles of the read",
+                bench.irq_rise() ? "cycle " + std::to_string(bench.irq_rise()) : std::string("never"));
+  }
+
+  // The counters take every event, whether its record was kept or not
+  uint32_t corrected = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrRfCorrected)).data;
+  uint32_t uncorrected = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrRfUncorrected)).data;
+  if (corrected != flipped.size())
+    test.fail(kernel.name, "ERR_COUNT0 " + std::to_string(flipped.size()), std::to_string(corrected));
+  if (uncorrected != 1) test.fail(kernel.name, "ERR_COUNT1 1", std::to_string(uncorrected));
+  test.note(kernel.name + ": " + std::to_string(flipped.size()) + " single flips in slices " +
+            std::to_string(sources[0]) + " and " + std::to_string(sources[1]) + ", both read in " +
+            std::to_string(both) + " cycles (longest run " + std::to_string(longest) + "), " +
+            std::to_string(count_class(result.records, kErrRfCorrected)) + " RF_CORRECTED records kept");
+  return test.finish();
+}
+
 }  // namespace gsc
