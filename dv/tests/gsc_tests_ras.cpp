@@ -258,13 +258,15 @@ int run_watchdog_quiesce(Bench& bench, const SimOptions& options) {
 // ---------------------------------------------------------------------------
 
 // watchdog_alu at a limit of 40 fills every slot with ready warps, so the
-// watchdog fires. A local reset then aborts them, and a CTA of one lone warp
-// per slice takes slots that had counts running. Its warps never wait for
-// another, so a WATCHDOG event after the reset can only come from a count
-// that survived the reset or the slot's initialization. The record FIFO may
+// watchdog fires. A local reset then aborts them, and a CTA of eight lone
+// warps per slice takes slots that had counts running. Eight warps wait far
+// less than 40 cycles for one another, so a WATCHDOG event after the reset
+// can only come from a count that survived the reset or the slot's
+// initialization. The record FIFO may
 // be full of the first run's records by then, so ERR_COUNT7 (WATCHDOG counts
 // there) must not move after the reset.
 constexpr uint32_t kResetWatchdog = 40;
+constexpr unsigned kResetWarpsPerSlice = 8;
 
 int run_watchdog_reset(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
@@ -285,7 +287,7 @@ int run_watchdog_reset(Bench& bench, const SimOptions& options) {
   }
 
   CtaDesc after = case_desc(kernel.header, 100);
-  after.threads = 8 * bench.num_slices();
+  after.threads = kResetWarpsPerSlice * kLanes * bench.num_slices();
   LocalReset reset = local_reset_with_launch(test, bench, kernel.name, after, 30000);
   if (!reset.accepted) return test.finish();
   uint32_t other_before = bench.apb_read(kRegErrCount + 4 * err_counter_of(kErrWatchdog)).data;
