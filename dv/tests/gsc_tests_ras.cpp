@@ -367,6 +367,10 @@ int run_record_staging(Bench& bench, const SimOptions& options) {
   Scenario scenario = case_scenario(kernel, Variant{}, true);
   const uint32_t victim = 2;
   scenario.ctas[victim].threads = kLanes;
+
+  // CTAs 0 and 1 leave a slot for the victim on the two-slice build
+  unsigned share = std::min(32u, (bench.num_slices() * bench.warps_per_slice() - 1) / 2);
+  for (uint32_t cta = 0; cta < victim; cta++) scenario.ctas[cta].threads = share * kLanes;
   const uint32_t writer_pc = kCaseCodeBase + 8 * (2 + kStagingVictimReg - kStagingFirstReg);
   const uint32_t first_read_pc = pc_of(kernel, kOpBra) + 8;
   const uint32_t consumer_pc = first_read_pc + 8 * (kStagingVictimReg - kStagingFirstReg);
