@@ -348,14 +348,14 @@ constexpr unsigned kStagingRegs = 24;
 constexpr unsigned kStagingVictimReg = 20;
 constexpr uint64_t kStagingBothCycles = 100;
 
-// CTAs 0 and 1 write r8 to r31 and wait in a loop. Once every warp has
-// written r31, we flip one bit in each of those words in the warps of two
-// slices (lane r mod 8, bit r mod 39), and in the victim CTA 2 (one warp) we
-// flip two bits of r20 in lane 0. After the loop every register is read
-// once, so each single flip is exactly one RF_CORRECTED event, and the two
-// register files report corrections in most cycles while the victim's read
-// kills CTA 2. The kill must keep its record and interrupt although the FIFO
-// is flooded, and ERR_COUNT0 and ERR_COUNT1 must count every event.
+// CTAs 0 and 1 write r8 to r31 and wait in a loop. Once every warp has written
+// r31, we flip one bit in each of those words in the warps of two slices (lane
+// r mod 8, bit r mod 39), and in the victim CTA 2 (one warp) we flip two bits
+// of r20 in lane 0. After the loop independent adds read every register once,
+// so each single flip is exactly one RF_CORRECTED event, and the two register
+// files report corrections in most cycles while the victim's read kills CTA 2.
+// The kill must keep its record and interrupt although the FIFO is flooded, and
+// ERR_COUNT0 and ERR_COUNT1 must count every event.
 int run_record_staging(Bench& bench, const SimOptions& options) {
   Test test(bench, options);
   Kernel kernel;
