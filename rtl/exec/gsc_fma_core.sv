@@ -8,15 +8,16 @@ module gsc_fma_core #(
     parameter int unsigned ExpBits  = 8,
     parameter int unsigned MantBits = 24
 ) (
-    input  logic                                      clk,
-    input  logic [                 2:0]               sign_i,
-    input  logic [                 2:0]               inf_i,
-    input  logic [                 2:0]               nan_i,
-    input  logic [                 2:0][ ExpBits-1:0] exp_i,
-    input  logic [                 2:0][MantBits-1:0] mant_i,
-    input  logic [                 1:0][MantBits-1:0] mult_i,
-    input  logic                                      unit_y_i,
-    output logic [ExpBits+MantBits-1:0]               result_o
+    input  logic                                             clk,
+    input  logic        [                 2:0]               sign_i,
+    input  logic        [                 2:0]               inf_i,
+    input  logic        [                 2:0]               nan_i,
+    input  logic        [                 2:0][ ExpBits-1:0] exp_i,
+    input  logic        [                 2:0][MantBits-1:0] mant_i,
+    input  logic        [                 1:0][MantBits-1:0] mult_i,
+    input  logic signed [         ExpBits+4:0]               align_i,
+    input  logic                                             unit_y_i,
+    output logic        [ExpBits+MantBits-1:0]               result_o
 );
 
   localparam int M = MantBits;
@@ -30,7 +31,6 @@ module gsc_fma_core #(
   localparam int Pad = M + 1;
   localparam int NormBits = Window + 1 + Pad;
   localparam int Top = NormBits - 1;
-  localparam int Half = M / 2;
   localparam int ExpWide = ExpBits + 5;
   localparam int ShiftBits = $clog2(NormBits + 1);
   localparam int LimitOffset = Top - 2 + Bias;
@@ -46,25 +46,37 @@ module gsc_fma_core #(
   typedef logic [Window:0] window_t;
   typedef logic [NormBits-1:0] norm_t;
 
+  // Leading-zero count as a tree of pairs
+  // The window is padded to a power of two with a one below its LSB, so an
+  // empty window counts Window + 1.
+  localparam int CountSize = 2 ** ShiftBits;
+
   function automatic logic [ShiftBits-1:0] count_leading_zeros(window_t value);
-    logic [ShiftBits-1:0] count;
-    logic found;
-    count = ShiftBits'(Window + 1);
-    found = 1'b0;
-    for (int bit_index = Window; bit_index >= 0; bit_index--) begin
-      if (value[bit_index] && !found) begin
-        count = ShiftBits'(Window - bit_index);
-        found = 1'b1;
+    logic [CountSize-1:0] zero;
+    logic [CountSize-1:0][ShiftBits-1:0] count;
+    zero  = ~{value, 1'b1, {(CountSize - Window - 2) {1'b0}}};
+    count = '0;
+    for (int level = 0; level < ShiftBits; level++) begin
+      for (int node = 0; node < (CountSize >> (level + 1)); node++) begin
+        if (zero[2*node+1]) begin
+          count[node] = count[2*node] | ShiftBits'(1 << level);
+        end else begin
+          count[node] = count[2*node+1];
+        end
+        zero[node] = zero[2*node+1] && zero[2*node];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Stage 1: classify, multiply halves, align the addend
-  // ---------------------------------------------------------------------------
+  localparam int WideBits = Window + 2;
+
+  typedef logic [WideBits-1:0] wide_t;
+
+  // Stage 1: classify, multiply to carry-save form, align the addend
 
   logic prod_sign;
+  logic effective_sub;
   logic prod_inf;
   logic prod_zero;
   logic addend_zero;
@@ -74,6 +86,7 @@ module gsc_fma_core #(
   logic special_sign;
 
   assign prod_sign = sign_i[0] ^ sign_i[1];
+  assign effective_sub = prod_sign ^ sign_i[2];
   assign prod_inf = inf_i[0] | inf_i[1];
   assign prod_zero = (mant_i[0] == '0) || (mant_i[1] == '0);
   assign addend_zero = (mant_i[2] == '0);
@@ -85,155 +98,282 @@ module gsc_fma_core #(
   sexp_t exp_x;
   sexp_t exp_y;
   sexp_t exp_z;
-  sexp_t offset;
+  sexp_t align;
   sexp_t base_exp;
-  logic [ShiftBits-1:0] align_shift;
   logic addend_below;
   logic product_below;
-  logic [Window-1:0] addend_window;
+  logic [ShiftBits-1:0] addend_shift;
+  logic [M-1:0] addend_mant;
 
-  assign exp_x  = sexp_t'(exp_i[0]);
-  assign exp_y  = sexp_t'(exp_i[1]);
-  assign exp_z  = sexp_t'(exp_i[2]);
-  assign offset = exp_z - exp_x - exp_y + sexp_t'(Q);
+  assign exp_x = sexp_t'(exp_i[0]);
+  assign exp_y = sexp_t'(exp_i[1]);
+  assign exp_z = sexp_t'(exp_i[2]);
 
-  // Offset of the addend LSB above the product LSB decides the layout
+  // Addend placement
+  // align_i is KMax minus the offset of the addend LSB above the product LSB,
+  // exp_x + exp_y - exp_z + KMax - Q, which the lane forms from the raw
+  // exponents of each operation. Only the shift amount and the mantissa are
+  // registered here, and stage 2 shifts, because the range checks come too
+  // late to steer a 100-bit select after the operand ports.
+  assign align = align_i;
+  assign product_below = !prod_zero && !addend_zero && (align < 0);
+  assign addend_below = !prod_zero && !addend_zero && (align > sexp_t'(KMax - KMin));
+
   always_comb begin
-    addend_below = 1'b0;
-    product_below = 1'b0;
-    align_shift = ShiftBits'(KMax);
-    base_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
     if (prod_zero) begin
-      base_exp = exp_z - sexp_t'(Q + ProdShift);
-    end else if (addend_zero) begin
-      align_shift = ShiftBits'(KMax);
-    end else if (offset > sexp_t'(KMax)) begin
-      product_below = 1'b1;
-      align_shift = '0;
-      base_exp = exp_z - sexp_t'(Q + ProdShift + KMax);
-    end else if (offset < sexp_t'(KMin)) begin
-      addend_below = 1'b1;
+      addend_shift = ShiftBits'(KMax);
+    end else if (align < 0) begin
+      addend_shift = '0;
     end else begin
-      align_shift = ShiftBits'(sexp_t'(KMax) - offset);
+      addend_shift = align[ShiftBits-1:0];
     end
   end
 
-  assign addend_window = addend_below ? '0 :
-      ({1'b0, mant_i[2], {(Window - M - 1) {1'b0}}} >> align_shift);
+  assign addend_mant = (!prod_zero && (align > sexp_t'(KMax - KMin))) ? '0 : mant_i[2];
+
+  // The shift goes to stage 2 as two one-hot digits, so its shifter is two
+  // levels of AND-OR and no select bit drives a whole level
+  localparam int FineCount = 8;
+  localparam int FineBits = $clog2(FineCount);
+  localparam int CoarseCount = (KMax - KMin) / FineCount + 1;
+
+  logic [  FineCount-1:0] fine_select;
+  logic [CoarseCount-1:0] coarse_select;
+
+  always_comb begin
+    fine_select = '0;
+    coarse_select = '0;
+    fine_select[addend_shift[FineBits-1:0]] = 1'b1;
+    for (int step = 0; step < CoarseCount; step++) begin
+      coarse_select[step] = (addend_shift[ShiftBits-1:FineBits] == (ShiftBits - FineBits)'(step));
+    end
+  end
+
+  always_comb begin
+    if (prod_zero) begin
+      base_exp = exp_z - sexp_t'(Q + ProdShift);
+    end else if (product_below) begin
+      base_exp = exp_z - sexp_t'(Q + ProdShift + KMax);
+    end else begin
+      base_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
+    end
+  end
+
+  // Carry-save multiplier
+  // The array stops at a sum and a carry row, and stage 2 adds both into the
+  // window, so this stage has no carry-propagate adder behind the operand
+  // ports. Rows are reduced three at a time in order, which gives a Wallace
+  // tree of seven levels for FP32. No carry leaves the top bit, because every
+  // row is positive and the product fits.
+  localparam int TreeRows = 3 * M - 4;
+
+  typedef logic [2*M-1:0] row_t;
+
+  row_t tree[TreeRows];
+  row_t product_sum;
+  row_t product_carry;
+
+  for (genvar row = 0; row < M; row++) begin : g_partial
+    assign tree[row] = mult_i[1][row] ? (row_t'(mult_i[0]) << row) : '0;
+  end
+
+  for (genvar adder = 0; adder < M - 2; adder++) begin : g_csa
+    row_t in_a;
+    row_t in_b;
+    row_t in_c;
+    assign in_a = tree[3*adder];
+    assign in_b = tree[3*adder+1];
+    assign in_c = tree[3*adder+2];
+    assign tree[M+2*adder] = in_a ^ in_b ^ in_c;
+    assign tree[M+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
+  end
 
   // The multiplier reads the raw mantissas in mult_i. When y is exactly
   // 2^(M-1) (unit_y_i) the product is taken from the selected x after the
-  // multiplier, so the operand select does not sit in front of the array.
-  // A product below the window is dropped here rather than in stage 2.
-  logic [  M+Half-1:0] raw_low;
-  logic [2*M-Half-1:0] raw_high;
-  logic [  M+Half-1:0] partial_low;
-  logic [2*M-Half-1:0] partial_high;
-
-  assign raw_low = mult_i[0] * mult_i[1][Half-1:0];
-  assign raw_high = mult_i[0] * mult_i[1][M-1:Half];
+  // array, so the operand select does not sit in front of it.
   always_comb begin
-    partial_low  = raw_low;
-    partial_high = raw_high;
+    product_sum   = tree[TreeRows-2];
+    product_carry = tree[TreeRows-1];
     if (unit_y_i) begin
-      partial_low  = '0;
-      partial_high = (2 * M - Half)'(mant_i[0]) << (M - 1 - Half);
-    end
-    if (product_below) begin
-      partial_low  = '0;
-      partial_high = '0;
+      product_sum   = row_t'(mant_i[0]) << (M - 1);
+      product_carry = '0;
     end
   end
 
-  logic                 s1_prod_sign;
-  logic                 s1_addend_sign;
-  logic                 s1_special_nan;
-  logic                 s1_special_inf;
-  logic                 s1_special_sign;
-  logic                 s1_product_below;
-  logic                 s1_addend_sticky;
-  logic                 s1_product_sticky;
-  sexp_t                s1_base_exp;
-  logic  [  Window-1:0] s1_addend;
-  logic  [  M+Half-1:0] s1_partial_low;
-  logic  [2*M-Half-1:0] s1_partial_high;
+  logic                    s1_prod_sign;
+  logic                    s1_addend_sign;
+  logic                    s1_sub;
+  logic                    s1_special_nan;
+  logic                    s1_special_inf;
+  logic                    s1_special_sign;
+  logic                    s1_addend_sticky;
+  logic                    s1_product_below;
+  sexp_t                   s1_base_exp;
+  logic  [  FineCount-1:0] s1_fine_select;
+  logic  [CoarseCount-1:0] s1_coarse_select;
+  logic  [          M-1:0] s1_addend_mant;
+  row_t                    s1_product_sum;
+  row_t                    s1_product_carry;
 
   always_ff @(posedge clk) begin
-    s1_prod_sign      <= prod_sign;
-    s1_addend_sign    <= sign_i[2];
-    s1_special_nan    <= special_nan;
-    s1_special_inf    <= special_inf;
-    s1_special_sign   <= special_sign;
-    s1_product_below  <= product_below;
-    s1_addend_sticky  <= addend_below && !addend_zero;
-    s1_product_sticky <= product_below && !prod_zero;
-    s1_base_exp       <= base_exp;
-    s1_addend         <= addend_window;
-    s1_partial_low    <= partial_low;
-    s1_partial_high   <= partial_high;
+    s1_prod_sign     <= prod_sign;
+    s1_addend_sign   <= sign_i[2];
+    s1_sub           <= effective_sub;
+    s1_special_nan   <= special_nan;
+    s1_special_inf   <= special_inf;
+    s1_special_sign  <= special_sign;
+    s1_addend_sticky <= addend_below ^ effective_sub;
+    s1_product_below <= product_below;
+    s1_base_exp      <= base_exp;
+    s1_fine_select   <= fine_select;
+    s1_coarse_select <= coarse_select;
+    s1_addend_mant   <= addend_mant;
+    s1_product_sum   <= product_sum;
+    s1_product_carry <= product_carry;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 2: add or subtract in the window
-  // ---------------------------------------------------------------------------
 
-  // The shifted-out part of the smaller operand is kept as one sticky bit
-  // below the window, which gives exact round and sticky bits for both
-  // signs of the sum as long as the round position is above it.
-  // The two partial products enter the window sums as separate terms rather
-  // than as one product, so each sum is a single carry-save tree with one
-  // carry-propagate adder instead of a product adder followed by a window adder.
-  window_t product_low;
-  window_t product_high;
-  window_t product_sticky;
-  window_t addend_ext;
-  window_t sum;
-  logic [Window+1:0] product_minus_addend;
-  window_t addend_minus_product;
-  logic effective_sub;
-  logic [Window+1:0] first;
+  // An addend shifted out below the window is kept as one sticky bit under
+  // it, which gives exact round and sticky bits for both signs of the sum as
+  // long as the round position is above it.
+  // With the addend A inverted, T = P + ~A gives P - A as T + 1 and A - P as
+  // ~T. One carry-save row feeds both adders, which differ only in the
+  // carry-in.
+  localparam int LowBits = ProdShift + 1;
+  localparam int MidBits = 2 * M + 1;
+  localparam int HighBits = WideBits - LowBits - MidBits;
+  localparam int MidBase = LowBits;
+  localparam int HighBase = LowBits + MidBits;
 
-  assign product_low = window_t'(s1_partial_low) << (ProdShift + 1);
-  assign product_high = window_t'(s1_partial_high) << (ProdShift + 1 + Half);
-  assign product_sticky = window_t'(s1_product_below && s1_product_sticky);
-  assign addend_ext = {s1_addend, s1_addend_sticky};
-  assign effective_sub = s1_prod_sign ^ s1_addend_sign;
+  logic [Window-1:0] addend_field;
+  logic [Window-1:0] addend_fine;
+  logic [Window-1:0] addend_window;
+  wide_t addend_term;
 
-  assign sum = product_low + product_high + product_sticky + addend_ext;
-  assign product_minus_addend = {1'b0, product_low} + {1'b0, product_high} +
-      {1'b0, product_sticky} - {1'b0, addend_ext};
-  assign addend_minus_product = addend_ext - product_low - product_high - product_sticky;
-  assign first = effective_sub ? product_minus_addend : {1'b0, sum};
+  assign addend_field = {1'b0, s1_addend_mant, {(Window - M - 1) {1'b0}}};
 
-  // Both differences are registered and the borrow picks one in stage 3,
-  // because the borrow of a 101-bit sum arrives too late to steer a
-  // 101-bit select in this stage.
-  logic              s2_negative;
-  logic              s2_prod_sign;
-  logic              s2_addend_sign;
-  logic              s2_zero_sign;
-  logic              s2_special_nan;
-  logic              s2_special_inf;
-  logic              s2_special_sign;
-  sexp_t             s2_shift_limit;
-  sexp_t             s2_clamp_count;
-  sexp_t             s2_top_exp;
-  window_t           s2_first;
-  window_t           s2_second;
+  always_comb begin
+    addend_fine   = '0;
+    addend_window = '0;
+    for (int step = 0; step < FineCount; step++) begin
+      addend_fine |= s1_fine_select[step] ? (addend_field >> step) : '0;
+    end
+    for (int step = 0; step < CoarseCount; step++) begin
+      addend_window |= s1_coarse_select[step] ? (addend_fine >> (FineCount * step)) : '0;
+    end
+  end
+
+  assign addend_term = {s1_sub, addend_window ^ {Window{s1_sub}}, s1_addend_sticky};
+
+  // Carry-save row of the product part
+  logic [MidBits-1:0] mid_addend;
+  logic [MidBits-1:0] mid_product_sum;
+  logic [MidBits-1:0] mid_product_carry;
+  logic [MidBits-1:0] mid_sum;
+  logic [MidBits-1:0] mid_carry;
+
+  assign mid_addend = addend_term[MidBase+:MidBits];
+  assign mid_product_sum = MidBits'(s1_product_sum);
+  assign mid_product_carry = MidBits'(s1_product_carry);
+
+  assign mid_sum = mid_product_sum ^ mid_product_carry ^ mid_addend;
+  assign mid_carry = {
+    (mid_product_sum & mid_product_carry) |
+    (mid_product_sum & mid_addend) |
+    (mid_product_carry & mid_addend)
+  } << 1;
+
+  // Carry-select adders
+  // The product rows cover only the middle of the window. Below them the
+  // addend alone takes the carry-in, and above them the result is the addend
+  // or the addend plus one. The middle is cut into blocks that are summed for
+  // both carries and picked. Synthesis sizes a long sum to just meet its own
+  // estimate, which then misses the clock once wired, so no carry here runs
+  // further than one block.
+  localparam int Blocks = 4;
+  localparam int BlockBits = MidBits / Blocks;
+
+  logic                 low_carry;
+  logic  [ LowBits-1:0] low_first;
+  logic  [    Blocks:0] carry_total;
+  logic  [    Blocks:0] carry_first;
+  logic  [ MidBits-1:0] mid_total;
+  logic  [ MidBits-1:0] mid_first;
+  logic  [HighBits-1:0] high_plain;
+  logic  [HighBits-1:0] high_next;
+  wide_t                total;
+  wide_t                first;
+
+  assign low_carry = s1_sub && (&addend_term[LowBits-1:0]);
+  assign low_first = addend_term[LowBits-1:0] + LowBits'(s1_sub);
+
+  assign carry_total[0] = 1'b0;
+  assign carry_first[0] = low_carry;
+
+  for (genvar block = 0; block < Blocks; block++) begin : g_block
+    localparam int Base = block * BlockBits;
+    localparam int Width = (block == Blocks - 1) ? MidBits - Base : BlockBits;
+
+    logic [Width:0] plain;
+    logic [Width:0] next;
+
+    assign plain = {1'b0, mid_sum[Base+:Width]} + {1'b0, mid_carry[Base+:Width]};
+    assign next = {1'b0, mid_sum[Base+:Width]} + {1'b0, mid_carry[Base+:Width]} + (Width + 1)'(1);
+    assign mid_total[Base+:Width] = carry_total[block] ? next[Width-1:0] : plain[Width-1:0];
+    assign mid_first[Base+:Width] = carry_first[block] ? next[Width-1:0] : plain[Width-1:0];
+    assign carry_total[block+1] = carry_total[block] ? next[Width] : plain[Width];
+    assign carry_first[block+1] = carry_first[block] ? next[Width] : plain[Width];
+  end
+
+  assign high_plain = addend_term[HighBase+:HighBits];
+  assign high_next = high_plain + HighBits'(1);
+
+  assign total = {
+    carry_total[Blocks] ? high_next : high_plain, mid_total, addend_term[LowBits-1:0]
+  };
+  assign first = {carry_first[Blocks] ? high_next : high_plain, mid_first, low_first};
+
+  // Product below the addend
+  // The addend then sits at the top of the window and the product only sets
+  // the sticky bit under it. These results are formed apart and picked at the
+  // register, so the late range check of stage 1 never gates the product rows.
+  localparam int MantBase = Window - M - 1;
+
+  logic [M-1:0] below_mant;
+  window_t below_first;
+  window_t below_second;
+
+  assign below_mant   = s1_addend_mant - M'(1);
+  assign below_first  = {1'b0, s1_addend_mant, {MantBase{1'b0}}, 1'b1};
+  assign below_second = {1'b0, below_mant, {MantBase{1'b1}}, 1'b1};
+
+  logic    s2_negative;
+  logic    s2_prod_sign;
+  logic    s2_addend_sign;
+  logic    s2_zero_sign;
+  logic    s2_special_nan;
+  logic    s2_special_inf;
+  logic    s2_special_sign;
+  sexp_t   s2_shift_limit;
+  sexp_t   s2_clamp_count;
+  sexp_t   s2_top_exp;
+  window_t s2_first;
+  window_t s2_second;
 
   always_ff @(posedge clk) begin
-    s2_negative      <= effective_sub && first[Window+1];
-    s2_prod_sign     <= s1_prod_sign;
-    s2_addend_sign   <= s1_addend_sign;
-    s2_zero_sign     <= s1_prod_sign && !effective_sub;
-    s2_special_nan   <= s1_special_nan;
-    s2_special_inf   <= s1_special_inf;
-    s2_special_sign  <= s1_special_sign;
-    s2_shift_limit   <= s1_base_exp + sexp_t'(LimitOffset);
-    s2_clamp_count   <= s1_base_exp + sexp_t'(LimitOffset - Pad);
-    s2_top_exp       <= s1_base_exp + sexp_t'(ExpOffset - Pad);
-    s2_first         <= first[Window:0];
-    s2_second        <= addend_minus_product;
+    s2_negative     <= s1_product_below ? s1_sub : s1_sub && first[Window+1];
+    s2_prod_sign    <= s1_prod_sign;
+    s2_addend_sign  <= s1_addend_sign;
+    s2_zero_sign    <= s1_prod_sign && !s1_sub;
+    s2_special_nan  <= s1_special_nan;
+    s2_special_inf  <= s1_special_inf;
+    s2_special_sign <= s1_special_sign;
+    s2_shift_limit  <= s1_base_exp + sexp_t'(LimitOffset);
+    s2_clamp_count  <= s1_base_exp + sexp_t'(LimitOffset - Pad);
+    s2_top_exp      <= s1_base_exp + sexp_t'(ExpOffset - Pad);
+    s2_first        <= s1_product_below ? below_first : first[Window:0];
+    s2_second       <= s1_product_below ? below_second : ~total[Window:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -286,11 +426,10 @@ module gsc_fma_core #(
   logic                    s3_sign;
   logic                    s3_zero;
   logic                    s3_zero_sign;
-  logic                    s3_overflow;
   logic                    s3_special_nan;
   logic                    s3_special_inf;
   logic                    s3_special_sign;
-  logic    [  ExpBits-1:0] s3_exp;
+  sexp_t                   s3_exp;
   logic    [ShiftBits-1:0] s3_shift;
   window_t                 s3_magnitude;
 
@@ -298,11 +437,10 @@ module gsc_fma_core #(
     s3_sign         <= result_sign;
     s3_zero         <= exact_zero || underflow;
     s3_zero_sign    <= exact_zero ? s2_zero_sign : result_sign;
-    s3_overflow     <= result_exp >= sexp_t'(ExpMax);
     s3_special_nan  <= s2_special_nan;
     s3_special_inf  <= s2_special_inf;
     s3_special_sign <= s2_special_sign;
-    s3_exp          <= ExpBits'(result_exp);
+    s3_exp          <= result_exp;
     s3_shift        <= norm_shift;
     s3_magnitude    <= magnitude;
   end
@@ -316,6 +454,7 @@ module gsc_fma_core #(
   logic round_bit;
   logic sticky_bit;
   logic round_up;
+  logic overflow;
   logic [ResultBits-2:0] packed_value;
   logic [ResultBits-2:0] rounded;
 
@@ -324,10 +463,11 @@ module gsc_fma_core #(
   assign round_bit = normalized[Top-M];
   assign sticky_bit = |normalized[Top-M-1:0];
   assign round_up = round_bit && (sticky_bit || mantissa[0]);
+  assign overflow = s3_exp >= sexp_t'(ExpMax);
 
   // A clear hidden bit means a subnormal, and the carry of the rounding
   // increment moves into the exponent field by itself
-  assign packed_value = {(mantissa[M-1] ? s3_exp : ExpBits'(0)), mantissa[M-2:0]};
+  assign packed_value = {(mantissa[M-1] ? ExpBits'(s3_exp) : ExpBits'(0)), mantissa[M-2:0]};
   assign rounded = packed_value + (ResultBits - 1)'(round_up);
 
   always_comb begin
@@ -337,7 +477,7 @@ module gsc_fma_core #(
       result_o = PosInf | {s3_special_sign, {(ResultBits - 1) {1'b0}}};
     end else if (s3_zero) begin
       result_o = {s3_zero_sign, {(ResultBits - 1) {1'b0}}};
-    end else if (s3_overflow) begin
+    end else if (overflow) begin
       result_o = PosInf | {s3_sign, {(ResultBits - 1) {1'b0}}};
     end else begin
       result_o = {s3_sign, rounded};

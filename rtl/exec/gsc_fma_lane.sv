@@ -24,6 +24,13 @@ module gsc_fma_lane (
   localparam logic [15:0] HalfNegZero = 16'h8000;
   localparam logic [SingleExp-1:0] IntExp = 8'd150;
   localparam logic [SingleExp-1:0] ScaleExp = 8'd143;
+  localparam int SingleAlignBias = SingleMant + 2 - 127;
+  localparam int HalfAlignBias = HalfMant + 2 - 15;
+  localparam int SingleAlignBits = SingleExp + 5;
+  localparam int HalfAlignBits = HalfExp + 5;
+
+  typedef logic signed [SingleAlignBits-1:0] single_align_t;
+  typedef logic signed [HalfAlignBits-1:0] half_align_t;
 
   typedef enum logic [1:0] {
     SelSingle,
@@ -73,6 +80,17 @@ module gsc_fma_lane (
 
   function automatic logic is_nan(logic [30:0] value);
     return (value[30:23] == '1) && (value[22:0] != '0);
+  endfunction
+
+  // Exponent of a format field, with subnormals at the smallest normal.
+  // Bit 0 is formed from the upper bits alone, so the alignment adders do not
+  // wait on the zero test that also drives the hidden bit into the multiplier.
+  function automatic logic [SingleExp-1:0] single_exp(logic [SingleExp-1:0] field);
+    return {field[SingleExp-1:1], field[0] | (field[SingleExp-1:1] == '0)};
+  endfunction
+
+  function automatic logic [HalfExp-1:0] half_exp(logic [HalfExp-1:0] field);
+    return {field[HalfExp-1:1], field[0] | (field[HalfExp-1:1] == '0)};
   endfunction
 
   // Unsigned key that orders floats with -0 below +0
@@ -146,6 +164,35 @@ module gsc_fma_lane (
   assign a_mant = {a_i[30:23] != '0, a_i[22:0]};
   assign b_mant = {b_i[30:23] != '0, b_i[22:0]};
 
+  // Addend alignment per operation, selected after the adders. FMUL takes
+  // the FFMA sum, which its zero addend makes harmless.
+  single_align_t single_fma_align;
+  single_align_t single_add_align;
+  single_align_t single_align;
+
+  assign single_fma_align = single_align_t'(single_exp(
+      a_i[30:23]
+  )) + single_align_t'(single_exp(
+      b_i[30:23]
+  )) - single_align_t'(single_exp(
+      c_i[30:23]
+  )) + single_align_t'(SingleAlignBias);
+  assign single_add_align = single_align_t'(single_exp(
+      a_i[30:23]
+  )) - single_align_t'(single_exp(
+      b_i[30:23]
+  )) + single_align_t'(127 + SingleAlignBias);
+
+  always_comb begin
+    if (int_convert) begin
+      single_align = single_align_t'(int'(ScaleExp) + SingleAlignBias);
+    end else if (op_i == OpFadd) begin
+      single_align = single_add_align;
+    end else begin
+      single_align = single_fma_align;
+    end
+  end
+
   word_t single_result;
 
   gsc_fma_core #(
@@ -159,6 +206,7 @@ module gsc_fma_lane (
       .exp_i   ({z_core.exponent, y_core.exponent, x_core.exponent}),
       .mant_i  ({z_core.mant, y_core.mant, x_core.mant}),
       .mult_i  ({b_mant, a_mant}),
+      .align_i (single_align),
       .unit_y_i((op_i == OpFadd) || int_convert),
       .result_o(single_result)
   );
@@ -178,6 +226,9 @@ module gsc_fma_lane (
     half_t z_half;
     logic [HalfMant-1:0] a_mant_half;
     logic [HalfMant-1:0] b_mant_half;
+    half_align_t fma_align;
+    half_align_t add_align;
+    half_align_t align;
 
     always_comb begin
       x_bits = a_i[16*h+:16];
@@ -197,6 +248,20 @@ module gsc_fma_lane (
     assign a_mant_half = {a_i[16*h+10+:5] != '0, a_i[16*h+:10]};
     assign b_mant_half = {b_i[16*h+10+:5] != '0, b_i[16*h+:10]};
 
+    assign fma_align = half_align_t'(half_exp(
+        a_i[16*h+10+:5]
+    )) + half_align_t'(half_exp(
+        b_i[16*h+10+:5]
+    )) - half_align_t'(half_exp(
+        c_i[16*h+10+:5]
+    )) + half_align_t'(HalfAlignBias);
+    assign add_align = half_align_t'(half_exp(
+        a_i[16*h+10+:5]
+    )) - half_align_t'(half_exp(
+        b_i[16*h+10+:5]
+    )) + half_align_t'(15 + HalfAlignBias);
+    assign align = (op_i == OpHadd2) ? add_align : fma_align;
+
     gsc_fma_core #(
         .ExpBits (HalfExp),
         .MantBits(HalfMant)
@@ -208,6 +273,7 @@ module gsc_fma_lane (
         .exp_i   ({z_half.exponent, y_half.exponent, x_half.exponent}),
         .mant_i  ({z_half.mant, y_half.mant, x_half.mant}),
         .mult_i  ({b_mant_half, a_mant_half}),
+        .align_i (align),
         .unit_y_i(op_i == OpHadd2),
         .result_o(half_result[h])
     );
