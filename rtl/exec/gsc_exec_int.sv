@@ -42,14 +42,12 @@ module gsc_exec_int (
   sel_e s1_select;
   logic s1_signed_high;
   sel_e s2_select;
-  logic s2_signed_high;
 
   always_ff @(posedge clk) begin
     s1_op          <= req_i.op;
     s1_select      <= select;
     s1_signed_high <= (req_i.op == OpMulhi);
     s2_select      <= s1_select;
-    s2_signed_high <= s1_signed_high;
   end
 
   lanes_t result;
@@ -125,21 +123,47 @@ module gsc_exec_int (
       endcase
     end
 
-    // Stage 2: partial products and byte differences. The two cross products
-    // are registered apart and summed in stage 3, which has the room.
-    logic [31:0] product_low;
-    logic [31:0] product_cross_low;
-    logic [31:0] product_cross_high;
-    logic [31:0] product_high;
-    word_t signed_fix;
+    // Carry-save multiplier
+    // The 32 partial rows, two rows that take the signed correction of MULHI
+    // off the upper half, and the constant that completes their two's
+    // complement are reduced to a sum and a carry row. Rows are taken three
+    // at a time in order, a Wallace tree of eight levels, and everything is
+    // exact modulo 2^64.
+    localparam int ProductBits = 2 * WordBits;
+    localparam int Rows = WordBits + 3;
+    localparam int TreeRows = 3 * Rows - 4;
+
+    typedef logic [ProductBits-1:0] row_t;
+
+    word_t fix_multiplier;
+    word_t fix_multiplicand;
+    row_t tree[TreeRows];
+
+    assign fix_multiplier   = (s1_signed_high && multiplicand[WordBits-1]) ? multiplier : '0;
+    assign fix_multiplicand = (s1_signed_high && multiplier[WordBits-1]) ? multiplicand : '0;
+
+    for (genvar row = 0; row < WordBits; row++) begin : g_partial
+      assign tree[row] = multiplier[row] ? (row_t'(multiplicand) << row) : '0;
+    end
+
+    assign tree[WordBits]   = {~fix_multiplier, {WordBits{1'b0}}};
+    assign tree[WordBits+1] = {~fix_multiplicand, {WordBits{1'b0}}};
+    assign tree[WordBits+2] = row_t'(2) << WordBits;
+
+    for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
+      row_t in_a;
+      row_t in_b;
+      row_t in_c;
+      assign in_a = tree[3*adder];
+      assign in_b = tree[3*adder+1];
+      assign in_c = tree[3*adder+2];
+      assign tree[Rows+2*adder] = in_a ^ in_b ^ in_c;
+      assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
+    end
+
+    // SAD byte differences
     logic [3:0][7:0] byte_diff;
     logic [9:0] diff_sum;
-
-    assign product_low = multiplicand[15:0] * multiplier[15:0];
-    assign product_cross_low = multiplicand[15:0] * multiplier[31:16];
-    assign product_cross_high = multiplicand[31:16] * multiplier[15:0];
-    assign product_high = multiplicand[31:16] * multiplier[31:16];
-    assign signed_fix = (multiplicand[31] ? multiplier : '0) + (multiplier[31] ? multiplicand : '0);
 
     for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_sad
       logic [7:0] a_byte;
@@ -153,36 +177,48 @@ module gsc_exec_int (
 
     word_t s2_direct;
     word_t s2_c;
-    word_t s2_signed_fix;
-    logic [31:0] s2_low;
-    logic [31:0] s2_cross_low;
-    logic [31:0] s2_cross_high;
-    logic [31:0] s2_high;
+    row_t s2_product_sum;
+    row_t s2_product_carry;
     logic [9:0] s2_diff_sum;
 
     always_ff @(posedge clk) begin
-      s2_direct     <= direct;
-      s2_c          <= c;
-      s2_signed_fix <= signed_fix;
-      s2_low        <= product_low;
-      s2_cross_low  <= product_cross_low;
-      s2_cross_high <= product_cross_high;
-      s2_high       <= product_high;
-      s2_diff_sum   <= diff_sum;
+      s2_direct        <= direct;
+      s2_c             <= c;
+      s2_product_sum   <= tree[TreeRows-2];
+      s2_product_carry <= tree[TreeRows-1];
+      s2_diff_sum      <= diff_sum;
     end
 
-    // Stage 3: product sum, signed correction and SAD accumulate
-    logic [63:0] product;
+    // Stage 3: product carry-select adder and SAD accumulate
+    // Four blocks are summed for both carries and picked, so no carry runs
+    // further than 16 bits.
+    localparam int Blocks = 4;
+    localparam int BlockBits = ProductBits / Blocks;
+
+    logic [Blocks:0] carry;
+    logic [ProductBits-1:0] product;
     word_t sad;
 
-    assign product = {s2_high, s2_low} + (64'(s2_cross_low) << 16) + (64'(s2_cross_high) << 16) -
-        {(s2_signed_high ? s2_signed_fix : '0), 32'b0};
+    assign carry[0] = 1'b0;
+
+    for (genvar block = 0; block < Blocks; block++) begin : g_block
+      logic [BlockBits:0] plain;
+      logic [BlockBits:0] next;
+      assign plain = {1'b0, s2_product_sum[BlockBits*block+:BlockBits]} +
+          {1'b0, s2_product_carry[BlockBits*block+:BlockBits]};
+      assign next = {1'b0, s2_product_sum[BlockBits*block+:BlockBits]} +
+          {1'b0, s2_product_carry[BlockBits*block+:BlockBits]} + (BlockBits + 1)'(1);
+      assign product[BlockBits*block+:BlockBits] = carry[block] ? next[BlockBits-1:0] :
+          plain[BlockBits-1:0];
+      assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
+    end
+
     assign sad = s2_c + 32'(s2_diff_sum);
 
     always_ff @(posedge clk) begin
       unique case (s2_select)
-        SelLow:  result[lane] <= product[31:0];
-        SelHigh: result[lane] <= product[63:32];
+        SelLow:  result[lane] <= product[WordBits-1:0];
+        SelHigh: result[lane] <= product[ProductBits-1:WordBits];
         SelSad:  result[lane] <= sad;
         default: result[lane] <= s2_direct;
       endcase
