@@ -35,32 +35,42 @@ module gsc_sfu_lane (
 
   typedef logic signed [ExpBits-1:0] sexp_t;
 
+  // Leading-zero counts as trees of pairs, over the value padded to a power
+  // of two with a one below its LSB
   function automatic logic [4:0] count_leading_zeros(logic [23:0] value);
-    logic [4:0] count;
-    logic found;
-    count = 5'd24;
-    found = 1'b0;
-    for (int bit_index = 23; bit_index >= 0; bit_index--) begin
-      if (value[bit_index] && !found) begin
-        count = 5'(23 - bit_index);
-        found = 1'b1;
+    logic [31:0] zero;
+    logic [31:0][4:0] count;
+    zero  = ~{value, 1'b1, 7'b0};
+    count = '0;
+    for (int level = 0; level < 5; level++) begin
+      for (int node = 0; node < (32 >> (level + 1)); node++) begin
+        if (zero[2*node+1]) begin
+          count[node] = count[2*node] | 5'(1 << level);
+        end else begin
+          count[node] = count[2*node+1];
+        end
+        zero[node] = zero[2*node+1] && zero[2*node];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   function automatic logic [5:0] count_leading_zeros_log(logic [LogBits-2:0] value);
-    logic [5:0] count;
-    logic found;
-    count = 6'(LogBits - 1);
-    found = 1'b0;
-    for (int bit_index = LogBits - 2; bit_index >= 0; bit_index--) begin
-      if (value[bit_index] && !found) begin
-        count = 6'(LogBits - 2 - bit_index);
-        found = 1'b1;
+    logic [63:0] zero;
+    logic [63:0][5:0] count;
+    zero  = ~{value, 1'b1, {(64 - LogBits) {1'b0}}};
+    count = '0;
+    for (int level = 0; level < 6; level++) begin
+      for (int node = 0; node < (64 >> (level + 1)); node++) begin
+        if (zero[2*node+1]) begin
+          count[node] = count[2*node] | 6'(1 << level);
+        end else begin
+          count[node] = count[2*node+1];
+        end
+        zero[node] = zero[2*node+1] && zero[2*node];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -89,28 +99,41 @@ module gsc_sfu_lane (
   assign effective_field = (field == '0) ? 8'd1 : field;
   assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
 
-  // EX2 argument as a two's-complement fixed-point number with 30 fraction bits
+  // EX2 argument in fixed point with 30 fraction bits. A negative argument
+  // is negated without a carry chain: the fraction of -m flips every bit above
+  // the lowest set bit of m, and the integer part is ~I, or -I when the
+  // fraction is zero.
   logic ex2_large;
+  logic [7:0] ex2_shift;
   logic [FixedBits-1:0] fixed_magnitude;
-  logic [FixedBits-1:0] fixed_arg;
+  logic [FixedFrac-1:0] magnitude_fraction;
+  logic [FixedFrac-1:0] lower_set;
+  logic fraction_nonzero;
+  sexp_t magnitude_integer;
   sexp_t ex2_integer;
   logic [FixedFrac-1:0] ex2_fraction;
 
   assign ex2_large = effective_field >= 8'd136;
+  assign ex2_shift = 8'd136 - effective_field;
+  assign fixed_magnitude = {mant, {(FixedBits - 24) {1'b0}}} >> ex2_shift;
+  assign magnitude_fraction = fixed_magnitude[FixedFrac-1:0];
+  assign magnitude_integer = sexp_t'(fixed_magnitude[FixedBits-1:FixedFrac]);
+  assign fraction_nonzero = (magnitude_fraction != '0);
 
-  always_comb begin
-    if (effective_field >= 8'd120) begin
-      fixed_magnitude = FixedBits'(mant) << (effective_field - 8'd120);
-    end else if (effective_field + 8'd24 > 8'd120) begin
-      fixed_magnitude = FixedBits'(mant) >> (8'd120 - effective_field);
-    end else begin
-      fixed_magnitude = '0;
-    end
+  assign lower_set[0] = 1'b0;
+  for (genvar position = 1; position < FixedFrac; position++) begin : g_lower_set
+    assign lower_set[position] = |magnitude_fraction[position-1:0];
   end
 
-  assign fixed_arg = sign ? (FixedBits'(0) - fixed_magnitude) : fixed_magnitude;
-  assign ex2_integer = sexp_t'($signed(fixed_arg[FixedBits-1:FixedFrac]));
-  assign ex2_fraction = fixed_arg[FixedFrac-1:0];
+  always_comb begin
+    if (!sign) begin
+      ex2_integer  = magnitude_integer;
+      ex2_fraction = magnitude_fraction;
+    end else begin
+      ex2_integer  = fraction_nonzero ? ~magnitude_integer : -magnitude_integer;
+      ex2_fraction = magnitude_fraction ^ lower_set;
+    end
+  end
 
   table_e table_select;
   logic [6:0] index;
@@ -146,7 +169,7 @@ module gsc_sfu_lane (
         table_select = TableEx2;
         index = ex2_fraction[29:23];
         offset = ex2_fraction[22:0];
-        exact = (ex2_fraction == '0);
+        exact = !fraction_nonzero;
         if (is_nan) begin
           special = 1'b1;
         end else if (is_inf || ex2_large) begin
@@ -273,24 +296,54 @@ module gsc_sfu_lane (
   // Stage 3: products
   // ---------------------------------------------------------------------------
 
-  logic signed [36:0] linear_low;
-  logic signed [35:0] linear_high;
-  logic signed [32:0] quadratic;
+  // Carry-save polynomial
+  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 40 sign-extended rows,
+  // which are reduced three at a time to a sum and a carry row. Everything
+  // is exact modulo 2^56, which holds the sum.
+  localparam int SumBits = 56;
+  localparam int LinearRows = 23;
+  localparam int QuadraticRows = 16;
+  localparam int Rows = LinearRows + QuadraticRows + 1;
+  localparam int TreeRows = 3 * Rows - 4;
 
-  assign linear_low  = $signed(s2_c1) * $signed({1'b0, s2_offset[11:0]});
-  assign linear_high = $signed(s2_c1) * $signed({1'b0, s2_offset[22:12]});
-  assign quadratic   = $signed(s2_c2) * $signed({1'b0, s2_square});
+  typedef logic [SumBits-1:0] row_t;
 
-  logic s3_log;
-  logic s3_exact;
-  logic s3_sign;
-  logic s3_special;
+  row_t c1_row;
+  row_t c2_row;
+  row_t tree[TreeRows];
+
+  assign c1_row = SumBits'($signed(s2_c1));
+  assign c2_row = SumBits'($signed(s2_c2)) << 8;
+
+  for (genvar row = 0; row < LinearRows; row++) begin : g_linear
+    assign tree[row] = s2_offset[row] ? (c1_row << row) : '0;
+  end
+
+  for (genvar row = 0; row < QuadraticRows; row++) begin : g_quadratic
+    assign tree[LinearRows+row] = s2_square[row] ? (c2_row << row) : '0;
+  end
+
+  assign tree[Rows-1] = SumBits'($signed(s2_c0)) << 24;
+
+  for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
+    row_t in_a;
+    row_t in_b;
+    row_t in_c;
+    assign in_a = tree[3*adder];
+    assign in_b = tree[3*adder+1];
+    assign in_c = tree[3*adder+2];
+    assign tree[Rows+2*adder] = in_a ^ in_b ^ in_c;
+    assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
+  end
+
+  logic  s3_log;
+  logic  s3_exact;
+  logic  s3_sign;
+  logic  s3_special;
   word_t s3_special_value;
   sexp_t s3_exp_base;
-  logic signed [29:0] s3_c0;
-  logic signed [36:0] s3_linear_low;
-  logic signed [35:0] s3_linear_high;
-  logic signed [32:0] s3_quadratic;
+  row_t  s3_sum_row;
+  row_t  s3_carry_row;
 
   always_ff @(posedge clk) begin
     s3_log           <= s2_log;
@@ -299,27 +352,36 @@ module gsc_sfu_lane (
     s3_special       <= s2_special;
     s3_special_value <= s2_special_value;
     s3_exp_base      <= s2_exp_base;
-    s3_c0            <= $signed(s2_c0);
-    s3_linear_low    <= linear_low;
-    s3_linear_high   <= linear_high;
-    s3_quadratic     <= quadratic;
+    s3_sum_row       <= tree[TreeRows-2];
+    s3_carry_row     <= tree[TreeRows-1];
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 4: polynomial sum
-  // ---------------------------------------------------------------------------
+  // Stage 4: polynomial sum, cut back to 2^-28
 
-  // Terms are summed at 2^-52 and cut back to 2^-28
-  localparam int SumBits = 56;
+  // Carry-select adder of four blocks, so no carry runs further than 14 bits
+  localparam int Blocks = 4;
+  localparam int BlockBits = SumBits / Blocks;
 
-  logic signed [SumBits-1:0] total;
-  logic signed [  YBits-1:0] value;
+  logic [Blocks:0] carry;
+  row_t total;
+  logic signed [YBits-1:0] value;
 
-  assign total = (SumBits'(s3_c0) <<< 24) + SumBits'(s3_linear_low) +
-      (SumBits'(s3_linear_high) <<< 12) + (SumBits'(s3_quadratic) <<< 8);
+  assign carry[0] = 1'b0;
+
+  for (genvar block = 0; block < Blocks; block++) begin : g_block
+    logic [BlockBits:0] plain;
+    logic [BlockBits:0] next;
+    assign plain = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
+        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]};
+    assign next = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
+        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]} + (BlockBits + 1)'(1);
+    assign total[BlockBits*block+:BlockBits] = carry[block] ? next[BlockBits-1:0] :
+        plain[BlockBits-1:0];
+    assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
+  end
 
   always_comb begin
-    value = YBits'(total >>> 24);
+    value = total[24+:YBits];
     if (s3_exact) value = s3_log ? '0 : YBits'(1) <<< YFrac;
   end
 
@@ -350,7 +412,16 @@ module gsc_sfu_lane (
   logic [5:0] log_zeros;
 
   assign log_sum = (LogBits'(s4_exp_base) <<< YFrac) + LogBits'(s4_value);
-  assign log_magnitude = log_sum[LogBits-1] ? (LogBits - 1)'(-log_sum) : log_sum[LogBits-2:0];
+  // Negated without a carry chain, as for the EX2 argument
+  logic [LogBits-2:0] log_lower_set;
+
+  assign log_lower_set[0] = 1'b0;
+  for (genvar position = 1; position < LogBits - 1; position++) begin : g_log_lower_set
+    assign log_lower_set[position] = |log_sum[position-1:0];
+  end
+
+  assign log_magnitude = log_sum[LogBits-1] ? (log_sum[LogBits-2:0] ^ log_lower_set) :
+      log_sum[LogBits-2:0];
   assign log_zeros = count_leading_zeros_log(log_magnitude);
 
   // The table generator checks that y stays below 2
