@@ -297,33 +297,38 @@ module gsc_sfu_lane (
   // ---------------------------------------------------------------------------
 
   // Carry-save polynomial
-  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 40 sign-extended rows,
-  // which are reduced three at a time to a sum and a carry row. Everything
-  // is exact modulo 2^56, which holds the sum.
+  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 41 rows, which are reduced
+  // three at a time to a sum and a carry row, exact modulo 2^56. The signed
+  // rows are not sign-extended. Each carries its sign bit inverted, and one
+  // constant row takes off the weight that this adds, so no row repeats a
+  // sign bit across the top of the tree.
   localparam int SumBits = 56;
   localparam int LinearRows = 23;
   localparam int QuadraticRows = 16;
-  localparam int Rows = LinearRows + QuadraticRows + 1;
+  localparam int Rows = LinearRows + QuadraticRows + 2;
   localparam int TreeRows = 3 * Rows - 4;
 
   typedef logic [SumBits-1:0] row_t;
 
-  row_t c1_row;
-  row_t c2_row;
+  localparam row_t SignWeight = (row_t'(1) << 53) + (row_t'(1) << 46) + (row_t'(1) << 39) -
+      (row_t'(1) << 24);
+
   row_t tree[TreeRows];
 
-  assign c1_row = SumBits'($signed(s2_c1));
-  assign c2_row = SumBits'($signed(s2_c2)) << 8;
-
   for (genvar row = 0; row < LinearRows; row++) begin : g_linear
-    assign tree[row] = s2_offset[row] ? (c1_row << row) : '0;
+    logic [23:0] term;
+    assign term = {~(s2_offset[row] && s2_c1[23]), s2_offset[row] ? s2_c1[22:0] : 23'b0};
+    assign tree[row] = row_t'(term) << row;
   end
 
   for (genvar row = 0; row < QuadraticRows; row++) begin : g_quadratic
-    assign tree[LinearRows+row] = s2_square[row] ? (c2_row << row) : '0;
+    logic [15:0] term;
+    assign term = {~(s2_square[row] && s2_c2[15]), s2_square[row] ? s2_c2[14:0] : 15'b0};
+    assign tree[LinearRows+row] = row_t'(term) << (row + 8);
   end
 
-  assign tree[Rows-1] = SumBits'($signed(s2_c0)) << 24;
+  assign tree[Rows-2] = row_t'({~s2_c0[29], s2_c0[28:0]}) << 24;
+  assign tree[Rows-1] = row_t'(0) - SignWeight;
 
   for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
     row_t in_a;
@@ -435,6 +440,17 @@ module gsc_sfu_lane (
     end
   end
 
+  // Subnormal shift, formed here from the exponent of the interpolated value.
+  // An LG2 result is never subnormal.
+  logic [5:0] denormal_shift;
+
+  always_comb begin
+    denormal_shift = 6'd0;
+    if (!s4_log && (exponent < sexp_t'(1))) begin
+      denormal_shift = (exponent < sexp_t'(-30)) ? 6'd31 : 6'(sexp_t'(1) - exponent);
+    end
+  end
+
   logic                s5_log;
   logic                s5_sign;
   logic                s5_special;
@@ -443,58 +459,77 @@ module gsc_sfu_lane (
   logic  [SigBits-1:0] s5_significand;
   logic  [LogBits-2:0] s5_log_magnitude;
   logic  [        5:0] s5_log_zeros;
+  logic                s5_subnormal;
+  logic                s5_overflow;
+  logic  [        5:0] s5_denormal_shift;
 
   always_ff @(posedge clk) begin
-    s5_log           <= s4_log;
-    s5_sign          <= s4_log ? log_sum[LogBits-1] : s4_sign;
-    s5_special       <= s4_special || (s4_log && log_sum == '0);
+    s5_log <= s4_log;
+    s5_sign <= s4_log ? log_sum[LogBits-1] : s4_sign;
+    s5_special <= s4_special || (s4_log && log_sum == '0);
     s5_special_value <= (s4_log && !s4_special) ? PosZero : s4_special_value;
-    s5_exponent      <= s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent;
-    s5_significand   <= significand;
+    s5_exponent <= s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent;
+    s5_significand <= significand;
     s5_log_magnitude <= log_magnitude;
-    s5_log_zeros     <= log_zeros;
+    s5_log_zeros <= log_zeros;
+    s5_subnormal <= !s4_log && (exponent < sexp_t'(1));
+    s5_overflow <= !s4_log && (exponent >= sexp_t'(255));
+    s5_denormal_shift <= denormal_shift;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 6: subnormal shift, round and pack
   // ---------------------------------------------------------------------------
 
+  // The LG2 normalize shift and the subnormal shift never both move a
+  // result, so they run side by side and the result picks one
   logic [LogBits-2:0] log_normal;
-  logic [SigBits-1:0] normal;
-  logic [5:0] denormal_shift;
+  logic [SigBits-1:0] denormal;
+  logic denormal_sticky;
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit is the hidden bit and is not packed
   logic [SigBits-1:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic shifted_sticky;
-  logic subnormal;
   logic round_bit;
   logic sticky_bit;
+  logic round_up;
   logic [30:0] packed_value;
   logic [30:0] rounded;
 
   assign log_normal = s5_log_magnitude << s5_log_zeros;
-  assign normal = s5_log ? log_normal[LogBits-2-:SigBits] : s5_significand;
-  assign subnormal = s5_exponent < sexp_t'(1);
+  assign denormal = s5_significand >> s5_denormal_shift;
+  assign denormal_sticky = (s5_significand & ~(SigBits'('1) << s5_denormal_shift)) != '0;
+  assign shifted = s5_log ? log_normal[LogBits-2-:SigBits] : denormal;
 
-  always_comb begin
-    denormal_shift = 6'd0;
-    if (subnormal) begin
-      denormal_shift = (s5_exponent < sexp_t'(-30)) ? 6'd31 : 6'(sexp_t'(1) - s5_exponent);
-    end
-  end
-
-  assign shifted = normal >> denormal_shift;
-  assign shifted_sticky = (normal & ~(SigBits'('1) << denormal_shift)) != '0;
   assign round_bit = shifted[5];
-  assign sticky_bit = (shifted[4:0] != '0) || shifted_sticky || (s5_log && log_normal[6:0] != '0);
-  assign packed_value = {subnormal ? 8'd0 : s5_exponent[7:0], shifted[28:6]};
-  assign rounded = packed_value + 31'(round_bit && (sticky_bit || shifted[6]));
+  assign sticky_bit = (shifted[4:0] != '0) || (s5_log ? (log_normal[6:0] != '0) : denormal_sticky);
+  assign round_up = round_bit && (sticky_bit || shifted[6]);
+  assign packed_value = {s5_subnormal ? 8'd0 : s5_exponent[7:0], shifted[28:6]};
+
+  // Rounding increment in three blocks, the upper two formed for both
+  // carries and picked
+  localparam int RoundBlocks = 3;
+  localparam int RoundBlockBits = 11;
+
+  logic [RoundBlocks:0] round_carry;
+
+  assign round_carry[0] = round_up;
+
+  for (genvar block = 0; block < RoundBlocks; block++) begin : g_round
+    localparam int Base = block * RoundBlockBits;
+    localparam int Width = (block == RoundBlocks - 1) ? 31 - Base : RoundBlockBits;
+
+    logic [Width:0] next;
+
+    assign next = {1'b0, packed_value[Base+:Width]} + (Width + 1)'(1);
+    assign rounded[Base+:Width] = round_carry[block] ? next[Width-1:0] : packed_value[Base+:Width];
+    assign round_carry[block+1] = round_carry[block] && next[Width];
+  end
 
   always_ff @(posedge clk) begin
     if (s5_special) begin
       result_o <= s5_special_value;
-    end else if (s5_exponent >= sexp_t'(255)) begin
+    end else if (s5_overflow) begin
       result_o <= {s5_sign, PosInf[30:0]};
     end else begin
       result_o <= {s5_sign, rounded};
