@@ -100,9 +100,9 @@ module gsc_sfu_lane (
   assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
 
   // EX2 argument in fixed point with 30 fraction bits. A negative argument
-  // is negated without a carry chain: the fraction of -m flips every bit above
-  // the lowest set bit of m, and the integer part is ~I, or -I when the
-  // fraction is zero.
+  // is negated without a carry chain. The fraction of -m flips every bit above
+  // the lowest set bit of m, and the integer part is ~I, plus one that stage 2
+  // adds when the fraction is zero.
   logic ex2_large;
   logic [7:0] ex2_shift;
   logic [FixedBits-1:0] fixed_magnitude;
@@ -130,7 +130,7 @@ module gsc_sfu_lane (
       ex2_integer  = magnitude_integer;
       ex2_fraction = magnitude_fraction;
     end else begin
-      ex2_integer  = fraction_nonzero ? ~magnitude_integer : -magnitude_integer;
+      ex2_integer  = ~magnitude_integer;
       ex2_fraction = magnitude_fraction ^ lower_set;
     end
   end
@@ -213,6 +213,7 @@ module gsc_sfu_lane (
   logic [7:0] s1_field;
   logic [4:0] s1_leading_zeros;
   sexp_t s1_ex2_integer;
+  logic s1_ex2_carry;
   table_e s1_table;
   logic [6:0] s1_index;
   logic [22:0] s1_offset;
@@ -227,6 +228,7 @@ module gsc_sfu_lane (
     s1_field         <= effective_field;
     s1_leading_zeros <= leading_zeros;
     s1_ex2_integer   <= ex2_integer;
+    s1_ex2_carry     <= sign && !fraction_nonzero;
     s1_table         <= table_select;
     s1_index         <= index;
     s1_offset        <= offset;
@@ -260,7 +262,7 @@ module gsc_sfu_lane (
   always_comb begin
     unique case (s1_op)
       OpRsq:   exp_base = sexp_t'(127) - (unbiased >>> 1);
-      OpEx2:   exp_base = sexp_t'(127) + s1_ex2_integer;
+      OpEx2:   exp_base = sexp_t'(127) + s1_ex2_integer + sexp_t'(s1_ex2_carry);
       OpLg2:   exp_base = unbiased;
       default: exp_base = sexp_t'(127) - unbiased;
     endcase
