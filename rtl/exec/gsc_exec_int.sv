@@ -190,9 +190,9 @@ module gsc_exec_int (
     end
 
     // Stage 3: product carry-select adder and SAD accumulate
-    // Four blocks are summed for both carries and picked, so no carry runs
-    // further than 16 bits.
-    localparam int Blocks = 4;
+    // Eight blocks are summed for both carries and picked, so no carry runs
+    // further than 8 bits.
+    localparam int Blocks = 8;
     localparam int BlockBits = ProductBits / Blocks;
 
     logic [Blocks:0] carry;

@@ -16,6 +16,7 @@ module gsc_fma_core #(
     input  logic        [                 2:0][MantBits-1:0] mant_i,
     input  logic        [                 1:0][MantBits-1:0] mult_i,
     input  logic signed [         ExpBits+4:0]               align_i,
+    input  logic                                             prod_zero_i,
     input  logic                                             unit_y_i,
     output logic        [ExpBits+MantBits-1:0]               result_o
 );
@@ -88,7 +89,7 @@ module gsc_fma_core #(
   assign prod_sign = sign_i[0] ^ sign_i[1];
   assign effective_sub = prod_sign ^ sign_i[2];
   assign prod_inf = inf_i[0] | inf_i[1];
-  assign prod_zero = (mant_i[0] == '0) || (mant_i[1] == '0);
+  assign prod_zero = prod_zero_i;
   assign addend_zero = (mant_i[2] == '0);
   assign invalid = (inf_i[0] && mant_i[1] == '0) || (inf_i[1] && mant_i[0] == '0);
   assign special_nan = (|nan_i) || invalid || (prod_inf && inf_i[2] && (prod_sign != sign_i[2]));
@@ -99,7 +100,8 @@ module gsc_fma_core #(
   sexp_t exp_y;
   sexp_t exp_z;
   sexp_t align;
-  sexp_t base_exp;
+  sexp_t product_exp;
+  sexp_t addend_exp;
   logic addend_below;
   logic product_below;
   logic [ShiftBits-1:0] addend_shift;
@@ -149,15 +151,9 @@ module gsc_fma_core #(
     end
   end
 
-  always_comb begin
-    if (prod_zero) begin
-      base_exp = exp_z - sexp_t'(Q + ProdShift);
-    end else if (product_below) begin
-      base_exp = exp_z - sexp_t'(Q + ProdShift + KMax);
-    end else begin
-      base_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
-    end
-  end
+  // Window exponent candidates, picked in stage 2
+  assign product_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
+  assign addend_exp  = exp_z - sexp_t'(Q + ProdShift);
 
   // Carry-save multiplier
   // The array stops at a sum and a carry row, and stage 2 adds both into the
@@ -208,7 +204,9 @@ module gsc_fma_core #(
   logic                    s1_special_sign;
   logic                    s1_addend_sticky;
   logic                    s1_product_below;
-  sexp_t                   s1_base_exp;
+  logic                    s1_prod_zero;
+  sexp_t                   s1_product_exp;
+  sexp_t                   s1_addend_exp;
   logic  [  FineCount-1:0] s1_fine_select;
   logic  [CoarseCount-1:0] s1_coarse_select;
   logic  [          M-1:0] s1_addend_mant;
@@ -224,7 +222,9 @@ module gsc_fma_core #(
     s1_special_sign  <= special_sign;
     s1_addend_sticky <= addend_below ^ effective_sub;
     s1_product_below <= product_below;
-    s1_base_exp      <= base_exp;
+    s1_prod_zero     <= prod_zero;
+    s1_product_exp   <= product_exp;
+    s1_addend_exp    <= addend_exp;
     s1_fine_select   <= fine_select;
     s1_coarse_select <= coarse_select;
     s1_addend_mant   <= addend_mant;
@@ -294,16 +294,14 @@ module gsc_fma_core #(
   localparam int Blocks = 4;
   localparam int BlockBits = MidBits / Blocks;
 
-  logic                 low_carry;
-  logic  [ LowBits-1:0] low_first;
-  logic  [    Blocks:0] carry_total;
-  logic  [    Blocks:0] carry_first;
-  logic  [ MidBits-1:0] mid_total;
-  logic  [ MidBits-1:0] mid_first;
-  logic  [HighBits-1:0] high_plain;
-  logic  [HighBits-1:0] high_next;
-  wide_t                total;
-  wide_t                first;
+  logic                low_carry;
+  logic [ LowBits-1:0] low_first;
+  logic [    Blocks:0] carry_total;
+  logic [    Blocks:0] carry_first;
+  logic [ MidBits-1:0] mid_total;
+  logic [ MidBits-1:0] mid_first;
+  logic [HighBits-1:0] high_plain;
+  logic [HighBits-1:0] high_next;
 
   assign low_carry = s1_sub && (&addend_term[LowBits-1:0]);
   assign low_first = addend_term[LowBits-1:0] + LowBits'(s1_sub);
@@ -327,12 +325,19 @@ module gsc_fma_core #(
   end
 
   assign high_plain = addend_term[HighBase+:HighBits];
-  assign high_next = high_plain + HighBits'(1);
+  assign high_next  = high_plain + HighBits'(1);
 
-  assign total = {
-    carry_total[Blocks] ? high_next : high_plain, mid_total, addend_term[LowBits-1:0]
-  };
-  assign first = {carry_first[Blocks] ? high_next : high_plain, mid_first, low_first};
+  // The high part is picked in stage 3, where its carries arrive from flops
+  localparam int HighWindowBits = HighBits - 1;
+  localparam int LowWindowBits = HighBase;
+
+  logic [LowWindowBits-1:0] first_low;
+  logic [LowWindowBits-1:0] total_low;
+  logic first_borrow;
+
+  assign first_low = {mid_first, low_first};
+  assign total_low = {mid_total, addend_term[LowBits-1:0]};
+  assign first_borrow = carry_first[Blocks] ? high_next[HighBits-1] : high_plain[HighBits-1];
 
   // Product below the addend
   // The addend then sits at the top of the window and the product only sets
@@ -348,32 +353,66 @@ module gsc_fma_core #(
   assign below_first  = {1'b0, s1_addend_mant, {MantBase{1'b0}}, 1'b1};
   assign below_second = {1'b0, below_mant, {MantBase{1'b1}}, 1'b1};
 
-  logic    s2_negative;
-  logic    s2_prod_sign;
-  logic    s2_addend_sign;
-  logic    s2_zero_sign;
-  logic    s2_special_nan;
-  logic    s2_special_inf;
-  logic    s2_special_sign;
-  sexp_t   s2_shift_limit;
-  sexp_t   s2_clamp_count;
-  sexp_t   s2_top_exp;
-  window_t s2_first;
-  window_t s2_second;
+  // Exponent of the window LSB
+  sexp_t base_exp;
+
+  always_comb begin
+    if (s1_prod_zero) begin
+      base_exp = s1_addend_exp;
+    end else if (s1_product_below) begin
+      base_exp = s1_addend_exp - sexp_t'(KMax);
+    end else begin
+      base_exp = s1_product_exp;
+    end
+  end
+
+  logic                       s2_negative;
+  logic                       s2_prod_sign;
+  logic                       s2_addend_sign;
+  logic                       s2_zero_sign;
+  logic                       s2_special_nan;
+  logic                       s2_special_inf;
+  logic                       s2_special_sign;
+  sexp_t                      s2_shift_limit;
+  sexp_t                      s2_clamp_count;
+  sexp_t                      s2_top_exp;
+  logic                       s2_first_carry;
+  logic                       s2_second_carry;
+  logic  [ LowWindowBits-1:0] s2_first_low;
+  logic  [ LowWindowBits-1:0] s2_second_low;
+  logic  [HighWindowBits-1:0] s2_first_plain;
+  logic  [HighWindowBits-1:0] s2_first_next;
+  logic  [HighWindowBits-1:0] s2_second_plain;
+  logic  [HighWindowBits-1:0] s2_second_next;
 
   always_ff @(posedge clk) begin
-    s2_negative     <= s1_product_below ? s1_sub : s1_sub && first[Window+1];
+    s2_negative     <= s1_product_below ? s1_sub : s1_sub && first_borrow;
     s2_prod_sign    <= s1_prod_sign;
     s2_addend_sign  <= s1_addend_sign;
     s2_zero_sign    <= s1_prod_sign && !s1_sub;
     s2_special_nan  <= s1_special_nan;
     s2_special_inf  <= s1_special_inf;
     s2_special_sign <= s1_special_sign;
-    s2_shift_limit  <= s1_base_exp + sexp_t'(LimitOffset);
-    s2_clamp_count  <= s1_base_exp + sexp_t'(LimitOffset - Pad);
-    s2_top_exp      <= s1_base_exp + sexp_t'(ExpOffset - Pad);
-    s2_first        <= s1_product_below ? below_first : first[Window:0];
-    s2_second       <= s1_product_below ? below_second : ~total[Window:0];
+    s2_shift_limit  <= base_exp + sexp_t'(LimitOffset);
+    s2_clamp_count  <= base_exp + sexp_t'(LimitOffset - Pad);
+    s2_top_exp      <= base_exp + sexp_t'(ExpOffset - Pad);
+    s2_first_carry  <= carry_first[Blocks];
+    s2_second_carry <= carry_total[Blocks];
+    if (s1_product_below) begin
+      s2_first_low    <= below_first[LowWindowBits-1:0];
+      s2_second_low   <= below_second[LowWindowBits-1:0];
+      s2_first_plain  <= below_first[Window:LowWindowBits];
+      s2_first_next   <= below_first[Window:LowWindowBits];
+      s2_second_plain <= below_second[Window:LowWindowBits];
+      s2_second_next  <= below_second[Window:LowWindowBits];
+    end else begin
+      s2_first_low    <= first_low;
+      s2_second_low   <= ~total_low;
+      s2_first_plain  <= high_plain[HighWindowBits-1:0];
+      s2_first_next   <= high_next[HighWindowBits-1:0];
+      s2_second_plain <= ~high_plain[HighWindowBits-1:0];
+      s2_second_next  <= ~high_next[HighWindowBits-1:0];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -390,16 +429,22 @@ module gsc_fma_core #(
   logic exact_zero;
   sexp_t result_exp;
 
+  window_t first_value;
+  window_t second_value;
+
+  assign first_value = {s2_first_carry ? s2_first_next : s2_first_plain, s2_first_low};
+  assign second_value = {s2_second_carry ? s2_second_next : s2_second_plain, s2_second_low};
+
   assign result_sign = s2_negative ? s2_addend_sign : s2_prod_sign;
-  assign magnitude = s2_negative ? s2_second : s2_first;
-  assign exact_zero = !s2_negative && (s2_first == '0);
+  assign magnitude = s2_negative ? second_value : first_value;
+  assign exact_zero = !s2_negative && (first_value == '0);
   assign underflow = s2_shift_limit < 0;
 
   // Both candidates get their own count, shift and exponent, and the borrow
   // picks among the results. Never normalize below the smallest normal
   // exponent. The limit and the exponent terms come registered from stage 2.
-  assign leading_zeros[0] = count_leading_zeros(s2_first);
-  assign leading_zeros[1] = count_leading_zeros(s2_second);
+  assign leading_zeros[0] = count_leading_zeros(first_value);
+  assign leading_zeros[1] = count_leading_zeros(second_value);
 
   always_comb begin
     for (int pick = 0; pick < 2; pick++) begin

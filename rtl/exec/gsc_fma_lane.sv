@@ -193,6 +193,19 @@ module gsc_fma_lane (
     end
   end
 
+  // Zero product from the raw operands, with the operation picked last
+  logic single_prod_zero;
+
+  always_comb begin
+    if (int_convert) begin
+      single_prod_zero = (a_i[31:16] == '0);
+    end else if (op_i == OpFadd) begin
+      single_prod_zero = (a_mant == '0);
+    end else begin
+      single_prod_zero = (a_mant == '0) || (b_mant == '0);
+    end
+  end
+
   word_t single_result;
 
   gsc_fma_core #(
@@ -207,6 +220,7 @@ module gsc_fma_lane (
       .mant_i  ({z_core.mant, y_core.mant, x_core.mant}),
       .mult_i  ({b_mant, a_mant}),
       .align_i (single_align),
+      .prod_zero_i(single_prod_zero),
       .unit_y_i((op_i == OpFadd) || int_convert),
       .result_o(single_result)
   );
@@ -274,6 +288,7 @@ module gsc_fma_lane (
         .mant_i  ({z_half.mant, y_half.mant, x_half.mant}),
         .mult_i  ({b_mant_half, a_mant_half}),
         .align_i (align),
+        .prod_zero_i((a_mant_half == '0) || ((op_i != OpHadd2) && (b_mant_half == '0))),
         .unit_y_i(op_i == OpHadd2),
         .result_o(half_result[h])
     );

@@ -484,49 +484,50 @@ module gsc_sfu_lane (
   // ---------------------------------------------------------------------------
 
   // The LG2 normalize shift and the subnormal shift never both move a
-  // result, so they run side by side and the result picks one
+  // result, so each path rounds on its own and the result picks one
+  localparam int RoundBlocks = 3;
+  localparam int RoundBlockBits = 11;
+
+  // Round to nearest even on bit 6 of a significand, the exponent field in
+  // front, in blocks that are incremented for both carries and picked
+  function automatic logic [30:0] round_pack(logic [7:0] exponent_field,
+                                             logic [SigBits-1:0] significand, logic sticky);
+    logic [30:0] packed_value;
+    logic [30:0] rounded;
+    logic carry;
+    packed_value = {exponent_field, significand[28:6]};
+    rounded = packed_value;
+    carry = significand[5] && (sticky || (significand[4:0] != '0) || significand[6]);
+    for (int block = 0; block < RoundBlocks; block++) begin
+      logic [30:0] next;
+      logic [30:0] mask;
+      logic ones;
+      mask = (block == RoundBlocks - 1) ? (31'h7fff_ffff << (block * RoundBlockBits)) :
+          (31'((1 << RoundBlockBits) - 1) << (block * RoundBlockBits));
+      next = (packed_value & mask) + (31'(1) << (block * RoundBlockBits));
+      ones = ((packed_value & mask) == mask);
+      rounded = (rounded & ~mask) | ((carry ? next : packed_value) & mask);
+      carry = carry && ones;
+    end
+    return rounded;
+  endfunction
+
   logic [LogBits-2:0] log_normal;
   logic [SigBits-1:0] denormal;
   logic denormal_sticky;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The top bit is the hidden bit and is not packed
-  logic [SigBits-1:0] shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic round_bit;
-  logic sticky_bit;
-  logic round_up;
-  logic [30:0] packed_value;
-  logic [30:0] rounded;
+  logic [30:0] log_rounded;
+  logic [30:0] denormal_rounded;
 
   assign log_normal = s5_log_magnitude << s5_log_zeros;
   assign denormal = s5_significand >> s5_denormal_shift;
   assign denormal_sticky = (s5_significand & ~(SigBits'('1) << s5_denormal_shift)) != '0;
-  assign shifted = s5_log ? log_normal[LogBits-2-:SigBits] : denormal;
 
-  assign round_bit = shifted[5];
-  assign sticky_bit = (shifted[4:0] != '0) || (s5_log ? (log_normal[6:0] != '0) : denormal_sticky);
-  assign round_up = round_bit && (sticky_bit || shifted[6]);
-  assign packed_value = {s5_subnormal ? 8'd0 : s5_exponent[7:0], shifted[28:6]};
-
-  // Rounding increment in three blocks, the upper two formed for both
-  // carries and picked
-  localparam int RoundBlocks = 3;
-  localparam int RoundBlockBits = 11;
-
-  logic [RoundBlocks:0] round_carry;
-
-  assign round_carry[0] = round_up;
-
-  for (genvar block = 0; block < RoundBlocks; block++) begin : g_round
-    localparam int Base = block * RoundBlockBits;
-    localparam int Width = (block == RoundBlocks - 1) ? 31 - Base : RoundBlockBits;
-
-    logic [Width:0] next;
-
-    assign next = {1'b0, packed_value[Base+:Width]} + (Width + 1)'(1);
-    assign rounded[Base+:Width] = round_carry[block] ? next[Width-1:0] : packed_value[Base+:Width];
-    assign round_carry[block+1] = round_carry[block] && next[Width];
-  end
+  assign log_rounded = round_pack(
+      s5_exponent[7:0], log_normal[LogBits-2-:SigBits], log_normal[6:0] != '0
+  );
+  assign denormal_rounded = round_pack(
+      s5_subnormal ? 8'd0 : s5_exponent[7:0], denormal, denormal_sticky
+  );
 
   always_ff @(posedge clk) begin
     if (s5_special) begin
@@ -534,7 +535,7 @@ module gsc_sfu_lane (
     end else if (s5_overflow) begin
       result_o <= {s5_sign, PosInf[30:0]};
     end else begin
-      result_o <= {s5_sign, rounded};
+      result_o <= {s5_sign, s5_log ? log_rounded : denormal_rounded};
     end
   end
 
