@@ -195,7 +195,10 @@ module gsc_exec_int (
     localparam int Blocks = 8;
     localparam int BlockBits = ProductBits / Blocks;
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The carry out of the top block is dropped modulo 2^64
     logic [Blocks:0] carry;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ProductBits-1:0] product;
     word_t sad;
 

@@ -369,8 +369,14 @@ module gsc_sfu_lane (
   localparam int Blocks = 4;
   localparam int BlockBits = SumBits / Blocks;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The carry out of the top block is dropped modulo 2^56
   logic [Blocks:0] carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bits below 2^-28 only pass their carry up
   row_t total;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [YBits-1:0] value;
 
   assign carry[0] = 1'b0;
@@ -457,7 +463,7 @@ module gsc_sfu_lane (
   logic                s5_sign;
   logic                s5_special;
   word_t               s5_special_value;
-  sexp_t               s5_exponent;
+  logic  [        7:0] s5_exponent;
   logic  [SigBits-1:0] s5_significand;
   logic  [LogBits-2:0] s5_log_magnitude;
   logic  [        5:0] s5_log_zeros;
@@ -470,7 +476,7 @@ module gsc_sfu_lane (
     s5_sign <= s4_log ? log_sum[LogBits-1] : s4_sign;
     s5_special <= s4_special || (s4_log && log_sum == '0);
     s5_special_value <= (s4_log && !s4_special) ? PosZero : s4_special_value;
-    s5_exponent <= s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent;
+    s5_exponent <= 8'(s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent);
     s5_significand <= significand;
     s5_log_magnitude <= log_magnitude;
     s5_log_zeros <= log_zeros;
@@ -491,13 +497,14 @@ module gsc_sfu_lane (
   // Round to nearest even on bit 6 of a significand, the exponent field in
   // front, in blocks that are incremented for both carries and picked
   function automatic logic [30:0] round_pack(logic [7:0] exponent_field,
-                                             logic [SigBits-1:0] significand, logic sticky);
+                                             logic [SigBits-2:0] significand_bits, logic sticky);
     logic [30:0] packed_value;
     logic [30:0] rounded;
-    logic carry;
-    packed_value = {exponent_field, significand[28:6]};
+    logic increment;
+    packed_value = {exponent_field, significand_bits[28:6]};
     rounded = packed_value;
-    carry = significand[5] && (sticky || (significand[4:0] != '0) || significand[6]);
+    increment = significand_bits[5] &&
+        (sticky || (significand_bits[4:0] != '0) || significand_bits[6]);
     for (int block = 0; block < RoundBlocks; block++) begin
       logic [30:0] next;
       logic [30:0] mask;
@@ -506,27 +513,30 @@ module gsc_sfu_lane (
           (31'((1 << RoundBlockBits) - 1) << (block * RoundBlockBits));
       next = (packed_value & mask) + (31'(1) << (block * RoundBlockBits));
       ones = ((packed_value & mask) == mask);
-      rounded = (rounded & ~mask) | ((carry ? next : packed_value) & mask);
-      carry = carry && ones;
+      rounded = (rounded & ~mask) | ((increment ? next : packed_value) & mask);
+      increment = increment && ones;
     end
     return rounded;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The top bit is the hidden bit and is not packed
   logic [LogBits-2:0] log_normal;
-  logic [SigBits-1:0] denormal;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SigBits-2:0] denormal;
   logic denormal_sticky;
   logic [30:0] log_rounded;
   logic [30:0] denormal_rounded;
 
   assign log_normal = s5_log_magnitude << s5_log_zeros;
-  assign denormal = s5_significand >> s5_denormal_shift;
+  assign denormal = (SigBits - 1)'(s5_significand >> s5_denormal_shift);
   assign denormal_sticky = (s5_significand & ~(SigBits'('1) << s5_denormal_shift)) != '0;
 
   assign log_rounded = round_pack(
-      s5_exponent[7:0], log_normal[LogBits-2-:SigBits], log_normal[6:0] != '0
+      s5_exponent, log_normal[LogBits-3-:SigBits-1], log_normal[6:0] != '0
   );
   assign denormal_rounded = round_pack(
-      s5_subnormal ? 8'd0 : s5_exponent[7:0], denormal, denormal_sticky
+      s5_subnormal ? 8'd0 : s5_exponent, denormal, denormal_sticky
   );
 
   always_ff @(posedge clk) begin
