@@ -1,9 +1,9 @@
 // INT and byte-SIMD pipe, eight lanes in IntLatency stages.
-// Stage 1 only latches the operands, because the fan-out of each operand bit
-// from the collector's dispatch register into every unit of the lane leaves no
-// room for an ALU in that cycle. Stage 2 finishes every single-cycle operation
-// and forms the four multiply partial products and the SAD byte differences,
-// and stage 3 sums the products into the 64-bit result and accumulates SAD.
+// Stage 1 only latches the operands, because each operand bit fans out from
+// the collector's dispatch register into every unit of the lane. Stage 2
+// finishes the single-cycle operations, reduces a multiply to a sum and a
+// carry row and forms the SAD byte differences. Stage 3 adds the two rows and
+// accumulates SAD.
 module gsc_exec_int (
     input  logic               clk,
     input  logic               rst_ni,
@@ -124,11 +124,9 @@ module gsc_exec_int (
     end
 
     // Carry-save multiplier
-    // The 32 partial rows, two rows that take the signed correction of MULHI
-    // off the upper half, and the constant that completes their two's
-    // complement are reduced to a sum and a carry row. Rows are taken three
-    // at a time in order, a Wallace tree of eight levels, and everything is
-    // exact modulo 2^64.
+    // Besides the 32 partial rows, two inverted rows and a constant take the
+    // signed correction of MULHI off the upper half. Rows are reduced three at
+    // a time in order, a Wallace tree of eight levels, modulo 2^64.
     localparam int ProductBits = 2 * WordBits;
     localparam int Rows = WordBits + 3;
     localparam int TreeRows = 3 * Rows - 4;
@@ -189,9 +187,10 @@ module gsc_exec_int (
       s2_diff_sum      <= diff_sum;
     end
 
-    // Stage 3: product carry-select adder and SAD accumulate
-    // Eight blocks are summed for both carries and picked, so no carry runs
-    // further than 8 bits.
+    // Stage 3: product and SAD
+    // Synthesis sizes a long sum to just meet its own estimate, which misses
+    // the clock once wired, so the product adds in 8-bit blocks that are
+    // formed for both carries and picked.
     localparam int Blocks = 8;
     localparam int BlockBits = ProductBits / Blocks;
 

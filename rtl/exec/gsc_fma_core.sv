@@ -156,11 +156,10 @@ module gsc_fma_core #(
   assign addend_exp  = exp_z - sexp_t'(Q + ProdShift);
 
   // Carry-save multiplier
-  // The array stops at a sum and a carry row, and stage 2 adds both into the
-  // window, so this stage has no carry-propagate adder behind the operand
-  // ports. Rows are reduced three at a time in order, which gives a Wallace
-  // tree of seven levels for FP32. No carry leaves the top bit, because every
-  // row is positive and the product fits.
+  // The array stops at a sum and a carry row that stage 2 adds into the
+  // window, so no carry-propagate adder follows the operand ports. Rows are
+  // reduced three at a time in order, seven levels for FP32, and no carry
+  // leaves the top bit because every row is positive.
   localparam int TreeRows = 3 * M - 4;
 
   typedef logic [2*M-1:0] row_t;
@@ -285,12 +284,10 @@ module gsc_fma_core #(
   } << 1;
 
   // Carry-select adders
-  // The product rows cover only the middle of the window. Below them the
-  // addend alone takes the carry-in, and above them the result is the addend
-  // or the addend plus one. The middle is cut into blocks that are summed for
-  // both carries and picked. Synthesis sizes a long sum to just meet its own
-  // estimate, which then misses the clock once wired, so no carry here runs
-  // further than one block.
+  // Below the product rows the addend alone takes the carry-in, and above
+  // them the result is the addend or the addend plus one. Synthesis sizes a
+  // long sum to just meet its own estimate, which misses the clock once
+  // wired, so the middle adds in blocks formed for both carries.
   localparam int Blocks = 4;
   localparam int BlockBits = MidBits / Blocks;
 
@@ -415,9 +412,7 @@ module gsc_fma_core #(
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: pick the difference, leading-zero count and exponent
-  // ---------------------------------------------------------------------------
+  // Stage 3: difference, leading zeros and exponent
 
   logic result_sign;
   window_t magnitude;
@@ -490,9 +485,7 @@ module gsc_fma_core #(
     s3_magnitude    <= magnitude;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 4: normalize, round and pack
-  // ---------------------------------------------------------------------------
 
   norm_t normalized;
   logic [M-1:0] mantissa;

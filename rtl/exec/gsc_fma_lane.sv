@@ -98,9 +98,7 @@ module gsc_fma_lane (
     return value[31] ? ~value : (value | 32'h8000_0000);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // FP32 operand selection
-  // ---------------------------------------------------------------------------
 
   word_t   x_word;
   word_t   y_word;
@@ -225,9 +223,7 @@ module gsc_fma_lane (
       .result_o(single_result)
   );
 
-  // ---------------------------------------------------------------------------
   // FP16x2 halves
-  // ---------------------------------------------------------------------------
 
   logic [1:0][15:0] half_result;
 
@@ -294,9 +290,7 @@ module gsc_fma_lane (
     );
   end
 
-  // ---------------------------------------------------------------------------
   // Compares, min, max and float to integer
-  // ---------------------------------------------------------------------------
 
   // These results take two stages, the compares and the truncating shift in
   // the first and the selection, saturation and negation in the second, so
@@ -394,9 +388,7 @@ module gsc_fma_lane (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Result select and pipeline
-  // ---------------------------------------------------------------------------
 
   sel_e  select;
   word_t direct;

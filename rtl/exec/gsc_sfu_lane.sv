@@ -1,8 +1,8 @@
 // One SFU lane: RCP, RSQ, EX2 and LG2 by table lookup and quadratic interpolation.
 // Stage 1 reduces the argument to a table segment and an offset h, stage 2
 // reads the coefficients, squares h and forms the result exponent base, stage 3
-// forms the two products, stage 4 sums them, and stages 5 and 6 normalize,
-// round to nearest even and pack.
+// reduces the polynomial terms to a sum and a carry row, stage 4 adds them,
+// and stages 5 and 6 normalize, round to nearest even and pack.
 // Results of arguments that reduce to exactly the start of the range (powers
 // of two, and integer EX2 arguments) are exact.
 module gsc_sfu_lane (
@@ -73,9 +73,7 @@ module gsc_sfu_lane (
     return count[0];
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Stage 1: argument reduction and special cases
-  // ---------------------------------------------------------------------------
 
   logic        sign;
   logic [ 7:0] field;
@@ -234,9 +232,7 @@ module gsc_sfu_lane (
     s1_offset        <= offset;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 2: coefficient lookup and h squared
-  // ---------------------------------------------------------------------------
 
   logic [29:0] c0;
   logic [23:0] c1;
@@ -294,16 +290,12 @@ module gsc_sfu_lane (
     s2_square        <= offset_square;
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: products
-  // ---------------------------------------------------------------------------
+  // Stage 3: polynomial rows
 
-  // Carry-save polynomial
-  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 41 rows, which are reduced
-  // three at a time to a sum and a carry row, exact modulo 2^56. The signed
-  // rows are not sign-extended. Each carries its sign bit inverted, and one
-  // constant row takes off the weight that this adds, so no row repeats a
-  // sign bit across the top of the tree.
+  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 41 rows, reduced three at
+  // a time modulo 2^56. The signed rows carry their sign bit inverted and a
+  // constant row takes the added weight off again. Sign extension would repeat
+  // one bit across the top of the tree and give its adders a large fan-out.
   localparam int SumBits = 56;
   localparam int LinearRows = 23;
   localparam int QuadraticRows = 16;
@@ -365,7 +357,7 @@ module gsc_sfu_lane (
 
   // Stage 4: polynomial sum, cut back to 2^-28
 
-  // Carry-select adder of four blocks, so no carry runs further than 14 bits
+  // Four blocks formed for both carries, as in the INT multiplier
   localparam int Blocks = 4;
   localparam int BlockBits = SumBits / Blocks;
 
@@ -414,9 +406,7 @@ module gsc_sfu_lane (
     s4_value         <= value;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 5: normalize the mantissa, or form and count the LG2 sum
-  // ---------------------------------------------------------------------------
 
   logic [SigBits-1:0] significand;
   sexp_t exponent;
@@ -485,17 +475,14 @@ module gsc_sfu_lane (
     s5_denormal_shift <= denormal_shift;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 6: subnormal shift, round and pack
-  // ---------------------------------------------------------------------------
 
   // The LG2 normalize shift and the subnormal shift never both move a
-  // result, so each path rounds on its own and the result picks one
+  // result, so each path rounds on its own and the register picks one
   localparam int RoundBlocks = 3;
   localparam int RoundBlockBits = 11;
 
-  // Round to nearest even on bit 6 of a significand, the exponent field in
-  // front, in blocks that are incremented for both carries and picked
+  // Round to nearest even at bit 6, in blocks formed for both carries
   function automatic logic [30:0] round_pack(logic [7:0] exponent_field,
                                              logic [SigBits-2:0] significand_bits, logic sticky);
     logic [30:0] packed_value;
