@@ -239,18 +239,35 @@ SFU          2     6       RCP, RSQ, EX2, LG2; an 8-lane instruction takes 4 cyc
 
 The INT pipe spends its first stage on the operand latch alone, because the
 collector's dispatch register fans out into every unit of the lane. Single-cycle
-operations finish in stage 2, and the multiply and SAD sums in stage 3.
+operations finish in stage 2. A multiply is reduced there to a sum and a carry
+row, with the signed correction of MULHI as two more rows, and stage 3 adds the
+two rows and the SAD sums.
 
 The FMA pipe multiplies in stage 1, adds in stage 2, counts leading zeros in
 stage 3, and normalizes, rounds and packs in stage 4. Its multiplier always
-reads the raw operand mantissas. For FADD, HADD2, I2F and U2F the second
-factor is a power of two, so the product is taken from the first operand
-after the array and the operand select stays out of the multiplier's path.
-Stage 2 registers both the sum or difference and the reversed difference,
-and stage 3 picks one by the borrow, because the borrow of the 101-bit sum
-comes too late to steer a select in stage 2. Compares, min, max and
-float-to-integer conversions take stages 1 and 2 and are carried to the
-output.
+reads the raw operand mantissas and stops at a sum and a carry row, which
+stage 2 adds into the window, so no carry-propagate adder follows the operand
+ports. For FADD, HADD2, I2F and U2F the second factor is a power of two, so the
+product is taken from the first operand after the array and the operand select
+stays out of the multiplier's path. Stage 1 also computes the addend shift and
+registers it as two one-hot digits beside the addend mantissa. Stage 2 places
+the addend with two levels of AND-OR and inverts it for an effective
+subtraction.
+
+Stage 2 forms the sum or difference and the reversed difference from one
+carry-save row. The two differ only in the carry-in, because with the addend A
+inverted, T = P + ~A gives P - A as T + 1 and A - P as ~T. The middle of the
+window, where the product lies, is added in blocks that are formed for both
+carries. Below it only the addend takes the carry-in, and above it the result
+is the addend or the addend plus one, a choice that stage 3 makes together
+with the pick by the borrow. When the product lies wholly below the addend,
+stage 2 takes both results from the addend alone and the product only sets
+the sticky bit. Compares, min, max and float-to-integer conversions take stages
+1 and 2 and are carried to the output.
+
+The SFU reduces the argument in stage 1 and reads its tables in stage 2. Stage
+3 reduces the polynomial terms to a sum and a carry row and stage 4 adds them.
+Stages 5 and 6 normalize, round and pack.
 
 Each slice's pipes report which warp slots have work in them, in a registered
 vector (busy_slots_o of gsc_exec). A slot's bit is set from the cycle after its
