@@ -1,8 +1,8 @@
 // One SFU lane: RCP, RSQ, EX2 and LG2 by table lookup and quadratic interpolation.
 // Stage 1 reduces the argument to a table segment and an offset h, stage 2
 // reads the coefficients, squares h and forms the result exponent base, stage 3
-// forms the two products, stage 4 sums them, and stages 5 and 6 normalize,
-// round to nearest even and pack.
+// reduces the polynomial terms to a sum and a carry row, stage 4 adds them,
+// and stages 5 and 6 normalize, round to nearest even and pack.
 // Results of arguments that reduce to exactly the start of the range (powers
 // of two, and integer EX2 arguments) are exact.
 module gsc_sfu_lane (
@@ -35,37 +35,45 @@ module gsc_sfu_lane (
 
   typedef logic signed [ExpBits-1:0] sexp_t;
 
+  // Leading-zero counts as trees of pairs, over the value padded to a power
+  // of two with a one below its LSB
   function automatic logic [4:0] count_leading_zeros(logic [23:0] value);
-    logic [4:0] count;
-    logic found;
-    count = 5'd24;
-    found = 1'b0;
-    for (int bit_index = 23; bit_index >= 0; bit_index--) begin
-      if (value[bit_index] && !found) begin
-        count = 5'(23 - bit_index);
-        found = 1'b1;
+    logic [31:0] zero;
+    logic [31:0][4:0] count;
+    zero  = ~{value, 1'b1, 7'b0};
+    count = '0;
+    for (int level = 0; level < 5; level++) begin
+      for (int node = 0; node < (32 >> (level + 1)); node++) begin
+        if (zero[2*node+1]) begin
+          count[node] = count[2*node] | 5'(1 << level);
+        end else begin
+          count[node] = count[2*node+1];
+        end
+        zero[node] = zero[2*node+1] && zero[2*node];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   function automatic logic [5:0] count_leading_zeros_log(logic [LogBits-2:0] value);
-    logic [5:0] count;
-    logic found;
-    count = 6'(LogBits - 1);
-    found = 1'b0;
-    for (int bit_index = LogBits - 2; bit_index >= 0; bit_index--) begin
-      if (value[bit_index] && !found) begin
-        count = 6'(LogBits - 2 - bit_index);
-        found = 1'b1;
+    logic [63:0] zero;
+    logic [63:0][5:0] count;
+    zero  = ~{value, 1'b1, {(64 - LogBits) {1'b0}}};
+    count = '0;
+    for (int level = 0; level < 6; level++) begin
+      for (int node = 0; node < (64 >> (level + 1)); node++) begin
+        if (zero[2*node+1]) begin
+          count[node] = count[2*node] | 6'(1 << level);
+        end else begin
+          count[node] = count[2*node+1];
+        end
+        zero[node] = zero[2*node+1] && zero[2*node];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Stage 1: argument reduction and special cases
-  // ---------------------------------------------------------------------------
 
   logic        sign;
   logic [ 7:0] field;
@@ -89,28 +97,41 @@ module gsc_sfu_lane (
   assign effective_field = (field == '0) ? 8'd1 : field;
   assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
 
-  // EX2 argument as a two's-complement fixed-point number with 30 fraction bits
+  // EX2 argument in fixed point with 30 fraction bits. A negative argument
+  // is negated without a carry chain. The fraction of -m flips every bit above
+  // the lowest set bit of m, and the integer part is ~I, plus one that stage 2
+  // adds when the fraction is zero.
   logic ex2_large;
+  logic [7:0] ex2_shift;
   logic [FixedBits-1:0] fixed_magnitude;
-  logic [FixedBits-1:0] fixed_arg;
+  logic [FixedFrac-1:0] magnitude_fraction;
+  logic [FixedFrac-1:0] lower_set;
+  logic fraction_nonzero;
+  sexp_t magnitude_integer;
   sexp_t ex2_integer;
   logic [FixedFrac-1:0] ex2_fraction;
 
   assign ex2_large = effective_field >= 8'd136;
+  assign ex2_shift = 8'd136 - effective_field;
+  assign fixed_magnitude = {mant, {(FixedBits - 24) {1'b0}}} >> ex2_shift;
+  assign magnitude_fraction = fixed_magnitude[FixedFrac-1:0];
+  assign magnitude_integer = sexp_t'(fixed_magnitude[FixedBits-1:FixedFrac]);
+  assign fraction_nonzero = (magnitude_fraction != '0);
 
-  always_comb begin
-    if (effective_field >= 8'd120) begin
-      fixed_magnitude = FixedBits'(mant) << (effective_field - 8'd120);
-    end else if (effective_field + 8'd24 > 8'd120) begin
-      fixed_magnitude = FixedBits'(mant) >> (8'd120 - effective_field);
-    end else begin
-      fixed_magnitude = '0;
-    end
+  assign lower_set[0] = 1'b0;
+  for (genvar position = 1; position < FixedFrac; position++) begin : g_lower_set
+    assign lower_set[position] = |magnitude_fraction[position-1:0];
   end
 
-  assign fixed_arg = sign ? (FixedBits'(0) - fixed_magnitude) : fixed_magnitude;
-  assign ex2_integer = sexp_t'($signed(fixed_arg[FixedBits-1:FixedFrac]));
-  assign ex2_fraction = fixed_arg[FixedFrac-1:0];
+  always_comb begin
+    if (!sign) begin
+      ex2_integer  = magnitude_integer;
+      ex2_fraction = magnitude_fraction;
+    end else begin
+      ex2_integer  = ~magnitude_integer;
+      ex2_fraction = magnitude_fraction ^ lower_set;
+    end
+  end
 
   table_e table_select;
   logic [6:0] index;
@@ -146,7 +167,7 @@ module gsc_sfu_lane (
         table_select = TableEx2;
         index = ex2_fraction[29:23];
         offset = ex2_fraction[22:0];
-        exact = (ex2_fraction == '0);
+        exact = !fraction_nonzero;
         if (is_nan) begin
           special = 1'b1;
         end else if (is_inf || ex2_large) begin
@@ -190,6 +211,7 @@ module gsc_sfu_lane (
   logic [7:0] s1_field;
   logic [4:0] s1_leading_zeros;
   sexp_t s1_ex2_integer;
+  logic s1_ex2_carry;
   table_e s1_table;
   logic [6:0] s1_index;
   logic [22:0] s1_offset;
@@ -204,14 +226,13 @@ module gsc_sfu_lane (
     s1_field         <= effective_field;
     s1_leading_zeros <= leading_zeros;
     s1_ex2_integer   <= ex2_integer;
+    s1_ex2_carry     <= sign && !fraction_nonzero;
     s1_table         <= table_select;
     s1_index         <= index;
     s1_offset        <= offset;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 2: coefficient lookup and h squared
-  // ---------------------------------------------------------------------------
 
   logic [29:0] c0;
   logic [23:0] c1;
@@ -237,7 +258,7 @@ module gsc_sfu_lane (
   always_comb begin
     unique case (s1_op)
       OpRsq:   exp_base = sexp_t'(127) - (unbiased >>> 1);
-      OpEx2:   exp_base = sexp_t'(127) + s1_ex2_integer;
+      OpEx2:   exp_base = sexp_t'(127) + s1_ex2_integer + sexp_t'(s1_ex2_carry);
       OpLg2:   exp_base = unbiased;
       default: exp_base = sexp_t'(127) - unbiased;
     endcase
@@ -269,28 +290,59 @@ module gsc_sfu_lane (
     s2_square        <= offset_square;
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: products
-  // ---------------------------------------------------------------------------
+  // Stage 3: polynomial rows
 
-  logic signed [36:0] linear_low;
-  logic signed [35:0] linear_high;
-  logic signed [32:0] quadratic;
+  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 41 rows, reduced three at
+  // a time modulo 2^56. The signed rows carry their sign bit inverted and a
+  // constant row takes the added weight off again. Sign extension would repeat
+  // one bit across the top of the tree and give its adders a large fan-out.
+  localparam int SumBits = 56;
+  localparam int LinearRows = 23;
+  localparam int QuadraticRows = 16;
+  localparam int Rows = LinearRows + QuadraticRows + 2;
+  localparam int TreeRows = 3 * Rows - 4;
 
-  assign linear_low  = $signed(s2_c1) * $signed({1'b0, s2_offset[11:0]});
-  assign linear_high = $signed(s2_c1) * $signed({1'b0, s2_offset[22:12]});
-  assign quadratic   = $signed(s2_c2) * $signed({1'b0, s2_square});
+  typedef logic [SumBits-1:0] row_t;
 
-  logic s3_log;
-  logic s3_exact;
-  logic s3_sign;
-  logic s3_special;
+  localparam row_t SignWeight = (row_t'(1) << 53) + (row_t'(1) << 46) + (row_t'(1) << 39) -
+      (row_t'(1) << 24);
+
+  row_t tree[TreeRows];
+
+  for (genvar row = 0; row < LinearRows; row++) begin : g_linear
+    logic [23:0] term;
+    assign term = {~(s2_offset[row] && s2_c1[23]), s2_offset[row] ? s2_c1[22:0] : 23'b0};
+    assign tree[row] = row_t'(term) << row;
+  end
+
+  for (genvar row = 0; row < QuadraticRows; row++) begin : g_quadratic
+    logic [15:0] term;
+    assign term = {~(s2_square[row] && s2_c2[15]), s2_square[row] ? s2_c2[14:0] : 15'b0};
+    assign tree[LinearRows+row] = row_t'(term) << (row + 8);
+  end
+
+  assign tree[Rows-2] = row_t'({~s2_c0[29], s2_c0[28:0]}) << 24;
+  assign tree[Rows-1] = row_t'(0) - SignWeight;
+
+  for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
+    row_t in_a;
+    row_t in_b;
+    row_t in_c;
+    assign in_a = tree[3*adder];
+    assign in_b = tree[3*adder+1];
+    assign in_c = tree[3*adder+2];
+    assign tree[Rows+2*adder] = in_a ^ in_b ^ in_c;
+    assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
+  end
+
+  logic  s3_log;
+  logic  s3_exact;
+  logic  s3_sign;
+  logic  s3_special;
   word_t s3_special_value;
   sexp_t s3_exp_base;
-  logic signed [29:0] s3_c0;
-  logic signed [36:0] s3_linear_low;
-  logic signed [35:0] s3_linear_high;
-  logic signed [32:0] s3_quadratic;
+  row_t  s3_sum_row;
+  row_t  s3_carry_row;
 
   always_ff @(posedge clk) begin
     s3_log           <= s2_log;
@@ -299,27 +351,42 @@ module gsc_sfu_lane (
     s3_special       <= s2_special;
     s3_special_value <= s2_special_value;
     s3_exp_base      <= s2_exp_base;
-    s3_c0            <= $signed(s2_c0);
-    s3_linear_low    <= linear_low;
-    s3_linear_high   <= linear_high;
-    s3_quadratic     <= quadratic;
+    s3_sum_row       <= tree[TreeRows-2];
+    s3_carry_row     <= tree[TreeRows-1];
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 4: polynomial sum
-  // ---------------------------------------------------------------------------
+  // Stage 4: polynomial sum, cut back to 2^-28
 
-  // Terms are summed at 2^-52 and cut back to 2^-28
-  localparam int SumBits = 56;
+  // Four blocks formed for both carries, as in the INT multiplier
+  localparam int Blocks = 4;
+  localparam int BlockBits = SumBits / Blocks;
 
-  logic signed [SumBits-1:0] total;
-  logic signed [  YBits-1:0] value;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The carry out of the top block is dropped modulo 2^56
+  logic [Blocks:0] carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bits below 2^-28 only pass their carry up
+  row_t total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [YBits-1:0] value;
 
-  assign total = (SumBits'(s3_c0) <<< 24) + SumBits'(s3_linear_low) +
-      (SumBits'(s3_linear_high) <<< 12) + (SumBits'(s3_quadratic) <<< 8);
+  assign carry[0] = 1'b0;
+
+  for (genvar block = 0; block < Blocks; block++) begin : g_block
+    logic [BlockBits:0] plain;
+    logic [BlockBits:0] next;
+    assign plain = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
+        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]};
+    assign next = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
+        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]} + (BlockBits + 1)'(1);
+    assign total[BlockBits*block+:BlockBits] = carry[block] ? next[BlockBits-1:0] :
+        plain[BlockBits-1:0];
+    assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
+  end
 
   always_comb begin
-    value = YBits'(total >>> 24);
+    value = total[24+:YBits];
     if (s3_exact) value = s3_log ? '0 : YBits'(1) <<< YFrac;
   end
 
@@ -339,9 +406,7 @@ module gsc_sfu_lane (
     s4_value         <= value;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 5: normalize the mantissa, or form and count the LG2 sum
-  // ---------------------------------------------------------------------------
 
   logic [SigBits-1:0] significand;
   sexp_t exponent;
@@ -350,7 +415,16 @@ module gsc_sfu_lane (
   logic [5:0] log_zeros;
 
   assign log_sum = (LogBits'(s4_exp_base) <<< YFrac) + LogBits'(s4_value);
-  assign log_magnitude = log_sum[LogBits-1] ? (LogBits - 1)'(-log_sum) : log_sum[LogBits-2:0];
+  // Negated without a carry chain, as for the EX2 argument
+  logic [LogBits-2:0] log_lower_set;
+
+  assign log_lower_set[0] = 1'b0;
+  for (genvar position = 1; position < LogBits - 1; position++) begin : g_log_lower_set
+    assign log_lower_set[position] = |log_sum[position-1:0];
+  end
+
+  assign log_magnitude = log_sum[LogBits-1] ? (log_sum[LogBits-2:0] ^ log_lower_set) :
+      log_sum[LogBits-2:0];
   assign log_zeros = count_leading_zeros_log(log_magnitude);
 
   // The table generator checks that y stays below 2
@@ -364,69 +438,101 @@ module gsc_sfu_lane (
     end
   end
 
+  // Subnormal shift, formed here from the exponent of the interpolated value.
+  // An LG2 result is never subnormal.
+  logic [5:0] denormal_shift;
+
+  always_comb begin
+    denormal_shift = 6'd0;
+    if (!s4_log && (exponent < sexp_t'(1))) begin
+      denormal_shift = (exponent < sexp_t'(-30)) ? 6'd31 : 6'(sexp_t'(1) - exponent);
+    end
+  end
+
   logic                s5_log;
   logic                s5_sign;
   logic                s5_special;
   word_t               s5_special_value;
-  sexp_t               s5_exponent;
+  logic  [        7:0] s5_exponent;
   logic  [SigBits-1:0] s5_significand;
   logic  [LogBits-2:0] s5_log_magnitude;
   logic  [        5:0] s5_log_zeros;
+  logic                s5_subnormal;
+  logic                s5_overflow;
+  logic  [        5:0] s5_denormal_shift;
 
   always_ff @(posedge clk) begin
-    s5_log           <= s4_log;
-    s5_sign          <= s4_log ? log_sum[LogBits-1] : s4_sign;
-    s5_special       <= s4_special || (s4_log && log_sum == '0);
+    s5_log <= s4_log;
+    s5_sign <= s4_log ? log_sum[LogBits-1] : s4_sign;
+    s5_special <= s4_special || (s4_log && log_sum == '0);
     s5_special_value <= (s4_log && !s4_special) ? PosZero : s4_special_value;
-    s5_exponent      <= s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent;
-    s5_significand   <= significand;
+    s5_exponent <= 8'(s4_log ? sexp_t'(127 + LogBits - 2 - YFrac) - sexp_t'(log_zeros) : exponent);
+    s5_significand <= significand;
     s5_log_magnitude <= log_magnitude;
-    s5_log_zeros     <= log_zeros;
+    s5_log_zeros <= log_zeros;
+    s5_subnormal <= !s4_log && (exponent < sexp_t'(1));
+    s5_overflow <= !s4_log && (exponent >= sexp_t'(255));
+    s5_denormal_shift <= denormal_shift;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage 6: subnormal shift, round and pack
-  // ---------------------------------------------------------------------------
 
-  logic [LogBits-2:0] log_normal;
-  logic [SigBits-1:0] normal;
-  logic [5:0] denormal_shift;
+  // The LG2 normalize shift and the subnormal shift never both move a
+  // result, so each path rounds on its own and the register picks one
+  localparam int RoundBlocks = 3;
+  localparam int RoundBlockBits = 11;
+
+  // Round to nearest even at bit 6, in blocks formed for both carries
+  function automatic logic [30:0] round_pack(logic [7:0] exponent_field,
+                                             logic [SigBits-2:0] significand_bits, logic sticky);
+    logic [30:0] packed_value;
+    logic [30:0] rounded;
+    logic increment;
+    packed_value = {exponent_field, significand_bits[28:6]};
+    rounded = packed_value;
+    increment = significand_bits[5] &&
+        (sticky || (significand_bits[4:0] != '0) || significand_bits[6]);
+    for (int block = 0; block < RoundBlocks; block++) begin
+      logic [30:0] next;
+      logic [30:0] mask;
+      logic ones;
+      mask = (block == RoundBlocks - 1) ? (31'h7fff_ffff << (block * RoundBlockBits)) :
+          (31'((1 << RoundBlockBits) - 1) << (block * RoundBlockBits));
+      next = (packed_value & mask) + (31'(1) << (block * RoundBlockBits));
+      ones = ((packed_value & mask) == mask);
+      rounded = (rounded & ~mask) | ((increment ? next : packed_value) & mask);
+      increment = increment && ones;
+    end
+    return rounded;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit is the hidden bit and is not packed
-  logic [SigBits-1:0] shifted;
+  logic [LogBits-2:0] log_normal;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic shifted_sticky;
-  logic subnormal;
-  logic round_bit;
-  logic sticky_bit;
-  logic [30:0] packed_value;
-  logic [30:0] rounded;
+  logic [SigBits-2:0] denormal;
+  logic denormal_sticky;
+  logic [30:0] log_rounded;
+  logic [30:0] denormal_rounded;
 
   assign log_normal = s5_log_magnitude << s5_log_zeros;
-  assign normal = s5_log ? log_normal[LogBits-2-:SigBits] : s5_significand;
-  assign subnormal = s5_exponent < sexp_t'(1);
+  assign denormal = (SigBits - 1)'(s5_significand >> s5_denormal_shift);
+  assign denormal_sticky = (s5_significand & ~(SigBits'('1) << s5_denormal_shift)) != '0;
 
-  always_comb begin
-    denormal_shift = 6'd0;
-    if (subnormal) begin
-      denormal_shift = (s5_exponent < sexp_t'(-30)) ? 6'd31 : 6'(sexp_t'(1) - s5_exponent);
-    end
-  end
-
-  assign shifted = normal >> denormal_shift;
-  assign shifted_sticky = (normal & ~(SigBits'('1) << denormal_shift)) != '0;
-  assign round_bit = shifted[5];
-  assign sticky_bit = (shifted[4:0] != '0) || shifted_sticky || (s5_log && log_normal[6:0] != '0);
-  assign packed_value = {subnormal ? 8'd0 : s5_exponent[7:0], shifted[28:6]};
-  assign rounded = packed_value + 31'(round_bit && (sticky_bit || shifted[6]));
+  assign log_rounded = round_pack(
+      s5_exponent, log_normal[LogBits-3-:SigBits-1], log_normal[6:0] != '0
+  );
+  assign denormal_rounded = round_pack(
+      s5_subnormal ? 8'd0 : s5_exponent, denormal, denormal_sticky
+  );
 
   always_ff @(posedge clk) begin
     if (s5_special) begin
       result_o <= s5_special_value;
-    end else if (s5_exponent >= sexp_t'(255)) begin
+    end else if (s5_overflow) begin
       result_o <= {s5_sign, PosInf[30:0]};
     end else begin
-      result_o <= {s5_sign, rounded};
+      result_o <= {s5_sign, s5_log ? log_rounded : denormal_rounded};
     end
   end
 
