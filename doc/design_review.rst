@@ -12,7 +12,13 @@ of the ordered-path limit at issue added cases 32 to 37. The review of the
 load split added cases 38 to 48. The plan's change that takes branches off
 the LSU input, counts memory stalls apart and freezes the watchdog under
 memory backpressure added cases 49 to 51, and the review of its design added
-cases 52 to 56. Each fix below is part of the
+cases 52 to 56. The plan's change that gives check bits to the L1's line
+buffers, the MSHR target rows and the stores' write data, stages error
+records in per-source holding registers and stops the watchdog under
+quiesce added cases 57 to 60. The review of the turns that lone warps and
+gangs take at the LSU-path share added cases 61 to 65. That review read the
+rule after its first RTL had been written, and the fixes of cases 61, 63 and
+64 came after it. Each fix below is part of the
 specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -494,3 +500,91 @@ fail today.
      - exactly one entry leaves a slice's event queue per cycle, void or not
      - unit-diverge (void entries under a kill with resolutions queued); the
        core's credit assertion
+   * - 57
+     - CTAs 3 and 7 merge loads of one line into one MSHR, the target row of
+       CTA 3 reads with a double-bit error and the row of CTA 7 is clean, and
+       a CTA mask kept per MSHR kills CTA 7 as well
+     - high
+     - each target row keeps its CTA number in flops beside it, and only that
+       CTA is killed (nothing if it is already dead); the other targets of
+       the MSHR are served
+     - target_dbe (a second CTA merged into the MSHR completes), unit-lsu
+       (two CTAs merged into one MSHR)
+   * - 58
+     - a register-file source holds a corrected record, the mover takes two
+       other records, and in the next cycle the same source finds a consumed
+       double-bit error, which counts as overflow while the FIFO still has
+       its reserved entries
+     - medium
+     - interrupting records move first and replace a waiting
+       non-interrupting record of their source, and every place that can
+       find an error in a cycle has its own source
+     - unit-ras (corrected records of two sources in every cycle for 100
+       cycles beside a double-bit kill), record_staging
+   * - 59
+     - a watchdog count frozen by quiesce and never cleared by issue carries
+       into a slot that a local reset or a kill freed, giving a false record
+       for the next warp or hiding a real hang
+     - medium
+     - cycles under quiesce do not count, and the count clears on issue, on
+       the slot's initialization and on local reset
+     - watchdog_quiesce, watchdog_reset, unit-fe (a quiesce window in the
+       issue testbench)
+   * - 60
+     - a store's write data is read beat by beat for the W rate, beat 0 goes
+       out clean and beat 1 has a double-bit error, so zero strobes on beats
+       1 to 3 still leave beat 0 written in the L2
+     - low
+     - a piece's write data is read and checked whole before its AW goes
+       out, so an uncorrectable piece never reaches the L2, is retired as if
+       answered, and its CTA is killed
+     - wdata_dbe, wdata_dbe_gang4, unit-lsu
+   * - 61
+     - after a quiesce of 64 cycles or more the shares are empty, and four
+       starving gangs of four enter slice 1 one per cycle ahead of a starving
+       lone store, because a lone claim was raised only by a held head
+     - low
+     - a starved lone LSU-path head also raises the lone claim when a gang's
+       LSU-path instruction enters its slice while it waits
+     - none yet (the scheduler testbench runs with an open share and no
+       quiesce)
+   * - 62
+     - two claiming gangs of four share slice 3, and the turn given to the
+       gangs in slice 1 is used by the second gang, so the first waits for
+       two lone stores in slice 1; the turn also lapses in a cycle in which
+       one member slice cannot take the gang
+     - low
+     - the bound of a claiming gang is stated as one lone LSU-path
+       instruction per member slice for every claiming gang ahead of it in
+       the urgent round robin, plus one for a lapsed turn
+     - none yet
+   * - 63
+     - the only starved lone warp of slice 1 raises the lone claim and its
+       CTA is then killed; the rule ended the claim only when a lone
+       LSU-path instruction entered, so slice 1 would show its share full
+       forever
+     - medium
+     - the lone claim also ends when no starved lone LSU-path head is left
+       in the slice (the RTL did so already)
+     - none yet (no unit test kills the only lone claimant)
+   * - 64
+     - a pair is held only by a lone claim raised from a gang-claim hold,
+       and the rule's reason for counting it as a full-share hold (the claim
+       lasts until the share has room) is wrong, and the watchdog section
+       said that a hold by a claim never counts
+     - low
+     - the lone claim lasts until the starved head is picked; the watchdog
+       section says that a gang head held only by a lone claim counts as
+       held by a full share
+     - the issue testbench's memory-stall and watchdog cases (a lone claim
+       from a gang-claim hold is not among them)
+   * - 65
+     - pairs stream scattered stores in slices 0 and 1 and 2 and 3, a gang of
+       four claims, and each half's share opens for one cycle at a different
+       time and is refilled by an urgent pair in that cycle, so the gang of
+       four waits until the pair streams end, with its watchdog count frozen
+     - medium
+     - not fixed: while a gang claims, the LSU-path heads of other gangs that
+       share one of its slices should be held as lone heads are (older than
+       the turn rule)
+     - none yet (doc/known_issues.rst)
