@@ -953,6 +953,155 @@ module tb_issue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Starvation claim of a gang beside lone heads of its member slices
+  // ---------------------------------------------------------------------------
+
+  // Slice 1 keeps its share full for ClaimFull cycles, so a gang of four whose
+  // head is a store waits past the 64-cycle starvation claim. Lone store warps
+  // in slices 0, 2 and 3 issue until the claim and are then held until the
+  // gang's store has issued. The gang's moves after its store must go ahead
+  // of the lone heads, each well inside one starvation period of its fetch.
+  localparam int ClaimFull = 170;
+  localparam int ClaimSteps = 600;
+  localparam int ClaimSlack = 10;
+  localparam int ClaimMoves = 8;
+  localparam int ClaimIssueWithin = 16;
+  localparam int ClaimStores = 12;
+
+  task automatic directed_gang_claim();
+    warp_t init_queue[$];
+    warp_t gang_lead;
+    warp_t lone[3];
+    int lone_slice[3];
+    int fetched_at;
+    int packet_at;
+    int store_issue;
+    int finished_at;
+    int slow_issues;
+    bit sent_last;
+    int lone_before[3];
+    int lone_held[3];
+    bit full_last;
+    bit full_now;
+
+    gang_lead = wid(0, 26);
+    lone_slice = '{0, 2, 3};
+    foreach (lone[index]) begin
+      lone[index] = wid(lone_slice[index], 27);
+      setup_claim_warp(lone[index], GangOne, 4'd7);
+      for (int i = 0; i < ClaimStores; i++) code[lone[index]][i] = make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+      init_queue.push_back(lone[index]);
+      lone_before[index] = 0;
+      lone_held[index] = 0;
+    end
+    setup_claim_warp(gang_lead, GangFour, 4'd7);
+    code[gang_lead][0] = make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+    for (int i = 1; i <= ClaimMoves; i++) code[gang_lead][i] = make(OpMovi, 0, 8 + i, 0, 0, 0, i);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 26));
+
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    fetched_at = -1;
+    packet_at = -1;
+    store_issue = -1;
+    finished_at = -1;
+    slow_issues = 0;
+    sent_last = 0;
+    full_last = 1;
+    for (int step = 0; step < ClaimSteps; step++) begin
+      @(negedge clk);
+      cycle++;
+      take_advance();
+      check("gang claim: no fault", !fault.valid);
+      model_step();
+      warp_init = '0;
+      if (init_queue.size() > 0) begin
+        warp_t w;
+        w = init_queue.pop_front();
+        warp_init.valid = 1'b1;
+        warp_init.warp = w;
+        warp_init.cta = cta_of[w];
+        warp_init.pc = ctx_pc[w];
+      end
+      kill = '0;
+      cta_freed = '0;
+      lsu_fault = '0;
+      if (init_queue.size() == 0) drive_fetch();
+      else begin
+        fetch = '0;
+        fetch_odd = '0;
+      end
+      if (fetch_sent[gang_lead] && !sent_last) packet_at = step;
+      if (fetch_sent[gang_lead] && fetched_at < 0) fetched_at = step;
+      sent_last = fetch_sent[gang_lead];
+
+      full_now = step < ClaimFull;
+      ord_held = '0;
+      ord_held[1] = full_now ? 4'd4 : 4'd0;
+      for (int s = 0; s < Slices; s++) begin
+        int free;
+        free = 0;
+        for (int c = 0; c < Collectors; c++) free += !coll[s][c].busy;
+        coll_free[s] = free > 0;
+      end
+
+      #1;
+      take_issues();
+
+      // Gang store and moves
+      if (issue[0].valid && issue[0].slot == gang_lead[4:0]) begin
+        if (store_issue < 0) begin
+          store_issue = step;
+          check("gang claim: gang store issued only after slice 1 left its limit", !full_last);
+        end else if (step - packet_at > ClaimIssueWithin) begin
+          slow_issues++;
+        end
+        if (finished[gang_lead] && finished_at < 0) finished_at = step;
+      end
+
+      // Lone stores before the claim and while it holds
+      foreach (lone[index]) begin
+        int s = lone_slice[index];
+        if (!issue[s].valid || issue[s].slot != lone[index][4:0]) continue;
+        if (fetched_at >= 0 && step < fetched_at + 64) lone_before[index]++;
+        if (fetched_at >= 0 && step >= fetched_at + 64 + ClaimSlack && store_issue < 0) begin
+          lone_held[index]++;
+        end
+      end
+      full_last = full_now;
+    end
+
+    $display("gang claim: gang fetched at %0d, store at %0d, finished at %0d", fetched_at,
+             store_issue, finished_at);
+    check("gang claim: gang fetched early", fetched_at >= 0 && fetched_at + 64 + ClaimSlack < ClaimFull);
+    check("gang claim: gang store issued soon after the release",
+          store_issue >= ClaimFull && store_issue < ClaimFull + 30);
+    foreach (lone[index]) begin
+      check($sformatf("gang claim: lone warp %0d issued before the claim", lone[index]),
+            lone_before[index] > 0);
+      check($sformatf("gang claim: lone warp %0d held while the gang claimed slice %0d (%0d issues)",
+                      lone[index], lone_slice[index], lone_held[index]), lone_held[index] == 0);
+      check($sformatf("gang claim: lone warp %0d finished", lone[index]), finished[lone[index]]);
+    end
+    check("gang claim: gang finished", finished_at >= 0);
+    check($sformatf("gang claim: %0d gang instructions after the store issued later than %0d cycles after their fetch",
+                    slow_issues, ClaimIssueWithin), slow_issues == 0);
+    ord_held = '0;
+  endtask
+
+  task automatic setup_claim_warp(warp_t lead, gang_e gw, cta_t cta);
+    int members = member_count(gw);
+    for (int m = 0; m < members; m++) begin
+      warp_t w = wid(int'(lead[6:5]) + m, int'(lead[4:0]));
+      add_warp(w, (members == 1) ? RoleLone : (m == 0) ? RoleLeader : RoleMember, gw, lead, cta);
+    end
+    ctx_pc[lead] = base[lead];
+    next_index[lead] = 0;
+    finished[lead] = 0;
+    for (int i = 0; i < ProgramLength; i++) code[lead][i] = make(OpExit, 0, 0, 0, 0, 0, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1247,6 +1396,7 @@ module tb_issue;
     end
     directed_ordered_limit();
     directed_perf_events();
+    directed_gang_claim();
     $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
              watchdog_records);
     $display("%0d passed, %0d failed", passed, failed);
