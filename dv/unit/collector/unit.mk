@@ -21,11 +21,14 @@ COLLECTOR_SOURCES := \
 
 # Loop unrolling is capped because the checking loops of the testbench would
 # otherwise unroll into hundreds of megabytes of C++.
-unit-collector:
+.PHONY: unit-collector
+$(COLLECTOR_BUILD)/tb_collector: $(COLLECTOR_SOURCES)
 	mkdir -p $(COLLECTOR_BUILD)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --unroll-count 4 \
 		--top-module tb_collector -Mdir $(COLLECTOR_BUILD) -o tb_collector $(COLLECTOR_SOURCES)
+
+unit-collector: $(COLLECTOR_BUILD)/tb_collector
 	$(COLLECTOR_BUILD)/tb_collector +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet \
 		> $(COLLECTOR_BUILD)/run.log; status=$$?; cat $(COLLECTOR_BUILD)/run.log; \
 		test $$status -eq 0 && grep -q "^[0-9]* passed, 0 failed$$" $(COLLECTOR_BUILD)/run.log

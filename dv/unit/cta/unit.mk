@@ -7,17 +7,14 @@ CTA_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/cta/gsc_cta_pkg.sv $(RTL)/cta/gsc_ct
 CTA_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_cta \
   -CFLAGS -O0 -j 2
 
-# Both builds compile side by side, and the last line sums both runs
+# The full and reduced builds, then both runs; the last line sums them
 .PHONY: unit-cta
-unit-cta:
-	mkdir -p $(CTA_BUILD)/full $(CTA_BUILD)/reduced
-	$(VERILATOR) $(CTA_VFLAGS) -GReduced=0 --Mdir $(CTA_BUILD)/full $(CTA_SOURCES) \
-	  > $(CTA_BUILD)/full.build.log 2>&1 & full=$$!; \
-	$(VERILATOR) $(CTA_VFLAGS) -GReduced=1 --Mdir $(CTA_BUILD)/reduced $(CTA_SOURCES) \
-	  > $(CTA_BUILD)/reduced.build.log 2>&1; reduced=$$?; \
-	wait $$full; full=$$?; \
-	if [ $$full -ne 0 ] || [ $$reduced -ne 0 ]; then \
-	  tail -n 20 $(CTA_BUILD)/full.build.log $(CTA_BUILD)/reduced.build.log; exit 1; fi
+$(CTA_BUILD)/full/Vtb_cta $(CTA_BUILD)/reduced/Vtb_cta: $(CTA_BUILD)/%/Vtb_cta: $(CTA_SOURCES)
+	mkdir -p $(CTA_BUILD)/$*
+	$(VERILATOR) $(CTA_VFLAGS) -GReduced=$(if $(filter reduced,$*),1,0) --Mdir $(CTA_BUILD)/$* $(CTA_SOURCES) \
+	  > $(CTA_BUILD)/$*.build.log 2>&1 || { tail -n 20 $(CTA_BUILD)/$*.build.log; exit 1; }
+
+unit-cta: $(CTA_BUILD)/full/Vtb_cta $(CTA_BUILD)/reduced/Vtb_cta
 	status=0; \
 	$(CTA_BUILD)/full/Vtb_cta +verilator+seed+1 +verilator+rand+reset+2 +verilator+quiet | tee $(CTA_BUILD)/full.log \
 	  || status=1; \

@@ -7,10 +7,12 @@ DIVERGE_SRCS := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/diverg
   $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv dv/unit/diverge/tb_diverge_dpi.cpp
 
 .PHONY: unit-diverge
-unit-diverge:
+$(DIVERGE_BUILD)/obj/Vtb_diverge: $(DIVERGE_SRCS)
 	@mkdir -p $(DIVERGE_BUILD)
 	$(VERILATOR) --binary --timing --assert --unroll-count 4 --build-jobs 2 +define+GSC_FAULT_INJECT -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_diverge -Mdir $(DIVERGE_BUILD)/obj $(DIVERGE_SRCS) > $(DIVERGE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DIVERGE_BUILD)/build.log; exit 1; }
+
+unit-diverge: $(DIVERGE_BUILD)/obj/Vtb_diverge
 	$(DIVERGE_BUILD)/obj/Vtb_diverge +verilator+quiet | grep -v '^- ' | tee $(DIVERGE_BUILD)/run.log
 	@tail -1 $(DIVERGE_BUILD)/run.log | grep -q '^[0-9]* passed, 0 failed$$'

@@ -5,19 +5,23 @@ UNIT_TESTS += unit-fe
 FE_BUILD := $(BUILD)/unit/fe
 FE_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-FE_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv \
-              $(RTL)/decode/gsc_decode_instr.sv $(RTL)/decode/gsc_decode_gang.sv \
-              $(RTL)/decode/gsc_decode.sv \
-              $(RTL)/sched/gsc_sched.sv $(RTL)/ifetch/gsc_ifetch.sv
+FE_DECODE := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/decode/gsc_decode_instr.sv \
+             $(RTL)/decode/gsc_decode_gang.sv $(RTL)/decode/gsc_decode.sv
 
-# Testbench builds
+# Each testbench reads only the modules below it, so that a change to one
+# module rebuilds only the testbenches that contain it
 FE_TESTS := tb_decode_instr tb_ifetch tb_issue tb_decode_lsplit
+FE_SOURCES_tb_decode_instr := $(RTL)/pkg/gsc_pkg.sv $(RTL)/decode/gsc_decode_instr.sv
+FE_SOURCES_tb_ifetch := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv \
+                        $(RTL)/ifetch/gsc_ifetch.sv
+FE_SOURCES_tb_issue := $(FE_DECODE) $(RTL)/sched/gsc_sched.sv
+FE_SOURCES_tb_decode_lsplit := $(FE_DECODE)
 
 define fe_build_rule
-$(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES)
+$(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES_$(1))
 	@mkdir -p $(FE_BUILD)/$(1)
 	$(VERILATOR) $(FE_FLAGS) --top-module $(1) -Mdir $(FE_BUILD)/$(1) -o $(1) \
-	  $(FE_SOURCES) dv/unit/fe/$(1).sv
+	  $(FE_SOURCES_$(1)) dv/unit/fe/$(1).sv
 endef
 
 $(foreach t,$(FE_TESTS),$(eval $(call fe_build_rule,$(t))))

@@ -27,10 +27,12 @@ LSU_VFLAGS = --binary --timing --assert --build-jobs 2 -Wno-fatal -Wno-lint -Wno
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: unit-lsu
-unit-lsu:
+$(BUILD)/unit/lsu/obj/Vtb_gsc_lsu: $(LSU_SOURCES)
 	@mkdir -p $(BUILD)/unit/lsu
 	$(VERILATOR) $(LSU_VFLAGS) --top-module tb_gsc_lsu -Mdir $(BUILD)/unit/lsu/obj $(LSU_SOURCES) \
 	  > $(BUILD)/unit/lsu/build.log 2>&1 || { tail -40 $(BUILD)/unit/lsu/build.log; exit 1; }
+
+unit-lsu: $(BUILD)/unit/lsu/obj/Vtb_gsc_lsu
 	$(BUILD)/unit/lsu/obj/Vtb_gsc_lsu +verilator+seed+1 +verilator+quiet | grep -v '^- ' \
 	  | tee $(BUILD)/unit/lsu/run.log
 	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/lsu/run.log
