@@ -3,15 +3,21 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 480
+MUTANT_BUILD_LIMIT ?= 2400
+MUTANT_RUN_LIMIT ?= 1200
 MUTANT_IDS ?= $(shell python3 dv/mutants/mutants.py --table $(MUTANT_TABLE) ids)
 MUTANT_SCRIPT := python3 dv/mutants/mutants.py --table $(MUTANT_TABLE)
 comma := ,
 
 .PHONY: mutants mutants-run mutants-record
 
+# The unmutated unit builds, which make test leaves, seed every mutant's build
 mutants:
 	@rm -rf $(MUTANT_BUILD)
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) \
+	  $(addprefix $(BUILD)/,$(shell $(MUTANT_SCRIPT) binaries)) > $(BUILD)/mutants-reference.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/mutants-reference.log; exit 1; }
 	@$(MAKE) --no-print-directory mutants-run
 	@$(MUTANT_SCRIPT) report --build $(MUTANT_BUILD)
 
@@ -19,7 +25,8 @@ mutants:
 mutants-run:
 	@mkdir -p $(MUTANT_BUILD)
 	@printf '%s\n' $(subst $(comma), ,$(MUTANT_IDS)) | xargs -P $(MUTANT_JOBS) -I{} \
-	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --timeout $(MUTANT_TIMEOUT)
+	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --reference $(abspath $(BUILD)) \
+	  --build-limit $(MUTANT_BUILD_LIMIT) --run-limit $(MUTANT_RUN_LIMIT)
 
 # Writes the outcomes of the last run into the result column
 mutants-record:

@@ -21,7 +21,7 @@ HEADER = [
     "# Written by dv/mutants/mutants.py draw; the result column is filled in from make mutants.",
 ]
 
-# Unit testbench of each unit, and the binaries its target leaves after a good build
+# Unit testbench of each unit, and the binaries its target builds
 UNIT_TESTS = {
     "collector": "unit-collector", "regfile": "unit-collector", "cta": "unit-cta",
     "decode": "unit-fe", "ifetch": "unit-fe", "sched": "unit-fe", "diverge": "unit-diverge",
@@ -33,7 +33,7 @@ BINARIES = {
     "unit-diverge": ["unit/diverge/obj/Vtb_diverge"],
     "unit-exec": ["unit/exec/Vtb_exec"],
     "unit-fe": ["unit/fe/tb_decode_instr/tb_decode_instr", "unit/fe/tb_ifetch/tb_ifetch",
-                "unit/fe/tb_issue/tb_issue"],
+                "unit/fe/tb_issue/tb_issue", "unit/fe/tb_decode_lsplit/tb_decode_lsplit"],
     "unit-gang": ["unit/gang/obj/Vtb_gang"],
     "unit-lsu": ["unit/lsu/obj/Vtb_gsc_lsu"],
     "unit-ras": ["unit/ras/Vtb_ras"],
@@ -270,8 +270,46 @@ def refresh(args, rows):
              sum(row["class"] == "control" for row in kept))
 
 
-def run_test(test, tree, log, timeout):
-    """Returns survived, killed, build error or time-out."""
+def run_step(step, tree, log, limit):
+    """Exit status of one step, or None when it ran past its wall-clock limit."""
+
+    # The sub-make must not pick up the options and variables of the make that called us
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    log.write(f"$ {' '.join(step)}\n")
+    log.flush()
+    started = time.monotonic()
+    process = subprocess.Popen(step, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True, env=environment)
+    try:
+        status = process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        # The simulator runs below make and the shell, so the whole group goes
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        status = None
+    log.write(f"$ {time.monotonic() - started:.0f} s, exit {status}\n")
+    log.flush()
+    return status
+
+
+def seed_build(test, tree, reference):
+    """Copies the unmutated build of the test into the mutant tree.
+
+    Times are kept, so make rebuilds only the binaries that read the mutated
+    file, and Verilator's make reuses the runtime and testbench objects."""
+    if test.startswith("equiv:") or reference is None:
+        return
+    folders = {"top"} if test.startswith("top:") else {"/".join(path.split("/")[:2]) for path in BINARIES[test]}
+    for folder in sorted(folders):
+        source = reference / folder
+        if source.is_dir():
+            shutil.copytree(source, tree / "build" / folder, symlinks=True, dirs_exist_ok=True)
+
+
+def run_test(test, tree, log, limits):
+    """Returns the outcome (killed, survived, equivalent, undecided, build error or
+    not run) and a note."""
     build = tree / "build"
     command = ["make", "--no-print-directory", f"BUILD={build}", "JOBS=2", "TOP_JOBS=2"]
     if test.startswith("equiv:"):
@@ -279,44 +317,37 @@ def run_test(test, tree, log, timeout):
         build.mkdir(parents=True, exist_ok=True)
         config = (ROOT / test[6:]).read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(tree))
         (build / "equiv.eqy").write_text(config)
-        binaries = []
-        steps = [["eqy", "-f", "-j", "2", "-d", str(build / "equiv"), str(build / "equiv.eqy")]]
-    elif test.startswith("top:"):
-        binaries = [build / "top" / "gsc_sim"]
-        steps = [command + ["build-top"], [str(binaries[0]), "--test", test[4:], "--seed", "1"]]
-    else:
-        binaries = [build / path for path in BINARIES[test]]
-        steps = [command + [test]]
-
-    # The sub-make must not pick up the options and variables of the make that called us
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    deadline = time.monotonic() + timeout
-    status = 0
-    for step in steps:
-        process = subprocess.Popen(step, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True, env=environment)
-        try:
-            status = process.wait(timeout=max(deadline - time.monotonic(), 1))
-        except subprocess.TimeoutExpired:
-            # The simulator runs below make and the shell, so the whole group goes
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out"
-        if status != 0:
-            break
-    if test.startswith("equiv:"):
-        log.flush()
+        status = run_step(["eqy", "-f", "-j", "2", "-d", str(build / "equiv"), str(build / "equiv.eqy")],
+                          tree, log, limits.run_limit)
+        if status is None:
+            return "not run", f"proof ran past {limits.run_limit} s"
         text = Path(log.name).read_text(errors="replace")
         if status == 0 and "DONE (PASS" in text:
-            return "equivalent"
-        return "survived" if "DONE (FAIL" in text else "undecided"
-    if not all(path.exists() for path in binaries):
-        return "build error"
+            return "equivalent", ""
+        return ("survived", "") if "DONE (FAIL" in text else ("undecided", "")
+
+    if test.startswith("top:"):
+        binaries = [build / "top" / "gsc_sim"]
+        build_step = command + ["build-top"]
+        run = [str(binaries[0]), "--test", test[4:], "--seed", "1"]
+    else:
+        binaries = [build / path for path in BINARIES[test]]
+        build_step = command + [str(path) for path in binaries]
+        run = command + [test]
+
+    # The build has its own limit. The run ends by the testbench's cycle
+    # watchdog, and its wall-clock limit only stops a run that hangs anyway.
+    status = run_step(build_step, tree, log, limits.build_limit)
+    if status is None:
+        return "not run", f"build ran past {limits.build_limit} s"
+    if status != 0 or not all(path.exists() for path in binaries):
+        return "build error", ""
+    status = run_step(run, tree, log, limits.run_limit)
+    if status is None:
+        return "not run", f"run went past {limits.run_limit} s"
     if status == 0 and test.startswith("top:"):
-        log.flush()
         status = 0 if re.search(r"^PASS ", Path(log.name).read_text(errors="replace"), re.MULTILINE) else 1
-    return "survived" if status == 0 else "killed"
+    return ("survived" if status == 0 else "killed"), ""
 
 
 def run(args, rows):
@@ -328,6 +359,7 @@ def run(args, rows):
     skipped = {ROOT / "build", ROOT / ".git", work.parent}
     shutil.copytree(ROOT, tree, symlinks=True,
                     ignore=lambda folder, names: [name for name in names if Path(folder, name) in skipped])
+    seed_build(row["test"], tree, args.reference)
 
     # A moved line is found by its text, the nearest copy to the recorded line
     path = tree / row["file"]
@@ -340,13 +372,16 @@ def run(args, rows):
         index = target if target in matches else min(matches, key=lambda i: abs(i - target))
         lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
         path.write_text("\n".join(lines))
-        note = "" if index == target else f"line moved to {index + 1}"
+        moved = "" if index == target else f"line moved to {index + 1}"
+        started = time.monotonic()
         with open(work / "run.log", "w") as log:
-            outcome = run_test(row["test"], tree, log, args.timeout)
+            outcome, note = run_test(row["test"], tree, log, args)
+        note = "; ".join(text for text in (moved, note, f"{time.monotonic() - started:.0f} s") if text)
         if outcome in ("killed", "survived", "equivalent"):
             shutil.rmtree(tree / "build", ignore_errors=True)
     (work / "outcome").write_text(f"{row['id']}\t{row['test']}\t{outcome}\t{note}\n")
-    print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}", flush=True)
+    print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}"
+          f"{' (' + note + ')' if note else ''}", flush=True)
 
 
 def report(args, rows):
@@ -362,7 +397,7 @@ def report(args, rows):
         if outcome == "killed" or recorded == "waived" or (recorded == "equivalent" and outcome == "equivalent"):
             status = "PASS"
             passed += 1
-        elif recorded in ("survived", "time-out") and outcome in ("survived", "time-out"):
+        elif recorded == "survived" and outcome == "survived":
             status = "KNOWN"
             known += 1
         else:
@@ -370,7 +405,7 @@ def report(args, rows):
             failed += 1
         print(f"{status} mutant {row['id']} {row['unit']:9} {row['file']}:{row['line']} "
               f"{test}: {outcome}{' (' + note + ')' if note else ''}")
-        if args.record and outcome != "not run" and recorded not in ("waived", "equivalent"):
+        if args.record and outcome not in ("not run", "undecided") and recorded not in ("waived", "equivalent"):
             row["result"], row["test"] = outcome, test
     if args.record:
         write_table(args.table, rows)
@@ -398,10 +433,15 @@ def main():
     command.set_defaults(action=refresh)
     command = commands.add_parser("ids", help="print the mutant ids")
     command.set_defaults(action=lambda args, rows: print(" ".join(row["id"] for row in rows)))
+    command = commands.add_parser("binaries", help="print the unit test binaries the rows build")
+    command.set_defaults(action=lambda args, rows: print(" ".join(sorted(
+        {path for row in rows if row["test"] in BINARIES for path in BINARIES[row["test"]]}))))
     command = commands.add_parser("run", help="apply one mutant to a copy and run its test")
     command.add_argument("id")
     command.add_argument("--build", type=Path, required=True)
-    command.add_argument("--timeout", type=int, default=480)
+    command.add_argument("--build-limit", type=int, default=2400, help="wall-clock seconds for the build")
+    command.add_argument("--run-limit", type=int, default=1200, help="wall-clock seconds for the run")
+    command.add_argument("--reference", type=Path, help="build folder of the unmutated tree")
     command.set_defaults(action=run)
     command = commands.add_parser("report", help="sum up the outcomes of a run")
     command.add_argument("--build", type=Path, required=True)
