@@ -15,14 +15,16 @@ COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user -y $(abspath dv/cov
 # The full-size simulator of make test, rebuilt when a cover point changes
 $(COV_BUILD)/top/gsc_sim: $(COV_SOURCES)
 
-.PHONY: coverage coverage-build coverage-top coverage-unit coverage-report
+.PHONY: coverage coverage-build coverage-top coverage-top-test coverage-unit coverage-report
 
 # The report runs even after a failed test, and the target fails all the same
 coverage: coverage-build
-	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/unit
+	@rm -rf $(COV_BUILD)/unit $(addprefix $(COV_BUILD)/data/,$(COV_UNITS))
+	@$(if $(TOP_TEST_COVERAGE),,rm -rf $(COV_BUILD)/data/top)
 	@mkdir -p $(COV_BUILD)/data
 	@status=0; \
-	$(MAKE) --no-print-directory -k coverage-unit coverage-top || status=1; \
+	$(MAKE) --no-print-directory -k coverage-unit $(if $(TOP_TEST_COVERAGE),coverage-top-test,coverage-top) \
+	  || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
@@ -39,6 +41,14 @@ coverage-top:
 	  > $(COV_BUILD)/results.log 2>&1; status=$$?; tail -n 3 $(COV_BUILD)/results.log; \
 	  ls $(COV_BUILD)/data/top/*.dat > /dev/null 2>&1 || { echo "FAIL the system tests wrote no coverage data"; exit 1; }; \
 	  exit $$status
+
+# The counts of make test's passing run on the current coverage build, or a
+# run of the CI list when there are none
+coverage-top-test:
+	@if [ -n "$$(find $(COV_BUILD)/top-test.passed -newer $(COV_BUILD)/top/gsc_sim 2>/dev/null)" ] && \
+	  ls $(COV_BUILD)/data/top/*.dat > /dev/null 2>&1; then \
+	  echo "PASS system tests: counts of the CI list from make test"; \
+	else $(MAKE) --no-print-directory coverage-top; fi
 
 # Each unit testbench with its own make rule, built again with coverage
 coverage-unit:

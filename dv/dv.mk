@@ -45,11 +45,26 @@ $(TOP_REDUCED_BIN): $(DV_DEPS)
 	  -o $(abspath $(TOP_REDUCED_BIN)) -f $(RTL)/gsc_core.f dv/tb/gsc_tb_top.sv $(abspath $(DV_CXX)) \
 	  > $(TOP_BUILD)-reduced/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)-reduced/build.log; exit 1; }
 
+# With TOP_TEST_COVERAGE=1 the CI list runs on the coverage build of the
+# full-size simulator and leaves its counts for make coverage, which then does
+# not run the list again. The checks are the same in both builds.
+TOP_TEST_COVERAGE ?=
+TOP_TEST_BIN = $(if $(TOP_TEST_COVERAGE),$(COV_BUILD)/top/gsc_sim,$(TOP_BIN))
+
 # The CI list and the two-slice list run as one batch, so one summary closes both
-test-top: $(TOP_BIN) $(TOP_REDUCED_BIN) test-harness
+test-top: $(if $(TOP_TEST_COVERAGE),coverage-build,$(TOP_BIN)) $(TOP_REDUCED_BIN) test-harness
+	@mkdir -p $(TOP_BUILD)
 	@cat dv/tests/ci_tests.txt dv/tests/reduced_tests.txt > $(TOP_BUILD)/test_list.txt
+ifneq ($(TOP_TEST_COVERAGE),)
+	@rm -rf $(COV_BUILD)/data/top $(COV_BUILD)/top-test.passed
+	@mkdir -p $(COV_BUILD)/data/top
+	@GSC_COV_DIR=$(COV_DIR)/data/top sh dv/tests/run_tests.sh $(TOP_TEST_BIN) $(TOP_BUILD)/test_list.txt \
+	  dv/tests/known_failing.txt $(TOP_BUILD)/results $(TOP_JOBS) "$(TOP_SEEDS)" $(TOP_REDUCED_BIN)
+	@touch $(COV_BUILD)/top-test.passed
+else
 	@sh dv/tests/run_tests.sh $(TOP_BIN) $(TOP_BUILD)/test_list.txt dv/tests/known_failing.txt \
 	  $(TOP_BUILD)/results $(TOP_JOBS) "$(TOP_SEEDS)" $(TOP_REDUCED_BIN)
+endif
 
 test-top-long: $(TOP_BIN) $(TOP_REDUCED_BIN)
 	@sh dv/tests/run_tests.sh $(TOP_BIN) dv/tests/long_tests.txt dv/tests/known_failing.txt \
