@@ -1791,4 +1791,18 @@ module tb_collector;
     $finish;
   end
 
+  // Cycle watchdog. A normal run takes about 25,000 cycles, so a run past the
+  // limit has hung, for example in a wait for a scrub or a grant.
+  localparam int CycleLimit = 200_000;
+  int watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles++;
+    if (watchdog_cycles > CycleLimit) begin
+      $display("watchdog: no finish after %0d cycles", CycleLimit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
 endmodule
