@@ -989,7 +989,9 @@ module tb_issue;
     foreach (lone[index]) begin
       lone[index] = wid(lone_slice[index], 27);
       setup_claim_warp(lone[index], GangOne, 4'd7);
-      for (int i = 0; i < ClaimStores; i++) code[lone[index]][i] = make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+      for (int i = 0; i < ClaimStores; i++) begin
+        code[lone[index]][i] = make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+      end
       init_queue.push_back(lone[index]);
       lone_before[index] = 0;
       lone_held[index] = 0;
@@ -1073,18 +1075,19 @@ module tb_issue;
 
     $display("gang claim: gang fetched at %0d, store at %0d, finished at %0d", fetched_at,
              store_issue, finished_at);
-    check("gang claim: gang fetched early", fetched_at >= 0 && fetched_at + 64 + ClaimSlack < ClaimFull);
+    check("gang claim: gang fetched early",
+          fetched_at >= 0 && fetched_at + 64 + ClaimSlack < ClaimFull);
     check("gang claim: gang store issued soon after the release",
           store_issue >= ClaimFull && store_issue < ClaimFull + 30);
     foreach (lone[index]) begin
       check($sformatf("gang claim: lone warp %0d issued before the claim", lone[index]),
             lone_before[index] > 0);
-      check($sformatf("gang claim: lone warp %0d held while the gang claimed slice %0d (%0d issues)",
-                      lone[index], lone_slice[index], lone_held[index]), lone_held[index] == 0);
+      check($sformatf("gang claim: lone warp %0d held while the gang claimed (%0d issues)",
+                      lone[index], lone_held[index]), lone_held[index] == 0);
       check($sformatf("gang claim: lone warp %0d finished", lone[index]), finished[lone[index]]);
     end
     check("gang claim: gang finished", finished_at >= 0);
-    check($sformatf("gang claim: %0d gang instructions after the store issued later than %0d cycles after their fetch",
+    check($sformatf("gang claim: %0d later gang instructions issued over %0d cycles after fetch",
                     slow_issues, ClaimIssueWithin), slow_issues == 0);
     ord_held = '0;
   endtask
