@@ -26,7 +26,7 @@ mutants-run:
 	@mkdir -p $(MUTANT_BUILD)
 	@printf '%s\n' $(subst $(comma), ,$(MUTANT_IDS)) | xargs -P $(MUTANT_JOBS) -I{} \
 	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --reference $(abspath $(BUILD)) \
-	  --build-limit $(MUTANT_BUILD_LIMIT) --run-limit $(MUTANT_RUN_LIMIT)
+	  --build-limit $(MUTANT_BUILD_LIMIT) --run-limit $(MUTANT_RUN_LIMIT) --verilator "$(VERILATOR)"
 
 # Writes the outcomes of the last run into the result column
 mutants-record:

@@ -276,6 +276,14 @@ def run_step(step, tree, log, limit):
     # The sub-make must not pick up the options and variables of the make that called us
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+
+    # Mutants of one test differ in one module, so the compiler cache serves
+    # the objects of every other module
+    if shutil.which("ccache"):
+        environment.setdefault("OBJCACHE", "ccache")
+        environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        environment.setdefault("CCACHE_BASEDIR", str(ROOT))
+        environment.setdefault("CCACHE_NOHASHDIR", "true")
     log.write(f"$ {' '.join(step)}\n")
     log.flush()
     started = time.monotonic()
@@ -311,7 +319,11 @@ def run_test(test, tree, log, limits):
     """Returns the outcome (killed, survived, equivalent, undecided, build error or
     not run) and a note."""
     build = tree / "build"
-    command = ["make", "--no-print-directory", f"BUILD={build}", "JOBS=2", "TOP_JOBS=2"]
+
+    # Without inlining each module keeps C++ files of its own, which stay the
+    # same in a mutant unless the module holds the mutated line
+    command = ["make", "--no-print-directory", f"BUILD={build}", "JOBS=2", "TOP_JOBS=2",
+               f"VERILATOR={limits.verilator} -fno-inline"]
     if test.startswith("equiv:"):
         # The mutant tree is the gate and this tree the gold
         build.mkdir(parents=True, exist_ok=True)
@@ -442,6 +454,7 @@ def main():
     command.add_argument("--build-limit", type=int, default=2400, help="wall-clock seconds for the build")
     command.add_argument("--run-limit", type=int, default=1200, help="wall-clock seconds for the run")
     command.add_argument("--reference", type=Path, help="build folder of the unmutated tree")
+    command.add_argument("--verilator", default="verilator", help="Verilator command")
     command.set_defaults(action=run)
     command = commands.add_parser("report", help="sum up the outcomes of a run")
     command.add_argument("--build", type=Path, required=True)
