@@ -305,7 +305,7 @@ def seed_build(test, tree, reference):
     """Copies the unmutated build of the test into the mutant tree.
 
     Times are kept, so make rebuilds only the binaries that read the mutated
-    file, and Verilator's make reuses the runtime and testbench objects."""
+    file."""
     if test.startswith("equiv:") or reference is None:
         return
     folders = {"top"} if test.startswith("top:") else {"/".join(path.split("/")[:2]) for path in BINARIES[test]}
