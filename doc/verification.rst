@@ -92,8 +92,16 @@ make gls            the two-slice netlist in the simulator, a case test and a
                     reset from unknown state, outside CI
 =================== =============================================================
 
-CI runs lint, elab, test, mutants, formal and coverage in that order, and
-builds the full and two-slice simulators side by side before the tests.
+CI runs lint, elab, test, mutants, formal and coverage in that order. It
+first builds the coverage build of the full-size simulator beside the
+two-slice simulator, because make test runs the CI list on the coverage build
+and make coverage takes its counts (see Coverage), so CI runs the list once
+and never builds the plain full-size simulator. Every Verilator build goes
+through ccache, so the Verilator runtime and the objects that a build shares
+with an earlier one are compiled once. CI sizes its jobs from ``nproc``: half
+the cores, and at least two, for mutants, proofs and coverage units, and all
+but two cores, and at least two, for the top-level tests.
+
 Before formal and coverage joined it, one such run took 22 minutes on an
 eight-core machine shared with other jobs, with two compiler jobs per build
 and two mutants at a time:
@@ -108,12 +116,11 @@ test                       374 s
 mutants                    602 s
 ========================== ==========
 
-CI itself gives the mutants half the cores. A test named in
-``dv/known_failing.txt`` or ``dv/tests/known_failing.txt`` still runs and is
-reported, and the Known issues document gives its reason. The same holds for
-a proof named in ``formal/known_failing.txt`` and a cover point named in
-``dv/coverage/known_missed.txt``. make formal and make coverage take about 3
-and 13 minutes (see below).
+A test named in ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt``
+still runs and is reported, and the Known issues document gives its reason.
+The same holds for a proof named in ``formal/known_failing.txt`` and a cover
+point named in ``dv/coverage/known_missed.txt``. make formal and make
+coverage take about 3 and 13 minutes (see below).
 
 Features
 --------
@@ -833,6 +840,13 @@ The report lists every file of ``rtl/`` and the total, and lands in
 The target fails when lines or branches of ``rtl/`` are under 90%, when a
 cover point below is missed and not listed in ``dv/coverage/known_missed.txt``
 with its reason, or when a build, a test or the data of a run is missing.
+
+CI runs the CI list only once. With ``TOP_TEST_COVERAGE=1`` make test runs it
+on the coverage build of the full-size simulator and keeps the counts in
+``build/cov/data/top``, and make coverage takes them instead of running the
+list again. It does so only when that run passed and is newer than the
+coverage simulator, and otherwise runs the list itself. The checks of a test
+are the same in both builds.
 
 With two compiler jobs and two simulation
 jobs, one run took 13 minutes on the shared eight-core machine: 3 for the
