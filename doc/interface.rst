@@ -331,8 +331,11 @@ instruction, whose destination register is not written.
 The L1's line buffers, the MSHR target rows and the stores' write data are
 SECDED-protected like the register file. A line buffer holds each 32-byte
 beat of a fill as eight codewords, word w of the line in codeword w mod 8 of
-beat w / 8. A target row holds its fields in the data bits of consecutive
-codewords, and its CTA slot is also kept in flops beside the row. A write
+beat w / 8. A target row holds the target's lane mask in codeword 0 and the
+lanes' word offsets (five bits per lane, lane 0 lowest) in codewords 1 to 5.
+The target's CTA slot, instruction slot and member slices are kept in flops
+beside the row, so a target whose row fails its check still retires its
+piece. A write
 entry holds 36 codewords: codeword w (0 to 31) holds bytes 4w to 4w + 3 of
 the 128-byte piece, and codeword 32 + k holds the strobes of bytes 32k to
 32k + 31, strobe of byte 32k + b in data bit b. A single-bit error is
@@ -344,7 +347,9 @@ Class              Outcome
 ================== ==========================================================
 LINE_UNCORRECTED   the fill is neither installed nor returned to any target,
                    and its MSHR reads the line again; no interrupt, and it
-                   counts with L1_PARITY
+                   counts with L1_PARITY. A fill with an error response is
+                   not checked, because only the response reaches its
+                   targets
 TARGET_UNCORRECTED the target's CTA is killed (interrupt) and that target
                    writes nothing; the other targets of the MSHR are served
                    as usual. If the CTA is already dead, nothing is recorded
