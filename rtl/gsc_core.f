@@ -46,6 +46,8 @@ rtl/exec/gsc_sfu_table.sv
 rtl/lsu/gsc_lsu.sv
 rtl/lsu/gsc_lsu_axi.sv
 rtl/lsu/gsc_lsu_coalesce.sv
+rtl/lsu/gsc_lsu_ecc_enc.sv
+rtl/lsu/gsc_lsu_ecc_dec.sv
 rtl/lsu/gsc_lsu_input.sv
 rtl/lsu/gsc_lsu_l1.sv
 rtl/lsu/gsc_lsu_return.sv

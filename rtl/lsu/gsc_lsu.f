@@ -7,6 +7,8 @@ rtl/common/gsc_ram_sp.sv
 rtl/common/gsc_ram_1r1w.sv
 rtl/common/gsc_secded_enc.sv
 rtl/common/gsc_secded_dec.sv
+rtl/lsu/gsc_lsu_ecc_enc.sv
+rtl/lsu/gsc_lsu_ecc_dec.sv
 rtl/lsu/gsc_lsu_input.sv
 rtl/lsu/gsc_lsu_smem.sv
 rtl/lsu/gsc_lsu_coalesce.sv

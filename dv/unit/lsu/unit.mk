@@ -11,6 +11,8 @@ LSU_SOURCES = \
 	$(RTL)/common/gsc_ram_1r1w.sv \
 	$(RTL)/common/gsc_secded_enc.sv \
 	$(RTL)/common/gsc_secded_dec.sv \
+	$(RTL)/lsu/gsc_lsu_ecc_enc.sv \
+	$(RTL)/lsu/gsc_lsu_ecc_dec.sv \
 	$(RTL)/lsu/gsc_lsu_input.sv \
 	$(RTL)/lsu/gsc_lsu_smem.sv \
 	$(RTL)/lsu/gsc_lsu_coalesce.sv \
