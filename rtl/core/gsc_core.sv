@@ -33,7 +33,7 @@ module gsc_core
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumErrSources = 5 + FetchErrSources + 3 * MaxSlices + AxiChannels;
+  localparam int unsigned NumErrSources = 8 + FetchErrSources + 3 * MaxSlices + AxiChannels;
 
   // Resets
   logic ras_rst_n;
@@ -151,6 +151,10 @@ module gsc_core
   err_evt_t [MaxSlices-1:0] diverge_err;
   err_evt_t gang_err;
   err_evt_t lsu_err;
+  err_evt_t lsu_line_err;
+  err_evt_t lsu_target_err;
+  err_evt_t lsu_wdata_err;
+  err_evt_t lsu_kill_err;
   err_evt_t [1:0] fault_err;
   err_evt_t [MaxSlices-1:0] sched_err;
   err_evt_t [MaxSlices-1:0] coll_err;
@@ -269,7 +273,7 @@ module gsc_core
       .exit_i           (exit_evt),
       .fault_i          (fault),
       .kill_req_i       (kill_req),
-      .kill_err_i       ({coll_err, lsu_err, gang_err, diverge_err}),
+      .kill_err_i       ({coll_err, lsu_kill_err, gang_err, diverge_err}),
       .kill_o           (kill),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
@@ -642,6 +646,10 @@ module gsc_core
       .cta_busy_o       (lsu_cta_busy),
       .kill_req_o       (lsu_kill_req),
       .err_o            (lsu_err),
+      .line_err_o       (lsu_line_err),
+      .target_err_o     (lsu_target_err),
+      .wdata_err_o      (lsu_wdata_err),
+      .kill_err_o       (lsu_kill_err),
       .watchdog_limit_i (watchdog_limit),
       .stall_err_o      (axi_stall_err),
       .idle_o           (lsu_idle)
@@ -656,6 +664,9 @@ module gsc_core
     coll_err,
     sched_err,
     fault_err,
+    lsu_wdata_err,
+    lsu_target_err,
+    lsu_line_err,
     lsu_err,
     gang_err,
     diverge_err,

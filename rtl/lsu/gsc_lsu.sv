@@ -40,6 +40,10 @@ module gsc_lsu
     output logic        [  MaxCtas-1:0] cta_busy_o,
     output logic        [  MaxCtas-1:0] kill_req_o,
     output err_evt_t                    err_o,
+    output err_evt_t                    line_err_o,
+    output err_evt_t                    target_err_o,
+    output err_evt_t                    wdata_err_o,
+    output err_evt_t                    kill_err_o,
     input  logic        [         15:0] watchdog_limit_i,
     output axi_stall_t                  stall_err_o,
     output logic                        idle_o
@@ -188,6 +192,8 @@ module gsc_lsu
   logic        [        1:0] b_resp;
   logic                      b_ready;
   err_evt_t                  l1_err;
+  logic        [MaxCtas-1:0] target_kill;
+  wdata_check_t              wdata_check;
   logic                      l1_empty;
   logic                      l1_idle;
   logic        [MaxCtas-1:0] l1_busy;
@@ -217,6 +223,10 @@ module gsc_lsu
       .inv_done_o       (inv_done_o),
       .killed_i         (killed),
       .err_o            (l1_err),
+      .line_err_o       (line_err_o),
+      .target_err_o     (target_err_o),
+      .target_kill_o    (target_kill),
+      .wdata_check_o    (wdata_check),
       .empty_o          (l1_empty),
       .idle_o           (l1_idle),
       .cta_busy_o       (l1_busy)
@@ -300,6 +310,8 @@ module gsc_lsu
   err_evt_t                return_err;
   logic                    return_err_ready;
   logic      [MaxCtas-1:0] return_kill_req;
+  warp_t                   wdata_warp;
+  pc_t                     wdata_pc;
 
   gsc_lsu_return u_return (
       .clk          (clk),
@@ -327,6 +339,9 @@ module gsc_lsu
       .err_o        (return_err),
       .err_ready_i  (return_err_ready),
       .kill_req_o   (return_kill_req),
+      .info_islot_i (wdata_check.islot),
+      .info_warp_o  (wdata_warp),
+      .info_pc_o    (wdata_pc),
       .idle_o       (return_idle),
       .cta_busy_o   (return_busy)
   );
@@ -431,13 +446,63 @@ module gsc_lsu
     end
   end
 
+  // Write data record. The store's slot stays allocated until its pieces
+  // retire, which is after the check, so its group and PC are still there.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_err_o <= '0;
+    end else begin
+      wdata_err_o <= '0;
+      if (wdata_check.valid) begin
+        wdata_err_o.valid <= 1'b1;
+        wdata_err_o.irq <= wdata_check.uncorrected;
+        wdata_err_o.rec.cls <= wdata_check.uncorrected ? ErrWdataUncorrected : ErrWdataCorrected;
+        wdata_err_o.rec.warp <= wdata_warp;
+        wdata_err_o.rec.cta <= wdata_check.cta;
+        wdata_err_o.rec.syndrome <= wdata_check.syndrome;
+        wdata_err_o.rec.pc <= wdata_pc;
+        wdata_err_o.rec.addr <= wdata_check.location;
+      end
+    end
+  end
+
   // Kill requests
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_req_o <= '0;
     end else begin
-      kill_req_o <= return_kill_req;
+      kill_req_o <= return_kill_req | target_kill;
       if (smem_err.valid && smem_err.irq) kill_req_o[smem_err.rec.cta] <= 1'b1;
+      if (wdata_check.valid && wdata_check.uncorrected) kill_req_o[wdata_check.cta] <= 1'b1;
+    end
+  end
+
+  // Kill records toward the CTA's first error, one per cycle. The target and
+  // write data records wait a cycle behind the merged record, and a second
+  // one of a source in that wait replaces the first, which only costs the
+  // first-error field of a CTA that is being killed twice.
+  err_evt_t kill_target_q;
+  err_evt_t kill_wdata_q;
+  logic     kill_main;
+
+  assign kill_main = err_o.valid && err_o.irq;
+
+  always_comb begin
+    kill_err_o = '0;
+    if (kill_main) kill_err_o = err_o;
+    else if (kill_target_q.valid) kill_err_o = kill_target_q;
+    else if (kill_wdata_q.valid) kill_err_o = kill_wdata_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_target_q <= '0;
+      kill_wdata_q  <= '0;
+    end else begin
+      if (target_err_o.valid && target_err_o.irq) kill_target_q <= target_err_o;
+      else if (!kill_main) kill_target_q.valid <= 1'b0;
+      if (wdata_err_o.valid && wdata_err_o.irq) kill_wdata_q <= wdata_err_o;
+      else if (!kill_main && !kill_target_q.valid) kill_wdata_q.valid <= 1'b0;
     end
   end
 

@@ -33,6 +33,10 @@ module gsc_lsu_l1
     output logic                      inv_done_o,
     input  logic        [MaxCtas-1:0] killed_i,
     output err_evt_t                  err_o,
+    output err_evt_t                  line_err_o,
+    output err_evt_t                  target_err_o,
+    output logic        [MaxCtas-1:0] target_kill_o,
+    output wdata_check_t              wdata_check_o,
     output logic                      empty_o,
     output logic                      idle_o,
     output logic        [MaxCtas-1:0] cta_busy_o
@@ -48,6 +52,9 @@ module gsc_lsu_l1
   localparam int unsigned WriteEntries = 1 << $clog2(Cfg.max_writes + 16);
   localparam int unsigned TargetBits = $clog2(TargetsPerMshr);
   localparam int unsigned TargetRows = MshrCount * TargetsPerMshr;
+  localparam int unsigned TargetRowBits = $clog2(TargetRows);
+  localparam int unsigned LineWords = LineBits / WordBits;
+  localparam int unsigned LineWordBits = $clog2(LineWords);
 
   typedef logic [SetBits-1:0] set_t;
   typedef logic [WayBits-1:0] way_t;
@@ -55,14 +62,21 @@ module gsc_lsu_l1
   typedef logic [WriteEntries-1:0] wmask_t;
   typedef logic [MshrCount-1:0] mmask_t;
 
+  // The instruction slot and member slices of a target stay in flops beside
+  // its row, with the CTA, so a row that fails its check still retires its
+  // piece
   typedef struct packed {
-    islot_t   islot;
-    gmask_t   lanes;
     offsets_t offsets;
+    gmask_t   lanes;
   } target_t;
 
-  typedef enum logic {
+  localparam int unsigned TargetWords = ($bits(target_t) + WordBits - 1) / WordBits;
+
+  typedef logic [TargetRowBits-1:0] trow_t;
+
+  typedef enum logic [1:0] {
     DrainIdle,
+    DrainCheck,
     DrainSend
   } drain_state_e;
 
@@ -232,7 +246,8 @@ module gsc_lsu_l1
   tag_t                  decide_tag;
   logic       [Ways-1:0] tag_match;
   logic       [Ways-1:0] tag_equal;
-  mmask_t                fill_done_now;
+  mmask_t                fill_checked;
+  mmask_t                drain_busy;
   wmask_t                write_done_now;
   logic       [Ways-1:0] tag_parity_error;
   logic       [Ways-1:0] data_parity_error;
@@ -302,7 +317,9 @@ module gsc_lsu_l1
     for (int mshr = 0; mshr < MshrCount; mshr++) begin
       line_mshrs[mshr] = mshr_valid[mshr] && mshr_line[mshr] == decide.line;
     end
-    merge_candidates = line_mshrs & ~mshr_no_merge & ~mshr_data_done;
+    // A draining MSHR takes no merge, and one that goes back for its line
+    // takes merges again
+    merge_candidates = line_mshrs & ~mshr_no_merge & ~mshr_data_done & ~drain_busy;
     merge_any = merge_candidates != '0;
     // At most one candidate exists, so its index, target count and full test
     // are OR-ed together rather than picked by priority
@@ -321,8 +338,6 @@ module gsc_lsu_l1
     for (int mshr = MshrCount - 1; mshr >= 0; mshr--) begin
       if (!mshr_valid[mshr]) free_index = mshr_t'(mshr);
     end
-    fill_done_now = '0;
-    if (read_beat_i.valid && read_beat_i.last) fill_done_now[read_beat_i.id] = 1'b1;
   end
 
   always_comb begin
@@ -357,56 +372,125 @@ module gsc_lsu_l1
   assign tag_wdata = {^decide_tag, decide_tag};
 
   // Targets
-  target_t target_wdata;
-  logic    target_we;
-  logic [$clog2(TargetRows)-1:0] target_waddr;
-  logic [$clog2(TargetRows)-1:0] target_raddr;
-  logic    target_re;
-  target_t target_rdata;
+  target_t                                         target_wdata;
+  logic                                            target_we;
+  trow_t                                           target_waddr;
+  trow_t                                           target_raddr;
+  logic                                            target_re;
+  logic    [        TargetWords-1:0][WordBits-1:0] target_wwords;
+  logic    [        TargetWords-1:0][CodeBits-1:0] target_wcode;
+  logic    [        TargetWords-1:0][CodeBits-1:0] target_rcode;
+  logic    [        TargetWords-1:0][WordBits-1:0] target_rwords;
+  target_t                                         target_rdata;
+  logic                                            target_single;
+  logic                                            target_double;
+  logic    [$clog2(TargetWords)-1:0]               target_word;
+  logic    [                    6:0]               target_syndrome;
+  islot_t  [         TargetRows-1:0]               target_islot;
+  cta_t    [         TargetRows-1:0]               target_cta;
+  smask_t  [         TargetRows-1:0]               target_members;
+  trow_t                                           target_row;
 
   assign target_we = allocate || merge;
   assign target_waddr = merge_any ? {merge_index, merge_count[TargetBits-1:0]} :
       {free_index, TargetBits'(0)};
-  assign target_wdata = '{islot: decide.islot, lanes: decide.lanes, offsets: decide.offsets};
+  assign target_wdata = '{lanes: decide.lanes, offsets: decide.offsets};
+  assign target_wwords = (TargetWords * WordBits)'(target_wdata);
+
+  gsc_lsu_ecc_enc #(
+      .Words(TargetWords)
+  ) u_target_enc (
+      .data_i(target_wwords),
+      .code_o(target_wcode)
+  );
 
   gsc_ram_1r1w #(
       .Depth(TargetRows),
-      .Width($bits(target_t))
+      .Width(TargetWords * CodeBits)
   ) u_targets (
       .clk    (clk),
       .re_i   (target_re),
       .raddr_i(target_raddr),
-      .rdata_o(target_rdata),
+      .rdata_o(target_rcode),
       .we_i   (target_we),
       .waddr_i(target_waddr),
-      .wdata_i(target_wdata)
+      .wdata_i(target_wcode)
   );
 
+  gsc_lsu_ecc_dec #(
+      .Words(TargetWords)
+  ) u_target_dec (
+      .code_i    (target_rcode),
+      .data_o    (target_rwords),
+      .single_o  (target_single),
+      .double_o  (target_double),
+      .word_o    (target_word),
+      .syndrome_o(target_syndrome)
+  );
+
+  assign target_rdata = target_t'(target_rwords);
+
+  // Slot and CTA beside each row, read with the row
+  always_ff @(posedge clk) begin
+    if (target_we) begin
+      target_islot[target_waddr] <= decide.islot;
+      target_cta[target_waddr] <= decide.cta;
+      target_members[target_waddr] <= lane_members(decide.lanes);
+    end
+    if (target_re) target_row <= target_raddr;
+  end
+
   // Fill line buffers, one bank per beat
-  logic  [BeatsPerLine-1:0]                  linebuf_we;
-  logic  [BeatsPerLine-1:0][AxiDataBits-1:0] linebuf_rdata;
-  logic                                      linebuf_re;
-  mshr_t                                     linebuf_raddr;
-  logic  [             1:0]                  beat_index;
+  logic       [BeatsPerLine-1:0]                              linebuf_we;
+  logic       [   BeatWords-1:0][ CodeBits-1:0]               linebuf_wcode;
+  logic       [BeatsPerLine-1:0][BeatWords-1:0][CodeBits-1:0] linebuf_rcode;
+  logic                                                       linebuf_re;
+  mshr_t                                                      linebuf_raddr;
+  logic       [             1:0]                              beat_index;
+  line_data_t                                                 line_data;
+  logic                                                       line_single;
+  logic                                                       line_double;
+  logic       [LineWordBits-1:0]                              line_word;
+  logic       [             6:0]                              line_syndrome;
 
   assign beat_index = mshr_beats[read_beat_i.id];
+
+  gsc_lsu_ecc_enc #(
+      .Words(BeatWords)
+  ) u_linebuf_enc (
+      .data_i(read_beat_i.data),
+      .code_o(linebuf_wcode)
+  );
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_linebuf
     assign linebuf_we[beat] = read_beat_i.valid && beat_index == 2'(beat);
 
     gsc_ram_1r1w #(
         .Depth(MshrCount),
-        .Width(AxiDataBits)
+        .Width(BeatWords * CodeBits)
     ) u_linebuf (
         .clk    (clk),
         .re_i   (linebuf_re),
         .raddr_i(linebuf_raddr),
-        .rdata_o(linebuf_rdata[beat]),
+        .rdata_o(linebuf_rcode[beat]),
         .we_i   (linebuf_we[beat]),
         .waddr_i(read_beat_i.id),
-        .wdata_i(read_beat_i.data)
+        .wdata_i(linebuf_wcode)
     );
   end
+
+  // The buffer is read once per fill, and its output holds through the check
+  // and send states, so both correct the same read
+  gsc_lsu_ecc_dec #(
+      .Words(LineWords)
+  ) u_linebuf_dec (
+      .code_i    (linebuf_rcode),
+      .data_o    (line_data),
+      .single_o  (line_single),
+      .double_o  (line_double),
+      .word_o    (line_word),
+      .syndrome_o(line_syndrome)
+  );
 
   // Drain of completed fills
   drain_state_e                drain_state;
@@ -416,6 +500,8 @@ module gsc_lsu_l1
   mshr_t                       drain_mshr;
   logic         [TargetBits:0] drain_target;
   logic                        drain_send;
+  logic                        drain_first;
+  logic                        drain_refetch;
   logic                        drain_accept;
   logic                        drain_last;
   logic                        drain_install;
@@ -425,6 +511,10 @@ module gsc_lsu_l1
   logic                        drain_store_mark;
   set_t                        install_pending_set;
   way_t                        install_pending_way;
+  logic                        check_single;
+  logic                        check_double;
+  logic [LineWordBits-1:0]     check_word;
+  logic [             6:0]     check_syndrome;
 
   // Each MSHR completes once, so the queue never overflows
   /* verilator lint_off PINCONNECTEMPTY */
@@ -448,10 +538,15 @@ module gsc_lsu_l1
 
   assign drain_pop = drain_state == DrainIdle && drain_pending;
   assign drain_send = drain_state == DrainSend;
+  // A fill with an uncorrectable word goes back to the read arbiter in the
+  // first send cycle, with its targets untouched. The check of a failed read
+  // is skipped, because only its response reaches the targets.
+  assign drain_refetch = drain_send && drain_first && check_double && !mshr_error[drain_mshr];
   // The drain yields to any load whose tag matches, not only to a real hit,
   // which keeps the data parity check out of the install enable. A load with
   // a data parity error thus costs the drain one cycle.
-  assign drain_accept = drain_send && !(is_load && tag_match != '0) && !dead_load;
+  assign drain_accept = drain_send && !drain_refetch && !(is_load && tag_match != '0) &&
+      !dead_load;
   assign drain_last = drain_target + 1'b1 == mshr_targets[drain_mshr];
   assign linebuf_re = drain_pop;
   assign linebuf_raddr = drain_head;
@@ -469,26 +564,54 @@ module gsc_lsu_l1
   assign install_we = drain_install;
   assign install_set = line_set(drain_line);
   assign install_way = drain_way;
-  assign install_data = linebuf_rdata;
+  assign install_data = line_data;
+
+  always_comb begin
+    drain_busy = '0;
+    if (drain_state != DrainIdle) drain_busy[drain_mshr] = 1'b1;
+  end
+
+  // A fill orders the line's later writes once it has passed its check
+  always_comb begin
+    fill_checked = '0;
+    if (drain_send && drain_first && !drain_refetch) fill_checked[drain_mshr] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_state  <= DrainIdle;
+      drain_first  <= 1'b0;
       drain_mshr   <= '0;
       drain_target <= '0;
       drain_line   <= '0;
       drain_way    <= '0;
     end else begin
+      drain_first <= 1'b0;
       if (drain_pop) begin
-        drain_state  <= DrainSend;
+        drain_state  <= DrainCheck;
         drain_mshr   <= drain_head;
         drain_target <= '0;
         drain_line   <= mshr_line[drain_head];
         drain_way    <= mshr_way[drain_head];
+      end else if (drain_state == DrainCheck) begin
+        drain_state <= DrainSend;
+        drain_first <= 1'b1;
+      end else if (drain_refetch) begin
+        drain_state <= DrainIdle;
       end else if (drain_accept) begin
         drain_target <= drain_target + 1'b1;
         if (drain_last) drain_state <= DrainIdle;
       end
+    end
+  end
+
+  // Line check, registered in the check state
+  always_ff @(posedge clk) begin
+    if (drain_state == DrainCheck) begin
+      check_single   <= line_single;
+      check_double   <= line_double;
+      check_word     <= line_word;
+      check_syndrome <= line_syndrome;
     end
   end
 
@@ -504,12 +627,14 @@ module gsc_lsu_l1
       delivery_o.data = hit_data;
     end else if (drain_accept) begin
       delivery_o.valid = 1'b1;
-      delivery_o.islot = target_rdata.islot;
-      delivery_o.lanes = target_rdata.lanes;
+      delivery_o.islot = target_islot[target_row];
+      delivery_o.lanes = target_double ? member_lanes(target_members[target_row]) :
+          target_rdata.lanes;
       delivery_o.offsets = target_rdata.offsets;
       delivery_o.line = drain_line;
-      delivery_o.data = linebuf_rdata;
+      delivery_o.data = line_data;
       delivery_o.error = mshr_error[drain_mshr];
+      delivery_o.lost = target_double;
       delivery_o.resp = mshr_resp[drain_mshr];
     end
   end
@@ -593,12 +718,12 @@ module gsc_lsu_l1
       .rst_ni           (rst_ni),
       .enqueue_i        (enqueue_write),
       .piece_i          (decide),
-      .read_wait_i      (line_mshrs & ~mshr_data_done & ~fill_done_now),
+      .read_wait_i      (line_mshrs & ~mshr_data_done & ~fill_checked),
       .full_o           (write_full),
       .lookup_line_i    (decide.line),
       .line_writes_o    (line_writes),
       .done_now_o       (write_done_now),
-      .fill_done_i      (fill_done_now),
+      .fill_done_i      (fill_checked),
       .write_req_valid_o(write_req_valid_o),
       .write_req_ready_i(write_req_ready_i),
       .write_req_o      (write_req_o),
@@ -607,6 +732,7 @@ module gsc_lsu_l1
       .b_ready_o        (b_ready_o),
       .store_done_o     (store_done_o),
       .killed_i         (killed_i),
+      .wdata_check_o    (wdata_check_o),
       .empty_o          (write_empty)
   );
 
@@ -651,10 +777,11 @@ module gsc_lsu_l1
           mshr_error[read_beat_i.id] <= 1'b1;
           mshr_resp[read_beat_i.id]  <= read_beat_i.resp;
         end
-        if (read_beat_i.last) mshr_data_done[read_beat_i.id] <= 1'b1;
       end
 
       if (read_load) mshr_sent[read_index] <= 1'b1;
+      if (drain_refetch) mshr_sent[drain_mshr] <= 1'b0;
+      if (fill_checked != '0) mshr_data_done[drain_mshr] <= 1'b1;
 
       for (int mshr = 0; mshr < MshrCount; mshr++) begin
         mshr_write_wait[mshr] <= write_wait_next[mshr];
@@ -729,6 +856,42 @@ module gsc_lsu_l1
     end
   end
 
+  // Line and target records. A target row that fails its check kills the
+  // target's CTA, unless it is dead already.
+  cta_t row_cta;
+  logic row_dead;
+
+  assign row_cta  = target_cta[target_row];
+  assign row_dead = killed_i[row_cta];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_err_o    <= '0;
+      target_err_o  <= '0;
+      target_kill_o <= '0;
+    end else begin
+      line_err_o <= '0;
+      if (drain_send && drain_first && (check_single || check_double) && !mshr_error[drain_mshr])
+      begin
+        line_err_o.valid <= 1'b1;
+        line_err_o.rec.cls <= check_double ? ErrLineUncorrected : ErrLineCorrected;
+        line_err_o.rec.syndrome <= check_syndrome;
+        line_err_o.rec.addr <= {drain_line, check_word, 2'b00};
+      end
+      target_err_o  <= '0;
+      target_kill_o <= '0;
+      if (drain_accept && (target_single || (target_double && !row_dead))) begin
+        target_err_o.valid <= 1'b1;
+        target_err_o.irq <= target_double;
+        target_err_o.rec.cls <= target_double ? ErrTargetUncorrected : ErrTargetCorrected;
+        target_err_o.rec.cta <= row_cta;
+        target_err_o.rec.syndrome <= target_syndrome;
+        target_err_o.rec.addr <= addr_t'({target_word, target_row});
+        if (target_double) target_kill_o[row_cta] <= 1'b1;
+      end
+    end
+  end
+
   // Invalidate handshake and parity record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -765,6 +928,11 @@ module gsc_lsu_l1
   else $error("gsc_lsu_l1: fill burst of the wrong length");
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(merge_candidates))
   else $error("gsc_lsu_l1: two open MSHRs for one line");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      drain_refetch |-> mshr_valid[drain_mshr] && drain_target == '0)
+  else $error("gsc_lsu_l1: refetch of a fill that has served a target");
+  assert property (@(posedge clk) disable iff (!rst_ni) read_load |-> !(drain_busy[read_index]))
+  else $error("gsc_lsu_l1: read sent for a draining MSHR");
   assert property (@(posedge clk) disable iff (!rst_ni)
       read_req_valid_o && !read_req_ready_i |=> read_req_valid_o && $stable(
       read_req_o

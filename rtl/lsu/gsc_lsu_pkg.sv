@@ -84,6 +84,7 @@ package gsc_lsu_pkg;
     line_t      line;
     line_data_t data;
     logic       error;
+    logic       lost;     // target row uncorrectable, lanes are the whole members
     logic [1:0] resp;
   } delivery_t;
 
@@ -104,6 +105,16 @@ package gsc_lsu_pkg;
     lane_t      lane;
     logic [1:0] resp;
   } store_done_t;
+
+  // Write data check of a piece on the request port
+  typedef struct packed {
+    logic       valid;
+    logic       uncorrected;
+    islot_t     islot;
+    cta_t       cta;
+    logic [6:0] syndrome;
+    addr_t      location;     // codeword x entries + entry
+  } wdata_check_t;
 
   // AXI master requests
   typedef struct packed {

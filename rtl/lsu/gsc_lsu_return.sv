@@ -36,6 +36,9 @@ module gsc_lsu_return
     output err_evt_t                  err_o,
     input  logic                      err_ready_i,
     output logic        [MaxCtas-1:0] kill_req_o,
+    input  islot_t                    info_islot_i,
+    output warp_t                     info_warp_o,
+    output pc_t                       info_pc_o,
     output logic                      idle_o,
     output logic        [MaxCtas-1:0] cta_busy_o
 );
@@ -65,6 +68,7 @@ module gsc_lsu_return
   smask_slots_t                                   slot_error;
   smask_slots_t                                   slot_lsplit;
   smask_slots_t                                   slot_owed;
+  smask_slots_t                                   slot_lost;
   smask_t       [InstrSlots-1:0]                  slot_finished;
   smask_t       [InstrSlots-1:0]                  slot_failed;
   logic         [InstrSlots-1:0][PendingBits-1:0] slot_pending;
@@ -214,7 +218,9 @@ module gsc_lsu_return
     for (int index = 0; index < InstrSlots; index++) begin
       whole_slots[index] = slot_valid[index] && slot_issued[index] && slot_pending[index] == '0 &&
           !slot_owed[index];
-      dead_slots[index] = killed_i[slot_cta[index]];
+      // A slot that lost a piece to a failed target row is released like a
+      // killed one, since its CTA's kill is on the way
+      dead_slots[index] = killed_i[slot_cta[index]] || slot_lost[index];
       ready_members[index] = slot_group[index] & ~slot_finished[index] & ~slot_failed[index] &
           member_clear[index];
       done_slots[index] = (whole_slots[index] || (slot_valid[index] && slot_lsplit[index] &&
@@ -394,7 +400,7 @@ module gsc_lsu_return
         .re_i   (lane_read),
         .raddr_i(done_slot),
         .rdata_o(lane_code[lane]),
-        .we_i   (delivery_i.valid && delivery_i.lanes[lane]),
+        .we_i   (delivery_i.valid && delivery_i.lanes[lane] && !delivery_i.lost),
         .waddr_i(delivery_i.islot),
         .wdata_i(lane_wcode)
     );
@@ -566,6 +572,7 @@ module gsc_lsu_return
       slot_pending  <= '0;
       slot_lsplit   <= '0;
       slot_owed     <= '0;
+      slot_lost     <= '0;
       slot_finished <= '0;
       slot_failed   <= '0;
     end else begin
@@ -574,6 +581,7 @@ module gsc_lsu_return
         if (issue_i && issue_last_i && issue_islot_i == islot_t'(index)) slot_issued[index] <= 1'b1;
       end
       if (lookup_decide) slot_owed[lookup_i.islot] <= 1'b0;
+      if (delivery_i.valid && delivery_i.lost) slot_lost[delivery_i.islot] <= 1'b1;
       if (delivery_error) begin
         slot_error[delivery_i.islot]  <= 1'b1;
         slot_failed[delivery_i.islot] <= slot_failed[delivery_i.islot] | delivery_members;
@@ -591,6 +599,7 @@ module gsc_lsu_return
         slot_error[alloc_islot_o]    <= 1'b0;
         slot_lsplit[alloc_islot_o]   <= instr_i.lsplit;
         slot_owed[alloc_islot_o]     <= instr_i.lsplit && instr_i.mask != '0;
+        slot_lost[alloc_islot_o]     <= 1'b0;
         slot_finished[alloc_islot_o] <= '0;
         slot_failed[alloc_islot_o]   <= '0;
       end
@@ -685,6 +694,10 @@ module gsc_lsu_return
   end
 
   assign err_o = record_q;
+
+  // Issuing group and PC of a store whose write data failed its check
+  assign info_warp_o = warp_id(group_base(slot_group[info_islot_i]), slot_warp[info_islot_i]);
+  assign info_pc_o = slot_pc[info_islot_i];
 
   // Outputs
   //

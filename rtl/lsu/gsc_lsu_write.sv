@@ -35,10 +35,13 @@ module gsc_lsu_write
     output logic                      b_ready_o,
     output store_done_t               store_done_o,
     input  logic        [MaxCtas-1:0] killed_i,
+    output wdata_check_t              wdata_check_o,
     output logic                      empty_o
 );
 
   localparam int unsigned WriteBits = $clog2(WriteEntries);
+  localparam int unsigned WriteWords = (LineBits + LineStrbBits) / WordBits;
+  localparam int unsigned WriteWordBits = $clog2(WriteWords);
 
   typedef logic [WriteBits-1:0] wentry_t;
 
@@ -99,6 +102,13 @@ module gsc_lsu_write
   logic                             write_sent;
   logic [LineBits+LineStrbBits-1:0] write_rdata;
   logic [     WriteBits:0]          write_committed;
+  logic [WriteWords-1:0][WordBits-1:0] write_wwords;
+  logic [WriteWords-1:0][CodeBits-1:0] write_wcode;
+  logic [WriteWords-1:0][CodeBits-1:0] write_rcode;
+  logic                                write_single;
+  logic                                write_double;
+  logic [   WriteWordBits-1:0]         write_word;
+  logic [                 6:0]         write_syndrome;
 
   assign head_killed = write_unissued != '0 && head_killed_q;
   assign head_ready = write_unissued != '0 && head_clear_q;
@@ -140,28 +150,69 @@ module gsc_lsu_write
     end
   end
 
+  // The whole piece is checked on the request port, before the AXI master
+  // takes it, so a piece with an uncorrectable word is dropped there like a
+  // killed one and never reaches AW
   assign send_killed = killed_i[send_cta];
-  assign send_drop = send_valid && send_killed;
-  assign write_sent = send_valid && !send_killed && write_req_ready_i;
-  assign write_req_valid_o = send_valid && !send_killed;
+  assign send_drop = send_valid && (send_killed || write_double);
+  assign write_sent = send_valid && !send_killed && !write_double && write_req_ready_i;
+  assign write_req_valid_o = send_valid && !send_killed && !write_double;
   assign write_req_o = '{
           line: write_line[send_entry],
           data: write_rdata[LineBits-1:0],
           strb: write_rdata[LineBits+:LineStrbBits]
       };
 
+  // Write data, bytes then strobes in 36 codewords
+  assign write_wwords = {piece_i.strb, piece_i.data};
+
+  gsc_lsu_ecc_enc #(
+      .Words(WriteWords)
+  ) u_write_enc (
+      .data_i(write_wwords),
+      .code_o(write_wcode)
+  );
+
   gsc_ram_1r1w #(
       .Depth(WriteEntries),
-      .Width(LineBits + LineStrbBits)
+      .Width(WriteWords * CodeBits)
   ) u_write_data (
       .clk    (clk),
       .re_i   (head_read),
       .raddr_i(write_issue_ptr),
-      .rdata_o(write_rdata),
+      .rdata_o(write_rcode),
       .we_i   (enqueue_i),
       .waddr_i(write_alloc_ptr),
-      .wdata_i({piece_i.strb, piece_i.data})
+      .wdata_i(write_wcode)
   );
+
+  gsc_lsu_ecc_dec #(
+      .Words(WriteWords)
+  ) u_write_dec (
+      .code_i    (write_rcode),
+      .data_o    (write_rdata),
+      .single_o  (write_single),
+      .double_o  (write_double),
+      .word_o    (write_word),
+      .syndrome_o(write_syndrome)
+  );
+
+  // Check event, once per piece as it leaves the request port
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_check_o <= '0;
+    end else begin
+      wdata_check_o <= '0;
+      if (send_valid && !send_killed && (write_double || (write_single && write_req_ready_i))) begin
+        wdata_check_o.valid <= 1'b1;
+        wdata_check_o.uncorrected <= write_double;
+        wdata_check_o.islot <= write_islot[send_entry];
+        wdata_check_o.cta <= send_cta;
+        wdata_check_o.syndrome <= write_syndrome;
+        wdata_check_o.location <= addr_t'({write_word, send_entry});
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

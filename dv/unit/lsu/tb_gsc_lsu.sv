@@ -42,6 +42,10 @@ module tb_gsc_lsu;
   logic        [  MaxCtas-1:0] cta_busy;
   logic        [  MaxCtas-1:0] kill_req;
   err_evt_t                    err;
+  err_evt_t                    line_err;
+  err_evt_t                    target_err;
+  err_evt_t                    wdata_err;
+  err_evt_t                    kill_err;
   logic        [         15:0] watchdog_limit = 16'd4096;
   axi_stall_t                  stall_err;
   logic                        idle;
@@ -76,6 +80,10 @@ module tb_gsc_lsu;
       .cta_busy_o       (cta_busy),
       .kill_req_o       (kill_req),
       .err_o            (err),
+      .line_err_o       (line_err),
+      .target_err_o     (target_err),
+      .wdata_err_o      (wdata_err),
+      .kill_err_o       (kill_err),
       .watchdog_limit_i (watchdog_limit),
       .stall_err_o      (stall_err),
       .idle_o           (idle)
