@@ -14,7 +14,7 @@ PNR_UNITS ?= gsc_sched gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge gsc_colle
 # Parameters each unit has in gsc_core_reduced; the sliced units are laid
 # out as slice 0
 PNR_PARAMETERS = Cfg=gsc_pkg::GscReducedCfg $(PNR_PARAMETERS_$1)
-PNR_PARAMETERS_gsc_ras := NumErrSources=7+2*gsc_pkg::MaxSlices
+PNR_PARAMETERS_gsc_ras := NumErrSources=8+gsc_pkg::FetchErrSources+3*gsc_pkg::MaxSlices+gsc_pkg::AxiChannels
 PNR_PARAMETERS_gsc_sched := Slice=0
 PNR_PARAMETERS_gsc_collector := Slice=0
 PNR_PARAMETERS_gsc_regfile := Slice=0
