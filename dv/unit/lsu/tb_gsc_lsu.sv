@@ -152,6 +152,8 @@ module tb_gsc_lsu;
   bit                       r_pending = 0;
   int                       r_index;
   int                       ar_per_line                [logic [31:0]];
+  int unsigned              ar_ids                     [logic [31:0]][$];
+  int                       aw_per_line                [logic [31:0]];
   int                       w_beat_count = 0;
   longint                   first_aw_cycle = -1;
   longint                   last_w_cycle = 0;
@@ -182,6 +184,7 @@ module tb_gsc_lsu;
       if (axi_req.ar.id < 64) data_read_count++;
       if (ar_per_line.exists(axi_req.ar.addr)) ar_per_line[axi_req.ar.addr]++;
       else ar_per_line[axi_req.ar.addr] = 1;
+      ar_ids[axi_req.ar.addr].push_back(axi_req.ar.id);
       if (axi_req.ar.id < 64) data_reads_outstanding++;
       if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
       if (data_reads_outstanding > max_data_reads) max_data_reads = data_reads_outstanding;
@@ -229,6 +232,8 @@ module tb_gsc_lsu;
           "write burst shape");
       aw_queue.push_back(axi_req.aw.addr);
       aw_count++;
+      if (aw_per_line.exists(axi_req.aw.addr)) aw_per_line[axi_req.aw.addr]++;
+      else aw_per_line[axi_req.aw.addr] = 1;
       if (first_aw_cycle < 0) first_aw_cycle = cycle;
       writes_outstanding++;
       if (writes_outstanding > max_writes_outstanding) max_writes_outstanding = writes_outstanding;
@@ -747,6 +752,59 @@ module tb_gsc_lsu;
     return 0;
   endfunction
 
+  // Records of the line buffers, target rows and write data, compared whole
+  // in the order expected
+  err_evt_t expected_records[$];
+  err_evt_t kill_records    [$];
+
+  function automatic void check_record(err_evt_t got, string source);
+    if (!got.valid) return;
+    if (expected_records.size() == 0) begin
+      check(0, $sformatf("unexpected %s record class %0d addr %h", source, got.rec.cls,
+                         got.rec.addr));
+      return;
+    end
+    check(got == expected_records[0], $sformatf(
+          "%s record: class %0d irq %0d warp %h cta %0d lane %0d syndrome %h pc %h addr %h, expected class %0d irq %0d warp %h cta %0d syndrome %h pc %h addr %h",
+          source, got.rec.cls, got.irq, got.rec.warp, got.rec.cta, got.rec.lane, got.rec.syndrome,
+          got.rec.pc, got.rec.addr, expected_records[0].rec.cls, expected_records[0].irq,
+          expected_records[0].rec.warp, expected_records[0].rec.cta,
+          expected_records[0].rec.syndrome, expected_records[0].rec.pc,
+          expected_records[0].rec.addr));
+    void'(expected_records.pop_front());
+  endfunction
+
+  // Record expected from the interface specification: data bit i has the
+  // i-th seven-bit value of weight three as its syndrome
+  function automatic logic [6:0] spec_column(int index);
+    int found;
+    found = 0;
+    for (int value = 0; value < 128; value++) begin
+      if ($countones(value) == 3) begin
+        if (found == index) return 7'(value);
+        found++;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic err_evt_t spec_record(err_class_e cls, int warp, int cta, logic [6:0] syndrome,
+                                           logic [31:0] addr);
+    err_evt_t record;
+    record = '0;
+    record.valid = 1'b1;
+    record.irq = cls inside {ErrTargetUncorrected, ErrWdataUncorrected};
+    record.rec.cls = cls;
+    if (warp >= 0) begin
+      record.rec.warp = {2'(base_slice(warps[warp].group)), 5'(warps[warp].slot)};
+      record.rec.pc = 32'h100 + warp * 8;
+    end
+    record.rec.cta = cta_t'(cta);
+    record.rec.syndrome = syndrome;
+    record.rec.addr = addr;
+    return record;
+  endfunction
+
   // Response monitors
   longint wb_since  [4];
   bit     wb_held   [4];
@@ -900,6 +958,10 @@ module tb_gsc_lsu;
         void'(expected_errors.pop_front());
       end
     end
+    check_record(line_err, "line buffer");
+    check_record(target_err, "target row");
+    check_record(wdata_err, "write data");
+    if (kill_err.valid) kill_records.push_back(kill_err);
     if (rst_ni) begin
       bit in_flight[MaxCtas];
       foreach (reads[index]) if (cta_of_addr(reads[index].addr) >= 0) in_flight[cta_of_addr(
@@ -1654,6 +1716,153 @@ module tb_gsc_lsu;
     wb_ready_pct = 80;
     latency_min = 10;
     latency_max = 120;
+
+    // Line buffers. Lanes read words 8 to 15 of a fresh line while one flip,
+    // then two, land in word 11 (codeword 3 of beat 1) once beat 1 is in.
+    // One flip is corrected, two send the MSHR to read the line again under
+    // its own ID, and in both cases the load gets the L2's data.
+    latency_min = 10;
+    latency_max = 20;
+    r_pct = 100;
+    warp = 12;
+    for (int flips = 1; flips <= 2; flips++) begin
+      logic [31:0] line;
+      int id;
+      int reads_before;
+      line = FreshBase + 32'h4_0000 + flips * 128;
+      send(warp, global_instr(warp, OpLdg, line + 32, 0, 32'hff));
+      while (!ar_ids.exists(line)) @(posedge clk);
+      id = int'(ar_ids[line][0]);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (dut.u_l1.mshr_beats[id] != 2);
+      dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+5] =
+          ~dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+5];
+      if (flips == 2) begin
+        dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+17] =
+            ~dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+17];
+      end
+      expected_records.push_back(spec_record(
+          flips == 1 ? ErrLineCorrected : ErrLineUncorrected, -1, 0,
+          flips == 1 ? spec_column(5) : spec_column(5) ^ spec_column(17), line + 4 * 11));
+      drain(5000);
+      check(expected_records.size() == 0, $sformatf("line buffer record with %0d flips", flips));
+      check(ar_per_line[line] == flips && ar_ids[line].size() == flips &&
+            ar_ids[line][flips-1] == id, $sformatf(
+            "line read %0d times after %0d flips, IDs %p", ar_per_line[line], flips,
+            ar_ids[line]));
+      reads_before = data_read_count;
+      send(warp, global_instr(warp, OpLdg, line, 0, 32'hff));
+      drain(5000);
+      check(data_read_count == reads_before, $sformatf(
+            "line installed after %0d flips, read again as a hit", flips));
+    end
+
+    // Target rows. Lone warps of CTAs 2 and 3 load one line, so the MSHR
+    // holds two targets. Flips in codeword 1 of the first target's row are
+    // corrected (one), or kill that target's CTA while the other target is
+    // served (two), or are ignored when the CTA is already dead.
+    latency_min = 200;
+    latency_max = 200;
+    for (int flips = 1; flips <= 3; flips++) begin
+      logic [31:0] line;
+      int id;
+      int kills_before;
+      instr_tb_t first;
+      line = FreshBase + 32'h4_1000 + flips * 128;
+      kills_before = kill_req_count[2];
+      kill_records.delete();
+      first = global_instr(14, OpLdg, line, 0, 32'hff);
+      send(14, first);
+      send(41, global_instr(41, OpLdg, line + 32, 0, 32'hff));
+      while (!ar_ids.exists(line)) @(posedge clk);
+      id = int'(ar_ids[line][0]);
+      wait_cycles(20);
+      check(dut.u_l1.mshr_targets[id] == 2, "second load merged into the line's MSHR");
+      if (flips == 3) kill_cta(2);
+      dut.u_l1.u_targets.mem[id*4][39+7] = ~dut.u_l1.u_targets.mem[id*4][39+7];
+      if (flips >= 2) begin
+        dut.u_l1.u_targets.mem[id*4][39+30] = ~dut.u_l1.u_targets.mem[id*4][39+30];
+      end
+      if (flips == 1) begin
+        expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, spec_column(7),
+                                               256 + id * 4));
+      end else if (flips == 2) begin
+        expected_records.push_back(spec_record(ErrTargetUncorrected, -1, 2,
+                                               spec_column(7) ^ spec_column(30), 256 + id * 4));
+        expected_wb.delete(wb_key(base_slice(warps[14].group), warps[14].slot, first.rd));
+      end
+      while (reads.size() != 0) @(posedge clk);
+      wait_cycles(40);
+      warps[14].waiting = 0;
+      drain(5000);
+      check(expected_records.size() == 0, $sformatf("target row record with %0d flips", flips));
+      check(kill_req_count[2] == kills_before + (flips == 2), $sformatf(
+            "kill requests of CTA 2 after %0d target flips", flips));
+      if (flips == 2) begin
+        check(kill_records.size() == 1 && kill_records[0] == spec_record(
+              ErrTargetUncorrected, -1, 2, spec_column(7) ^ spec_column(30), 256 + id * 4),
+              "target kill record toward the CTA");
+      end
+      if (flips == 3) revive_cta(2);
+    end
+    latency_min = 10;
+    latency_max = 120;
+
+    // Write data. With AWREADY low the first store sits in the AXI master and
+    // the second on the request port, so the third stays unread in its entry
+    // while one flip (strobe of byte 3) or two (codeword 1) land in it. One is
+    // corrected, two drop the piece before AW and kill the store's CTA.
+    for (int flips = 1; flips <= 2; flips++) begin
+      logic [31:0] line;
+      int entry;
+      int kills_before;
+      err_evt_t expected;
+      warp = 13;
+      line = FreshBase + 32'h4_2000 + flips * 512;
+      kills_before = kill_req_count[2];
+      kill_records.delete();
+      aw_ready_pct = 0;
+      for (int piece = 0; piece < 3; piece++) begin
+        send(warp, global_instr(warp, OpStg, line + piece * 128, 32'h5a00_0000 + flips * 256 +
+                                piece * 16, 32'hff));
+      end
+      wait_cycles(10);
+      entry = (int'(dut.u_l1.u_write.write_alloc_ptr) + 63) % 64;
+      check(dut.u_l1.u_write.write_line[entry] == (line + 256) >> 7 &&
+            !dut.u_l1.u_write.write_issued[entry], "third store unread in its entry");
+      if (flips == 1) begin
+        dut.u_l1.u_write.u_write_data.mem[entry][32*39+3] =
+            ~dut.u_l1.u_write.u_write_data.mem[entry][32*39+3];
+        expected_records.push_back(spec_record(ErrWdataCorrected, warp, 2, spec_column(3),
+                                               32 * 64 + entry));
+      end else begin
+        dut.u_l1.u_write.u_write_data.mem[entry][39+0] =
+            ~dut.u_l1.u_write.u_write_data.mem[entry][39+0];
+        dut.u_l1.u_write.u_write_data.mem[entry][39+31] =
+            ~dut.u_l1.u_write.u_write_data.mem[entry][39+31];
+        expected = spec_record(ErrWdataUncorrected, warp, 2, spec_column(0) ^ spec_column(31),
+                               64 + entry);
+        expected_records.push_back(expected);
+        for (int lane = 0; lane < 8; lane++) model_global.delete(line + 256 + 4 * lane);
+      end
+      aw_ready_pct = 70;
+      drain(5000);
+      check(expected_records.size() == 0, $sformatf("write data record with %0d flips", flips));
+      check(aw_per_line.exists(line + 128) && !aw_per_line.exists(line + 256) == (flips == 2),
+            $sformatf("AW of the checked piece after %0d flips", flips));
+      check(kill_req_count[2] == kills_before + flips - 1, $sformatf(
+            "kill requests of CTA 2 after %0d write data flips", flips));
+      for (int lane = 0; lane < 8; lane++) begin
+        check(l2_read(line + 256 + 4 * lane) == model_global_read(line + 256 + 4 * lane),
+              $sformatf("L2 word %0d of the checked piece after %0d flips", lane, flips));
+      end
+      if (flips == 2) begin
+        check(kill_records.size() == 1 && kill_records[0] == expected,
+              "write data kill record toward the CTA");
+      end
+    end
 
     // Under quiesce the instructions already inside drain, and only fills wait
     latency_min = 100;
