@@ -817,6 +817,72 @@ takes the next write in the cycle that the last beat of the current one
 leaves. Stores that each touch a line of their own therefore keep the W
 channel busy in every cycle.
 
+The fill line buffers, the MSHR target rows and the write table's data are
+not copies of the L2, so they are SECDED-protected like the register file,
+with the (39,32) code and the layouts given in the interface specification.
+
+================= ============= ========================================================
+RAM               Rows x bits   Check
+================= ============= ========================================================
+u_linebuf (x4)    64 x 312      drain check state, one cycle per fill
+u_targets         256 x 234     on the RAM output, in each drain cycle
+u_write_data      64 x 1404     on the RAM output, on the write request port
+================= ============= ========================================================
+
+Fill drain. A completed fill is popped from the drain queue, which reads its
+four line buffer rows and its first target row. The drain then spends one
+cycle in a check state, in which the 32 words are decoded and the check
+result is registered. This is the one added cycle of latency, and it keeps
+the decoders off the install enable and the delivery. The buffer outputs
+hold until the next pop, so the send state decodes the same read again for
+the data it installs and delivers. A single-bit error is corrected there and
+gives a LINE_CORRECTED record. A double-bit error gives LINE_UNCORRECTED,
+and in the first send cycle the drain returns to idle without serving a
+target or installing. The MSHR's sent flag is cleared, so the read arbiter
+sends a new AR under the same ID (the failed burst has fully returned by
+then). The way stays reserved, and the MSHR takes merges again while it
+waits. A fill with an AXI error response is not checked.
+
+Because a fill can be read again, a fill counts as returned for the write
+ordering only once it has passed its check, in the first send cycle. A store
+to the line that enters while the MSHR reads again therefore waits for the
+second burst, and the waiting loads never see the store's data. A draining
+MSHR takes no merge.
+
+Target rows. Each row holds the target's lanes and word offsets in six
+codewords. Its instruction slot, CTA slot and member slices sit in flops
+beside the row (256 entries of 13 bits, written with the row and read with
+it), so a target whose row fails its check still retires its piece. The row
+is decoded on the RAM output in each send cycle, and the corrected lanes and
+offsets go to the load return. A double-bit error delivers the piece marked
+lost, with every lane of its members so that the per-member counts of a
+split-check load stay right. The load return writes no lane of a lost piece,
+counts it and releases the slot without a writeback or memory pass, as for a
+killed CTA. The L1 records TARGET_UNCORRECTED with the
+interrupt and asks for a kill of the CTA in the flops, unless that CTA is
+already dead, in which case nothing is recorded. The other targets of the
+MSHR are served as usual.
+
+Write data. An entry holds the 128 data bytes in codewords 0 to 31 and the
+strobes in codewords 32 to 35, encoded when the piece is enqueued. The
+piece's whole row is read before the request port, as before, and the 36
+words are decoded on the RAM output while the piece sits on the port. A
+single-bit error is corrected on its way into the AXI master's write
+register. A double-bit error drops the piece on the port like a piece of a
+killed CTA, so it never reaches AW, and it retires in order with an OKAY
+response. The write table reports the check, and gsc_lsu forms the
+WDATA record with the store's group and PC from the load return's slot
+tables (the slot stays allocated until the piece retires) and asks for a
+kill of the CTA. The W channel keeps one beat per cycle, because the check
+adds no stage.
+
+Each of the three places has its own record source toward RAS (line_err_o,
+target_err_o, wdata_err_o), since each can find an error in the same cycle
+as the others and as the merged shared-memory, L1 parity and load return
+source (err_o). The CTA unit's first-error field takes one LSU record per
+cycle (kill_err_o). The merged source goes first there, and the target and
+write data records wait one cycle in a register each behind it.
+
 Together these rules make every load return exactly the newest older write of
 its line, and keep every valid line equal to the L2's copy. Two Murphi models
 check them (make model, outside CI). The message model (dv/murphi/l1_order.m)
