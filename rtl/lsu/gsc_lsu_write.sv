@@ -107,6 +107,8 @@ module gsc_lsu_write
   logic [WriteWords-1:0][CodeBits-1:0] write_rcode;
   logic                                write_single;
   logic                                write_double;
+  logic                                send_checked;
+  logic                                send_uncorrected;
   logic [   WriteWordBits-1:0]         write_word;
   logic [                 6:0]         write_syndrome;
 
@@ -150,13 +152,15 @@ module gsc_lsu_write
     end
   end
 
-  // The whole piece is checked on the request port, before the AXI master
-  // takes it, so a piece with an uncorrectable word is dropped there like a
-  // killed one and never reaches AW
+  // A piece spends its first cycle on the request port in its check, whose
+  // result is registered before the piece is offered, so the decoders stay
+  // off the handshake. A piece with an uncorrectable word is then dropped
+  // like a killed one and never reaches AW. The AXI master takes the next
+  // write only every fourth cycle, so the check cycle costs no W beat.
   assign send_killed = killed_i[send_cta];
-  assign send_drop = send_valid && (send_killed || write_double);
-  assign write_sent = send_valid && !send_killed && !write_double && write_req_ready_i;
-  assign write_req_valid_o = send_valid && !send_killed && !write_double;
+  assign send_drop = send_valid && (send_killed || (send_checked && send_uncorrected));
+  assign write_req_valid_o = send_valid && send_checked && !send_killed && !send_uncorrected;
+  assign write_sent = write_req_valid_o && write_req_ready_i;
   assign write_req_o = '{
           line: write_line[send_entry],
           data: write_rdata[LineBits-1:0],
@@ -197,13 +201,27 @@ module gsc_lsu_write
       .syndrome_o(write_syndrome)
   );
 
-  // Check event, once per piece as it leaves the request port
+  // Check result and event, in the piece's first cycle on the port
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_checked <= 1'b0;
+    end else if (head_read) begin
+      send_checked <= 1'b0;
+    end else if (send_valid) begin
+      send_checked <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_valid && !send_checked) send_uncorrected <= write_double;
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wdata_check_o <= '0;
     end else begin
       wdata_check_o <= '0;
-      if (send_valid && !send_killed && (write_double || (write_single && write_req_ready_i))) begin
+      if (send_valid && !send_checked && !send_killed && (write_single || write_double)) begin
         wdata_check_o.valid <= 1'b1;
         wdata_check_o.uncorrected <= write_double;
         wdata_check_o.islot <= write_islot[send_entry];
@@ -377,6 +395,9 @@ module gsc_lsu_write
   assert property (@(posedge clk) disable iff (!rst_ni)
       send_valid |-> write_valid[send_entry] && !write_issued[send_entry])
   else $error("gsc_lsu_write: request port holds a closed entry");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      send_valid && !send_checked |-> !write_req_valid_o)
+  else $error("gsc_lsu_write: piece offered before its check");
 `endif
 
 endmodule
