@@ -826,7 +826,7 @@ RAM               Rows x bits   Check
 ================= ============= ========================================================
 u_linebuf (x4)    64 x 312      drain check state, one cycle per fill
 u_targets         256 x 234     on the RAM output, in each drain cycle
-u_write_data      64 x 1404     on the RAM output, on the write request port
+u_write_data      64 x 1404     first cycle of a piece on the write request port
 ================= ============= ========================================================
 
 Fill drain. A completed fill is popped from the drain queue, which reads its
@@ -865,16 +865,22 @@ MSHR are served as usual.
 
 Write data. An entry holds the 128 data bytes in codewords 0 to 31 and the
 strobes in codewords 32 to 35, encoded when the piece is enqueued. The
-piece's whole row is read before the request port, as before, and the 36
-words are decoded on the RAM output while the piece sits on the port. A
-single-bit error is corrected on its way into the AXI master's write
-register. A double-bit error drops the piece on the port like a piece of a
-killed CTA, so it never reaches AW, and it retires in order with an OKAY
-response. The write table reports the check, and gsc_lsu forms the
+piece's whole row is read before the request port, as before. A piece then
+spends its first cycle on the port in its check, in which the 36 words are
+decoded on the RAM output and the result is registered, and it is offered to
+the AXI master from the second cycle on. With the decoders on the handshake,
+the check was the LSU's worst path in synthesis (-529 ps on the path
+report), into the send register and the table's read enable. The check
+cycle adds one cycle before AW when the port was idle. It costs no W beat,
+because the master takes the next write only in the cycle that the fourth
+beat of the current one leaves, and by then the next piece has been read and
+checked. A single-bit error is corrected on its way into the AXI master's
+write register. A double-bit error drops the piece on the port like a piece
+of a killed CTA, so it never reaches AW, and it retires in order with an
+OKAY response. The write table reports the check, and gsc_lsu forms the
 WDATA record with the store's group and PC from the load return's slot
 tables (the slot stays allocated until the piece retires) and asks for a
-kill of the CTA. The W channel keeps one beat per cycle, because the check
-adds no stage.
+kill of the CTA.
 
 Each of the three places has its own record source toward RAS (line_err_o,
 target_err_o, wdata_err_o), since each can find an error in the same cycle
