@@ -513,6 +513,7 @@ module gsc_lsu_l1
   way_t                        install_pending_way;
   logic                        check_single;
   logic                        check_double;
+  logic                        check_refetch;
   logic [LineWordBits-1:0]     check_word;
   logic [             6:0]     check_syndrome;
 
@@ -541,7 +542,7 @@ module gsc_lsu_l1
   // A fill with an uncorrectable word goes back to the read arbiter in the
   // first send cycle, with its targets untouched. The check of a failed read
   // is skipped, because only its response reaches the targets.
-  assign drain_refetch = drain_send && drain_first && check_double && !mshr_error[drain_mshr];
+  assign drain_refetch = drain_send && drain_first && check_refetch;
   // The drain yields to any load whose tag matches, not only to a real hit,
   // which keeps the data parity check out of the install enable. A load with
   // a data parity error thus costs the drain one cycle.
@@ -610,6 +611,7 @@ module gsc_lsu_l1
     if (drain_state == DrainCheck) begin
       check_single   <= line_single;
       check_double   <= line_double;
+      check_refetch  <= line_double && !mshr_error[drain_mshr];
       check_word     <= line_word;
       check_syndrome <= line_syndrome;
     end
