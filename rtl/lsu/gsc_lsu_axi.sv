@@ -192,9 +192,11 @@ module gsc_lsu_axi
     end
   end
 
-  // Write payload, not reset
+  // Write payload, not reset. It loads whenever a write can be taken, valid
+  // or not, which keeps the request's valid off the enable of the wide
+  // payload.
   always_ff @(posedge clk) begin
-    if (write_req_valid_i && write_req_ready_o) write <= write_req_i;
+    if (write_req_ready_o) write <= write_req_i;
   end
 
   // Write response
