@@ -865,7 +865,7 @@ MSHR are served as usual.
 
 Write data. An entry holds the 128 data bytes in codewords 0 to 31 and the
 strobes in codewords 32 to 35, encoded when the piece is enqueued. The
-piece's whole row is read before the request port, as before. A piece then
+piece's whole row is read before the request port. A piece then
 spends its first cycle on the port in its check, in which the 36 words are
 decoded on the RAM output and the result is registered, and it is offered to
 the AXI master from the second cycle on. With the decoders on the handshake,
