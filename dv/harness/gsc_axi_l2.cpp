@@ -69,6 +69,7 @@ void AxiL2::accept_read(const AxiAx& ax, uint64_t cycle) {
       error(cycle, "read of line " + hex(ax.addr) + " issued before an earlier write to it was answered");
 
   if (config_.trace) std::printf("%8llu AR id %u addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.id, ax.addr);
+  if (config_.keep_log) transfers_.push_back({cycle, 'A', ax.id, ax.addr, 0});
   Read read;
   read.ax = ax;
   read.epoch = epoch_;
@@ -94,6 +95,7 @@ void AxiL2::accept_write(const AxiAx& ax, uint64_t cycle) {
       error(cycle, "write to line " + hex(ax.addr) + " issued while a read of it is outstanding");
 
   if (config_.trace) std::printf("%8llu AW addr 0x%x\n", static_cast<unsigned long long>(cycle), ax.addr);
+  if (config_.keep_log) transfers_.push_back({cycle, 'W', ax.id, ax.addr, 0});
   Write write;
   write.ax = ax;
   write.epoch = epoch_;
@@ -170,6 +172,7 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
 
   if (driven_.r_valid && req.r_ready) {
     Read& read = reads_[static_cast<size_t>(active_read_)];
+    if (config_.keep_log) transfers_.push_back({cycle, 'R', read.ax.id, read.ax.addr, read.beats_sent});
     read.beats_sent++;
     stats_.read_beats++;
     if (config_.trace && read.beats_sent == read.ax.len + 1)

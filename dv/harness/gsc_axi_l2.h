@@ -25,6 +25,7 @@ struct L2Config {
   bool interleave = true;        // interleave read beats of different IDs
   bool ready_held = true;        // RREADY and BREADY must be high while a response is offered
   bool trace = false;            // print every address and the last beat of every burst
+  bool keep_log = false;         // keep every AR, AW and R beat in the transfer log
 };
 
 struct L2ErrorRegion {
@@ -54,6 +55,16 @@ struct L2Stall {
   uint64_t ar_wait_cycle = 0, aw_wait_cycle = 0, w_wait_cycle = 0;
 };
 
+// One accepted transfer: an AR or AW address, or an R beat (beat 0 to 3 of
+// the burst at addr)
+struct L2Transfer {
+  uint64_t cycle = 0;
+  char channel = 0;  // 'A' for AR, 'W' for AW, 'R' for an R beat
+  unsigned id = 0;
+  uint32_t addr = 0;
+  unsigned beat = 0;
+};
+
 struct L2Stats {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0, error_responses = 0;
   unsigned max_reads_outstanding = 0;
@@ -67,6 +78,8 @@ class AxiL2 {
 
   L2Config& config() { return config_; }
   const L2Stats& stats() const { return stats_; }
+  const std::vector<L2Transfer>& transfers() const { return transfers_; }
+  void clear_transfers() { transfers_.clear(); }
 
   uint32_t read32(uint32_t addr) const;
   void write32(uint32_t addr, uint32_t value);
@@ -158,6 +171,7 @@ class AxiL2 {
 
   L2Config config_;
   L2Stats stats_;
+  std::vector<L2Transfer> transfers_;
   std::mt19937_64 rng_;
   std::map<uint32_t, uint32_t> memory_;
   std::vector<L2ErrorRegion> regions_;
