@@ -246,6 +246,7 @@ struct Scenario {
   bool expect_irq = false;             // a record class in allowed_classes raises the interrupt
   bool trace_pcs = false;              // the model keeps each narrow warp's PCs
   std::function<void()> after_launch;  // runs once the CTAs are queued
+  std::map<uint32_t, uint32_t> data;   // words preloaded in the L2 and in the model
 };
 
 struct RunResult {
@@ -421,6 +422,7 @@ class Test {
       bench_.l2.write32(pc, static_cast<uint32_t>(scenario.code[i]));
       bench_.l2.write32(pc + 4, static_cast<uint32_t>(scenario.code[i] >> 32));
     }
+    for (const auto& [addr, value] : scenario.data) bench_.l2.write32(addr, value);
     for (const auto& region : scenario.regions)
       bench_.l2.add_error_region(
           {region.base, region.size, region.resp, region.on_read, region.on_write, region.on_fetch});
@@ -437,6 +439,7 @@ class Test {
     for (const auto& region : scenario.regions) model.add_error_region(region);
     for (const auto& poison : scenario.poisons) model.add_poison(poison);
     for (const auto& error : scenario.lsu_errors) model.add_lsu_error(error);
+    for (const auto& [addr, value] : scenario.data) model.memory().write32(addr, value);
     uint64_t expected_lanes = 0;
     for (const auto& desc : scenario.ctas) {
       CtaResult expected = model.run_cta(desc);
@@ -1266,5 +1269,10 @@ int run_watchdog_quiesce(Bench& bench, const SimOptions& options);
 int run_watchdog_reset(Bench& bench, const SimOptions& options);
 int run_store_stream_eight(Bench& bench, const SimOptions& options);
 int run_record_staging(Bench& bench, const SimOptions& options);
+
+// Tests of gsc_tests_lsu_check.cpp
+int run_line_error(Bench& bench, const SimOptions& options, bool double_bit);
+int run_target_error(Bench& bench, const SimOptions& options, bool double_bit);
+int run_wdata_error(Bench& bench, const SimOptions& options, bool double_bit, unsigned gang);
 
 }  // namespace gsc

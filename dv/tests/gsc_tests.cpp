@@ -2455,6 +2455,14 @@ const std::map<std::string, Runner>& registry() {
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},
       {"imprecise_axi_quiesce", run_imprecise_axi_quiesce},
+      {"line_sbe", [](Bench& bench, const SimOptions& options) { return run_line_error(bench, options, false); }},
+      {"line_dbe", [](Bench& bench, const SimOptions& options) { return run_line_error(bench, options, true); }},
+      {"target_sbe", [](Bench& bench, const SimOptions& options) { return run_target_error(bench, options, false); }},
+      {"target_dbe", [](Bench& bench, const SimOptions& options) { return run_target_error(bench, options, true); }},
+      {"wdata_sbe", [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, false, 1); }},
+      {"wdata_dbe", [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 1); }},
+      {"wdata_dbe_gang4",
+       [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 4); }},
   };
   return tests;
 }
