@@ -2,7 +2,7 @@
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= gsc_gang
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 LAYOUT_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 export SDC_FILE = $(LAYOUT_DIR)gsc_unit.sdc
@@ -21,6 +21,12 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# A lone macro trial is about as tall as a core of its cells and macro at
+# 50%, so its core is made wider and taller to leave the halo free
+ifneq ($(filter macro_%,$(DESIGN_NICKNAME)),)
+export CORE_UTILIZATION = 20
+endif
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
