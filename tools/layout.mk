@@ -7,13 +7,31 @@ PNR_CORES ?= 3
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/layout/config.mk)
 
-# Smallest first
+# Smallest first. The LSU is laid out as its sub-units, because its 284
+# macros are more than one floorplan routes; the L1 holds the write table.
+PNR_LSU_UNITS := gsc_lsu_input gsc_lsu_coalesce gsc_lsu_smem gsc_lsu_l1 gsc_lsu_write \
+  gsc_lsu_axi gsc_lsu_return
 PNR_UNITS ?= gsc_sched gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge gsc_collector \
-  gsc_regfile gsc_exec gsc_decode gsc_lsu
+  gsc_regfile gsc_exec gsc_decode $(PNR_LSU_UNITS)
+
+# Macro shapes laid out alone, one macro behind its wrapper column with
+# registered ports (syn/layout/gsc_macro_trial.sv)
+PNR_MACRO_SHAPES := fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46 fakeram7_128x64
+PNR_MACRO_fakeregfile_64x64 := Regfile64x64
+PNR_MACRO_fakeregfile_128x64 := Regfile128x64
+PNR_MACRO_fakeregfile_32x46 := Regfile32x46
+PNR_MACRO_fakeram7_128x64 := Ram128x64
+PNR_MACRO_UNITS := $(addprefix macro_,$(PNR_MACRO_SHAPES))
+PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_MACRO_UNITS)
+
+# The module behind each unit name
+PNR_TOP = $(if $(filter macro_%,$1),gsc_macro_trial,$1)
 
 # Parameters each unit has in gsc_core_reduced; the sliced units are laid
 # out as slice 0
-PNR_PARAMETERS = Cfg=gsc_pkg::GscReducedCfg $(PNR_PARAMETERS_$1)
+PNR_PARAMETERS = $(if $(filter macro_%,$1),Macro=gsc_asap7_pkg::$(PNR_MACRO_$(1:macro_%=%)),\
+  $(if $(filter $(PNR_NO_CFG),$1),,Cfg=gsc_pkg::GscReducedCfg) $(PNR_PARAMETERS_$1))
+PNR_NO_CFG := gsc_lsu_input gsc_lsu_coalesce gsc_lsu_return
 PNR_PARAMETERS_gsc_ras := NumErrSources=7+2*gsc_pkg::MaxSlices
 PNR_PARAMETERS_gsc_sched := Slice=0
 PNR_PARAMETERS_gsc_collector := Slice=0
@@ -24,7 +42,8 @@ PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 space := $(subst ,, )
 comma := ,
 
-.PHONY: pnr pnr-table $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_UNITS)))
+.PHONY: pnr pnr-table pnr-macros pnr-macros-table pnr-list \
+  $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_ALL_UNITS)))
 
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -34,46 +53,60 @@ pnr:
 pnr-table:
 	python3 syn/layout/check_layout.py --table $(PNR_DIR) $(PNR_UNITS)
 
+pnr-macros:
+	@status=0; for unit in $(PNR_MACRO_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory pnr-macros-table; exit $$status
+
+pnr-macros-table:
+	python3 syn/layout/check_layout.py --table $(PNR_DIR) $(PNR_MACRO_UNITS)
+
+# The synthesis list with the macro trial added
+pnr-list: synth-list
+	@mkdir -p $(PNR_DIR)
+	@{ cat $(SYNTH_DIR)/gsc_core_syn.f; echo syn/layout/gsc_macro_trial.sv; } > $(PNR_DIR)/pnr_syn.f
+
 # Each unit runs in three steps, which can also be run alone
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 	$(MAKE) --no-print-directory pnr-synth-$*
 	$(MAKE) --no-print-directory pnr-layout-$*
 	$(MAKE) --no-print-directory pnr-eq-$*
 
 # Synthesis with the unit's parameters of the reduced build
-$(addprefix pnr-synth-,$(PNR_UNITS)): SYNTH_THREADS = $(PNR_CORES)
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%: synth-list
+$(addprefix pnr-synth-,$(PNR_ALL_UNITS)): SYNTH_THREADS = $(PNR_CORES)
+$(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%: pnr-list
 	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
 	@mkdir -p $(PNR_DIR)/$*/synth
-	$(SYNTH_RUN) top $* parameters "$(call PNR_PARAMETERS,$*)" sdc syn/layout/gsc_unit.sdc \
-	  files $(SYNTH_DIR)/gsc_core_syn.f out $(PNR_DIR)/$*/synth stages $(PNR_DIR)/$*/stages \
+	$(SYNTH_RUN) top $(call PNR_TOP,$*) parameters "$(call PNR_PARAMETERS,$*)" sdc syn/layout/gsc_unit.sdc \
+	  files $(PNR_DIR)/pnr_syn.f out $(PNR_DIR)/$*/synth stages $(PNR_DIR)/$*/stages \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 
 # Layout in the stock flow, then its reports read back
-$(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
+$(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* \
-	  WORK_HOME=$(PNR_DIR)/$*/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  DESIGN_NAME=$(call PNR_TOP,$*) DESIGN_NICKNAME=$* \
+	  WORK_HOME=$(PNR_DIR)/$*/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* | tee $(PNR_DIR)/$*/check.txt
 
 # Equivalence of the routed netlist with the RTL, macros compared at their pins
-$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%: synth-list
+$(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%: pnr-list
 	@rm -rf $(PNR_DIR)/$*/eq
 	@mkdir -p $(PNR_DIR)/$*/eq/in
-	$(GATESYN) ref --top $* $(addprefix -G ,$(call PNR_PARAMETERS,$*)) $(addprefix --lib ,$(PNR_LIBS)) \
+	$(GATESYN) ref --top $(call PNR_TOP,$*) $(addprefix -G ,$(call PNR_PARAMETERS,$*)) $(addprefix --lib ,$(PNR_LIBS)) \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt \
-	  $$(grep -v '^//' $(SYNTH_DIR)/gsc_core_syn.f) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
+	  $$(grep -v '^//' $(PNR_DIR)/pnr_syn.f) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/final.v
 	cp -r $(PNR_DIR)/$*/stages $(PNR_DIR)/$*/eq/in/stages
 	printf '%s\n' "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/final.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$*'" \
-	  "verilog_design2_top: '$*'" \
+	  "verilog_design1_top: '$(call PNR_TOP,$*)'" \
+	  "verilog_design2_top: '$(call PNR_TOP,$*)'" \
 	  "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_LIBS)))]" \
 	  "mode: replace" \
 	  "golden_x: free" \
