@@ -79,6 +79,13 @@ package gsc_asap7_pkg;
     endcase
   endfunction
 
+  // Shapes that tilings may use. fakeregfile_128x64 is left out because the
+  // router leaves spacing and short faults at its pins, which sit beside its
+  // own M4 supply stripes, even when it is laid out alone.
+  function automatic bit macro_mapped(macro_e macro);
+    return macro != Regfile128x64;
+  endfunction
+
   function automatic int unsigned macro_tiles(macro_e macro, int unsigned depth);
     return (depth + macro_rows(macro) - 1) / macro_rows(macro);
   endfunction
@@ -104,6 +111,7 @@ package gsc_asap7_pkg;
         int unsigned rest_columns;
         int unsigned cost;
 
+        if (!macro_mapped(macro_e'(main)) || !macro_mapped(macro_e'(rest))) continue;
         main_columns = width / macro_bits(macro_e'(main));
         rest_bits = width - main_columns * macro_bits(macro_e'(main));
         rest_columns = (rest_bits + macro_bits(macro_e'(rest)) - 1) / macro_bits(macro_e'(rest));
@@ -130,13 +138,18 @@ package gsc_asap7_pkg;
     bit fits;
 
     first = regfile ? FirstRegfile : 0;
-    last = regfile ? NumMacros : FirstRegfile;
-    fits = 1'b0;
+    last  = regfile ? NumMacros : FirstRegfile;
+    fits  = 1'b0;
     for (int unsigned macro = first; macro < last; macro++) begin
       int unsigned bits;
       bits = macro_rows(macro_e'(macro)) * macro_bits(macro_e'(macro));
-      if (depth <= macro_rows(macro_e'(macro)) && width <= macro_bits(macro_e'(macro)) &&
-          4 * depth * width >= FillQuarters * bits) begin
+      if (macro_mapped(
+              macro_e'(macro)
+          ) && depth <= macro_rows(
+              macro_e'(macro)
+          ) && width <= macro_bits(
+              macro_e'(macro)
+          ) && 4 * depth * width >= FillQuarters * bits) begin
         fits = 1'b1;
       end
     end
