@@ -90,7 +90,8 @@ $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%:
 	  WORK_HOME=$(PNR_DIR)/$*/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
-	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* | tee $(PNR_DIR)/$*/check.txt
+	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* > $(PNR_DIR)/$*/check.txt; \
+	  status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
 # Equivalence of the routed netlist with the RTL, macros compared at their pins
 $(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%: pnr-list
