@@ -251,12 +251,17 @@ def draw(args, rows, control=None):
 
 
 def refresh(args, rows):
-    """Drops rows whose line is gone or that do not build, and tops the table up."""
+    """Moves rows to the line that now holds their text, drops rows whose line is gone or that do
+    not build, and tops the table up."""
     kept = []
     for row in rows:
         path = ROOT / row["file"]
-        present = path.exists() and any(line.strip() == row["old"] for line in path.read_text().splitlines())
+        numbers = [number for number, line in code_lines(path.read_text()) if line.strip() == row["old"]] \
+            if path.exists() else []
+        present = bool(numbers)
         if present and row["result"] != "build error":
+            # A row whose text moved follows it to the nearest line that holds it
+            row["line"] = str(min(numbers, key=lambda number: abs(number - int(row["line"]))))
             kept.append(row)
         else:
             print(f"row {row['id']} leaves the table: {row['file']}:{row['line']} "
