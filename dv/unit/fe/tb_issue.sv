@@ -967,8 +967,9 @@ module tb_issue;
   // Slice 1 keeps its share full for ClaimFull cycles, so a gang of four whose
   // head is a store waits past the 64-cycle starvation claim. Lone store warps
   // in slices 0, 2 and 3 issue until the claim and are then held until the
-  // gang's store has issued. The gang's moves after its store must go ahead
-  // of the lone heads, each well inside one starvation period of its fetch.
+  // gang's store has issued, except for the one turn that each takes once it
+  // has starved itself. The gang's moves after its store must go ahead of the
+  // lone heads, each well inside one starvation period of its fetch.
   localparam int ClaimFull = 170;
   localparam int ClaimSteps = 600;
   localparam int ClaimSlack = 10;
@@ -1090,8 +1091,8 @@ module tb_issue;
     foreach (lone[index]) begin
       check($sformatf("gang claim: lone warp %0d issued before the claim", lone[index]),
             lone_before[index] > 0);
-      check($sformatf("gang claim: lone warp %0d held while the gang claimed (%0d issues)",
-                      lone[index], lone_held[index]), lone_held[index] == 0);
+      check($sformatf("gang claim: lone warp %0d took one turn while the gang claimed (%0d issues)",
+                      lone[index], lone_held[index]), lone_held[index] <= 1);
       check($sformatf("gang claim: lone warp %0d finished", lone[index]), finished[lone[index]]);
     end
     check("gang claim: gang finished", finished_at >= 0);

@@ -38,6 +38,7 @@ module tb_sched_turns;
 
   issue_t issue;
   logic [3:0] ord_held;
+  logic ord_full_next;
   logic ord_full;
   logic ord_claim;
   logic backlog;
@@ -67,7 +68,7 @@ module tb_sched_turns;
       .issue_o          (issue),
       .coll_free_i      (1'b1),
       .ord_held_i       (ord_held),
-      .ord_full_o       (ord_full),
+      .ord_full_next_o  (ord_full_next),
       .ord_claim_i      (ord_claim),
       .backlog_i        (backlog),
       .quiesce_i        (1'b0),
@@ -94,6 +95,12 @@ module tb_sched_turns;
       .starve_o         (starve),
       .gang_starve_o    (gang_starve)
   );
+
+  // Decode holds gangs from the share limit of the cycle before
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) ord_full <= 1'b0;
+    else ord_full <= ord_full_next;
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
