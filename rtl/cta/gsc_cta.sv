@@ -60,7 +60,7 @@ module gsc_cta
     CtaReleasing
   } cta_phase_e;
 
-  // Launch-error reasons, reported in the record's syndrome field
+  // Launch error reasons
   typedef enum int unsigned {
     BadThreads = 0,
     BadRegs = 1,
@@ -69,7 +69,7 @@ module gsc_cta
     BadFit = 4
   } launch_reason_e;
 
-  // Warps per slice that 256 rows hold at a given row count
+  // Warps that fit in 256 rows
   function automatic logic [8:0] rows_fit(logic [5:0] row_count);
     unique case (row_count)
       6'd1: return 9'd256;
@@ -273,7 +273,7 @@ module gsc_cta
   );
 
   // ---------------------------------------------------------------------------
-  // Per-CTA warp summaries, registered
+  // Per-CTA warp summaries
   // ---------------------------------------------------------------------------
 
   logic [MaxCtas-1:0] unseen_any;
@@ -283,8 +283,7 @@ module gsc_cta
   logic [MaxCtas-1:0] lsu_busy_q;
   logic [MaxCtas-1:0] drained_q;
 
-  // Presence covers what a slice still holds of a warp and its queued table
-  // events. The decode scoreboard is left out on purpose, because a poisoned
+  // The decode scoreboard is left out of presence, because a poisoned
   // destination of a killed or halted warp stays pending for good.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,12 +318,12 @@ module gsc_cta
   end
 
   // ---------------------------------------------------------------------------
-  // Arbitration of kills, records and reports
+  // Kill, record and report arbitration
   // ---------------------------------------------------------------------------
 
-  // A kill is taken in every phase until the CTA is freed, and holds back the
-  // report and the release, so a late kill still ends in a KILLED report or
-  // at least a dead slot
+  // A kill is taken in every phase until the CTA is freed and holds back the
+  // report and the release. A late kill then still ends in a KILLED report, or
+  // at least in a dead slot.
   logic [MaxCtas-1:0] killable;
   logic kill_any;
   cta_t kill_pick;
@@ -502,7 +501,7 @@ module gsc_cta
         else if (!barrier_error_pending[c]) barrier_error_pending[c] <= 1'b1;
       end
 
-      // Barrier deadlock records go ahead of launch errors
+      // Barrier records before launch errors
       if (barrier_error_any) begin
         err_o <= '{valid: 1'b1, irq: 1'b1, rec: barrier_record};
         barrier_error_pending[barrier_error_pick] <= 1'b0;
@@ -545,7 +544,7 @@ module gsc_cta
         if (drained[c] && drained_q[c]) phase[c] <= CtaReport;
       end
 
-      // A local reset reports every resident or placing CTA as aborted
+      // Local reset
       if (abort_i) begin
         for (int c = 0; c < MaxCtas; c++) begin
           if (phase[c] == CtaPlacing || phase[c] == CtaPrep || phase[c] == CtaRun) begin

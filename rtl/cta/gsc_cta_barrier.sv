@@ -1,8 +1,8 @@
 // Barrier counters of the CTA unit, one per CTA slot. Arrivals add the
-// threads of the arriving group, and exits and halts lower the live count. A
-// halting warp also takes back the threads it had parked at the barrier. We
-// release one barrier per cycle, when arrivals reach the live count, and keep
-// the lowest waiting thread of each CTA for the record of a stuck barrier.
+// threads of the arriving group, exits and halts lower the live count, and a
+// halting warp takes back the threads it had parked at the barrier. We release
+// one barrier per cycle, when arrivals reach the live count, and keep the
+// lowest waiting thread of each CTA for the record of a stuck barrier.
 module gsc_cta_barrier
   import gsc_pkg::*;
   import gsc_cta_pkg::first8;
@@ -32,8 +32,8 @@ module gsc_cta_barrier
   tcount_t [MaxCtas-1:0] live;
   logic [MaxWarps-1:0][3:0] warp_arrived;
 
-  // Arrival per member warp. A warp that has halted arrives no more, because
-  // an arrival can still come out of the LSU after the halt of another split.
+  // Arrivals per member warp. A halted warp arrives no more, because an
+  // arrival can still come out of the LSU after another split has halted.
   logic [MaxSlices-1:0][3:0] arrive_count;
   logic [5:0] arrive_total;
   logic [MaxWarps-1:0] halted_q;
@@ -106,8 +106,7 @@ module gsc_cta_barrier
 
   assign complete_o = complete;
 
-  // Lowest waiting thread. A CTA keeps the waiting warp with the lowest index
-  // within the CTA, its lowest waiting lane and the PC of that lane's barrier.
+  // Lowest waiting thread of each CTA
   logic [MaxWarps-1:0][6:0] warp_index;
   logic [MaxCtas-1:0] waiter_valid;
   logic [MaxCtas-1:0][6:0] waiter_index;

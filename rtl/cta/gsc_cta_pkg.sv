@@ -1,4 +1,4 @@
-// Priority encoders of the CTA unit: each returns the lowest set bit
+// Lowest-set-bit encoders of the CTA unit
 package gsc_cta_pkg;
 
   import gsc_pkg::slot_t;

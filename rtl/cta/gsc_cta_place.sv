@@ -83,7 +83,7 @@ module gsc_cta_place
     return ones << base;
   endfunction
 
-  // Slots and granules that exist in this build
+  // Slots and granules of this build
   logic [MaxSlices-1:0][MaxSlots-1:0] slot_exists;
   logic [63:0] granule_exists;
 
@@ -222,7 +222,7 @@ module gsc_cta_place
   assign init_warp = list_warp[init_index];
   assign init_last = (next_warp + 8'd1 == warps);
 
-  // Walk of the CTA being freed, one warp per slice per cycle
+  // Free walk, one warp per slice per cycle
   logic [MaxSlices-1:0][MaxSlots-1:0] walk_member;
   logic [MaxSlices-1:0] walk_hit;
   slot_t [MaxSlices-1:0] walk_slot;
