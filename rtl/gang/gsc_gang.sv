@@ -1,12 +1,9 @@
-// Gang manager: gang table and the ordered-path group arbiter.
-//
-// A gang forms from the warp_init broadcasts of its members and joins once
-// every member named in the broadcast has arrived, so fetch never starts a
-// gang with members missing. Members whose threads have all ended leave the
-// gang. A branch split and the re-join are tracked per member in gsc_diverge,
-// which sees the members' PCs. The arbiter grants one ordered-path group per
-// cycle, round-robin over every slot and slice set whose member slices all
-// request it.
+// Gang manager, with the gang table and the ordered-path group arbiter. A
+// gang forms from the warp_init broadcasts of its members and joins once every
+// member named in the broadcast has arrived, so fetch never starts a gang with
+// members missing. A member whose threads have all ended leaves the gang, and
+// branch splits and re-joins are tracked per member in gsc_diverge. Every
+// owned entry is checked for parity in every cycle, and an error kills its CTA.
 module gsc_gang
   import gsc_pkg::*;
 #(
@@ -140,14 +137,14 @@ module gsc_gang
         gang_d[p][t].members = members_next;
         if (parity_err[p][t]) owner_d[p][t].reported = 1'b1;
 
-        // Joined once every expected member has been initialized
+        // Join when every member is in
         if (gang_d[p][t].forming && (gang_d[p][t].expected & ~members_next) == '0) begin
           gang_d[p][t].forming = 1'b0;
           gang_d[p][t].joined  = 1'b1;
         end
 
         // A member initialized in its own CTA's kill cycle must not leave a
-        // forming entry behind, which a later gang of that CTA number would join
+        // forming entry behind, or a later gang of that CTA number would join it.
         if ((gang_d[p][t].members == '0 && !init_here) ||
             (kill_i.valid && owner_q[p][t].valid && owner_q[p][t].cta == kill_i.cta) ||
             (init_here && kill_i.valid && warp_init_i.cta == kill_i.cta)) begin
@@ -238,7 +235,7 @@ module gsc_gang
     end
   end
 
-  // CTA of every warp slot, so that groups of a dead CTA are never granted
+  // CTA of every warp slot
   cta_t [MaxWarps-1:0] warp_cta;
   warp_vec_t warp_dead;
 
