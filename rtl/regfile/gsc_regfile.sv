@@ -1,7 +1,7 @@
-// Register file of one slice: four banks, each with its own write queue.
-// Writebacks from the pipes were reserved at dispatch and always find room,
-// the LSU has its own share of every queue. The collector's arbiter decides
-// which access each bank makes, and the bank executes it one cycle later.
+// Register file of one slice, four banks with a write queue each. Pipe
+// writebacks were reserved at dispatch and always find room, while the LSU has
+// its own share of every queue. The collector's arbiter decides which access
+// each bank makes, and the bank executes it one cycle later.
 module gsc_regfile
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -167,7 +167,7 @@ module gsc_regfile
 
   assign lsu_wb_ready_o = lsu_ready_q;
 
-  // Slot presence, registered. Writebacks arriving this cycle count too.
+  // Slot presence
   slot_vec_t busy_slots_d;
 
   always_comb begin

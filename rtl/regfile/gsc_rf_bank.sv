@@ -30,8 +30,8 @@ module gsc_rf_bank
 
   localparam int unsigned RowBits = $clog2(Rows);
 
-  // Row valid map: a row that has not been written since its clear reads as
-  // all-zero codewords, so power-up contents never reach a consumer.
+  // A row not written since its clear reads as all-zero codewords, so
+  // power-up contents never reach a consumer.
   logic [Rows-1:0] row_valid;
   logic stored_valid_q;
 
@@ -88,8 +88,8 @@ module gsc_rf_bank
   assign scrub_commit = scrub_write_q & (|scrub_fix_q);
   assign pop_o = write_cmd;
 
-  // Writes of a killed CTA are dropped at the array, the read of a partial
-  // write still happens so that the lock timing is the same for every write
+  // Writes of a killed CTA are dropped at the array. The read of a partial
+  // write still happens, so the lock timing is the same for every write.
   assign full_commit = full_write & ~cta_dead_i[head_i.cta];
   assign rmw_commit = rmw_q & ~cta_dead_i[hold_q.cta];
 

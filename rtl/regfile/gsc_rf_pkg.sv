@@ -15,8 +15,8 @@ package gsc_rf_pkg;
   localparam int unsigned WqUrgent = WqDepth / 2;
   localparam int unsigned WqPorts = 4;
 
-  // Waiting limits in cycles: a queued write then counts as urgent, a scrub
-  // goes ahead of reads, and the oldest read goes ahead of everything
+  // Waiting limits in cycles, after which a queued write counts as urgent, a
+  // scrub goes ahead of reads and the oldest read goes ahead of everything
   localparam int unsigned WriteAgeLimit = 16;
   localparam int unsigned ScrubAgeLimit = 64;
   localparam int unsigned ReadAgeLimit = 8;

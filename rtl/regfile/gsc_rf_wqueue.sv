@@ -1,4 +1,4 @@
-// Write queue of one bank: up to four pushes and one pop per cycle
+// Write queue of one bank, with up to four pushes and one pop per cycle
 module gsc_rf_wqueue
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
