@@ -19,7 +19,7 @@ module gsc_ifetch #(
 
     input logic                quiesce_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Fetch keeps no CTA state: decode drops pairs of killed warps
+    // Fetch keeps no CTA state, because decode drops pairs of killed warps
     input gsc_pkg::kill_t      kill_i,
     // Only the warp of an init matters here
     input gsc_pkg::warp_init_t warp_init_i,
@@ -518,10 +518,8 @@ module gsc_ifetch #(
     for (int f = 0; f < Fills; f++) busy_o |= fill_q[f].valid;
   end
 
-  // Parity records and invalidate handshake
-
-  // Each lookup has its own tag and data record, so a tag error and a data
-  // error of one cycle both reach RAS.
+  // Parity records and invalidate handshake. Each lookup has its own tag and
+  // data record, so a tag error and a data error of one cycle both reach RAS.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
@@ -563,8 +561,8 @@ module gsc_ifetch #(
   );
   export "DPI-C" function gsc_ram_flip;
 
-  // Row is the set and the row holds the ways side by side, way 0 lowest, so
-  // the harness flips the tags like any RAM
+  // The set is the row and its ways sit side by side, way 0 lowest, so the
+  // harness flips a tag bit as it flips a RAM bit.
   function automatic void gsc_ram_flip(input int row, input int bit_index);
     tag_q[row][bit_index/EntryBits][bit_index%EntryBits] =
         ~tag_q[row][bit_index/EntryBits][bit_index%EntryBits];
