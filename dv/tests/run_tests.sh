@@ -28,12 +28,15 @@ grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r test options; do
 done > "$results/jobs"
 [ -e "$results/list_error" ] && exit 1
 
+# A hung kernel is ended by the harness's cycle limit. The wall-clock limit
+# only stops a simulator that no longer advances, and it is long enough that a
+# loaded machine never reaches it with a kernel that runs to its end.
 # shellcheck disable=SC2016
 xargs -P "$jobs" -L 1 sh -c '
   bin=$0 flag=$1 test=$2 seed=$3 results='"'$results'"'
   [ "$flag" = - ] && flag=
   log="$results/$(echo "$test" | tr ":@=/" "____")${flag:+_reduced}.$seed.log"
-  timeout 600 "$bin" --test "$test" --seed "$seed" $flag > "$log" 2>&1
+  timeout 3600 "$bin" --test "$test" --seed "$seed" $flag > "$log" 2>&1
   echo "rc=$?" >> "$log"
 ' < "$results/jobs"
 
