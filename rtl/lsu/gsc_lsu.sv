@@ -192,6 +192,10 @@ module gsc_lsu
   logic        [        1:0] b_resp;
   logic                      b_ready;
   err_evt_t                  l1_err;
+  islot_t                    parity_islot;
+  warp_t                     parity_warp;
+  pc_t                       parity_pc;
+  smask_t                    parity_group;
   logic        [MaxCtas-1:0] target_kill;
   wdata_check_t              wdata_check;
   logic                      l1_empty;
@@ -223,6 +227,10 @@ module gsc_lsu
       .inv_done_o       (inv_done_o),
       .killed_i         (killed),
       .err_o            (l1_err),
+      .parity_islot_o   (parity_islot),
+      .parity_warp_i    (parity_warp),
+      .parity_pc_i      (parity_pc),
+      .parity_group_i   (parity_group),
       .line_err_o       (line_err_o),
       .target_err_o     (target_err_o),
       .target_kill_o    (target_kill),
@@ -342,6 +350,10 @@ module gsc_lsu
       .info_islot_i (wdata_check.islot),
       .info_warp_o  (wdata_warp),
       .info_pc_o    (wdata_pc),
+      .l1_islot_i   (parity_islot),
+      .l1_warp_o    (parity_warp),
+      .l1_pc_o      (parity_pc),
+      .l1_group_o   (parity_group),
       .idle_o       (return_idle),
       .cta_busy_o   (return_busy)
   );

@@ -33,6 +33,10 @@ module gsc_lsu_l1
     output logic                      inv_done_o,
     input  logic        [MaxCtas-1:0] killed_i,
     output err_evt_t                  err_o,
+    output islot_t                    parity_islot_o,
+    input  warp_t                     parity_warp_i,
+    input  pc_t                       parity_pc_i,
+    input  smask_t                    parity_group_i,
     output err_evt_t                  line_err_o,
     output err_evt_t                  target_err_o,
     output logic        [MaxCtas-1:0] target_kill_o,
@@ -97,13 +101,12 @@ module gsc_lsu_l1
     return {parity, beat};
   endfunction
 
-  function automatic logic beat_parity_error(logic [DataRowBits-1:0] row);
-    logic error;
-    error = 1'b0;
+  function automatic logic [BeatWords-1:0] beat_parity_errors(logic [DataRowBits-1:0] row);
+    logic [BeatWords-1:0] errors;
     for (int word = 0; word < BeatWords; word++) begin
-      if ((^row[word*WordBits+:WordBits]) != row[AxiDataBits+word]) error = 1'b1;
+      errors[word] = (^row[word*WordBits+:WordBits]) != row[AxiDataBits+word];
     end
-    return error;
+    return errors;
   endfunction
 
   // Cache state
@@ -288,6 +291,8 @@ module gsc_lsu_l1
   assign is_load = decide_live && !decide.store && !decide_dead;
   assign is_store = decide_live && decide.store;
 
+  logic [Ways-1:0][LineWords-1:0] word_parity_error;
+
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
       tag_match[way] = line_valid[decide_set][way] && tag_rdata[way][TagBits-1:0] == decide_tag;
@@ -295,10 +300,11 @@ module gsc_lsu_l1
       tag_equal[way] = (line_valid[decide_set][way] || line_reserved[decide_set][way]) &&
           tag_rdata[way][TagBits-1:0] == decide_tag;
       tag_parity_error[way] = line_valid[decide_set][way] && (^tag_rdata[way]);
-      data_parity_error[way] = 1'b0;
       for (int beat = 0; beat < BeatsPerLine; beat++) begin
-        if (beat_parity_error(data_rdata[way][beat])) data_parity_error[way] = 1'b1;
+        word_parity_error[way][beat*BeatWords+:BeatWords] =
+            beat_parity_errors(data_rdata[way][beat]);
       end
+      data_parity_error[way] = word_parity_error[way] != '0;
     end
     hit_ways = tag_match & ~tag_parity_error & ~data_parity_error;
     hit = hit_ways != '0;
@@ -894,6 +900,56 @@ module gsc_lsu_l1
     end
   end
 
+  // Parity record
+  //
+  // The record leaves two cycles after the lookup. The first cycle registers
+  // the failing words of the matched way beside the piece, and the second
+  // encodes the lowest word and takes the group and PC from the instruction
+  // slot, which the piece keeps allocated until well after that.
+  logic                    parity_valid;
+  logic                    parity_tag;
+  logic [   LineWords-1:0] parity_words;
+  line_t                   parity_line;
+  islot_t                  parity_islot;
+  cta_t                    parity_cta;
+  lane_t                   parity_lane;
+  logic [   LineWords-1:0] matched_word_errors;
+  logic [LineWordBits-1:0] parity_word;
+
+  always_comb begin
+    matched_word_errors = '0;
+    for (int way = 0; way < Ways; way++) begin
+      if (tag_match[way] && !tag_parity_error[way]) begin
+        matched_word_errors = matched_word_errors | word_parity_error[way];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) parity_valid <= 1'b0;
+    else parity_valid <= parity_event && !stall;
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_live) begin
+      parity_tag   <= tag_parity_error != '0;
+      parity_words <= matched_word_errors;
+      parity_line  <= decide.line;
+      parity_islot <= decide.islot;
+      parity_cta   <= decide.cta;
+      parity_lane  <= first_lane(decide.lanes);
+    end
+  end
+
+  always_comb begin
+    parity_word = '0;
+    for (int word = LineWords - 1; word >= 0; word--) begin
+      if (parity_words[word]) parity_word = LineWordBits'(word);
+    end
+  end
+
+  assign parity_islot_o = parity_islot;
+
   // Invalidate handshake and parity record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -902,10 +958,15 @@ module gsc_lsu_l1
     end else begin
       inv_done_o <= inv_req_i;
       err_o <= '0;
-      if (parity_event && !stall) begin
+      if (parity_valid) begin
         err_o.valid <= 1'b1;
         err_o.rec.cls <= ErrL1Parity;
-        err_o.rec.addr <= {decide.line, 7'd0};
+        err_o.rec.warp <= parity_warp_i;
+        err_o.rec.cta <= parity_cta;
+        err_o.rec.lane <= group_lane(parity_group_i, parity_lane);
+        err_o.rec.syndrome <= parity_tag ? 7'd0 : 7'(parity_word) + 7'd1;
+        err_o.rec.pc <= parity_pc_i;
+        err_o.rec.addr <= {parity_line, 7'd0};
       end
     end
   end
@@ -940,6 +1001,9 @@ module gsc_lsu_l1
       read_req_o
   ))
   else $error("gsc_lsu_l1: read request withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      parity_valid && !parity_tag |-> parity_words != '0)
+  else $error("gsc_lsu_l1: data parity record without a failing word");
 `endif
 
 endmodule

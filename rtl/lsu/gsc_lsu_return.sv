@@ -39,6 +39,10 @@ module gsc_lsu_return
     input  islot_t                    info_islot_i,
     output warp_t                     info_warp_o,
     output pc_t                       info_pc_o,
+    input  islot_t                    l1_islot_i,
+    output warp_t                     l1_warp_o,
+    output pc_t                       l1_pc_o,
+    output smask_t                    l1_group_o,
     output logic                      idle_o,
     output logic        [MaxCtas-1:0] cta_busy_o
 );
@@ -698,6 +702,11 @@ module gsc_lsu_return
   // Issuing group and PC of a store whose write data failed its check
   assign info_warp_o = warp_id(group_base(slot_group[info_islot_i]), slot_warp[info_islot_i]);
   assign info_pc_o = slot_pc[info_islot_i];
+
+  // Issuing group and PC of a load whose L1 lookup found a parity error
+  assign l1_warp_o = warp_id(group_base(slot_group[l1_islot_i]), slot_warp[l1_islot_i]);
+  assign l1_pc_o = slot_pc[l1_islot_i];
+  assign l1_group_o = slot_group[l1_islot_i];
 
   // Outputs
   //
