@@ -200,9 +200,6 @@ Design weaknesses
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
   pc are zero.
-* The record checks take a data bit's SECDED column from the design's own
-  code table (``DataColumn`` of ``gsc_secded_pkg``), as the collector and LSU
-  testbenches do, so a wrong column in that table goes unnoticed by them.
 * For a record raised by a random flip, the tests check every field that the
   flip fixes, but the PC only as an instruction that names the register (or
   a shared or global load). ICACHE_PARITY and L1_PARITY records are checked

@@ -3,6 +3,7 @@ module tb_collector;
 
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
+  import gsc_tb_secded_pkg::*;
 
   localparam gsc_cfg_t Cfg = GscFullCfg;
   localparam int Slice = 0;
@@ -155,18 +156,6 @@ module tb_collector;
   // ---------------------------------------------------------------------------
   // SECDED reference and array access
   // ---------------------------------------------------------------------------
-
-  function automatic logic [6:0] syndrome_of(code_t code);
-    logic [6:0] syndrome = code[38:32];
-    for (int i = 0; i < 32; i++) if (code[i]) syndrome ^= gsc_secded_pkg::DataColumn[i];
-    return syndrome;
-  endfunction
-
-  function automatic code_t encode(word_t data);
-    logic [6:0] check_bits = '0;
-    for (int i = 0; i < 32; i++) if (data[i]) check_bits ^= gsc_secded_pkg::DataColumn[i];
-    return {check_bits, data};
-  endfunction
 
   function automatic code_row_t ram_row(int bank, int row);
     case (bank)
@@ -741,7 +730,7 @@ module tb_collector;
     if (warp_dead[slot] || !row_is_valid(bank, row)) return;
     stored = ram_row(bank, row);
     for (int other = 0; other < Lanes; other++) begin
-      if (syndrome_of(stored[other]) != '0) return;
+      if (secded_syndrome(stored[other]) != '0) return;
     end
     flip_bit(bank, row, lane * CodeBits + rand_range(0, CodeBits - 1));
     count_injected++;
@@ -1094,7 +1083,7 @@ module tb_collector;
         if (slot == skip_slot && register_index == skip_reg) continue;
         for (int lane = 0; lane < Lanes; lane++) begin
           word_t value = row_is_valid(bank, row) ? stored[lane][31:0] : '0;
-          if (row_is_valid(bank, row) && syndrome_of(stored[lane]) != '0) dirty++;
+          if (row_is_valid(bank, row) && secded_syndrome(stored[lane]) != '0) dirty++;
           if (value !== shadow[slot][register_index][lane]) mismatches++;
         end
       end
@@ -1161,7 +1150,7 @@ module tb_collector;
     drain(2000);
     check(count_corrected == corrected_before + 1, "same-bank case: corrected record missing");
     stored = ram_row(bank_index(0, 12), row_index(0, 12));
-    check(syndrome_of(stored[3]) == '0, "same-bank case: r12 was not scrubbed");
+    check(secded_syndrome(stored[3]) == '0, "same-bank case: r12 was not scrubbed");
   endtask
 
   // Three reads of one bank allocated while a scrub of that bank is queued.
@@ -1265,8 +1254,8 @@ module tb_collector;
           "same-bank scrub: one corrected record per read of the upset row expected");
     stored = ram_row(bank, row);
     for (int lane = 0; lane < Lanes; lane++) begin
-      check(syndrome_of(stored[lane]) == '0 && stored[lane] == encode(values[2]), $sformatf(
-            "same-bank scrub: lane %0d of the scrubbed row wrong", lane));
+      check(secded_syndrome(stored[lane]) == '0 && stored[lane] == secded_encode(values[2]),
+            $sformatf("same-bank scrub: lane %0d of the scrubbed row wrong", lane));
     end
   endtask
 
@@ -1309,8 +1298,8 @@ module tb_collector;
     stored = ram_row(bank, row);
     for (int lane = 0; lane < Lanes; lane++) begin
       code_t code = stored[lane];
-      check(syndrome_of(code) == '0 && code[31:0] == shadow[slot][register_index][lane], $sformatf(
-            "partial write versus scrub: lane %0d wrong after the race", lane));
+      check(secded_syndrome(code) == '0 && code[31:0] == shadow[slot][register_index][lane],
+            $sformatf("partial write versus scrub: lane %0d wrong after the race", lane));
     end
   endtask
 
@@ -1349,7 +1338,7 @@ module tb_collector;
           "single and double: inactive lane killed the warp");
     check(kill_seen == '0, "single and double: kill request for an inactive lane");
     stored = ram_row(bank, row);
-    check(syndrome_of(stored[1]) == '0, "single and double: lane 1 not scrubbed");
+    check(secded_syndrome(stored[1]) == '0, "single and double: lane 1 not scrubbed");
     check(stored[6] == raw_double, "single and double: scrub touched the double-bit lane");
 
     // With lane 6 active the instruction is poisoned. It holds its collector,
@@ -1621,7 +1610,7 @@ module tb_collector;
     drain(1000);
     check(count_corrected == corrected_before + 1, "idle scrub: corrected record missing");
     stored = ram_row(bank, row);
-    check(syndrome_of(stored[3]) == '0 && stored[3][31:0] == 32'h4200_0000, "idle scrub: row not rewritten");
+    check(secded_syndrome(stored[3]) == '0 && stored[3][31:0] == 32'h4200_0000, "idle scrub: row not rewritten");
   endtask
 
   // Reset in mid-traffic. Everything in flight is gone, every row reads as

@@ -18,6 +18,7 @@ COLLECTOR_SOURCES := \
 	$(RTL)/collector/gsc_coll_err.sv \
 	$(RTL)/collector/gsc_coll_read.sv \
 	$(RTL)/collector/gsc_collector.sv \
+	dv/common/gsc_tb_secded_pkg.sv \
 	dv/unit/collector/tb_collector.sv
 
 # Loop unrolling is capped because the checking loops of the testbench would

@@ -2,6 +2,7 @@
 module tb_gsc_lsu;
 
   import gsc_pkg::*;
+  import gsc_tb_secded_pkg::*;
 
   localparam int unsigned Warps = 44;
   localparam int unsigned RandomInstrs = 4000;
@@ -774,20 +775,7 @@ module tb_gsc_lsu;
     void'(expected_records.pop_front());
   endfunction
 
-  // Record expected from the interface specification: data bit i has the
-  // i-th seven-bit value of weight three as its syndrome
-  function automatic logic [6:0] spec_column(int index);
-    int found;
-    found = 0;
-    for (int value = 0; value < 128; value++) begin
-      if ($countones(value) == 3) begin
-        if (found == index) return 7'(value);
-        found++;
-      end
-    end
-    return '0;
-  endfunction
-
+  // Record expected from the interface specification
   function automatic err_evt_t spec_record(err_class_e cls, int warp, int cta, logic [6:0] syndrome,
                                            logic [31:0] addr);
     err_evt_t record;
@@ -1131,17 +1119,8 @@ module tb_gsc_lsu;
     return instr;
   endfunction
 
-  // Stored-bit flips and the SECDED check bits
+  // Stored-bit flips
   int shared_word;
-
-  function automatic logic [6:0] secded_check(logic [31:0] data);
-    logic [6:0] check_bits;
-    check_bits = '0;
-    for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      if (data[bit_index]) check_bits ^= gsc_secded_pkg::DataColumn[bit_index];
-    end
-    return check_bits;
-  endfunction
 
   task automatic flip_smem(int word, int bit_index);
     int bank;
@@ -1654,7 +1633,7 @@ module tb_gsc_lsu;
     send(warp, instr);
     drain(2000);
     wait_cycles(10);
-    check(smem_code(shared_word) == {secded_check(32'h0bad_0000), 32'h0bad_0000},
+    check(smem_code(shared_word) == secded_encode(32'h0bad_0000),
           "scrub rewrote the corrected word");
 
     // A double-bit error writes nothing and raises the interrupt
@@ -1667,7 +1646,7 @@ module tb_gsc_lsu;
     drain(2000);
     check(expected_errors.size() == 0, "shared-memory errors reported");
     check(kill_req_count[warps[warp].cta] == 1, "kill requested for the uncorrectable shared load");
-    check(smem_code(shared_word) != {secded_check(32'h0bad_0000), 32'h0bad_0000},
+    check(smem_code(shared_word) != secded_encode(32'h0bad_0000),
           "no scrub of an uncorrectable word");
 
     // Load return buffer: lane 0 of a load hits and waits in its buffer row
@@ -1745,7 +1724,7 @@ module tb_gsc_lsu;
       end
       expected_records.push_back(spec_record(
           flips == 1 ? ErrLineCorrected : ErrLineUncorrected, -1, 0,
-          flips == 1 ? spec_column(5) : spec_column(5) ^ spec_column(17), line + 4 * 11));
+          flips == 1 ? secded_column(5) : secded_column(5) ^ secded_column(17), line + 4 * 11));
       drain(5000);
       check(expected_records.size() == 0, $sformatf("line buffer record with %0d flips", flips));
       check(ar_per_line[line] == flips && ar_ids[line].size() == flips &&
@@ -1786,11 +1765,11 @@ module tb_gsc_lsu;
         dut.u_l1.u_targets.mem[id*4][39+30] = ~dut.u_l1.u_targets.mem[id*4][39+30];
       end
       if (flips == 1) begin
-        expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, spec_column(7),
+        expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, secded_column(7),
                                                256 + id * 4));
       end else if (flips == 2) begin
         expected_records.push_back(spec_record(ErrTargetUncorrected, -1, 2,
-                                               spec_column(7) ^ spec_column(30), 256 + id * 4));
+                                               secded_column(7) ^ secded_column(30), 256 + id * 4));
         expected_wb.delete(wb_key(base_slice(warps[14].group), warps[14].slot, first.rd));
       end
       while (reads.size() != 0) @(posedge clk);
@@ -1802,7 +1781,7 @@ module tb_gsc_lsu;
             "kill requests of CTA 2 after %0d target flips", flips));
       if (flips == 2) begin
         check(kill_records.size() == 1 && kill_records[0] == spec_record(
-              ErrTargetUncorrected, -1, 2, spec_column(7) ^ spec_column(30), 256 + id * 4),
+              ErrTargetUncorrected, -1, 2, secded_column(7) ^ secded_column(30), 256 + id * 4),
               "target kill record toward the CTA");
       end
       if (flips == 3) revive_cta(2);
@@ -1835,14 +1814,14 @@ module tb_gsc_lsu;
       if (flips == 1) begin
         dut.u_l1.u_write.u_write_data.mem[entry][32*39+3] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][32*39+3];
-        expected_records.push_back(spec_record(ErrWdataCorrected, warp, 2, spec_column(3),
+        expected_records.push_back(spec_record(ErrWdataCorrected, warp, 2, secded_column(3),
                                                32 * 64 + entry));
       end else begin
         dut.u_l1.u_write.u_write_data.mem[entry][39+0] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][39+0];
         dut.u_l1.u_write.u_write_data.mem[entry][39+31] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][39+31];
-        expected = spec_record(ErrWdataUncorrected, warp, 2, spec_column(0) ^ spec_column(31),
+        expected = spec_record(ErrWdataUncorrected, warp, 2, secded_column(0) ^ secded_column(31),
                                64 + entry);
         expected_records.push_back(expected);
         for (int lane = 0; lane < 8; lane++) model_global.delete(line + 256 + 4 * lane);

@@ -21,6 +21,7 @@ LSU_SOURCES = \
 	$(RTL)/lsu/gsc_lsu_axi.sv \
 	$(RTL)/lsu/gsc_lsu_return.sv \
 	$(RTL)/lsu/gsc_lsu.sv \
+	dv/common/gsc_tb_secded_pkg.sv \
 	dv/unit/lsu/tb_gsc_lsu.sv
 
 # The model is built without C++ optimization, which halves the build (about a
