@@ -416,6 +416,7 @@ module tb_gsc_lsu;
 
   expect_fault_t expected_faults       [$];
   err_class_e    expected_errors       [$];
+  err_evt_t      expected_parity       [$];
   int            inv_done_count = 0;
   int            writes_after_kill = 0;
   bit            ar_valid_before = 0;
@@ -499,6 +500,10 @@ module tb_gsc_lsu;
   ord_group_t next_ord;
   bit         next_ord_valid = 0;
 
+  // Added to the PC of every instruction sent while it is nonzero, so that a
+  // record can name one instruction among those of its warp
+  logic [31:0] pc_offset = '0;
+
   // Builds the group and the expectations, in program order
   function automatic void issue(int warp, instr_tb_t instr);
     ord_group_t group;
@@ -521,7 +526,7 @@ module tb_gsc_lsu;
       group.lane[slice].valid = 1'b1;
       group.lane[slice].slot = warps[warp].slot;
       group.lane[slice].cta = warps[warp].cta;
-      group.lane[slice].pc = 32'h100 + warp * 8;
+      group.lane[slice].pc = 32'h100 + warp * 8 + pc_offset;
       group.lane[slice].mask = instr.mask[member*8+:8];
       group.lane[slice].dec.op = instr.op;
       group.lane[slice].dec.pipe = PipeMem;
@@ -793,6 +798,24 @@ module tb_gsc_lsu;
     return record;
   endfunction
 
+  // L1 parity record of a load, from what the testbench sent. The lane counts
+  // within the issuing group, and the syndrome is 0 for the tag and 1 + n for
+  // word n of the line.
+  function automatic err_evt_t parity_record(int warp, logic [31:0] pc, int lane,
+                                             logic [6:0] syndrome, logic [31:0] line);
+    err_evt_t record;
+    record = '0;
+    record.valid = 1'b1;
+    record.rec.cls = ErrL1Parity;
+    record.rec.warp = {2'(base_slice(warps[warp].group)), 5'(warps[warp].slot)};
+    record.rec.cta = warps[warp].cta;
+    record.rec.lane = 5'(lane);
+    record.rec.syndrome = syndrome;
+    record.rec.pc = pc;
+    record.rec.addr = line;
+    return record;
+  endfunction
+
   // Response monitors
   longint wb_since  [4];
   bit     wb_held   [4];
@@ -944,6 +967,19 @@ module tb_gsc_lsu;
               expected_errors[0]
               ));
         void'(expected_errors.pop_front());
+      end
+    end
+    if (err.valid && err.rec.cls == ErrL1Parity) begin
+      if (expected_parity.size() == 0) begin
+        check(0, "L1 parity record with no expected fields");
+      end else begin
+        check(err == expected_parity[0], $sformatf(
+              "L1 parity record: warp %h cta %0d lane %0d syndrome %0d resp %0d pc %h addr %h, expected warp %h cta %0d lane %0d syndrome %0d pc %h addr %h",
+              err.rec.warp, err.rec.cta, err.rec.lane, err.rec.syndrome, err.rec.resp, err.rec.pc,
+              err.rec.addr, expected_parity[0].rec.warp, expected_parity[0].rec.cta,
+              expected_parity[0].rec.lane, expected_parity[0].rec.syndrome,
+              expected_parity[0].rec.pc, expected_parity[0].rec.addr));
+        void'(expected_parity.pop_front());
       end
     end
     check_record(line_err, "line buffer");
@@ -1139,11 +1175,29 @@ module tb_gsc_lsu;
     return dut.u_smem.g_bank[7].u_ram.mem[word/32];
   endfunction
 
-  task automatic flip_l1(int set, int bit_index);
-    dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index];
+  // A data row holds one beat, word w in bits 32w to 32w + 31, and the flip
+  // goes into every way of the set
+  task automatic flip_l1(int set, int beat, int bit_index);
+    case (beat)
+      0: begin
+        dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+      end
+      2: begin
+        dut.u_l1.g_way[0].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[1].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[2].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[3].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+      end
+      default: check(0, "testbench flips only beats 0 and 2");
+    endcase
+  endtask
+
+  // The tag row holds a 20-bit field per way, with its parity bit on top
+  task automatic flip_l1_tags(int set);
+    for (int way = 0; way < 4; way++) dut.u_l1.u_tags.mem[set][20*way+19] ^= 1'b1;
   endtask
 
   // Streams groups as the ordered path does: a group granted in a cycle
@@ -1613,11 +1667,50 @@ module tb_gsc_lsu;
     // L1 data parity: the line is dropped and the load refetches it
     send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
     drain(5000);
-    flip_l1((global_region(warp) + 1024) >> 7 & 63, 3);
+    flip_l1((global_region(warp) + 1024) >> 7 & 63, 0, 3);
     expected_errors.push_back(ErrL1Parity);
+    expected_parity.push_back(parity_record(warp, 32'h100 + warp * 8, 0, 7'd1,
+                                            global_region(warp) + 1024));
     send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
     drain(5000);
     check(expected_errors.size() == 0, "parity error reported");
+
+    // Data and tag parity on a gang of two in slices 2 and 3. Lanes 0 to 9
+    // (0 to 12 for the tag) load the next line, so the lowest lane in the
+    // failing line is 10 (13), lane 2 (5) of the upper member. The data flip
+    // is in word 21, which no lane reads, and the failing load has a PC of
+    // its own.
+    warp = 5;
+    for (int tag = 0; tag < 2; tag++) begin
+      logic [31:0] line;
+      int split;
+      line = global_region(warp) + 1536 + 256 * tag;
+      split = tag ? 13 : 10;
+      instr = global_instr(warp, OpLdg, line, 0, 32'hffff);
+      for (int lane = 0; lane < split; lane++) instr.a[lane] = line + 128 + 4 * lane;
+      send(warp, instr);
+      drain(5000);
+      if (tag) flip_l1_tags(line >> 7 & 63);
+      else flip_l1(line >> 7 & 63, 2, 32 * 5 + 3);
+      expected_errors.push_back(ErrL1Parity);
+      expected_parity.push_back(parity_record(warp, 32'h100 + warp * 8 + 32'h40 * (tag + 1),
+                                              split, tag ? 7'd0 : 7'd22, line));
+      instr.rd = free_rd(warp);
+      pc_offset = 32'h40 * (tag + 1);
+      send(warp, instr);
+      pc_offset = '0;
+      drain(5000);
+      check(expected_errors.size() == 0 && expected_parity.size() == 0, $sformatf(
+            "%s parity error reported", tag ? "tag" : "data"));
+    end
+
+    // The flips went into every way of their sets, so we drop every line
+    // before another way is hit
+    inv_req <= 1'b1;
+    @(posedge clk);
+    inv_req <= 1'b0;
+    wait_cycles(3);
+    check(inv_done_count == 2, "second invalidate done");
 
     // Shared memory: a single-bit error is corrected and scrubbed
     warp = 29;
