@@ -204,11 +204,15 @@ Design weaknesses
   flip fixes, but the PC only as an instruction that names the register (or
   a shared or global load). ICACHE_PARITY and L1_PARITY records are checked
   for class, line alignment and syndrome range only, because the layout of
-  those RAMs is not specified. No test plants an I-cache or L1 parity error
-  at the top level. AXI_STALL records of the AR and AW channels are checked
-  field by field (axi_stall_ar, axi_stall_aw, axi_stall_load), those of the
-  R and B channels only for their channel (watchdog_fires), and no top-level
-  test raises one on the W channel.
+  those RAMs is not specified. l1_data_parity, l1_tag_parity and the L1
+  parity cases of the LSU testbench plant their flips at fixed bits and
+  check every field. They place the flips by the RTL's row layout (a data
+  row holds one beat with word w in bits 32w to 32w + 31, and the tag row a
+  20-bit field per way with its parity bit on top), so a new layout needs
+  new bit positions in them. AXI_STALL records of the AR and AW channels are
+  checked field by field (axi_stall_ar, axi_stall_aw, axi_stall_load), those
+  of the R and B channels only for their channel (watchdog_fires), and no
+  top-level test raises one on the W channel.
 * Three L1 RAMs have widths with no room for check or parity bits: the line
   buffers (64 x 256), the fill targets (256 x 197) and the write data
   (64 x 1152, 128 bytes and their strobes), as ``gsc_sim --rams`` lists them.

@@ -904,6 +904,16 @@ to the load return. A hit takes the delivery port first, and the drain also
 yields to a load whose tag matches but whose data fails parity, so the
 install enable does not wait for the parity check.
 
+A parity error invalidates the failing ways, and a load goes on as a miss
+that refetches the line. The L1_PARITY record leaves two cycles after the
+lookup. In the first cycle we register which words of the matched way
+failed and whether a tag failed, beside the piece's line, instruction slot,
+CTA and lowest lane. In the second the lowest failing word is encoded, and
+the issuing group and PC are read from the load return's slot tables. The
+slot is freed only after the piece has been delivered or retired, so it
+still holds the instruction then. The record thus adds no path from the
+parity check beyond those flags.
+
 Requests are ordered by their age at LSU entry.
 
 * A store invalidates its lines when it enters the LSU and marks an in-flight

@@ -303,7 +303,7 @@ means the test runs and is listed in the known-issues document.
      - the first error of every ``case:`` test and its FIFO record;
        launch_error; the poison, kill and table tests; the ``sbe`` variants
        and scrub_same_bank against the injector's log; table_sbe and
-       table_dbe
+       table_dbe; l1_data_parity and l1_tag_parity
      - unit-model, test-top
      - known failing (the PC of split and merge table records)
    * - Load return buffer errors with their own classes
@@ -358,9 +358,11 @@ means the test runs and is listed in the known-issues document.
      - passes, except the table record of case:sys_collector@sbe (known
        failing)
    * - I-cache and L1 parity: invalidate, refetch, replay
-     - unit fe parity faults; unit lsu L1 data parity
-     - unit-fe, unit-lsu
-     - passes at unit level only
+     - unit fe parity faults; unit lsu L1 data and tag parity, with every
+       field of their records; icache_data_parity, l1_data_parity,
+       l1_tag_parity
+     - unit-fe, unit-lsu, test-top
+     - passes
    * - Uncorrectable error kills only its CTA
      - unit collector single and double in one row; unit cta fault and kill;
        double_bit
