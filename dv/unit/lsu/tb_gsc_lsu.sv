@@ -2,6 +2,7 @@
 module tb_gsc_lsu;
 
   import gsc_pkg::*;
+  import gsc_tb_secded_pkg::*;
 
   localparam int unsigned Warps = 44;
   localparam int unsigned RandomInstrs = 4000;
@@ -415,6 +416,7 @@ module tb_gsc_lsu;
 
   expect_fault_t expected_faults       [$];
   err_class_e    expected_errors       [$];
+  err_evt_t      expected_parity       [$];
   int            inv_done_count = 0;
   int            writes_after_kill = 0;
   bit            ar_valid_before = 0;
@@ -498,6 +500,10 @@ module tb_gsc_lsu;
   ord_group_t next_ord;
   bit         next_ord_valid = 0;
 
+  // Added to the PC of every instruction sent while it is nonzero, so that a
+  // record can name one instruction among those of its warp
+  logic [31:0] pc_offset = '0;
+
   // Builds the group and the expectations, in program order
   function automatic void issue(int warp, instr_tb_t instr);
     ord_group_t group;
@@ -520,7 +526,7 @@ module tb_gsc_lsu;
       group.lane[slice].valid = 1'b1;
       group.lane[slice].slot = warps[warp].slot;
       group.lane[slice].cta = warps[warp].cta;
-      group.lane[slice].pc = 32'h100 + warp * 8;
+      group.lane[slice].pc = 32'h100 + warp * 8 + pc_offset;
       group.lane[slice].mask = instr.mask[member*8+:8];
       group.lane[slice].dec.op = instr.op;
       group.lane[slice].dec.pipe = PipeMem;
@@ -774,20 +780,7 @@ module tb_gsc_lsu;
     void'(expected_records.pop_front());
   endfunction
 
-  // Record expected from the interface specification: data bit i has the
-  // i-th seven-bit value of weight three as its syndrome
-  function automatic logic [6:0] spec_column(int index);
-    int found;
-    found = 0;
-    for (int value = 0; value < 128; value++) begin
-      if ($countones(value) == 3) begin
-        if (found == index) return 7'(value);
-        found++;
-      end
-    end
-    return '0;
-  endfunction
-
+  // Record expected from the interface specification
   function automatic err_evt_t spec_record(err_class_e cls, int warp, int cta, logic [6:0] syndrome,
                                            logic [31:0] addr);
     err_evt_t record;
@@ -802,6 +795,24 @@ module tb_gsc_lsu;
     record.rec.cta = cta_t'(cta);
     record.rec.syndrome = syndrome;
     record.rec.addr = addr;
+    return record;
+  endfunction
+
+  // L1 parity record of a load, from what the testbench sent. The lane counts
+  // within the issuing group, and the syndrome is 0 for the tag and 1 + n for
+  // word n of the line.
+  function automatic err_evt_t parity_record(int warp, logic [31:0] pc, int lane,
+                                             logic [6:0] syndrome, logic [31:0] line);
+    err_evt_t record;
+    record = '0;
+    record.valid = 1'b1;
+    record.rec.cls = ErrL1Parity;
+    record.rec.warp = {2'(base_slice(warps[warp].group)), 5'(warps[warp].slot)};
+    record.rec.cta = warps[warp].cta;
+    record.rec.lane = 5'(lane);
+    record.rec.syndrome = syndrome;
+    record.rec.pc = pc;
+    record.rec.addr = line;
     return record;
   endfunction
 
@@ -956,6 +967,19 @@ module tb_gsc_lsu;
               expected_errors[0]
               ));
         void'(expected_errors.pop_front());
+      end
+    end
+    if (err.valid && err.rec.cls == ErrL1Parity) begin
+      if (expected_parity.size() == 0) begin
+        check(0, "L1 parity record with no expected fields");
+      end else begin
+        check(err == expected_parity[0], $sformatf(
+              "L1 parity record: warp %h cta %0d lane %0d syndrome %0d resp %0d pc %h addr %h, expected warp %h cta %0d lane %0d syndrome %0d pc %h addr %h",
+              err.rec.warp, err.rec.cta, err.rec.lane, err.rec.syndrome, err.rec.resp, err.rec.pc,
+              err.rec.addr, expected_parity[0].rec.warp, expected_parity[0].rec.cta,
+              expected_parity[0].rec.lane, expected_parity[0].rec.syndrome,
+              expected_parity[0].rec.pc, expected_parity[0].rec.addr));
+        void'(expected_parity.pop_front());
       end
     end
     check_record(line_err, "line buffer");
@@ -1131,17 +1155,8 @@ module tb_gsc_lsu;
     return instr;
   endfunction
 
-  // Stored-bit flips and the SECDED check bits
+  // Stored-bit flips
   int shared_word;
-
-  function automatic logic [6:0] secded_check(logic [31:0] data);
-    logic [6:0] check_bits;
-    check_bits = '0;
-    for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      if (data[bit_index]) check_bits ^= gsc_secded_pkg::DataColumn[bit_index];
-    end
-    return check_bits;
-  endfunction
 
   task automatic flip_smem(int word, int bit_index);
     int bank;
@@ -1160,11 +1175,29 @@ module tb_gsc_lsu;
     return dut.u_smem.g_bank[7].u_ram.mem[word/32];
   endfunction
 
-  task automatic flip_l1(int set, int bit_index);
-    dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index];
-    dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] = ~dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index];
+  // A data row holds one beat, word w in bits 32w to 32w + 31, and the flip
+  // goes into every way of the set
+  task automatic flip_l1(int set, int beat, int bit_index);
+    case (beat)
+      0: begin
+        dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+      end
+      2: begin
+        dut.u_l1.g_way[0].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[1].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[2].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.g_way[3].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+      end
+      default: check(0, "testbench flips only beats 0 and 2");
+    endcase
+  endtask
+
+  // The tag row holds a 20-bit field per way, with its parity bit on top
+  task automatic flip_l1_tags(int set);
+    for (int way = 0; way < 4; way++) dut.u_l1.u_tags.mem[set][20*way+19] ^= 1'b1;
   endtask
 
   // Streams groups as the ordered path does: a group granted in a cycle
@@ -1634,11 +1667,50 @@ module tb_gsc_lsu;
     // L1 data parity: the line is dropped and the load refetches it
     send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
     drain(5000);
-    flip_l1((global_region(warp) + 1024) >> 7 & 63, 3);
+    flip_l1((global_region(warp) + 1024) >> 7 & 63, 0, 3);
     expected_errors.push_back(ErrL1Parity);
+    expected_parity.push_back(parity_record(warp, 32'h100 + warp * 8, 0, 7'd1,
+                                            global_region(warp) + 1024));
     send(warp, global_instr(warp, OpLdg, global_region(warp) + 1024, 0, 32'hff));
     drain(5000);
     check(expected_errors.size() == 0, "parity error reported");
+
+    // Data and tag parity on a gang of two in slices 2 and 3. Lanes 0 to 9
+    // (0 to 12 for the tag) load the next line, so the lowest lane in the
+    // failing line is 10 (13), lane 2 (5) of the upper member. The data flip
+    // is in word 21, which no lane reads, and the failing load has a PC of
+    // its own.
+    warp = 5;
+    for (int tag = 0; tag < 2; tag++) begin
+      logic [31:0] line;
+      int split;
+      line = global_region(warp) + 1536 + 256 * tag;
+      split = tag ? 13 : 10;
+      instr = global_instr(warp, OpLdg, line, 0, 32'hffff);
+      for (int lane = 0; lane < split; lane++) instr.a[lane] = line + 128 + 4 * lane;
+      send(warp, instr);
+      drain(5000);
+      if (tag) flip_l1_tags(line >> 7 & 63);
+      else flip_l1(line >> 7 & 63, 2, 32 * 5 + 3);
+      expected_errors.push_back(ErrL1Parity);
+      expected_parity.push_back(parity_record(warp, 32'h100 + warp * 8 + 32'h40 * (tag + 1),
+                                              split, tag ? 7'd0 : 7'd22, line));
+      instr.rd = free_rd(warp);
+      pc_offset = 32'h40 * (tag + 1);
+      send(warp, instr);
+      pc_offset = '0;
+      drain(5000);
+      check(expected_errors.size() == 0 && expected_parity.size() == 0, $sformatf(
+            "%s parity error reported", tag ? "tag" : "data"));
+    end
+
+    // The flips went into every way of their sets, so we drop every line
+    // before another way is hit
+    inv_req <= 1'b1;
+    @(posedge clk);
+    inv_req <= 1'b0;
+    wait_cycles(3);
+    check(inv_done_count == 2, "second invalidate done");
 
     // Shared memory: a single-bit error is corrected and scrubbed
     warp = 29;
@@ -1654,7 +1726,7 @@ module tb_gsc_lsu;
     send(warp, instr);
     drain(2000);
     wait_cycles(10);
-    check(smem_code(shared_word) == {secded_check(32'h0bad_0000), 32'h0bad_0000},
+    check(smem_code(shared_word) == secded_encode(32'h0bad_0000),
           "scrub rewrote the corrected word");
 
     // A double-bit error writes nothing and raises the interrupt
@@ -1667,7 +1739,7 @@ module tb_gsc_lsu;
     drain(2000);
     check(expected_errors.size() == 0, "shared-memory errors reported");
     check(kill_req_count[warps[warp].cta] == 1, "kill requested for the uncorrectable shared load");
-    check(smem_code(shared_word) != {secded_check(32'h0bad_0000), 32'h0bad_0000},
+    check(smem_code(shared_word) != secded_encode(32'h0bad_0000),
           "no scrub of an uncorrectable word");
 
     // Load return buffer: lane 0 of a load hits and waits in its buffer row
@@ -1745,7 +1817,7 @@ module tb_gsc_lsu;
       end
       expected_records.push_back(spec_record(
           flips == 1 ? ErrLineCorrected : ErrLineUncorrected, -1, 0,
-          flips == 1 ? spec_column(5) : spec_column(5) ^ spec_column(17), line + 4 * 11));
+          flips == 1 ? secded_column(5) : secded_column(5) ^ secded_column(17), line + 4 * 11));
       drain(5000);
       check(expected_records.size() == 0, $sformatf("line buffer record with %0d flips", flips));
       check(ar_per_line[line] == flips && ar_ids[line].size() == flips &&
@@ -1786,11 +1858,11 @@ module tb_gsc_lsu;
         dut.u_l1.u_targets.mem[id*4][39+30] = ~dut.u_l1.u_targets.mem[id*4][39+30];
       end
       if (flips == 1) begin
-        expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, spec_column(7),
+        expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, secded_column(7),
                                                256 + id * 4));
       end else if (flips == 2) begin
         expected_records.push_back(spec_record(ErrTargetUncorrected, -1, 2,
-                                               spec_column(7) ^ spec_column(30), 256 + id * 4));
+                                               secded_column(7) ^ secded_column(30), 256 + id * 4));
         expected_wb.delete(wb_key(base_slice(warps[14].group), warps[14].slot, first.rd));
       end
       while (reads.size() != 0) @(posedge clk);
@@ -1802,7 +1874,7 @@ module tb_gsc_lsu;
             "kill requests of CTA 2 after %0d target flips", flips));
       if (flips == 2) begin
         check(kill_records.size() == 1 && kill_records[0] == spec_record(
-              ErrTargetUncorrected, -1, 2, spec_column(7) ^ spec_column(30), 256 + id * 4),
+              ErrTargetUncorrected, -1, 2, secded_column(7) ^ secded_column(30), 256 + id * 4),
               "target kill record toward the CTA");
       end
       if (flips == 3) revive_cta(2);
@@ -1835,14 +1907,14 @@ module tb_gsc_lsu;
       if (flips == 1) begin
         dut.u_l1.u_write.u_write_data.mem[entry][32*39+3] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][32*39+3];
-        expected_records.push_back(spec_record(ErrWdataCorrected, warp, 2, spec_column(3),
+        expected_records.push_back(spec_record(ErrWdataCorrected, warp, 2, secded_column(3),
                                                32 * 64 + entry));
       end else begin
         dut.u_l1.u_write.u_write_data.mem[entry][39+0] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][39+0];
         dut.u_l1.u_write.u_write_data.mem[entry][39+31] =
             ~dut.u_l1.u_write.u_write_data.mem[entry][39+31];
-        expected = spec_record(ErrWdataUncorrected, warp, 2, spec_column(0) ^ spec_column(31),
+        expected = spec_record(ErrWdataUncorrected, warp, 2, secded_column(0) ^ secded_column(31),
                                64 + entry);
         expected_records.push_back(expected);
         for (int lane = 0; lane < 8; lane++) model_global.delete(line + 256 + 4 * lane);
