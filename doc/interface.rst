@@ -198,11 +198,11 @@ below does not give is 0.
      - the fetched PC
      - the line's address
    * - L1_PARITY
-     - issuing group of the load
+     - issuing group of the load or store whose lookup found it
      - lowest lane in the line
      - 0 for the tag, 1 + n for word n of the line
      - 0
-     - the load
+     - that load or store
      - the line's address
    * - TABLE_PARITY, TABLE_CORRECTED (split and merge table)
      - the narrow warp of the row
