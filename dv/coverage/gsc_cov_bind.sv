@@ -46,16 +46,16 @@ bind gsc_lsu_axi gsc_cov_lsu_axi #(
 );
 
 bind gsc_ras_log gsc_cov_ras_log #(
-    .NumErrSources(NumErrSources),
-    .RankBits     (RankBits)
+    .NumErrSources(NumErrSources)
 ) cov_ras_log (
     .clk        (clk),
     .rst_ni     (rst_ni),
     .event_valid(event_valid),
     .event_q    (event_q),
-    .plain      (plain),
-    .accept     (accept),
-    .plain_room (plain_room),
+    .slot_valid (slot_valid),
+    .slot_entry (slot_entry),
+    .plain_wait (plain_wait),
+    .moving     (moving),
     .count      (count),
     .dropped    (dropped),
     .overflow   (overflow_o)

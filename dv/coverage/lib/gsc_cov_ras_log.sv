@@ -1,26 +1,30 @@
-// Cover points of the error log: every class, a full FIFO, drops and the four-free rule
 module gsc_cov_ras_log
   import gsc_pkg::*;
 #(
     parameter int unsigned NumErrSources = 15,
-    parameter int unsigned RankBits = 4
+    localparam int unsigned EntryBits = $bits(err_rec_t) + 17
 ) (
-    input logic                         clk,
-    input logic                         rst_ni,
-    input logic     [NumErrSources-1:0] event_valid,
-    input err_evt_t [NumErrSources-1:0] event_q,
-    input logic     [NumErrSources-1:0] plain,
-    input logic     [NumErrSources-1:0] accept,
-    input logic     [              4:0] plain_room,
-    input logic     [              4:0] count,
-    input logic     [     RankBits-1:0] dropped,
-    input logic     [             15:0] overflow
+    input logic                                   clk,
+    input logic                                   rst_ni,
+    input logic     [NumErrSources-1:0]           event_valid,
+    input err_evt_t [NumErrSources-1:0]           event_q,
+    input logic     [              1:0]           slot_valid,
+    input logic     [              1:0][EntryBits-1:0] slot_entry,
+    input logic     [NumErrSources-1:0]           plain_wait,
+    input logic     [NumErrSources-1:0]           moving,
+    input logic     [              4:0]           count,
+    input logic     [NumErrSources-1:0]           dropped,
+    input logic     [             15:0]           overflow
 );
 
   // Raised and recorded classes, one bit per class code
   /* verilator lint_off UNUSEDSIGNAL */  // codes without a cover point
   logic [31:0] raised;
   logic [31:0] recorded;
+  err_rec_t [1:0] slot_rec;
+
+  assign slot_rec[0] = slot_entry[0][$bits(err_rec_t)-1:0];
+  assign slot_rec[1] = slot_entry[1][$bits(err_rec_t)-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -28,7 +32,9 @@ module gsc_cov_ras_log
     recorded = '0;
     for (int i = 0; i < NumErrSources; i++) begin
       if (event_valid[i]) raised[event_q[i].rec.cls] = 1'b1;
-      if (accept[i]) recorded[event_q[i].rec.cls] = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (slot_valid[k]) recorded[slot_rec[k].cls] = 1'b1;
     end
   end
 
@@ -77,25 +83,29 @@ module gsc_cov_ras_log
   error_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_ni) count == 5'd16);
 
-  // The overflow count moves in the cycle after the drop
+  // The overflow count moves two cycles after the drop
   logic dropped_q;
+  logic dropped_qq;
   logic [15:0] overflow_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dropped_q  <= 1'b0;
+      dropped_qq <= 1'b0;
       overflow_q <= '0;
     end else begin
       dropped_q  <= dropped != '0;
+      dropped_qq <= dropped_q;
       overflow_q <= overflow;
     end
   end
 
   record_dropped_overflow :
-  cover property (@(posedge clk) disable iff (!rst_ni) dropped_q && overflow != overflow_q);
+  cover property (@(posedge clk) disable iff (!rst_ni) dropped_qq && overflow != overflow_q);
 
-  // A record without irq turned away while entries are still free
+  // A record without irq held back by the reserve while entries are still free
   four_free_hold :
-  cover property (@(posedge clk) disable iff (!rst_ni) (plain & ~accept) != '0 && plain_room != '0);
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      (plain_wait & ~moving) != '0 && count >= 5'd12 && count < 5'd16);
 
 endmodule
