@@ -25,14 +25,17 @@ void FaultInjector::flip(unsigned ram, int row, int bit, uint64_t cycle) {
 
 bool FaultInjector::flip_random(uint64_t cycle) {
   const auto& rams = registry();
-  if (rams.empty()) return false;
+  auto bits = [](const RamInstance& ram) {
+    return ram.flops ? uint64_t{0} : static_cast<uint64_t>(ram.depth) * static_cast<uint64_t>(ram.width);
+  };
   uint64_t total = 0;
-  for (const auto& ram : rams) total += static_cast<uint64_t>(ram.depth) * static_cast<uint64_t>(ram.width);
+  for (const auto& ram : rams) total += bits(ram);
+  if (total == 0) return false;
   for (int attempt = 0; attempt < 64; attempt++) {
     uint64_t pick = std::uniform_int_distribution<uint64_t>(0, total - 1)(rng_);
     unsigned index = 0;
-    while (pick >= static_cast<uint64_t>(rams[index].depth) * static_cast<uint64_t>(rams[index].width)) {
-      pick -= static_cast<uint64_t>(rams[index].depth) * static_cast<uint64_t>(rams[index].width);
+    while (pick >= bits(rams[index])) {
+      pick -= bits(rams[index]);
       index++;
     }
     int row = static_cast<int>(pick / static_cast<uint64_t>(rams[index].width));
@@ -47,5 +50,9 @@ bool FaultInjector::flip_random(uint64_t cycle) {
 }  // namespace gsc
 
 extern "C" void gsc_ram_register(const char* path, int depth, int width) {
-  gsc::registry().push_back({path, depth, width, svGetScope()});
+  gsc::registry().push_back({path, depth, width, svGetScope(), false});
+}
+
+extern "C" void gsc_flops_register(const char* path, int depth, int width) {
+  gsc::registry().push_back({path, depth, width, svGetScope(), true});
 }

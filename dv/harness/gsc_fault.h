@@ -1,4 +1,4 @@
-// Bit flips in the RAM models built with GSC_FAULT_INJECT
+// Bit flips in the RAM models and flop arrays built with GSC_FAULT_INJECT
 #pragma once
 
 #include <cstdint>
@@ -15,6 +15,8 @@ struct RamInstance {
   int depth;
   int width;
   void* scope;
+  // A flop array, which flip_random leaves alone
+  bool flops;
 };
 
 const std::vector<RamInstance>& ram_instances();
@@ -32,7 +34,7 @@ class FaultInjector {
 
   void flip(unsigned ram, int row, int bit, uint64_t cycle);
 
-  // One single-bit flip in a row not flipped before, weighted by RAM size
+  // One single-bit flip in a RAM row not flipped before, weighted by RAM size
   bool flip_random(uint64_t cycle);
 
   const std::vector<Flip>& log() const { return log_; }

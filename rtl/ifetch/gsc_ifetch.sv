@@ -552,6 +552,27 @@ module gsc_ifetch #(
     end
   end
 
+  // Fault injection hook
+`ifdef GSC_FAULT_INJECT
+  localparam int unsigned EntryBits = $bits(tag_entry_t);
+
+  import "DPI-C" context function void gsc_flops_register(
+    input string path,
+    input int depth,
+    input int width
+  );
+  export "DPI-C" function gsc_ram_flip;
+
+  // Row is the set and the row holds the ways side by side, way 0 lowest, so
+  // the harness flips the tags like any RAM
+  function automatic void gsc_ram_flip(input int row, input int bit_index);
+    tag_q[row][bit_index/EntryBits][bit_index%EntryBits] =
+        ~tag_q[row][bit_index/EntryBits][bit_index%EntryBits];
+  endfunction
+
+  initial gsc_flops_register($sformatf("%m.tag_q"), Sets, Ways * EntryBits);
+`endif
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) fill_req_o.valid && !fill_ready_i |=> $stable(
       fill_req_o
