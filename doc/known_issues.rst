@@ -212,6 +212,8 @@ Design weaknesses
   field by field (axi_stall_ar, axi_stall_aw, axi_stall_load), those of the
   R and B channels only for their channel (watchdog_fires), and no top-level
   test raises one on the W channel.
+* The ``sbe`` runs flip RAM bits only. The I-cache tags and the gang table
+  are flops with parity, and only tests that plant an error there reach them.
 * Three L1 RAMs have widths with no room for check or parity bits: the line
   buffers (64 x 256), the fill targets (256 x 197) and the write data
   (64 x 1152, 128 bytes and their strobes), as ``gsc_sim --rams`` lists them.
