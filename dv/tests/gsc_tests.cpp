@@ -2445,6 +2445,7 @@ const std::map<std::string, Runner>& registry() {
       {"axi_stall_ar", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2Ar); }},
       {"axi_stall_w", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2W); }},
       {"icache_data_parity", run_icache_data_parity},
+      {"icache_tag_parity", run_icache_tag_parity},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},

@@ -108,6 +108,110 @@ int run_icache_data_parity(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// I-cache tag parity on the line a lone warp loops in
+// ---------------------------------------------------------------------------
+
+// The same loop as above, with the parity bit of all four ways of the line's
+// set flipped in the tag flops. Only the way that holds the line is checked,
+// so its next lookup must drop it, raise a record with syndrome 0 and fill
+// the line again. We count the fills of the line on AR to see the refetch.
+int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("icache_loop", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrIcacheParity};
+  scenario.trace_pcs = true;
+  constexpr unsigned kWays = 4, kTagField = 23, kSets = 32, kFirstFillId = 64;
+  const uint32_t line = kCaseCodeBase;
+  const int set = static_cast<int>((line >> 7) % kSets);
+  const int tags = find_ram({"u_ifetch", "tag_q"});
+  if (tags < 0 || kernel.code.size() > 16) {
+    test.fail(kernel.name, "the I-cache tag flops and a kernel of one line",
+              tags < 0 ? "no flops named u_ifetch.tag_q" : std::to_string(kernel.code.size()) + " instructions");
+    return test.finish();
+  }
+
+  uint64_t first_issue = 0, flip_cycle = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> issued_after;  // cycle and PC
+  bench.l2.config().keep_log = true;
+  bench.l2.clear_transfers();
+  bench.issue_hook = [&](unsigned, const Issue& issue, uint64_t cycle) {
+    if (!first_issue) first_issue = cycle;
+    if (flip_cycle && cycle > flip_cycle) issued_after.push_back({cycle, issue.pc});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || !first_issue || cycle < first_issue + kFlipSettle) return;
+    for (unsigned way = 0; way < kWays; way++)
+      bench.faults.flip(static_cast<unsigned>(tags), set, static_cast<int>(way * kTagField), cycle);
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  test.mark_issue_base();
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+  bench.every_cycle = nullptr;
+  bench.l2.config().keep_log = false;
+  if (!flip_cycle) {
+    test.fail(kernel.name, "the loop running " + std::to_string(kFlipSettle) + " cycles after the first issue",
+              "no issue");
+    return test.finish();
+  }
+
+  // One fill before the flips and one after
+  unsigned fills_before = 0, fills_after = 0;
+  uint64_t refill_beat = 0;
+  for (const auto& transfer : bench.l2.transfers()) {
+    if (transfer.addr != line || transfer.id < kFirstFillId) continue;
+    if (transfer.channel == 'A') (transfer.cycle < flip_cycle ? fills_before : fills_after)++;
+    if (transfer.channel == 'R' && transfer.cycle > flip_cycle && !refill_beat) refill_beat = transfer.cycle;
+  }
+  if (fills_before != 1 || fills_after != 1)
+    test.fail(kernel.name, "one fill of the line before the flips and one after",
+              std::to_string(fills_before) + " before and " + std::to_string(fills_after) + " after");
+
+  // The PC is the fetch that found the error. The warp's buffered
+  // instructions issue long before the refill's data arrive, so the first
+  // issue after that is the fetched PC.
+  uint32_t refetched_pc = 0;
+  for (const auto& [cycle, pc] : issued_after)
+    if (refill_beat && cycle > refill_beat) {
+      refetched_pc = pc;
+      break;
+    }
+  const CtaTrace* trace = bench.monitor.trace(0);
+  auto found = std::find_if(result.records.begin(), result.records.end(),
+                            [](const Record& record) { return record.cls == kErrIcacheParity; });
+  Record want;
+  want.cls = kErrIcacheParity;
+  want.warp = first_warp(trace);
+  want.cta = trace ? trace->cta_slot : 0;
+  want.addr = line;
+  if (found != result.records.end()) {
+    const Record& got = *found;
+    bool on_path = !result.model.at(0).warp_pcs.empty() && result.model.at(0).warp_pcs[0].count(got.pc);
+    if (!on_path) test.fail(kernel.name, "an ICACHE_PARITY record at a PC the warp retired", hex(got.pc));
+    if (got.pc != refetched_pc)
+      test.fail(kernel.name, "the PC of the first issue after the refill's first beat, " + hex(refetched_pc),
+                describe(got));
+    want.pc = got.pc;
+  }
+  check_one_record(test, kernel.name, result.records, kErrIcacheParity, want);
+  for (unsigned counter = 0; counter < 8; counter++) {
+    uint32_t expected = counter == err_counter_of(kErrIcacheParity) ? 1 : 0;
+    uint32_t count = bench.apb_read(kRegErrCount + 4 * counter).data;
+    if (count != expected)
+      test.fail(kernel.name, "ERR_COUNT" + std::to_string(counter) + " " + std::to_string(expected),
+                std::to_string(count));
+  }
+  test.note(kernel.name + ": tag parity of set " + std::to_string(set) + " flipped at cycle " +
+            std::to_string(flip_cycle));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // L1 data or tag parity on the hit of a gang-of-four load
 // ---------------------------------------------------------------------------
 
