@@ -9,12 +9,18 @@ dv/tests/known_failing.txt for top-level tests).
 Failing tests
 -------------
 
-* table_sbe and table_dbe (seed 1) give the PC after the branch in a split
-  and merge table record, not the branch whose event read the row. The row of the warp in slot 2 of slice 1 is
-  flipped when it issues the SUB at 0x1060, and the next event is the
-  branch at 0x1068 (reconvergence 0x1070). Both records (TABLE_CORRECTED at
-  cycle 9639, TABLE_PARITY at cycle 8331) carry pc 0x1070, and every other
-  field is as expected.
+* record_staging (seed 1) reads 760 in ERR_COUNT0 after 768 single-bit
+  flips, each found by a read of its own register row (make test-top). The
+  registers document counts every event in its class counter, whether its
+  record is kept or not, and the interface gives one record per read. Seed 2
+  gave 764. With the flips kept to one slice the count was 380 of 384, and
+  with them kept to bank 0 of that slice it was exact (96), so corrected
+  errors that two banks of one slice's register file find in the same cycle
+  count once. The seed 2 run and the two narrowed runs were made by hand
+  (the narrowed ones with a changed copy of the test).
+* l1_data_parity and l1_tag_parity (seed 1) give PC 0 in the L1_PARITY
+  record, and the data error gives syndrome 0, where the interface gives the
+  load and 1 + n for word n of the line.
 
 Missed targets
 --------------
@@ -192,54 +198,29 @@ Design weaknesses
   and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
   in both runs is the error counters' add of the registered events, which
   make synth times at -215 ps in the core.
-* The warp watchdog keeps counting while quiesce holds issue, so a quiesce
-  that lasts past the limit logs WATCHDOG records for warps that are only
-  held by the quiesce. The interface does not say whether quiesced cycles
-  count.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
   pc are zero.
-* The record checks take a data bit's SECDED column from the design's own
-  code table (``DataColumn`` of ``gsc_secded_pkg``), as the collector and LSU
-  testbenches do, so a wrong column in that table goes unnoticed by them.
+* The collector and LSU testbenches take a data bit's SECDED column from the
+  design's own code table (``DataColumn`` of ``gsc_secded_pkg``). Only make
+  unit-secded compares that table with the testbench's own code, which the
+  system tests use.
 * For a record raised by a random flip, the tests check every field that the
   flip fixes, but the PC only as an instruction that names the register (or
-  a shared or global load). ICACHE_PARITY and L1_PARITY records are checked
-  for class, line alignment and syndrome range only, because the layout of
-  those RAMs is not specified. No test plants an I-cache or L1 parity error
-  at the top level. AXI_STALL records of the AR and AW channels are checked
-  field by field (axi_stall_ar, axi_stall_aw, axi_stall_load), those of the
-  R and B channels only for their channel (watchdog_fires), and no top-level
-  test raises one on the W channel.
+  a shared or global load). A random flip's ICACHE_PARITY and L1_PARITY
+  records are checked for class, line alignment and syndrome range only,
+  because the layout of those RAMs is not specified. The whole record is
+  compared only where a test plants the error (icache_data_parity,
+  icache_tag_parity, l1_data_parity, l1_tag_parity). AXI_STALL records of the
+  AR, AW, W and B channels are checked field by field (axi_stall_ar,
+  axi_stall_aw, axi_stall_w, axi_stall_load), those of the R channel only
+  for their channel (watchdog_fires).
 * The ``sbe`` runs flip RAM bits only. The I-cache tags and the gang table
   are flops with parity, and only tests that plant an error there reach them.
-* Three L1 RAMs have widths with no room for check or parity bits: the line
-  buffers (64 x 256), the fill targets (256 x 197) and the write data
-  (64 x 1152, 128 bytes and their strobes), as ``gsc_sim --rams`` lists them.
-  A flip there would reach an installed line or a store unnoticed, unless
-  they are protected in a way the widths do not show. The ``sbe`` runs flip
-  bits in them in proportion to their size. This was found from the widths
-  only, and the RTL was not read.
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
-* A case run from a random start (the rand variant) fails on the two-slice
-  build for some seeds (case:sys_mixed@rand with seed 5, and
-  case:sys_all_units@rand with seeds 5, 8 and 11), because concurrent
-  assertions of the collector, placement, decode and exec fire at time 0,
-  the first clock edge. The harness lowers rst_ni and gives that edge in the same time step,
-  which is the likely cause, but this was not changed or proved. CI runs
-  the rand variant with seed 1 only, which passes, and the full build was
-  not tried with other seeds. The netlist has no assertions, so make gls is
-  not affected.
-* Lone warps' stores can wait past the watchdog limit behind a stream of
-  scattered gang stores. Twelve gangs of four that store eight words per
-  lane, each lane to a line of its own, beside 64 lone warps that store after
-  60 ALU instructions, raise WATCHDOG records at the lone warps' first store
-  (seed 1), because the gang stores keep the ordered path busy for the
-  whole stream. store_stream_gang4 runs 16 gangs that store twice, and its
-  lone warps reach their stores as the stream ends.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so
