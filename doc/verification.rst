@@ -206,9 +206,10 @@ means the test runs and is listed in the known-issues document.
      - unit-lsu, unit-diverge, unit-fe, test-top
      - passes
    * - Gang and split table parity
-     - unit diverge parity phase
-     - unit-diverge
-     - passes at unit level only
+     - unit diverge parity phase; table_sbe, table_dbe, table_pair,
+       gang_table_parity
+     - unit-diverge, test-top
+     - passes
    * - Slice schedulers, greedy-then-oldest, ganged issue only with all
        member slices free
      - unit fe issue test; harness monitor (one group, one cycle)
@@ -303,11 +304,19 @@ means the test runs and is listed in the known-issues document.
      - the first error of every ``case:`` test and its FIFO record;
        launch_error; the poison, kill and table tests; the ``sbe`` variants
        and scrub_same_bank against the injector's log; table_sbe and
-       table_dbe
+       table_dbe; the planted I-cache, L1 and LSU check-bit errors below
      - unit-model, test-top
-     - known failing (the PC of split and merge table records)
+     - passes, except the L1_PARITY records of l1_data_parity and
+       l1_tag_parity (known failing)
    * - Load return buffer errors with their own classes
      - ret_sbe, ret_dbe
+     - test-top
+     - passes
+   * - SECDED on the L1 line buffers, MSHR target rows and write data
+     - line_sbe, line_dbe, target_sbe, target_dbe, wdata_sbe, wdata_dbe,
+       wdata_dbe_gang4, each with the whole record, the class counters and
+       the model's results; all but the gang of four also on the two-slice
+       build
      - test-top
      - passes
    * - Per-warp watchdog
@@ -332,9 +341,10 @@ means the test runs and is listed in the known-issues document.
        both member slices; unit fe, a tag and a data error of one lookup lane
        in one cycle and tag errors of both lanes; table_pair at the top
        level (table errors of two slices read in one cycle);
-       case:sys_collector@sbe with seeds 1 to 3
+       case:sys_collector@sbe with seeds 1 to 3; record_staging (corrected
+       errors in two register files beside a kill, every event counted)
      - unit-ras, unit-diverge, unit-fe, test-top
-     - passes
+     - passes, except record_staging (known failing)
    * - Branches that do not wait for the LSU
      - store_stall_loop (looping warps finish their loops while write
        responses are held); branch_barrier_scatter (branch-dense gangs beside
@@ -355,12 +365,13 @@ means the test runs and is listed in the known-issues document.
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe; scrub_same_bank
      - unit-collector, unit-lsu, test-top
-     - passes, except the table record of case:sys_collector@sbe (known
-       failing)
+     - passes
    * - I-cache and L1 parity: invalidate, refetch, replay
-     - unit fe parity faults; unit lsu L1 data parity
-     - unit-fe, unit-lsu
-     - passes at unit level only
+     - unit fe parity faults; unit lsu L1 data parity; icache_data_parity,
+       icache_tag_parity (the tag test also sees the line filled again),
+       l1_data_parity, l1_tag_parity
+     - unit-fe, unit-lsu, test-top
+     - passes, except l1_data_parity and l1_tag_parity (known failing)
    * - Uncorrectable error kills only its CTA
      - unit collector single and double in one row; unit cta fault and kill;
        double_bit
@@ -721,7 +732,9 @@ of CTRL.local_reset, which resets everything except RAS.
      - Make target
    * - rst_ni alone, from a random initial state
      - the cta, collector and ras testbenches start from random flop values;
-       case:sys_mixed@rand
+       case:sys_mixed@rand, case:sys_all_units@rand and
+       case:partial_load@rand on seeds 1 and 5, the first two also on the
+       two-slice build
      - unit-cta, unit-collector, unit-ras, test-top
    * - rst_ni in mid-traffic
      - reset_mid; unit collector, lsu, exec and ras mid-traffic resets
