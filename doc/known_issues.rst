@@ -14,10 +14,15 @@ Failing tests
   registers document counts every event in its class counter, whether its
   record is kept or not, and the interface gives one record per read. Seed 2
   gave 764. With the flips kept to one slice the count was 380 of 384, and
-  with them kept to bank 0 of that slice it was exact (96), so corrected
-  errors that two banks of one slice's register file find in the same cycle
-  count once. The seed 2 run and the two narrowed runs were made by hand
-  (the narrowed ones with a changed copy of the test).
+  with them kept to bank 0 of that slice it was exact (96), so the loss needs
+  errors in several banks of one slice within a few cycles. The seed 2 run
+  and the two narrowed runs were made by hand (the narrowed ones with a
+  changed copy of the test). Reading the RTL gives the cause: the collectors
+  of a slice queue their records in two entries per bank and send at most
+  one per cycle to RAS, which counts a record only when it arrives, so a
+  record that finds its bank's queue full is lost uncounted. The fix is to
+  give each bank's reads a record source of their own in RAS, as the staging
+  rules of the registers document ask, which adds three sources per slice.
 
 Missed targets
 --------------
