@@ -61,6 +61,7 @@ module gsc_core
   logic l1_inv_done;
   logic inv_done;
   kill_t kill;
+  kill_t kill_next;
   slot_vec_t [MaxSlices-1:0] coll_busy_slots;
   slot_vec_t [MaxSlices-1:0] rf_busy_slots;
   kill_t bar_release;
@@ -275,6 +276,7 @@ module gsc_core
       .kill_req_i       (kill_req),
       .kill_err_i       ({coll_err, lsu_kill_err, gang_err, diverge_err}),
       .kill_o           (kill),
+      .kill_next_o      (kill_next),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),
@@ -322,6 +324,7 @@ module gsc_core
       .adv_o              (fetch_adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .kill_next_i        (kill_next),
       .cta_dead_i         (cta_dead),
       .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),

@@ -34,6 +34,7 @@ module gsc_cta
     input  logic        [  MaxCtas-1:0] kill_req_i,
     input  kill_err_t                   kill_err_i,
     output kill_t                       kill_o,
+    output kill_t                       kill_next_o,
     output cta_vec_t                    cta_dead_o,
     output kill_t                       cta_freed_o,
     input  warp_vec_t                   warp_live_i,
@@ -399,6 +400,9 @@ module gsc_cta
     end
   end
 
+  // Decode registers its kill match from the kill of the next cycle
+  assign kill_next_o = '{valid: kill_any, cta: kill_pick};
+
   // A killed slot stays dead until it is placed again
   assign cta_dead_o = killed;
   assign cta_freed_o = '{valid: freed, cta: freed_cta};
@@ -615,6 +619,10 @@ module gsc_cta
   else $error("gsc_cta: kill of a free CTA slot");
   assert property (@(posedge clk) disable iff (!rst_ni) freed |-> phase[freed_cta] == CtaReleasing)
   else $error("gsc_cta: free walk ended for a CTA that was not releasing");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   kill_o.valid == $past(kill_next_o.valid) &&
+                   (!kill_o.valid || kill_o.cta == $past(kill_next_o.cta)))
+  else $error("gsc_cta: kill differs from the kill announced a cycle ahead");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -21,7 +21,9 @@ module gsc_decode #(
     // Only the warp, its CTA and the load-split policy matter here
     input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The kill of this cycle is only checked against the registered match
     input gsc_pkg::kill_t      kill_i,
+    input gsc_pkg::kill_t      kill_next_i,
     input gsc_pkg::cta_vec_t   cta_dead_i,
     input gsc_pkg::kill_t      cta_freed_i,
 
@@ -122,18 +124,16 @@ module gsc_decode #(
   warp_vec_t warp_used;
 
   // Warps of a CTA being killed or dead. An init can land in the kill cycle,
-  // so we check the dead bit in every cycle. It is looked up a cycle ahead at
-  // the warp's next CTA to keep the CTA index off the issue path, and kill_i
-  // covers the cycle in which it rises. It falls only when the CTA slot is
-  // placed again, and by then no live warp names that slot.
+  // so we check in every cycle. Both flops are set a cycle ahead at the
+  // warp's next CTA, the kill match from the CTA unit's kill of the next
+  // cycle, to keep the CTA compare off the issue path. The kill match covers
+  // the cycle in which the dead bit rises. That bit falls only when the CTA
+  // slot is placed again, and by then no live warp names that slot.
   warp_vec_t killing;
+  warp_vec_t kill_hit_q;
   warp_vec_t dead_q;
 
-  always_comb begin
-    for (int w = 0; w < MaxWarps; w++) begin
-      killing[w] = (kill_i.valid && cta_q[w] == kill_i.cta) || dead_q[w];
-    end
-  end
+  assign killing = kill_hit_q | dead_q;
 
   // LSU halts, kills, frees and placements
   warp_vec_t lsu_halt;
@@ -453,20 +453,31 @@ module gsc_decode #(
     endcase
   endfunction
 
-  // Issued head per slice
-  logic  [MaxSlices-1:0] issue_load;
-  slot_t [MaxSlices-1:0] issue_slot;
-  warp_t [MaxSlices-1:0] issue_owner;
-  dec_t  [MaxSlices-1:0] issue_dec;
-  logic  [MaxSlices-1:0] issue_mem;
+  // Issued head per slice. The lone head is selected within the slice and
+  // the gang head at the leader, apart, so the lone pick only drives the last
+  // select. A buffer entry pops where its owner issues, which is the warp
+  // itself for a lone pick and the leader's slice for a gang.
+  logic      [MaxSlices-1:0] issue_load;
+  slot_t     [MaxSlices-1:0] issue_slot;
+  dec_t      [MaxSlices-1:0] lone_dec;
+  dec_t      [MaxSlices-1:0] gang_dec;
+  dec_t      [MaxSlices-1:0] issue_dec;
+  logic      [MaxSlices-1:0] issue_mem;
+  warp_vec_t                 issue_pop;
 
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
-      issue_load[s]  = gang_load[s] || sched_pick_valid_i[s];
-      issue_slot[s]  = gang_load[s] ? gang_slot[s] : sched_pick_slot_i[s];
-      issue_owner[s] = gang_load[s] ? gang_leader[s] : warp_id(slice_t'(s), issue_slot[s]);
-      issue_dec[s]   = head_dec[issue_owner[s]];
-      issue_mem[s]   = is_mem_wait(issue_dec[s].op);
+      issue_load[s] = gang_load[s] || sched_pick_valid_i[s];
+      issue_slot[s] = gang_load[s] ? gang_slot[s] : sched_pick_slot_i[s];
+      lone_dec[s]   = head_dec[warp_id(slice_t'(s), sched_pick_slot_i[s])];
+      gang_dec[s]   = head_dec[gang_leader[s]];
+      issue_dec[s]  = gang_load[s] ? gang_dec[s] : lone_dec[s];
+      issue_mem[s]  = is_mem_wait(issue_dec[s].op);
+    end
+    for (int w = 0; w < MaxWarps; w++) begin
+      automatic int slice = w / MaxSlots;
+      issue_pop[w] = issue_load[slice] && issue_slot[slice] == slot_t'(w % MaxSlots) &&
+          (!gang_load[slice] || gang_leader[slice] == warp_t'(w));
     end
   end
 
@@ -545,18 +556,19 @@ module gsc_decode #(
     end
 
     // Pop the issued heads
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (issue_pop[w]) begin
+        if (ent_valid_q[w][0]) begin
+          ent_valid_d[w][0] = 1'b0;
+          pc_d[w] = pc_q[w] + InstrBytes;
+        end else begin
+          ent_valid_d[w][1] = 1'b0;
+        end
+      end
+    end
     for (int s = 0; s < MaxSlices; s++) begin
-      automatic warp_t owner = issue_owner[s];
       automatic warp_t warp = warp_id(slice_t'(s), issue_slot[s]);
       if (issue_load[s]) begin
-        if (owner == warp) begin
-          if (ent_valid_q[owner][0]) begin
-            ent_valid_d[owner][0] = 1'b0;
-            pc_d[owner] = pc_q[owner] + InstrBytes;
-          end else begin
-            ent_valid_d[owner][1] = 1'b0;
-          end
-        end
         if (issue_mem[s]) memwait_d[warp] = 1'b1;
         if (is_ordered(issue_dec[s].pipe)) ordwait_d[warp] = 1'b1;
       end
@@ -633,6 +645,7 @@ module gsc_decode #(
       ordwait_q <= '0;
       lsplit_en_q <= '0;
       leader_q <= '0;
+      kill_hit_q <= '0;
       dead_q <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
@@ -646,7 +659,10 @@ module gsc_decode #(
       ordwait_q <= ordwait_d;
       lsplit_en_q <= lsplit_en_d;
       leader_q <= leader_d;
-      for (int w = 0; w < MaxWarps; w++) dead_q[w] <= cta_dead_i[cta_d[w]];
+      for (int w = 0; w < MaxWarps; w++) begin
+        kill_hit_q[w] <= kill_next_i.valid && cta_d[w] == kill_next_i.cta;
+        dead_q[w] <= cta_dead_i[cta_d[w]];
+      end
     end
   end
 

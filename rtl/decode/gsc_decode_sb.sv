@@ -80,10 +80,36 @@ module gsc_decode_sb (
     end
   end
 
+  // Next-cycle pending flag, without the issued destination in its reduction.
+  // The bits that stay are reduced in parallel with the pick, and the issued
+  // write adds one term, so the flag does not wait for the register decode.
+  reg_vec_t sb_kept[MaxWarps];
+  warp_vec_t issue_write;
+  warp_vec_t issue_dropped;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) sb_kept[w] = sb_q[w];
+    for (int s = 0; s < MaxSlices; s++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (sb_clear_i[s][b].valid) begin
+          sb_kept[warp_id(slice_t'(s), sb_clear_i[s][b].slot)][sb_clear_i[s][b].rd] = 1'b0;
+        end
+      end
+    end
+    for (int w = 0; w < MaxWarps; w++) begin
+      automatic int slice = w / MaxSlots;
+      automatic logic dropping = mem_drop_i[w] && mem_wr_q[w];
+      if (dropping) sb_kept[w][mem_rd_q[w]] = 1'b0;
+      issue_write[w] = issue_valid_i[slice] && issue_slot_i[slice] == slot_t'(w % MaxSlots) &&
+          issue_dec_i[slice].wr_rd;
+      issue_dropped[w] = dropping && mem_rd_q[w] == issue_dec_i[slice].rd;
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       pending_o[w] = sb_q[w];
-      pending_next_o[w] = (sb_d[w] != '0);
+      pending_next_o[w] = !clear_i[w] && ((sb_kept[w] != '0) || (issue_write[w] && !issue_dropped[w]));
     end
   end
 
@@ -101,5 +127,12 @@ module gsc_decode_sb (
   always_ff @(posedge clk) begin
     for (int w = 0; w < MaxWarps; w++) mem_rd_q[w] <= mem_rd_d[w];
   end
+
+`ifndef SYNTHESIS
+  for (genvar w = 0; w < MaxWarps; w++) begin : g_pending_check
+    assert property (@(posedge clk) disable iff (!rst_ni) pending_next_o[w] == (sb_d[w] != '0))
+    else $error("gsc_decode_sb: next pending flag of warp %0d differs from the next scoreboard", w);
+  end
+`endif
 
 endmodule

@@ -45,6 +45,7 @@ module tb_cta
   fault_t [1:0] fault;
   logic [MaxCtas-1:0] kill_req;
   kill_t kill;
+  kill_t kill_next;
   warp_vec_t warp_live;
   warp_vec_t warp_blocked;
   warp_vec_t slot_busy;
@@ -85,6 +86,7 @@ module tb_cta
       .kill_req_i       (kill_req),
       .kill_err_i       ('0),
       .kill_o           (kill),
+      .kill_next_o      (kill_next),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),

@@ -22,6 +22,7 @@ module tb_decode_lsplit;
   fetch_adv_t adv;
   warp_init_t warp_init;
   kill_t kill;
+  kill_t kill_next;
   cta_vec_t cta_dead;
   kill_t cta_freed;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
@@ -57,6 +58,7 @@ module tb_decode_lsplit;
       .adv_o              (adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .kill_next_i        (kill_next),
       .cta_dead_i         (cta_dead),
       .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
@@ -139,6 +141,7 @@ module tb_decode_lsplit;
     fetch_odd = '0;
     warp_init = '0;
     kill = '0;
+    kill_next = '0;
     lsu_fault = '0;
   endtask
 

@@ -35,6 +35,7 @@ module tb_issue;
   fetch_adv_t adv;
   warp_init_t warp_init;
   kill_t kill;
+  kill_t kill_next;
   cta_vec_t cta_dead;
   kill_t cta_freed;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
@@ -87,6 +88,7 @@ module tb_issue;
       .adv_o              (adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .kill_next_i        (kill_next),
       .cta_dead_i         (cta_dead),
       .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
@@ -696,6 +698,7 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
       cta_freed = '0;
       lsu_fault = '0;
       if (init_queue.size() == 0) drive_fetch();
@@ -809,6 +812,7 @@ module tb_issue;
       warp_init.pc = ctx_pc[w];
     end
     kill = '0;
+    kill_next = '0;
     cta_freed = '0;
     lsu_fault = '0;
     drive_fetch();
@@ -1035,6 +1039,7 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
       cta_freed = '0;
       lsu_fault = '0;
       if (init_queue.size() == 0) drive_fetch();
@@ -1128,6 +1133,7 @@ module tb_issue;
     fetch_odd = '0;
     warp_init = '0;
     kill = '0;
+    kill_next = '0;
     cta_dead = '0;
     cta_freed = '0;
     sb_clear = '0;
@@ -1298,6 +1304,10 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
+      // Decode sees each kill a cycle ahead, as gsc_cta announces it
+      if (cycle + 1 == KillCycle) kill_next = '{valid: 1'b1, cta: 4'd2};
+      if (cycle + 1 == SecondKillCycle) kill_next = '{valid: 1'b1, cta: 4'd3};
       if (cycle == KillCycle) begin
         kill = '{valid: 1'b1, cta: 4'd2};
         killed[kill_warp] = 1;
