@@ -241,7 +241,10 @@ module gsc_collector
 
   // Dispatch
 
+  typedef logic [NumBanks-1:0] bank_vec_t;
+
   logic [Colls-1:0] kill_hit;
+  logic [Colls-1:0] dead_q;
   logic [Colls-1:0] ready;
   logic [Colls-1:0] int_cand;
   logic [Colls-1:0] fma_cand;
@@ -250,9 +253,20 @@ module gsc_collector
   logic int_go;
   logic fma_go;
   logic sfu_go;
-  coll_idx_t int_coll;
-  coll_idx_t fma_coll;
-  coll_idx_t sfu_coll;
+  logic [Colls-1:0] int_pick;
+  logic [Colls-1:0] fma_pick;
+  logic [Colls-1:0] sfu_pick;
+  bank_vec_t [Colls-1:0] write_bank;
+  bank_vec_t credit_one;
+  bank_vec_t credit_two;
+  bank_vec_t int_bank;
+  bank_vec_t fma_bank;
+  bank_vec_t sfu_bank;
+  bank_vec_t fma_taken;
+  ex_req_t [Colls-1:0] coll_request;
+  ex_req_t int_request;
+  ex_req_t fma_request;
+  ex_req_t sfu_request;
   logic [NumBanks-1:0][CreditBits-1:0] reserve;
   logic int_valid_q;
   logic fma_valid_q;
@@ -282,9 +296,23 @@ module gsc_collector
     return index;
   endfunction
 
+  // The dead bit of each collector's CTA is looked up a cycle ahead, at the
+  // CTA it will hold, and the kill covers the cycle in which the bit rises.
+  // A CTA slot is placed again only once no collector holds it.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        if (issue_take && alloc == coll_idx_t'(coll)) dead_q[coll] <= cta_dead_i[issue_cta];
+        else dead_q[coll] <= cta_dead_i[cta_q[coll]];
+      end
+    end
+  end
+
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
-      kill_hit[coll] = (kill_i.valid & (cta_q[coll] == kill_i.cta)) | cta_dead_i[cta_q[coll]];
+      kill_hit[coll] = (kill_i.valid & (cta_q[coll] == kill_i.cta)) | dead_q[coll];
       ready[coll] = busy_q[coll] & ~drop_q[coll] & ~poison_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
                   & ~(|(waiting_q[coll] & ~arrived[coll]));
       int_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeInt)
@@ -300,31 +328,41 @@ module gsc_collector
 
   // Three pipes can reserve in one bank in the same cycle. The INT pipe goes
   // first, and a later pipe waits when the bank has no credit left for it.
+  // The picks stay one-hot and each pick's write bank is a one-hot vector, so
+  // the FMA and SFU checks compare bank vectors against credit flags rather
+  // than wait for the earlier picks to be encoded and looked up. A candidate
+  // has at least one credit in its bank, so only an earlier reservation in
+  // the same bank can stop it.
   always_comb begin
-    int_coll = index_of(oldest(int_cand, older_q));
-    fma_coll = index_of(oldest(fma_cand, older_q));
-    sfu_coll = index_of(oldest(sfu_cand, older_q));
-    reserve  = '0;
-
-    int_go   = |int_cand;
-    if (int_go && dec_q[int_coll].wr_rd) reserve[wbank_q[int_coll]] += 1'b1;
-
-    fma_go = |fma_cand;
-    if (fma_go && dec_q[fma_coll].wr_rd) begin
-      if (credit_q[wbank_q[fma_coll]] > reserve[wbank_q[fma_coll]]) begin
-        reserve[wbank_q[fma_coll]] += 1'b1;
-      end else begin
-        fma_go = 1'b0;
-      end
+    for (int coll = 0; coll < Colls; coll++) begin
+      write_bank[coll] = dec_q[coll].wr_rd ? bank_vec_t'(1) << wbank_q[coll] : '0;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      credit_one[bank] = credit_q[bank] <= CreditBits'(1);
+      credit_two[bank] = credit_q[bank] <= CreditBits'(2);
     end
 
-    sfu_go = |sfu_cand;
-    if (sfu_go && dec_q[sfu_coll].wr_rd) begin
-      if (credit_q[wbank_q[sfu_coll]] > reserve[wbank_q[sfu_coll]]) begin
-        reserve[wbank_q[sfu_coll]] += 1'b1;
-      end else begin
-        sfu_go = 1'b0;
-      end
+    int_pick = oldest(int_cand, older_q);
+    fma_pick = oldest(fma_cand, older_q);
+    sfu_pick = oldest(sfu_cand, older_q);
+    int_bank = '0;
+    fma_bank = '0;
+    sfu_bank = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      if (int_pick[coll]) int_bank |= write_bank[coll];
+      if (fma_pick[coll]) fma_bank |= write_bank[coll];
+      if (sfu_pick[coll]) sfu_bank |= write_bank[coll];
+    end
+
+    int_go    = |int_cand;
+    fma_go    = (|fma_cand) && (fma_bank & int_bank & credit_one) == '0;
+    fma_taken = fma_go ? fma_bank : '0;
+    sfu_go    = (|sfu_cand) &&
+        (sfu_bank & ((int_bank & fma_taken & credit_two) | ((int_bank ^ fma_taken) & credit_one))) == '0;
+
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      reserve[bank] = CreditBits'(int_bank[bank]) + CreditBits'(fma_taken[bank]) +
+          CreditBits'(sfu_go && sfu_bank[bank]);
     end
   end
 
@@ -363,19 +401,23 @@ module gsc_collector
     end
   end
 
+  // Requests selected by AND-OR on the one-hot picks
+  always_comb begin
+    int_request = '0;
+    fma_request = '0;
+    sfu_request = '0;
+    for (int coll = 0; coll < Colls; coll++) begin
+      coll_request[coll] = pipe_request(slot_q[coll], cta_q[coll], dec_q[coll], mask_q[coll], operand_now[coll]);
+      if (int_pick[coll]) int_request |= coll_request[coll];
+      if (fma_pick[coll]) fma_request |= coll_request[coll];
+      if (sfu_pick[coll]) sfu_request |= coll_request[coll];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (int_go) begin
-      int_q <=
-          pipe_request(slot_q[int_coll], cta_q[int_coll], dec_q[int_coll], mask_q[int_coll], operand_now[int_coll]);
-    end
-    if (fma_go) begin
-      fma_q <=
-          pipe_request(slot_q[fma_coll], cta_q[fma_coll], dec_q[fma_coll], mask_q[fma_coll], operand_now[fma_coll]);
-    end
-    if (sfu_go) begin
-      sfu_q <=
-          pipe_request(slot_q[sfu_coll], cta_q[sfu_coll], dec_q[sfu_coll], mask_q[sfu_coll], operand_now[sfu_coll]);
-    end
+    if (int_go) int_q <= int_request;
+    if (fma_go) fma_q <= fma_request;
+    if (sfu_go) sfu_q <= sfu_request;
   end
 
   always_comb begin
@@ -457,9 +499,9 @@ module gsc_collector
       if (gnt_valid[bank]) granted_now[gnt_coll[bank]] = 1'b1;
     end
     for (int coll = 0; coll < Colls; coll++) begin
-      release_coll[coll] = (int_go && int_coll == coll_idx_t'(coll))
-                         || (fma_go && fma_coll == coll_idx_t'(coll))
-                         || (sfu_go && sfu_coll == coll_idx_t'(coll))
+      release_coll[coll] = int_pick[coll]
+                         || (fma_go && fma_pick[coll])
+                         || (sfu_go && sfu_pick[coll])
                          || ord_take[coll]
                          || (busy_q[coll] && (drop_q[coll] || kill_hit[coll]) && inflight_q[coll] == '0
                              && !granted_now[coll]);
@@ -650,6 +692,17 @@ module gsc_collector
   end
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_valid_q |-> !$past(sfu_valid_q))
   else $error("gsc_collector: slice %0d back-to-back SFU dispatch", Slice);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   $onehot0(int_pick) && $onehot0(fma_pick) && $onehot0(sfu_pick) &&
+                   (int_cand == '0 || int_pick != '0) && (fma_cand == '0 || fma_pick != '0) &&
+                   (sfu_cand == '0 || sfu_pick != '0))
+  else $error("gsc_collector: slice %0d dispatch pick not one-hot", Slice);
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_dead_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     busy_q[coll] |-> dead_q[coll] == cta_dead_i[cta_q[coll]] ||
+                     (kill_i.valid && cta_q[coll] == kill_i.cta))
+    else $error("gsc_collector: slice %0d registered dead bit of collector %0d out of step", Slice, coll);
+  end
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_ni) credit_q[bank] <= CreditBits'(WqPipeCredits))
     else $error("gsc_collector: slice %0d bank %0d credit overflow", Slice, bank);

@@ -77,6 +77,15 @@ module tb_collector;
     end
   end
 
+  // The CTA unit raises a dead bit in the cycle of its kill, which the
+  // collectors' registered dead bits rely on
+  cta_vec_t coll_dead;
+
+  always_comb begin
+    coll_dead = cta_dead;
+    if (kill.valid) coll_dead[kill.cta] = 1'b1;
+  end
+
   gsc_collector #(
       .Cfg  (Cfg),
       .Slice(Slice)
@@ -89,7 +98,7 @@ module tb_collector;
       .warp_init_i      (warp_init),
       .cta_info_i       (cta_info),
       .kill_i           (kill),
-      .cta_dead_i       (cta_dead),
+      .cta_dead_i       (coll_dead),
       .busy_slots_o     (coll_busy_slots),
       .ord_held_o       (ord_held),
       .ord_req_o        (ord_req),
