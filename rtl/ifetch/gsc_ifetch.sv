@@ -247,7 +247,23 @@ module gsc_ifetch #(
   fill_slot_t rsp_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rsp_slot = fill_q[rsp_q.id];
+  // The responding fill's line and way are registered with the response, so
+  // the tag and bank writes do not wait for the slot select. A fill keeps
+  // both from its allocation until it is done.
+  line_t rsp_line_q;
+  way_t  rsp_way_q;
+
+  always_ff @(posedge clk) begin
+    rsp_line_q <= fill_q[fill_rsp_i.id].line;
+    rsp_way_q  <= fill_q[fill_rsp_i.id].way;
+  end
+
+  always_comb begin
+    rsp_slot      = fill_q[rsp_q.id];
+    rsp_slot.line = rsp_line_q;
+    rsp_slot.way  = rsp_way_q;
+  end
+
   assign write_enable = rsp_q.valid;
   assign write_addr = {set_of({rsp_slot.line, 7'd0}), rsp_slot.way, rsp_q.beat[BlockBits-1:0]};
 
@@ -560,6 +576,9 @@ module gsc_ifetch #(
   assert property (@(posedge clk) disable iff (!rst_ni)
                    rsp_q.valid |-> fill_q[rsp_q.id].valid && fill_q[rsp_q.id].sent && !fill_q[rsp_q.id].done)
   else $error("gsc_ifetch: fill data for an idle fill slot");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   rsp_q.valid |-> rsp_line_q == fill_q[rsp_q.id].line && rsp_way_q == fill_q[rsp_q.id].way)
+  else $error("gsc_ifetch: registered line or way of the responding fill out of step");
   assert property (@(posedge clk) disable iff (!rst_ni)
                    s1_q[0].valid && s1_q[1].valid |-> s1_q[0].warp != s1_q[1].warp)
   else $error("gsc_ifetch: one warp looked up twice");
