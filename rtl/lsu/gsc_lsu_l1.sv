@@ -348,7 +348,8 @@ module gsc_lsu_l1
 
   assign allocate = is_load && !hit && !stall && !merge_any;
   assign merge = is_load && !hit && !stall && merge_any;
-  assign enqueue_write = is_store && !stall;
+  // A store stalls only on a full table, so the load's hit test stays off the enqueue
+  assign enqueue_write = is_store && !write_full;
   assign store_marks = enqueue_write ? line_mshrs : '0;
 
   // Victim: an empty way, else any way without a fill in flight
