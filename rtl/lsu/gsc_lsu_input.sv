@@ -50,7 +50,6 @@ module gsc_lsu_input
   ord_group_t                 buffer_head;
   ord_group_t                 buffer_second;
   ord_group_t                 buffer_third;
-  ord_group_t                 head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       head_valid;
   logic                       head_pop;
@@ -67,12 +66,10 @@ module gsc_lsu_input
   assign buffer_push = push && !bypass;
   assign buffer_pop = buffer_valid && head_pop;
   assign head_valid = buffer_valid || push;
-  assign head = buffer_valid ? buffer_head : ord_i;
   assign count_next = count + CountBits'(buffer_push) - CountBits'(buffer_pop);
   assign fill = count - CountBits'(buffer_pop);
 
-  // buffer_valid is a flop of its own because it selects the head for the
-  // address adders
+  // buffer_valid is a flop of its own because it selects the checked head
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       count <= '0;
@@ -122,68 +119,90 @@ module gsc_lsu_input
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Address generation and check
+  // Address generation and check. The buffer head and the arriving group
+  // are both checked, and buffer_valid selects between the results, so the
+  // adders and range compares start from registers rather than from the
+  // wide select of the head.
+  typedef struct packed {
+    lsu_instr_t checked;
+    gmask_t     misaligned;
+    gmask_t     out_of_range;
+  } group_check_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Common fields come from the leader, lane operands from every member
-  ord_lane_t  leader;
-  cta_info_t  info;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lsu_instr_t checked;
-  gmask_t     misaligned;
-  gmask_t     out_of_range;
-  gmask_t     fault_lanes;
+  function automatic group_check_t check_group(ord_group_t group, cta_info_t [MaxCtas-1:0] infos);
+    ord_lane_t    leader;
+    cta_info_t    info;
+    group_check_t result;
 
-  always_comb begin
-    leader = head.lane[0];
+    leader = group.lane[0];
     for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
-      if (head.group[slice]) leader = head.lane[slice];
+      if (group.group[slice]) leader = group.lane[slice];
     end
-  end
+    info = infos[leader.cta];
 
-  assign info = cta_info_i[leader.cta];
-
-  always_comb begin
-    checked.op = leader.dec.op;
-    checked.slot = head.slot;
-    checked.group = head.group;
-    checked.cta = leader.cta;
-    checked.pc = leader.pc;
-    checked.rd = leader.dec.rd;
-    checked.precise = info.policy.precise;
+    result.checked.op = leader.dec.op;
+    result.checked.slot = group.slot;
+    result.checked.group = group.group;
+    result.checked.cta = leader.cta;
+    result.checked.pc = leader.pc;
+    result.checked.rd = leader.dec.rd;
+    result.checked.precise = info.policy.precise;
     unique case (leader.dec.op)
-      OpLdg:   checked.kind = KindGlobalLoad;
-      OpStg:   checked.kind = KindGlobalStore;
-      OpLds:   checked.kind = KindSharedLoad;
-      OpSts:   checked.kind = KindSharedStore;
-      OpBar:   checked.kind = KindBarrier;
-      default: checked.kind = KindShuffle;
+      OpLdg:   result.checked.kind = KindGlobalLoad;
+      OpStg:   result.checked.kind = KindGlobalStore;
+      OpLds:   result.checked.kind = KindSharedLoad;
+      OpSts:   result.checked.kind = KindSharedStore;
+      OpBar:   result.checked.kind = KindBarrier;
+      default: result.checked.kind = KindShuffle;
     endcase
-    checked.lsplit = leader.dec.lsplit && checked.kind == KindGlobalLoad;
+    result.checked.lsplit = leader.dec.lsplit && result.checked.kind == KindGlobalLoad;
     for (int slice = 0; slice < MaxSlices; slice++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        checked.mask[slice*Lanes+lane] = head.group[slice] && head.lane[slice].valid &&
-            head.lane[slice].mask[lane];
-        if (checked.kind == KindShuffle) begin
-          checked.addr[slice*Lanes+lane] = head.lane[slice].a[lane];
-          checked.data[slice*Lanes+lane] = leader.dec.imm_b ? leader.dec.imm :
-              head.lane[slice].b[lane];
+        result.checked.mask[slice*Lanes+lane] = group.group[slice] && group.lane[slice].valid &&
+            group.lane[slice].mask[lane];
+        if (result.checked.kind == KindShuffle) begin
+          result.checked.addr[slice*Lanes+lane] = group.lane[slice].a[lane];
+          result.checked.data[slice*Lanes+lane] = leader.dec.imm_b ? leader.dec.imm :
+              group.lane[slice].b[lane];
         end else begin
-          checked.addr[slice*Lanes+lane] = head.lane[slice].a[lane] + leader.dec.imm;
-          checked.data[slice*Lanes+lane] = head.lane[slice].b[lane];
+          result.checked.addr[slice*Lanes+lane] = group.lane[slice].a[lane] + leader.dec.imm;
+          result.checked.data[slice*Lanes+lane] = group.lane[slice].b[lane];
         end
       end
     end
-  end
+
+    for (int lane = 0; lane < GroupLanes; lane++) begin
+      result.misaligned[lane] = result.checked.mask[lane] && result.checked.addr[lane][1:0] != 2'b00 &&
+          result.checked.kind inside {KindGlobalLoad, KindGlobalStore, KindSharedLoad, KindSharedStore};
+      result.out_of_range[lane] = result.checked.mask[lane] &&
+          result.checked.kind inside {KindSharedLoad, KindSharedStore} &&
+          result.checked.addr[lane] >= {15'd0, info.smem_bytes};
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  group_check_t buffer_check;
+  group_check_t arrival_check;
+  lsu_instr_t   checked;
+  gmask_t       misaligned;
+  gmask_t       fault_lanes;
+
+  assign buffer_check  = check_group(buffer_head, cta_info_i);
+  assign arrival_check = check_group(ord_i, cta_info_i);
 
   always_comb begin
-    for (int lane = 0; lane < GroupLanes; lane++) begin
-      misaligned[lane] = checked.mask[lane] && checked.addr[lane][1:0] != 2'b00 &&
-          checked.kind inside {KindGlobalLoad, KindGlobalStore, KindSharedLoad, KindSharedStore};
-      out_of_range[lane] = checked.mask[lane] &&
-          checked.kind inside {KindSharedLoad, KindSharedStore} &&
-          checked.addr[lane] >= {15'd0, info.smem_bytes};
+    if (buffer_valid) begin
+      checked     = buffer_check.checked;
+      misaligned  = buffer_check.misaligned;
+      fault_lanes = buffer_check.misaligned | buffer_check.out_of_range;
+    end else begin
+      checked     = arrival_check.checked;
+      misaligned  = arrival_check.misaligned;
+      fault_lanes = arrival_check.misaligned | arrival_check.out_of_range;
     end
-    fault_lanes = misaligned | out_of_range;
   end
 
   // Dispatch register
