@@ -213,20 +213,27 @@ module gsc_ras_log
     end
   end
 
-  // Round-robin pointers
-  source_vec_t urgent_last;
-  source_vec_t plain_last;
+  // Round-robin pointers. The pointer after each pick is formed before the
+  // moves are decided, which then only select.
+  source_vec_t urgent_after_first;
+  source_vec_t urgent_after_second;
+  source_vec_t plain_after_first;
+  source_vec_t plain_after_second;
 
-  assign urgent_last = urgent_move_second ? urgent_second : urgent_first;
-  assign plain_last  = plain_move_second ? plain_second : plain_first;
+  assign urgent_after_first  = at_or_above(urgent_first) << 1;
+  assign urgent_after_second = at_or_above(urgent_second) << 1;
+  assign plain_after_first   = at_or_above(plain_first) << 1;
+  assign plain_after_second  = at_or_above(plain_second) << 1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       urgent_upper <= '1;
       plain_upper  <= '1;
     end else begin
-      if (urgent_move_first) urgent_upper <= at_or_above(urgent_last) << 1;
-      if (plain_move_first) plain_upper <= at_or_above(plain_last) << 1;
+      if (urgent_move_first) begin
+        urgent_upper <= urgent_move_second ? urgent_after_second : urgent_after_first;
+      end
+      if (plain_move_first) plain_upper <= plain_move_second ? plain_after_second : plain_after_first;
     end
   end
 
