@@ -557,8 +557,8 @@ module gsc_lsu_l1
       {drain_mshr, drain_target[TargetBits-1:0] + 1'b1};
 
   // A store or invalidate in the same cycle cancels the install. The line
-  // and way of the draining MSHR are copied at the pop, so the store test is
-  // one compare and the install address comes from flops.
+  // and way of the draining MSHR are copied in the check state, so the store
+  // test is one compare and the install address comes from flops.
   assign drain_store_mark = enqueue_write && decide.line == drain_line;
   assign drain_install = drain_accept && drain_target == '0 && mshr_has_way[drain_mshr] &&
       !mshr_no_install[drain_mshr] && !mshr_error[drain_mshr] && !drain_store_mark &&
@@ -593,11 +593,11 @@ module gsc_lsu_l1
         drain_state  <= DrainCheck;
         drain_mshr   <= drain_head;
         drain_target <= '0;
-        drain_line   <= mshr_line[drain_head];
-        drain_way    <= mshr_way[drain_head];
       end else if (drain_state == DrainCheck) begin
         drain_state <= DrainSend;
         drain_first <= 1'b1;
+        drain_line  <= mshr_line[drain_mshr];
+        drain_way   <= mshr_way[drain_mshr];
       end else if (drain_refetch) begin
         drain_state <= DrainIdle;
       end else if (drain_accept) begin
@@ -936,6 +936,10 @@ module gsc_lsu_l1
   else $error("gsc_lsu_l1: refetch of a fill that has served a target");
   assert property (@(posedge clk) disable iff (!rst_ni) read_load |-> !(drain_busy[read_index]))
   else $error("gsc_lsu_l1: read sent for a draining MSHR");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      drain_send |-> mshr_valid[drain_mshr] && drain_line == mshr_line[drain_mshr] &&
+      drain_way == mshr_way[drain_mshr])
+  else $error("gsc_lsu_l1: draining line or way out of step with its MSHR");
   assert property (@(posedge clk) disable iff (!rst_ni)
       read_req_valid_o && !read_req_ready_i |=> read_req_valid_o && $stable(
       read_req_o
