@@ -123,12 +123,19 @@ module gsc_lsu_return
   assign delivery_members = lane_members(delivery_i.lanes);
   assign lookup_members = lane_members(lookup_i.lanes);
 
+  // The delivery's valid bit comes late from the L1's hit test, so the count
+  // without it and one less are formed first and the delivery only selects
+  logic [InstrSlots-1:0][PendingBits-1:0] pending_kept;
+  logic [InstrSlots-1:0][PendingBits-1:0] pending_delivered;
+
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
-      pending_next[index] = slot_pending[index];
-      if (issue_i && issue_islot_i == islot_t'(index)) pending_next[index] += 1'b1;
-      if (delivery_i.valid && delivery_i.islot == islot_t'(index)) pending_next[index] -= 1'b1;
-      if (store_done_i.valid && store_done_i.islot == islot_t'(index)) pending_next[index] -= 1'b1;
+      pending_kept[index] = slot_pending[index];
+      if (issue_i && issue_islot_i == islot_t'(index)) pending_kept[index] += 1'b1;
+      if (store_done_i.valid && store_done_i.islot == islot_t'(index)) pending_kept[index] -= 1'b1;
+      pending_delivered[index] = pending_kept[index] - 1'b1;
+      pending_next[index] = (delivery_i.valid && delivery_i.islot == islot_t'(index)) ?
+          pending_delivered[index] : pending_kept[index];
     end
   end
 
