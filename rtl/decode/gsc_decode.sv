@@ -453,31 +453,29 @@ module gsc_decode #(
     endcase
   endfunction
 
-  // Issued head per slice. The lone head is selected within the slice and
-  // the gang head at the leader, apart, so the lone pick only drives the last
-  // select. A buffer entry pops where its owner issues, which is the warp
-  // itself for a lone pick and the leader's slice for a gang.
-  logic      [MaxSlices-1:0] issue_load;
-  slot_t     [MaxSlices-1:0] issue_slot;
-  dec_t      [MaxSlices-1:0] lone_dec;
+  // Issue, per warp. The instruction each warp would issue is selected
+  // before the picks arrive, the gang head at the leader and the lone head at
+  // the warp itself, so the picks only decide which warps issue. A buffer
+  // entry pops where its owner issues, which is the warp itself for a lone
+  // pick and the leader's slice for a gang.
   dec_t      [MaxSlices-1:0] gang_dec;
-  dec_t      [MaxSlices-1:0] issue_dec;
-  logic      [MaxSlices-1:0] issue_mem;
+  dec_t      [ MaxWarps-1:0] issue_dec;
+  warp_vec_t                 issue_here;
+  warp_vec_t                 issue_mem;
+  warp_vec_t                 issue_ordered;
   warp_vec_t                 issue_pop;
 
   always_comb begin
-    for (int s = 0; s < MaxSlices; s++) begin
-      issue_load[s] = gang_load[s] || sched_pick_valid_i[s];
-      issue_slot[s] = gang_load[s] ? gang_slot[s] : sched_pick_slot_i[s];
-      lone_dec[s]   = head_dec[warp_id(slice_t'(s), sched_pick_slot_i[s])];
-      gang_dec[s]   = head_dec[gang_leader[s]];
-      issue_dec[s]  = gang_load[s] ? gang_dec[s] : lone_dec[s];
-      issue_mem[s]  = is_mem_wait(issue_dec[s].op);
-    end
+    for (int s = 0; s < MaxSlices; s++) gang_dec[s] = head_dec[gang_leader[s]];
     for (int w = 0; w < MaxWarps; w++) begin
       automatic int slice = w / MaxSlots;
-      issue_pop[w] = issue_load[slice] && issue_slot[slice] == slot_t'(w % MaxSlots) &&
-          (!gang_load[slice] || gang_leader[slice] == warp_t'(w));
+      automatic slot_t slot = slot_t'(w % MaxSlots);
+      issue_dec[w] = gang_load[slice] ? gang_dec[slice] : head_dec[w];
+      issue_mem[w] = is_mem_wait(issue_dec[w].op);
+      issue_ordered[w] = is_ordered(issue_dec[w].pipe);
+      issue_here[w] = gang_load[slice] ? gang_slot[slice] == slot :
+          sched_pick_valid_i[slice] && sched_pick_slot_i[slice] == slot;
+      issue_pop[w] = issue_here[w] && (!gang_load[slice] || gang_leader[slice] == warp_t'(w));
     end
   end
 
@@ -485,8 +483,7 @@ module gsc_decode #(
       .clk           (clk),
       .rst_ni        (rst_ni),
       .sb_clear_i    (sb_clear_i),
-      .issue_valid_i (issue_load),
-      .issue_slot_i  (issue_slot),
+      .issue_i       (issue_here),
       .issue_dec_i   (issue_dec),
       .issue_mem_i   (issue_mem),
       .mem_drop_i    (lsu_halt),
@@ -566,11 +563,10 @@ module gsc_decode #(
         end
       end
     end
-    for (int s = 0; s < MaxSlices; s++) begin
-      automatic warp_t warp = warp_id(slice_t'(s), issue_slot[s]);
-      if (issue_load[s]) begin
-        if (issue_mem[s]) memwait_d[warp] = 1'b1;
-        if (is_ordered(issue_dec[s].pipe)) ordwait_d[warp] = 1'b1;
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (issue_here[w]) begin
+        if (issue_mem[w]) memwait_d[w] = 1'b1;
+        if (issue_ordered[w]) ordwait_d[w] = 1'b1;
       end
     end
 

@@ -5,14 +5,13 @@ module gsc_decode_sb (
 
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
 
-    // Issued head per slice
-    input logic           [gsc_pkg::MaxSlices-1:0] issue_valid_i,
-    input gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] issue_slot_i,
+    // Issue per warp, with the instruction it would issue
+    input gsc_pkg::warp_vec_t                        issue_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the destination fields matter here
-    input gsc_pkg::dec_t  [gsc_pkg::MaxSlices-1:0] issue_dec_i,
+    input gsc_pkg::dec_t      [gsc_pkg::MaxWarps-1:0] issue_dec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [gsc_pkg::MaxSlices-1:0] issue_mem_i,
+    input gsc_pkg::warp_vec_t                        issue_mem_i,
 
     // LSU halts, and kills, frees and placements
     input gsc_pkg::warp_vec_t mem_drop_i,
@@ -53,13 +52,12 @@ module gsc_decode_sb (
     end
 
     // Issue
-    for (int s = 0; s < MaxSlices; s++) begin
-      if (issue_valid_i[s]) begin
-        automatic warp_t warp = warp_id(slice_t'(s), issue_slot_i[s]);
-        if (issue_dec_i[s].wr_rd) sb_d[warp][issue_dec_i[s].rd] = 1'b1;
-        if (issue_mem_i[s]) begin
-          mem_wr_d[warp] = issue_dec_i[s].wr_rd;
-          mem_rd_d[warp] = issue_dec_i[s].rd;
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (issue_i[w]) begin
+        if (issue_dec_i[w].wr_rd) sb_d[w][issue_dec_i[w].rd] = 1'b1;
+        if (issue_mem_i[w]) begin
+          mem_wr_d[w] = issue_dec_i[w].wr_rd;
+          mem_rd_d[w] = issue_dec_i[w].rd;
         end
       end
     end
@@ -97,12 +95,10 @@ module gsc_decode_sb (
       end
     end
     for (int w = 0; w < MaxWarps; w++) begin
-      automatic int slice = w / MaxSlots;
       automatic logic dropping = mem_drop_i[w] && mem_wr_q[w];
       if (dropping) sb_kept[w][mem_rd_q[w]] = 1'b0;
-      issue_write[w] = issue_valid_i[slice] && issue_slot_i[slice] == slot_t'(w % MaxSlots) &&
-          issue_dec_i[slice].wr_rd;
-      issue_dropped[w] = dropping && mem_rd_q[w] == issue_dec_i[slice].rd;
+      issue_write[w] = issue_i[w] && issue_dec_i[w].wr_rd;
+      issue_dropped[w] = dropping && mem_rd_q[w] == issue_dec_i[w].rd;
     end
   end
 
