@@ -34,6 +34,10 @@ module gsc_decode_adv (
 
   warp_vec_t grant;
   warp_t warp;
+  split_t grant_split;
+  pc_t grant_next_pc;
+  logic grant_ctrl;
+  logic grant_park;
 
   gsc_rr_arb #(
       .N(MaxWarps)
@@ -48,10 +52,22 @@ module gsc_decode_adv (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // The grant is one-hot, so the payload is an AND-OR on it rather than a
+  // select by the encoded warp
   always_comb begin
     warp = '0;
+    grant_split = '0;
+    grant_next_pc = '0;
+    grant_ctrl = 1'b0;
+    grant_park = 1'b0;
     for (int w = 0; w < MaxWarps; w++) begin
-      if (grant[w]) warp = warp_t'(w);
+      if (grant[w]) begin
+        warp = warp | warp_t'(w);
+        grant_split = grant_split | split_i[w];
+        grant_next_pc = grant_next_pc | next_pc_q[w];
+        grant_ctrl = grant_ctrl | ctrl_q[w];
+        grant_park = grant_park | park_q[w];
+      end
     end
   end
 
@@ -63,18 +79,17 @@ module gsc_decode_adv (
       if (queued_q != '0) begin
         adv_o.valid <= 1'b1;
         adv_o.warp <= warp;
-        adv_o.split <= split_i[warp];
-        adv_o.next_pc <= next_pc_q[warp];
-        adv_o.ctrl <= ctrl_q[warp];
-        adv_o.park <= park_q[warp];
+        adv_o.split <= grant_split;
+        adv_o.next_pc <= grant_next_pc;
+        adv_o.ctrl <= grant_ctrl;
+        adv_o.park <= grant_park;
       end
     end
   end
 
   always_comb begin
-    queued_d  = queued_q;
+    queued_d  = queued_q & ~grant;
     pending_d = pending_q;
-    if (queued_q != '0) queued_d[warp] = 1'b0;
     if (adv_o.valid) pending_d[adv_o.warp] = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
       if (write_valid_i[lane]) begin
