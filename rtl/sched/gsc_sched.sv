@@ -348,7 +348,9 @@ module gsc_sched #(
   // overdue slot that is not loaded now. We read the heads of the lowest two
   // without the load, so the load only chooses between them at the end.
   slot_vec_t overdue;
+  slot_vec_t overdue_below;
   slot_vec_t first_overdue;
+  logic first_loaded;
   slot_vec_t other_overdue;
   slot_t first_slot;
   slot_t second_slot;
@@ -359,7 +361,11 @@ module gsc_sched #(
 
   always_comb begin
     overdue = waiting_base & ~reported_q & at_limit_q;
-    first_overdue = overdue & (~overdue + 1'b1);
+
+    // Lowest overdue slot by a prefix OR, which keeps a carry chain off the report
+    overdue_below = overdue << 1;
+    for (int step = 1; step < MaxSlots; step *= 2) overdue_below = overdue_below | (overdue_below << step);
+    first_overdue = overdue & ~overdue_below;
     other_overdue = overdue & ~first_overdue;
 
     first_slot  = '0;
@@ -369,8 +375,9 @@ module gsc_sched #(
       if (other_overdue[i]) second_slot = slot_t'(i);
     end
 
-    report = (first_overdue != '0) && (!loaded[first_slot] || other_overdue != '0);
-    if (loaded[first_slot]) begin
+    first_loaded = (loaded & first_overdue) != '0;
+    report = (first_overdue != '0) && (!first_loaded || other_overdue != '0);
+    if (first_loaded) begin
       report_slot = second_slot;
       report_cta  = head_cta_i[second_slot];
       report_pc   = head_i[second_slot].pc;
