@@ -5,14 +5,13 @@ module gsc_decode_sb (
 
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
 
-    // Issued head per slice
-    input logic           [gsc_pkg::MaxSlices-1:0] issue_valid_i,
-    input gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] issue_slot_i,
+    // Issue per warp, with the instruction it would issue
+    input gsc_pkg::warp_vec_t                        issue_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the destination fields matter here
-    input gsc_pkg::dec_t  [gsc_pkg::MaxSlices-1:0] issue_dec_i,
+    input gsc_pkg::dec_t      [gsc_pkg::MaxWarps-1:0] issue_dec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [gsc_pkg::MaxSlices-1:0] issue_mem_i,
+    input gsc_pkg::warp_vec_t                        issue_mem_i,
 
     // LSU halts, and kills, frees and placements
     input gsc_pkg::warp_vec_t mem_drop_i,
@@ -53,13 +52,12 @@ module gsc_decode_sb (
     end
 
     // Issue
-    for (int s = 0; s < MaxSlices; s++) begin
-      if (issue_valid_i[s]) begin
-        automatic warp_t warp = warp_id(slice_t'(s), issue_slot_i[s]);
-        if (issue_dec_i[s].wr_rd) sb_d[warp][issue_dec_i[s].rd] = 1'b1;
-        if (issue_mem_i[s]) begin
-          mem_wr_d[warp] = issue_dec_i[s].wr_rd;
-          mem_rd_d[warp] = issue_dec_i[s].rd;
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (issue_i[w]) begin
+        if (issue_dec_i[w].wr_rd) sb_d[w][issue_dec_i[w].rd] = 1'b1;
+        if (issue_mem_i[w]) begin
+          mem_wr_d[w] = issue_dec_i[w].wr_rd;
+          mem_rd_d[w] = issue_dec_i[w].rd;
         end
       end
     end
@@ -80,10 +78,34 @@ module gsc_decode_sb (
     end
   end
 
+  // Next-cycle pending flag, without the issued destination in its reduction.
+  // The bits that stay are reduced in parallel with the pick, and the issued
+  // write adds one term, so the flag does not wait for the register decode.
+  reg_vec_t sb_kept[MaxWarps];
+  warp_vec_t issue_write;
+  warp_vec_t issue_dropped;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) sb_kept[w] = sb_q[w];
+    for (int s = 0; s < MaxSlices; s++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (sb_clear_i[s][b].valid) begin
+          sb_kept[warp_id(slice_t'(s), sb_clear_i[s][b].slot)][sb_clear_i[s][b].rd] = 1'b0;
+        end
+      end
+    end
+    for (int w = 0; w < MaxWarps; w++) begin
+      automatic logic dropping = mem_drop_i[w] && mem_wr_q[w];
+      if (dropping) sb_kept[w][mem_rd_q[w]] = 1'b0;
+      issue_write[w] = issue_i[w] && issue_dec_i[w].wr_rd;
+      issue_dropped[w] = dropping && mem_rd_q[w] == issue_dec_i[w].rd;
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
       pending_o[w] = sb_q[w];
-      pending_next_o[w] = (sb_d[w] != '0);
+      pending_next_o[w] = !clear_i[w] && ((sb_kept[w] != '0) || (issue_write[w] && !issue_dropped[w]));
     end
   end
 
@@ -101,5 +123,12 @@ module gsc_decode_sb (
   always_ff @(posedge clk) begin
     for (int w = 0; w < MaxWarps; w++) mem_rd_q[w] <= mem_rd_d[w];
   end
+
+`ifndef SYNTHESIS
+  for (genvar w = 0; w < MaxWarps; w++) begin : g_pending_check
+    assert property (@(posedge clk) disable iff (!rst_ni) pending_next_o[w] == (sb_d[w] != '0))
+    else $error("gsc_decode_sb: next pending flag of warp %0d differs from the next scoreboard", w);
+  end
+`endif
 
 endmodule
