@@ -584,7 +584,8 @@ fail today.
        time and is refilled by an urgent pair in that cycle, so the gang of
        four waits until the pair streams end, with its watchdog count frozen
      - medium
-     - not fixed: while a gang claims, the LSU-path heads of other gangs that
-       share one of its slices should be held as lone heads are (older than
-       the turn rule)
+     - while a gang of four has starved, decode holds the LSU-path heads of
+       the pairs, and after each LSU-path instruction of a gang of four the
+       pairs of a half with a starved pair have the next turn, which holds
+       the gangs of four (pair_turn_q); the RTL does not do this yet
      - none yet (doc/known_issues.rst)

@@ -98,6 +98,12 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
+* The turns of gangs of four and pairs at the LSU-path share are specified
+  (case 65 of the design review) but not built. gsc_decode_issue neither
+  holds the pairs' LSU-path heads while a gang of four has starved nor keeps
+  pair_turn_q, so a gang of four beside pairs that stream stores in both
+  halves waits until the streams end, and under a backlog its watchdog count
+  stands still meanwhile.
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,

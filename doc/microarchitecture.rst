@@ -192,15 +192,61 @@ The bound counts gang instructions, one for one. Once a lone LSU-path head
 has waited 64 cycles, at most one gang LSU-path instruction enters its slice
 before the next lone one, and several starved lone heads are picked in the
 round-robin order of starving warps. A claiming gang waits for one lone
-LSU-path instruction in each member slice for every claiming gang that the
-urgent round robin puts ahead of it, and one more if its turn lapses in a
-cycle in which one of its member slices cannot take it. For example, with
+LSU-path instruction in each member slice for every gang LSU-path
+instruction that enters the slice ahead of it (a claiming gang that the
+urgent round robin puts ahead of it, or a pair by its turn below), and one
+more if its turn lapses in a cycle in which one of its member slices cannot
+take it. For example, with
 gangs of four that stream scattered stores and a starved lone store in
 slice 1, slice 1 takes the lone store as soon as its share has room, then
 one gang store, then the next starved lone store. A gang head held only by
 a lone claim counts as held by a full share in the performance events and
 the watchdog. The lone claim lasts until the starved head is picked, which
 takes a few cycles once the head is no longer held by the share.
+
+Gangs of four and pairs take turns too. A gang of four needs room in all
+four shares in the same cycle, and a pair only in its own two. Without a
+rule, pairs that stream stores in both halves refill each half's share in
+the cycle it opens, and a gang of four waits until both streams end. We say
+that a gang has starved when its head takes the LSU path, is ready and has
+waited 64 cycles. While a gang of four has starved, decode holds the
+LSU-path heads of every pair, just as the gang's claim holds the lone heads
+of its slices. The shares then drain until all four have room, and the gang
+goes in.
+
+The pairs of each half get their turn back through a flop in
+gsc_decode_issue (pair_turn_q, one per half). It is set when an LSU-path
+instruction of a gang of four is handed to the slices while a pair of the
+half has starved. It is cleared when an LSU-path instruction of a pair of
+the half is handed in, or when no pair of the half has starved any more.
+While the pairs of a half have the turn, decode holds the LSU-path heads of
+every gang of four instead, and a starved gang of four does not hold the
+pairs of that half. Gangs of four do not hold one another. They need the
+same four shares, and the urgent round robin of the gang arbiter already
+serves the starved ones in turn. The pairs of the two halves share no
+slice and never hold each other. The reduced build forms no gangs of four,
+so the rule does nothing in it.
+
+A starved gang of four waits for at most one LSU-path instruction of every
+other starved gang of four, in round-robin order. It waits for at most one
+pair LSU-path instruction in each half for every gang of four instruction
+that goes ahead of it, and one more. That one is a pair that held the turn,
+or a pair handed in during the cycle in which the gang starved, before the
+hold takes effect. A starved pair waits for at most one LSU-path
+instruction of a gang of four for every starved pair of its half that the
+round robin puts ahead of it, and one more. The lone turns come on top of
+these counts, as described above. For example, with pairs that stream
+scattered stores in slices 0 and 1 and in slices 2 and 3 beside a gang of
+four whose store has starved, at most one more pair store enters each half,
+all four shares drain until they have room, and the gang's store enters.
+Each half then takes one pair store before the next store of a gang of four.
+
+These holds only keep instructions back, so the share gate and its count
+are unchanged and the share is never exceeded. A gang head held by a starved
+gang of four or by the pairs' turn counts as held by a full share in the
+performance events and the watchdog, as one held only by a lone claim does.
+The gang that holds it goes in within the bounds above once the shares have
+room.
 
 The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
 that is set for the next cycle when the next count reaches four
@@ -241,6 +287,22 @@ hold and the gang pick into decode's warp_busy_o and pc_q missed 400 MHz by
 ready gang equals the hold of the same cycle, and gsc_sched asserts that no
 LSU-path instruction enters the issue stage while its slice's share is
 full.
+
+The holds between gangs go through the same flops, so the gang pick still
+reads one flop per gang. A pair's flop is set from its head and the next
+cycle's limit of its two slices, or from a gang of four that has starved in
+this cycle while the pair's half has no turn in the next. A gang of four's
+flop is set from its head and the next cycle's limit of any slice, or from a
+turn of either half in the next cycle. Decode finds the starved gangs of
+four from the masked readiness that the gang pick uses, the leaders'
+LSU-path flags and the schedulers' starvation flags (gang_starve_o), which
+are flops behind a few gates and one OR over the 32 leader slots. The next
+turn comes from this cycle's grant of the gang arbiter. That grant already
+reaches the hold flops through the lone claim in ord_full_next_o, so no new
+kind of path is added. A gang of four that starves holds the pairs from the
+next cycle on, and its hold ends one cycle after it is handed in. The turn
+holds the gangs of four from the cycle after the grant, so no second gang of
+four can follow the first while a pair of the half has starved.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -497,12 +559,12 @@ stage waits    the issue stage holds an instruction that neither leaves nor
                is killed, because a member slice has no free collector
                (stage_q.valid and not go_i)
 held           an eligible lone head is held by the share gate, or a joined
-               gang with a member here has a ready LSU-path head held by a
-               full share in a member slice (sched_gang_held_here_o of
-               decode)
-full share     a held lone head is held while ord_throttle is set, and a held
-               gang head while ord_throttle is set in some member slice,
-               rather than by a claim alone
+               gang with a member here has a ready LSU-path head held by
+               decode (sched_gang_held_here_o)
+full share     a held lone head is held while ord_throttle is set, rather
+               than by a claim alone, and a held gang head counts in every
+               case (a full member share, a lone claim, a starved gang of
+               four or the pairs' turn)
 backlog        the LSU input holds a group that it has not dispatched, in its
                skid buffer or in a dispatch stage that waits (backlog_o of
                gsc_lsu_input, registered)
@@ -553,7 +615,7 @@ WATCHDOG register. A slot is waiting while it is ready or, for a gang's
 leader slot, gang ready, held heads included. Its head is held by memory
 backpressure when the head takes the LSU path, it is held by a full share
 (as defined above, so a hold by a gang's claim alone does not count, while
-a gang head held only by a lone claim does), and the LSU
+a gang head held only by a lone claim or by another gang does), and the LSU
 input has a backlog. Those are the cycles in which the head can go on only
 once the LSU, and behind it the AXI port, takes more work. A lone head held
 by the claim of a gang is held by memory backpressure too when that gang's
@@ -608,7 +670,9 @@ backlog_o               gsc_lsu_input, schedulers    the LSU input holds a group
 gate_q                  gsc_sched                    the share holds LSU-path heads in this cycle
 sched_gang_held_o       gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's
                                                      ready LSU-path head is held by a full member
-                                                     share
+                                                     share, a lone claim or another gang
+pair_turn_q             gsc_decode_issue             per half, the pairs go ahead of the gangs of
+                                                     four at the share
 sched_gang_held_here_o  gsc_decode, gsc_sched        per slice, some joined gang with a member here
                                                      has its head held in that way
 sched_gang_held_other_o gsc_decode, gsc_sched        per slice, such a held gang head is not a load
