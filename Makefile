@@ -33,7 +33,8 @@ lint-slang:
 	$(SLANG) -q -f $(CORE_F) $(REDUCED_TOP) --top gsc_core_reduced
 
 # Unit tests run side by side; a test named in dv/known_failing.txt is
-# reported but does not fail the target
+# reported but does not fail the target, and neither does a case of a
+# testbench named there, whose summary line is shown under its test
 test: test-unit test-top
 
 test-unit:
@@ -43,6 +44,7 @@ test-unit:
 	@pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS); do \
 	  if [ "$$(cat $(BUILD)/results/$$t.rc)" = 0 ]; then pass=$$((pass+1)); echo "PASS $$t"; \
+	    grep '^KNOWN FAIL [a-z_0-9]*:' $(BUILD)/results/$$t.log | sed 's/^/  /'; \
 	  elif grep -qx "$$t" dv/known_failing.txt; then known=$$((known+1)); echo "KNOWN FAIL $$t"; \
 	  else fail=$$((fail+1)); echo "FAIL $$t"; tail -n 25 $(BUILD)/results/$$t.log; fi; \
 	done; \

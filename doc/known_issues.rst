@@ -3,8 +3,9 @@ Known issues
 
 Each line names a failing test, a missed target, a weakness or a feature not
 yet built, with its reason. A test listed here still runs in CI and is
-reported, but does not fail the run (dv/known_failing.txt for unit tests,
-dv/tests/known_failing.txt for top-level tests).
+reported, but does not fail the run (dv/known_failing.txt for unit tests and
+single cases of a unit testbench, dv/tests/known_failing.txt for top-level
+tests).
 
 Failing tests
 -------------

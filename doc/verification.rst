@@ -118,6 +118,10 @@ mutants                    602 s
 
 A test named in ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt``
 still runs and is reported, and the Known issues document gives its reason.
+A line of ``dv/known_failing.txt`` can also name one case of a unit
+testbench (target, testbench and case). The testbench then reports the
+case's failed checks as known failures, and the target passes if nothing
+else fails.
 The same holds for a proof named in ``formal/known_failing.txt`` and a cover
 point named in ``dv/coverage/known_missed.txt``. make formal and make
 coverage take about 3 and 13 minutes (see below).

@@ -166,13 +166,84 @@ module tb_issue;
   int failed = 0;
   int cycle = 0;
 
+  // A case listed in dv/known_failing.txt reports its failed checks as known
+  // failures, which do not fail the testbench
+  string case_name = "";
+  bit case_known = 0;
+  int case_failed = 0;
+  int known_failed = 0;
+  bit known_cases[string];
+  bit cases_run[string];
+
   task automatic check(string what, bit ok);
     if (ok) begin
       passed++;
+    end else if (case_known) begin
+      known_failed++;
+      case_failed++;
+      if (case_failed <= 10) $display("KNOWN FAIL cycle %0d: %s", cycle, what);
     end else begin
       failed++;
+      case_failed++;
       if (failed <= 25) $display("FAIL cycle %0d: %s", cycle, what);
     end
+  endtask
+
+  // Lines "unit-fe tb_issue CASE # reason" of the list given by +known_failing
+  task automatic read_known_failing();
+    string path;
+    string line;
+    int fd;
+    if (!$value$plusargs("known_failing=%s", path)) begin
+      check("known failure list given with +known_failing=FILE", 0);
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check($sformatf("known failure list %s opens", path), 0);
+      return;
+    end
+    forever begin
+      string words[$];
+      int start;
+      int cut;
+      if ($fgets(line, fd) == 0) break;
+      cut = line.len();
+      for (int i = line.len() - 1; i >= 0; i--) if (line[i] == "#") cut = i;
+      start = -1;
+      for (int i = 0; i <= cut; i++) begin
+        byte character;
+        character = (i < cut) ? line[i] : " ";
+        if (character inside {" ", "\t", "\n", 8'h0d}) begin
+          if (start >= 0) words.push_back(line.substr(start, i - 1));
+          start = -1;
+        end else if (start < 0) begin
+          start = i;
+        end
+      end
+      if (words.size() < 2 || words[0] != "unit-fe" || words[1] != "tb_issue") continue;
+      check($sformatf("known failure line of tb_issue names one case (%0d words)", words.size()),
+            words.size() == 3);
+      if (words.size() == 3) known_cases[words[2]] = 1;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name = name;
+    case_known = known_cases.exists(name);
+    case_failed = 0;
+    cases_run[name] = 1;
+  endtask
+
+  task automatic end_case();
+    if (case_known && case_failed > 0) begin
+      $display("KNOWN FAIL %s: %0d checks failed (dv/known_failing.txt)", case_name, case_failed);
+    end else if (case_known) begin
+      $display("%s passes but is listed in dv/known_failing.txt", case_name);
+    end
+    case_name  = "";
+    case_known = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1124,6 +1195,7 @@ module tb_issue;
   initial begin
     warp_t init_list[$];
     void'($urandom(32'd777));
+    read_known_failing();
     fetch = '0;
     fetch_odd = '0;
     warp_init = '0;
@@ -1409,9 +1481,12 @@ module tb_issue;
     directed_ordered_limit();
     directed_perf_events();
     directed_gang_claim();
+    foreach (known_cases[name]) begin
+      check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
+    end
     $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
              watchdog_records);
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed, %0d known failures", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "issue test failed");
     $finish(0);
   end

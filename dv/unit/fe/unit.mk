@@ -36,7 +36,7 @@ unit-fe: $(foreach t,$(FE_TESTS),$(FE_BUILD)/$(t)/$(t))
 	@status=0; \
 	for t in $(FE_TESTS); do \
 	  set -o pipefail; \
-	  $(FE_BUILD)/$$t/$$t +verilator+quiet | grep -v 'Verilog \$$finish' || status=1; \
+	  $(FE_BUILD)/$$t/$$t +verilator+quiet +known_failing=dv/known_failing.txt | grep -v 'Verilog \$$finish' || status=1; \
 	done; \
 	exit $$status
 
