@@ -546,8 +546,7 @@ fail today.
      - low
      - a starved lone LSU-path head also raises the lone claim when a gang's
        LSU-path instruction enters its slice while it waits
-     - none yet (the scheduler testbench runs with an open share and no
-       quiesce)
+     - unit-fe (quiesce_turns of the issue testbench)
    * - 62
      - two claiming gangs of four share slice 3, and the turn given to the
        gangs in slice 1 is used by the second gang, so the first waits for
@@ -566,7 +565,7 @@ fail today.
      - medium
      - the lone claim also ends when no starved lone LSU-path head is left
        in the slice (the RTL did so already)
-     - none yet (no unit test kills the only lone claimant)
+     - unit-fe (lone_claimant_killed of the issue testbench)
    * - 64
      - a pair is held only by a lone claim raised from a gang-claim hold,
        and the rule's reason for counting it as a full-share hold (the claim
@@ -588,4 +587,5 @@ fail today.
        the pairs, and after each LSU-path instruction of a gang of four the
        pairs of a half with a starved pair have the next turn, which holds
        the gangs of four (pair_turn_q); the RTL does not do this yet
-     - none yet (doc/known_issues.rst)
+     - unit-fe (four_beside_pairs of the issue testbench, known failing,
+       see doc/known_issues.rst)

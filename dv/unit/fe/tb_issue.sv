@@ -380,6 +380,7 @@ module tb_issue;
     bit write;
     reg_t rd;
     bit ordered;
+    bit lsu;
   } collector_t;
 
   typedef struct {
@@ -401,6 +402,21 @@ module tb_issue;
   int stall_slice = -1;
   int watchdog_records = 0;
 
+  // LSU model of the share cases. An LSU-path instruction stays in its
+  // collectors until the LSU takes its group, one group every serve_every
+  // cycles in issue order, and a load or store passes its address check two
+  // cycles after that.
+  typedef struct {
+    slot_t slot;
+    smask_t group;
+    bit mem;
+  } lsu_group_t;
+
+  bit lsu_model = 0;
+  int serve_every = 1;
+  int serve_wait = 0;
+  lsu_group_t lsu_queue[$];
+
   task automatic model_step();
     clear_t keep[$];
     pass_t keep_pass[$];
@@ -414,6 +430,7 @@ module tb_issue;
           if (coll[s][c].pending[k] && $urandom_range(0, 2) == 0) coll[s][c].pending[k] = 0;
         end
         if (!coll[s][c].pending[0] && !coll[s][c].pending[1] && !coll[s][c].pending[2]) begin
+          if (coll[s][c].lsu) continue;
           coll[s][c].busy = 0;
           if (coll[s][c].ordered) ord_leaving.push_back(wid(s, coll[s][c].slot));
           if (coll[s][c].write) begin
@@ -485,10 +502,43 @@ module tb_issue;
         coll[s][c].write = is.dec.wr_rd && !faults;
         coll[s][c].rd = is.dec.rd;
         coll[s][c].ordered = is.dec.pipe inside {PipeMem, PipeCtrl};
+        coll[s][c].lsu = lsu_model && lsu_path(is.dec.pipe, is.dec.op);
         return;
       end
     end
     check("collector available for an accepted issue", 0);
+  endtask
+
+  task automatic lsu_step();
+    lsu_group_t head;
+    int member[Slices];
+    serve_wait++;
+    if (lsu_queue.size() == 0 || serve_wait < serve_every) return;
+    head = lsu_queue[0];
+
+    // The group leaves once every member collector has its operands
+    for (int s = 0; s < Slices; s++) begin
+      member[s] = -1;
+      if (!head.group[s]) continue;
+      for (int c = 0; c < Collectors; c++) begin
+        if (coll[s][c].busy && coll[s][c].lsu && coll[s][c].slot == head.slot) member[s] = c;
+      end
+      check("LSU model: every member collector holds the group", member[s] >= 0);
+      if (member[s] < 0) begin
+        void'(lsu_queue.pop_front());
+        return;
+      end
+      for (int k = 0; k < 3; k++) if (coll[s][member[s]].pending[k]) return;
+    end
+
+    for (int s = 0; s < Slices; s++) begin
+      if (!head.group[s]) continue;
+      coll[s][member[s]].busy = 0;
+      ord_leaving.push_back(wid(s, head.slot));
+      if (head.mem) passes.push_back('{cycle + 2, wid(s, head.slot)});
+    end
+    void'(lsu_queue.pop_front());
+    serve_wait = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -577,11 +627,14 @@ module tb_issue;
         mem_blocked[w] = 1;
       end else if (is_mem(word)) begin
         mem_blocked[w] = 1;
-        passes.push_back('{cycle + $urandom_range(2, 25), w});
+        if (!lsu_model) passes.push_back('{cycle + $urandom_range(2, 25), w});
       end
 
       // Program order, checked once per group at its lowest slice
       if (s == int'(lead[6:5])) begin
+        if (lsu_model && lsu_path(issue[s].dec.pipe, issue[s].dec.op)) begin
+          lsu_queue.push_back('{slot: issue[s].slot, group: issue[s].group, mem: is_mem(word)});
+        end
         check("program order", index == next_index[lead]);
         next_index[lead] = index + 1;
         issued_count++;
@@ -1185,6 +1238,334 @@ module tb_issue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Turns at the LSU-path share
+  // ---------------------------------------------------------------------------
+
+  // Each slice's share count comes from the LSU model, or from share_forced
+  // where that is not negative. A kill of the CTA kill_cta takes effect in
+  // this cycle.
+  localparam int OrdLimit = 4;
+  localparam int StarveCycles = 64;
+
+  int share_forced[Slices];
+
+  task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1);
+    @(negedge clk);
+    cycle++;
+    take_advance();
+    check("share turns: no fault", !fault.valid);
+    for (int s = 0; s < Slices; s++) check("share turns: no watchdog record", !err[s].valid);
+
+    model_step();
+    warp_init = '0;
+    if (init_queue.size() > 0) begin
+      warp_t w;
+      w = init_queue.pop_front();
+      warp_init.valid = 1'b1;
+      warp_init.warp = w;
+      warp_init.cta = cta_of[w];
+      warp_init.pc = ctx_pc[w];
+    end
+    kill = '0;
+    if (kill_cta >= 0) begin
+      kill = '{valid: 1'b1, cta: cta_t'(kill_cta)};
+      cta_dead[kill_cta] = 1'b1;
+    end
+    cta_freed = '0;
+    lsu_fault = '0;
+    if (init_queue.size() == 0) drive_fetch();
+    else begin
+      fetch = '0;
+      fetch_odd = '0;
+    end
+
+    // A collector that the LSU takes in this cycle still counts
+    for (int s = 0; s < Slices; s++) begin
+      int held;
+      int free;
+      held = 0;
+      free = 0;
+      for (int c = 0; c < Collectors; c++) begin
+        held += int'(coll[s][c].busy && coll[s][c].lsu);
+        free += int'(!coll[s][c].busy);
+      end
+      ord_held[s]  = 4'((share_forced[s] >= 0) ? share_forced[s] : held);
+      coll_free[s] = free > 0;
+    end
+    lsu_step();
+    #1;
+    take_issues();
+  endtask
+
+  // A slot used by an earlier case starts afresh in the fetch and issue models
+  task automatic setup_share_warp(warp_t lead, gang_e gw, cta_t cta);
+    setup_claim_warp(lead, gw, cta);
+    for (int m = 0; m < member_count(gw); m++) begin
+      warp_t w = wid(int'(lead[6:5]) + m, int'(lead[4:0]));
+      fetch_sent[w] = 0;
+      fetch_stopped[w] = 0;
+      stop_active[w] = 0;
+      resume_at[w] = 0;
+      halted[w] = 0;
+      killed[w] = 0;
+      mem_blocked[w] = 0;
+      for (int r = 0; r < NumRegs; r++) pending_write[w][r] = 0;
+    end
+  endtask
+
+  function automatic logic [63:0] store_word();
+    return make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+  endfunction
+
+  function automatic bit gang_store_at(int s, smask_t group);
+    return issue[s].valid && issue[s].group == group && issue[s].dec.op == OpStg;
+  endfunction
+
+  // Case 61 of the design review. Quiesce holds issue while four gangs of
+  // four and a lone warp of slice 1 reach a store at their heads, so every
+  // head has starved and the shares are empty when it ends. The lone store
+  // has starved, so at most one gang store may enter slice 1 before it.
+  localparam int QuiesceCycles = 120;
+  localparam int QuiesceSteps = 400;
+  localparam int QuiesceFetchSlack = 10;
+  localparam int QuiesceLoneWithin = 8;
+
+  task automatic directed_quiesce_turns();
+    warp_t init_queue[$];
+    warp_t four_lead[4];
+    warp_t lone;
+    int lone_fetched;
+    int lone_issue;
+    int gang_stores_before;
+    int gang_stores;
+
+    begin_case("quiesce_turns");
+    lone = wid(1, 24);
+    setup_share_warp(lone, GangOne, 4'd8);
+    code[lone][0] = store_word();
+    init_queue.push_back(lone);
+    foreach (four_lead[n]) begin
+      four_lead[n] = wid(0, 20 + n);
+      setup_share_warp(four_lead[n], GangFour, 4'd8);
+      code[four_lead[n]][0] = store_word();
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 20 + n));
+    end
+
+    lsu_model   = 1;
+    serve_every = 2;
+    serve_wait  = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    lone_fetched = -1;
+    lone_issue = -1;
+    gang_stores_before = 0;
+    gang_stores = 0;
+
+    for (int step = 0; step < QuiesceSteps; step++) begin
+      quiesce = step < QuiesceCycles;
+      share_step(init_queue);
+      if (fetch_sent[lone] && lone_fetched < 0) lone_fetched = step;
+      for (int s = 0; s < Slices; s++) begin
+        check("quiesce turns: no issue under quiesce", !issue[s].valid || !quiesce);
+      end
+
+      if (gang_store_at(1, 4'hf)) begin
+        gang_stores++;
+        if (lone_issue < 0) gang_stores_before++;
+      end
+      if (issue[1].valid && issue[1].slot == lone[4:0] && lone_issue < 0) lone_issue = step;
+    end
+    quiesce = 1'b0;
+
+    $display("quiesce turns: lone store fetched at %0d, issued at %0d after %0d gang stores",
+             lone_fetched, lone_issue, gang_stores_before);
+    check("quiesce turns: the lone store starved before the quiesce ended",
+          lone_fetched >= 0 && lone_fetched + StarveCycles + QuiesceFetchSlack <= QuiesceCycles);
+    check("quiesce turns: at most one gang store in slice 1 before the lone store",
+          gang_stores_before <= 1);
+    check("quiesce turns: the lone store issued soon after the quiesce",
+          lone_issue >= QuiesceCycles && lone_issue <= QuiesceCycles + QuiesceLoneWithin);
+    check("quiesce turns: every gang stored", gang_stores == 4);
+    check("quiesce turns: the lone warp finished", finished[lone]);
+    foreach (four_lead[n]) begin
+      check($sformatf("quiesce turns: gang %0d finished", four_lead[n]), finished[four_lead[n]]);
+    end
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 63 of the design review. Slice 1 keeps its share full while its only
+  // lone store starves and raises the lone claim, and a pair of slices 0
+  // and 1 waits with a store. The lone warp's CTA is killed, and once the
+  // share is released slice 1 must show room and let the pair's store in.
+  localparam int KilledFull = 160;
+  localparam int KilledAt = 120;
+  localparam int KilledSteps = 260;
+  localparam int KilledPairWithin = 10;
+  localparam int KilledCta = 10;
+
+  task automatic directed_lone_claimant_killed();
+    warp_t init_queue[$];
+    warp_t lone;
+    warp_t pair_lead;
+    bit claim_seen;
+    int pair_issue;
+    int full_after;
+
+    begin_case("lone_claimant_killed");
+    lone = wid(1, 25);
+    pair_lead = wid(0, 26);
+    setup_share_warp(lone, GangOne, cta_t'(KilledCta));
+    code[lone][0] = store_word();
+    setup_share_warp(pair_lead, GangTwo, 4'd11);
+    code[pair_lead][0] = store_word();
+    init_queue.push_back(lone);
+    init_queue.push_back(wid(0, 26));
+    init_queue.push_back(wid(1, 26));
+
+    lsu_model = 0;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    claim_seen = 0;
+    pair_issue = -1;
+    full_after = 0;
+
+    for (int step = 0; step < KilledSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = 0;
+      share_forced[1] = (step < KilledFull) ? OrdLimit : 0;
+      if (step == KilledAt) killed[lone] = 1;
+      share_step(init_queue, (step == KilledAt) ? KilledCta : -1);
+
+      if (step < KilledAt && g_sched[1].dut_sched.lone_claim_q) claim_seen = 1;
+      if (step >= KilledFull + 2 && ord_full[1]) full_after++;
+      if (gang_store_at(0, 4'b0011) && pair_issue < 0) pair_issue = step;
+    end
+
+    $display("lone claimant killed: pair store at %0d, slice 1 full after the release %0d",
+             pair_issue, full_after);
+    check("lone claimant killed: the lone store starved and raised the lone claim before the kill",
+          claim_seen);
+    check("lone claimant killed: slice 1 never full after the release", full_after == 0);
+    check("lone claimant killed: the pair's store entered soon after the release",
+          pair_issue >= KilledFull && pair_issue <= KilledFull + KilledPairWithin);
+    check("lone claimant killed: the pair finished", finished[pair_lead]);
+    check("lone claimant killed: the killed warp never issued", next_index[lone] == 0);
+    end_case();
+  endtask
+
+  // Case 65 of the design review. Eight pairs in each half stream stores
+  // against a share of four, so pairs starve as well. The LSU takes one
+  // group every PairServe cycles in issue order, and the two halves' shares
+  // open at different times. A gang of four with two stores is placed into
+  // the streams. Once a store of the gang has starved, at most one more pair
+  // store may enter each half before it.
+  localparam int PairsPerHalf = 8;
+  localparam int PairFirst = 12;
+  localparam int PairStores = 10;
+  localparam int PairServe = 10;
+  localparam int FourSlot = 28;
+  localparam int FourPlaceAt = 200;
+  localparam int FourMoves = 4;
+  localparam int FourSteps = 3000;
+
+  // From the head to the starvation flag, the claim and the hold flop
+  localparam int HoldSlack = 6;
+
+  // After the gang has starved, each half has at most OrdLimit + 1 pair
+  // stores queued at the LSU, and every share has room once the LSU has taken
+  // one group of each half. IssueSlack covers the cycle that a freed
+  // collector still counts, the hold flop, and the load into the issue stage.
+  localparam int IssueSlack = 6;
+  localparam int FourBound = StarveCycles + HoldSlack + 2 * (OrdLimit + 1) * PairServe + IssueSlack;
+
+  task automatic directed_four_beside_pairs();
+    warp_t init_queue[$];
+    warp_t four_lead;
+    int head_since[2];
+    int store_issue[2];
+    int pairs_after[2][2];
+    bit done;
+
+    begin_case("four_beside_pairs");
+    for (int h = 0; h < 2; h++) begin
+      for (int n = 0; n < PairsPerHalf; n++) begin
+        warp_t lead = wid(2 * h, PairFirst + n);
+        setup_share_warp(lead, GangTwo, 4'd12);
+        for (int i = 0; i < PairStores; i++) code[lead][i] = store_word();
+        init_queue.push_back(lead);
+        init_queue.push_back(wid(2 * h + 1, PairFirst + n));
+      end
+    end
+    four_lead = wid(0, FourSlot);
+    setup_share_warp(four_lead, GangFour, 4'd13);
+    code[four_lead][0] = store_word();
+    for (int i = 1; i <= FourMoves; i++) code[four_lead][i] = make(OpMovi, 0, 8 + i, 0, 0, 0, i);
+    code[four_lead][FourMoves+1] = store_word();
+
+    lsu_model = 1;
+    serve_every = PairServe;
+    serve_wait = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    foreach (head_since[k]) begin
+      head_since[k]  = -1;
+      store_issue[k] = -1;
+      pairs_after[k] = '{0, 0};
+    end
+
+    for (int step = 0; step < FourSteps; step++) begin
+      if (step == FourPlaceAt) begin
+        for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, FourSlot));
+      end
+      share_step(init_queue);
+      if (step >= FourPlaceAt && fetch_sent[four_lead] && head_since[0] < 0) head_since[0] = step;
+
+      if (issue[0].valid && issue[0].slot == FourSlot && issue[0].group == 4'hf) begin
+        int index = (issue[0].pc - base[four_lead]) / 8;
+        if (index == 0) store_issue[0] = step;
+        if (index == FourMoves) head_since[1] = step;
+        if (index == FourMoves + 1) store_issue[1] = step;
+      end
+
+      // Pair stores after a store of the gang has starved
+      for (int h = 0; h < 2; h++) begin
+        if (!gang_store_at(2 * h, smask_t'(2'b11 << (2 * h)))) continue;
+        for (int k = 0; k < 2; k++) begin
+          if (head_since[k] >= 0 && store_issue[k] < 0 &&
+              step >= head_since[k] + StarveCycles + HoldSlack) begin
+            pairs_after[k][h]++;
+          end
+        end
+      end
+
+      done = finished[four_lead];
+      for (int h = 0; h < 2; h++) begin
+        for (int n = 0; n < PairsPerHalf; n++) done &= finished[wid(2*h, PairFirst+n)];
+      end
+      if (done) break;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      $display("four beside pairs: gang store %0d at its head from %0d, issued at %0d (bound %0d)",
+               k, head_since[k], store_issue[k], FourBound);
+      $display("four beside pairs: pair stores after gang store %0d starved %0d and %0d", k,
+               pairs_after[k][0], pairs_after[k][1]);
+      check(
+          "four beside pairs: gang store within its bound of its head",
+          head_since[k] >= 0 && store_issue[k] >= 0 && store_issue[k] - head_since[k] <= FourBound);
+      for (int h = 0; h < 2; h++) begin
+        check("four beside pairs: at most one pair store in a half after the gang store starved",
+              pairs_after[k][h] <= 1);
+      end
+    end
+    check("four beside pairs: the gang and every pair finished", done);
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1481,6 +1862,9 @@ module tb_issue;
     directed_ordered_limit();
     directed_perf_events();
     directed_gang_claim();
+    directed_quiesce_turns();
+    directed_lone_claimant_killed();
+    directed_four_beside_pairs();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end
