@@ -196,12 +196,11 @@ LSU-path instruction in each member slice for every gang LSU-path
 instruction that enters the slice ahead of it (a claiming gang that the
 urgent round robin puts ahead of it, or a pair by its turn below), and one
 more if its turn lapses in a cycle in which one of its member slices cannot
-take it. For example, with
-gangs of four that stream scattered stores and a starved lone store in
-slice 1, slice 1 takes the lone store as soon as its share has room, then
-one gang store, then the next starved lone store. A gang head held only by
-a lone claim counts as held by a full share in the performance events and
-the watchdog. The lone claim lasts until the starved head is picked, which
+take it. For example, with gangs of four that stream scattered stores and a
+starved lone store in slice 1, slice 1 takes the lone store as soon as its
+share has room, then one gang store, then the next starved lone store. A
+gang head held only by a lone claim counts as held by a full share in the
+performance events and the watchdog. The lone claim lasts until the starved head is picked, which
 takes a few cycles once the head is no longer held by the share.
 
 Gangs of four and pairs take turns too. A gang of four needs room in all
