@@ -589,3 +589,69 @@ fail today.
        the gangs of four (pair_turn_q); the RTL does not do this yet
      - unit-fe (four_beside_pairs of the issue testbench, known failing,
        see doc/known_issues.rst)
+   * - 66
+     - slice 3 has no free collector for 400 cycles, a gang of four with a
+       store starves because slice 3 cannot take it, and its hold of the
+       pairs keeps the pair of slices 0 and 1 out although those slices
+       have room; the held pair then claims slices 0 and 1, and a lone
+       claim in slice 3 that cannot end while its stage waits also makes
+       the gang of four claim slices 0 to 2, so lone warps there reach the
+       watchdog limit
+     - high
+     - a slice is stalled once its issue stage has waited 64 cycles for a
+       free collector of the slice (a count in gsc_sched); a gang with a
+       stalled member slice does not claim, and a gang of four does not hold
+       the pairs while a slice is stalled; the gang's own hold is
+       unchanged; the bounds hold from the end of the stall plus one drain
+       of the member shares
+     - unit-fe (stalled_slice of the issue testbench)
+   * - 67
+     - a gang of four held only by the pairs' turn has starved and claims
+       all four slices while the pair waits about 30 cycles for a collector,
+       so slices 2 and 3 each let one lone store in and then hold every lone
+       LSU-path head until the gang of four goes in
+     - medium
+     - a gang claims only while its head is held by the limit of a member
+       slice (a full share or a lone claim), read from its hold flop and the
+       registered limits (ord_full_q)
+     - unit-fe (turn_without_claim of the issue testbench)
+   * - 68
+     - the watchdog and the performance events count every hold of a gang
+       head by another gang as a full-share hold, and a lone head held by
+       the claim of such a gang as memory backpressure
+     - low
+     - a gang head held by another gang counts as held by a full share only
+       while the holding gang is held by the limit of a slice that is not
+       stalled; a head held only by the pairs' turn or by a stalled slice
+       counts as held by a claim
+     - none yet (the performance-event case does not run the scenario of
+       case 67 with a backlog)
+   * - 69
+     - three stated bounds do not hold as written: a starved lone head that
+       raised the lone claim before a gang began to claim also goes first;
+       a lapsed turn lets every lone LSU-path head in until the shares are
+       full, not one; and the claim was said to last until the gang issued
+       where it ends once the gang is no longer held
+     - low
+     - a claiming gang waits for at most k + 1 lone LSU-path instructions
+       per member slice; during a lapse lone LSU-path instructions enter
+       freely until the shares are full; the claim lasts while the limit of
+       a member slice holds the gang
+     - none yet (the gang-claim case does not count the lone stores before
+       the gang's store with a standing lone claim or a lapse)
+   * - 70
+     - the assertion of the registered gang hold compares the flop with the
+       head and the registered limits alone, which the holds between gangs
+       break
+     - low
+     - gsc_decode_issue asserts the hold of a gang of four against the head,
+       the registered limits and the pairs' turn, and the hold of a pair
+       against the head, the registered limits of its slices, four_starved_q,
+       its half's turn and stalled_q
+     - unit-fe, unit-diverge and the top-level tests (assertions)
+   * - 71
+     - most of the stated bounds of the turns between gangs of four and pairs
+       are not checked by any test
+     - low
+     - none needed in the specification
+     - unit-fe (fours_and_pairs_turns of the issue testbench)

@@ -108,11 +108,13 @@ Features not built
 ------------------
 
 * The turns of gangs of four and pairs at the LSU-path share are specified
-  (case 65 of the design review) but not built. gsc_decode_issue neither
-  holds the pairs' LSU-path heads while a gang of four has starved nor keeps
-  pair_turn_q, so a gang of four beside pairs that stream stores in both
-  halves waits until the streams end (four_beside_pairs above), and under a
-  backlog its watchdog count stands still meanwhile.
+  (cases 65 to 70 of the design review) but not built, and neither are the
+  stalled slices and the rule that a gang claims only while the limit of a
+  member slice holds it. gsc_decode_issue neither holds the pairs' LSU-path
+  heads while a gang of four has starved nor keeps pair_turn_q, so a gang of
+  four beside pairs that stream stores in both halves waits until the
+  streams end (four_beside_pairs above), and under a backlog its watchdog
+  count stands still meanwhile.
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,

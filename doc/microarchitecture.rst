@@ -171,8 +171,8 @@ still eligible and counts for the starvation claim, and a held head that has
 waited 64 cycles takes the next free place in the share through the claim. A
 ganged head on the LSU path is held while any member slice has its share
 full. Once it has waited 64 cycles it claims the share in every member
-slice, and those slices then hold their lone LSU-path heads until the gang
-has issued.
+slice, and those slices then hold their lone LSU-path heads for as long as
+the limit of a member slice holds the gang.
 
 Lone warps and gangs take turns at the share, so neither can keep the other
 out. A lone LSU-path head that has waited 64 cycles raises a lone claim in
@@ -191,25 +191,55 @@ more.
 The bound counts gang instructions, one for one. Once a lone LSU-path head
 has waited 64 cycles, at most one gang LSU-path instruction enters its slice
 before the next lone one, and several starved lone heads are picked in the
-round-robin order of starving warps. A claiming gang waits for one lone
-LSU-path instruction in each member slice for every gang LSU-path
-instruction that enters the slice ahead of it (a claiming gang that the
-urgent round robin puts ahead of it, or a pair by its turn below), and one
-more if its turn lapses in a cycle in which one of its member slices cannot
-take it. For example, with gangs of four that stream scattered stores and a
-starved lone store in slice 1, slice 1 takes the lone store as soon as its
-share has room, then one gang store, then the next starved lone store. A
-gang head held only by a lone claim counts as held by a full share in the
-performance events and the watchdog. The lone claim lasts until the starved head is picked, which
-takes a few cycles once the head is no longer held by the share.
+round-robin order of starving warps. A claiming gang waits for at most k + 1
+lone LSU-path instructions in each member slice, where k is the number of
+gang LSU-path instructions that enter the slice ahead of it (a claiming gang
+that the urgent round robin puts ahead of it, or a pair by its turn below).
+The one more is a starved lone head that raised the lone claim before the
+gang began to claim, and it goes first. The turn of a claiming gang can
+lapse in a cycle in which one of its member slices cannot take it. The
+shares then have room, so the gang is no longer held and its claim ends.
+During a lapse lone LSU-path instructions enter freely until the shares are
+full, and the count starts again. For example, with gangs of four that
+stream scattered stores and a starved lone store in slice 1, slice 1 takes
+the lone store as soon as its share has room, then one gang store, then the
+next starved lone store. The lone claim lasts until the starved head is
+picked, which takes a few cycles once the head is no longer held by the
+share.
+
+A gang claims only while its head is held by the limit of a member slice,
+which is a full share or a lone claim. A gang that is held only by another
+gang (see below) does not claim. The other gang goes in once the shares
+have room, and holding the lone heads of the member slices would not bring
+that closer. For example, a gang of four held only by the pairs' turn
+would otherwise claim all four slices while the pair waits for a collector,
+and slices 2 and 3 would each let one lone store in and then hold all their
+lone LSU-path heads until the gang of four went in.
+
+A slice is stalled when its issue stage has held an instruction for 64
+cycles that waits for a free collector of the slice. A stalled slice cannot
+pass on the lone instruction that would end its lone claim, and its share
+may never drain while the stall lasts. A gang with a stalled member slice
+therefore does not claim, and a gang of four does not hold the pairs while
+a slice is stalled. The gang's own hold is unchanged, so a lone claim in the
+stalled slice still keeps every gang out of that slice. For example, when
+slice 3 has no free collector for 400 cycles, a gang of four with a store
+starves behind it, but the pair of slices 0 and 1 and the lone warps there
+go on issuing stores, and once slice 3 has collectors again its starved
+lone store enters before the gang's store. gsc_sched counts the cycles of
+the wait as it counts starvation, because a slice without a free collector
+for one cycle is common and a check on the current cycle alone would make
+the claims start and stop on every short wait. The bounds of this section
+hold from the cycle in which no member slice is stalled, and after a stall
+ends they add one more drain of the member shares.
 
 Gangs of four and pairs take turns too. A gang of four needs room in all
 four shares in the same cycle, and a pair only in its own two. Without a
 rule, pairs that stream stores in both halves refill each half's share in
 the cycle it opens, and a gang of four waits until both streams end. We say
 that a gang has starved when its head takes the LSU path, is ready and has
-waited 64 cycles. While a gang of four has starved, decode holds the
-LSU-path heads of every pair, just as the gang's claim holds the lone heads
+waited 64 cycles. While a gang of four has starved and no slice is stalled,
+decode holds the LSU-path heads of every pair, just as the gang's claim holds the lone heads
 of its slices. The shares then drain until all four have room, and the gang
 goes in.
 
@@ -241,11 +271,15 @@ all four shares drain until they have room, and the gang's store enters.
 Each half then takes one pair store before the next store of a gang of four.
 
 These holds only keep instructions back, so the share gate and its count
-are unchanged and the share is never exceeded. A gang head held by a starved
-gang of four or by the pairs' turn counts as held by a full share in the
-performance events and the watchdog, as one held only by a lone claim does.
-The gang that holds it goes in within the bounds above once the shares have
-room.
+are unchanged and the share is never exceeded. In the performance events
+and the watchdog, a gang head counts as held by a full share while it is
+held by the limit of a member slice that is not stalled (a full share or a
+lone claim). A gang head held by another gang counts in the same way only
+while the holding gang is itself held by the limit of a slice that is not
+stalled. A head held only by the pairs' turn, or only by the limit of a
+stalled slice, counts as held by a claim, so its watchdog count runs on
+under a backlog. The gang that holds it goes in within the bounds above
+once the shares have room.
 
 The hold is decided from flops. Each scheduler keeps a share gate (gate_q)
 that is set for the next cycle when the next count reaches four
@@ -282,17 +316,18 @@ the scoreboard and the reference model are unchanged. Before, the
 gang pick read the registered limit of every member slice and decoded the
 leader's head in the same cycle, and the path from ord_throttle through the
 hold and the gang pick into decode's warp_busy_o and pc_q missed 400 MHz by
-384 ps (make synth). gsc_decode_issue asserts that the registered hold of a
-ready gang equals the hold of the same cycle, and gsc_sched asserts that no
-LSU-path instruction enters the issue stage while its slice's share is
-full.
+384 ps (make synth). gsc_sched asserts that no LSU-path instruction enters
+the issue stage while its slice's share is full.
 
 The holds between gangs go through the same flops, so the gang pick still
 reads one flop per gang. A pair's flop is set from its head and the next
 cycle's limit of its two slices, or from a gang of four that has starved in
-this cycle while the pair's half has no turn in the next. A gang of four's
-flop is set from its head and the next cycle's limit of any slice, or from a
-turn of either half in the next cycle. Decode finds the starved gangs of
+this cycle while the pair's half has no turn in the next and no slice is
+stalled. A gang of four's flop is set from its head and the next cycle's
+limit of any slice, or from a turn of either half in the next cycle. The
+stall flags are flops of the schedulers (stalled_o), and decode registers
+them once more (stalled_q), so they reach the hold flops in step with the
+limits. Decode finds the starved gangs of
 four from the masked readiness that the gang pick uses, the leaders'
 LSU-path flags and the schedulers' starvation flags (gang_starve_o), which
 are flops behind a few gates and one OR over the 32 leader slots. The next
@@ -301,7 +336,17 @@ reaches the hold flops through the lone claim in ord_full_next_o, so no new
 kind of path is added. A gang of four that starves holds the pairs from the
 next cycle on, and its hold ends one cycle after it is handed in. The turn
 holds the gangs of four from the cycle after the grant, so no second gang of
-four can follow the first while a pair of the half has starved.
+four can follow the first while a pair of the half has starved. A gang's
+claim reads its hold flop, the registered limits of its member slices
+(ord_full_q) and stalled_q, all of them flops.
+
+gsc_decode_issue asserts the hold flops of every ready gang against the
+registered values of the same cycle. A gang of four is held exactly when its
+head takes the LSU path and some slice shows its limit or a half has the
+turn (ord_full_q or pair_turn_q not zero). A pair is held exactly when its
+head takes the LSU path and one of its two slices shows its limit, or when a
+gang of four has starved (four_starved_q, a registered OR over the starved
+gangs of four) while the pair's half has no turn and no slice is stalled.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
@@ -559,11 +604,11 @@ stage waits    the issue stage holds an instruction that neither leaves nor
                (stage_q.valid and not go_i)
 held           an eligible lone head is held by the share gate, or a joined
                gang with a member here has a ready LSU-path head held by
-               decode (sched_gang_held_here_o)
+               decode (sched_gang_held_here_o or sched_gang_held_other_o)
 full share     a held lone head is held while ord_throttle is set, rather
-               than by a claim alone, and a held gang head counts in every
-               case (a full member share, a lone claim, a starved gang of
-               four or the pairs' turn)
+               than by a claim alone, and a held gang head is held by the
+               limit of a member slice that is not stalled, or by a gang
+               that is held in that way
 backlog        the LSU input holds a group that it has not dispatched, in its
                skid buffer or in a dispatch stage that waits (backlog_o of
                gsc_lsu_input, registered)
@@ -613,8 +658,9 @@ that saturates at 64 for the claim and a 16-bit watchdog count compared with the
 WATCHDOG register. A slot is waiting while it is ready or, for a gang's
 leader slot, gang ready, held heads included. Its head is held by memory
 backpressure when the head takes the LSU path, it is held by a full share
-(as defined above, so a hold by a gang's claim alone does not count, while
-a gang head held only by a lone claim or by another gang does), and the LSU
+(as defined above, so a hold by a gang's claim alone does not count, nor
+does a gang head held only by the pairs' turn or by a stalled slice), and
+the LSU
 input has a backlog. Those are the cycles in which the head can go on only
 once the LSU, and behind it the AXI port, takes more work. A lone head held
 by the claim of a gang is held by memory backpressure too when that gang's
@@ -668,14 +714,19 @@ backlog_o               gsc_lsu_input, schedulers    the LSU input holds a group
                                                      dispatched
 gate_q                  gsc_sched                    the share holds LSU-path heads in this cycle
 sched_gang_held_o       gsc_decode, gsc_sched        per leader slot, like gang ready, the gang's
-                                                     ready LSU-path head is held by a full member
-                                                     share, a lone claim or another gang
+                                                     ready LSU-path head is held by a full share
+                                                     (as the performance events define it)
 pair_turn_q             gsc_decode_issue             per half, the pairs go ahead of the gangs of
                                                      four at the share
+four_starved_q          gsc_decode_issue             some gang of four with an LSU-path head has
+                                                     starved
+stalled_o               gsc_sched, gsc_decode        the issue stage has waited 64 cycles for a free
+                                                     collector of the slice
 sched_gang_held_here_o  gsc_decode, gsc_sched        per slice, some joined gang with a member here
-                                                     has its head held in that way
-sched_gang_held_other_o gsc_decode, gsc_sched        per slice, such a held gang head is not a load
-                                                     or store
+                                                     has its head held by a full share
+sched_gang_held_other_o gsc_decode, gsc_sched        per slice, some joined gang with a member here
+                                                     has its head held otherwise, or held by a full
+                                                     share with a head that is not a load or store
 perf_evt_t.memstall     gsc_sched, gsc_ras           memory stall of the slice in this cycle
 ======================= ============================ ================================================
 
