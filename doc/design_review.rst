@@ -604,7 +604,8 @@ fail today.
        the pairs while a slice is stalled; the gang's own hold is
        unchanged; the bounds hold from the end of the stall plus one drain
        of the member shares
-     - unit-fe (stalled_slice of the issue testbench)
+     - unit-fe (stalled_slice of the issue testbench, known failing, see
+       doc/known_issues.rst)
    * - 67
      - a gang of four held only by the pairs' turn has starved and claims
        all four slices while the pair waits about 30 cycles for a collector,
@@ -614,7 +615,8 @@ fail today.
      - a gang claims only while its head is held by the limit of a member
        slice (a full share or a lone claim), read from its hold flop and the
        registered limits (ord_full_q)
-     - unit-fe (turn_without_claim of the issue testbench)
+     - unit-fe (turn_without_claim of the issue testbench, known failing,
+       see doc/known_issues.rst)
    * - 68
      - the watchdog and the performance events count every hold of a gang
        head by another gang as a full-share hold, and a lone head held by
@@ -654,4 +656,5 @@ fail today.
        are not checked by any test
      - low
      - none needed in the specification
-     - unit-fe (fours_and_pairs_turns of the issue testbench)
+     - unit-fe (fours_and_pairs_turns of the issue testbench, known
+       failing, see doc/known_issues.rst)

@@ -24,6 +24,17 @@ Failing tests
   the case derives from the rule is 176 cycles. After it had starved, 64 pair
   stores entered each half before it, where the rule allows one. The case is
   listed in dv/known_failing.txt, so unit-fe reports it and still passes.
+* stalled_slice, turn_without_claim and fours_and_pairs_turns of the issue
+  testbench (make unit-fe) fail for the same reason and are listed in
+  dv/known_failing.txt. In stalled_slice the gang of four claims slices 0
+  to 2 while slice 3 has no collector, so two lone warps of slices 0 and 1
+  reach the watchdog limit and those slices finish at step 492, after the
+  window that ends at step 410. In turn_without_claim the second gang of
+  four's store enters at step 183, one step before the pair's store that
+  had the turn. In fours_and_pairs_turns 14 of the 15 gang LSU-path
+  instructions that enter after their gang starved exceed a count of the
+  rule, for example a gang of four after three pair stores in each half
+  where one is allowed.
 
 Missed targets
 --------------

@@ -1248,13 +1248,21 @@ module tb_issue;
   localparam int StarveCycles = 64;
 
   int share_forced[Slices];
+  int share_blocked = -1;
+  bit share_records_allowed = 0;
+  warp_t share_records[$];
 
   task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1);
     @(negedge clk);
     cycle++;
     take_advance();
     check("share turns: no fault", !fault.valid);
-    for (int s = 0; s < Slices; s++) check("share turns: no watchdog record", !err[s].valid);
+    for (int s = 0; s < Slices; s++) begin
+      if (!err[s].valid) continue;
+      share_records.push_back(err[s].rec.warp);
+      check($sformatf("share turns: no watchdog record (warp %0d)", err[s].rec.warp),
+            share_records_allowed);
+    end
 
     model_step();
     warp_init = '0;
@@ -1290,7 +1298,7 @@ module tb_issue;
         free += int'(!coll[s][c].busy);
       end
       ord_held[s]  = 4'((share_forced[s] >= 0) ? share_forced[s] : held);
-      coll_free[s] = free > 0;
+      coll_free[s] = free > 0 && s != share_blocked;
     end
     lsu_step();
     #1;
@@ -1561,6 +1569,368 @@ module tb_issue;
       end
     end
     check("four beside pairs: the gang and every pair finished", done);
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 66 of the design review. Slice 3 has no free collector for
+  // StallWindow steps while a lone move waits in its issue stage, and its
+  // lone store starves behind a full share and raises the lone claim. A gang
+  // of four with a store starves behind slice 3, beside a pair of slices 0
+  // and 1 and lone warps there that stream stores. Only slice 3's warps and
+  // the gang of four may reach the watchdog limit, everything in slices 0
+  // and 1 finishes inside the window, and afterwards slice 3's lone store
+  // enters before the gang's store.
+  localparam int StallFrom = 10;
+  localparam int StallWindow = 400;
+  localparam int StallSteps = 700;
+  localparam int StallPairStores = 10;
+  localparam int StallLoneStores = 12;
+  localparam int StallServe = 3;
+
+  task automatic directed_stalled_slice();
+    warp_t init_queue[$];
+    warp_t mover;
+    warp_t lone_stalled;
+    warp_t four_lead;
+    warp_t pair_lead;
+    warp_t lone[2];
+    int lone_stalled_issue;
+    int four_issue;
+    int done_at;
+
+    begin_case("stalled_slice");
+    mover = wid(3, 21);
+    lone_stalled = wid(3, 22);
+    four_lead = wid(0, 23);
+    pair_lead = wid(0, 24);
+    setup_share_warp(mover, GangOne, 4'd14);
+    for (int i = 0; i < ProgramLength - 1; i++) begin
+      code[mover][i] = make(OpMovi, 0, 8 + i % 8, 0, 0, 0, i);
+    end
+    setup_share_warp(lone_stalled, GangOne, 4'd14);
+    code[lone_stalled][0] = store_word();
+    setup_share_warp(four_lead, GangFour, 4'd14);
+    code[four_lead][0] = store_word();
+    setup_share_warp(pair_lead, GangTwo, 4'd14);
+    for (int i = 0; i < StallPairStores; i++) code[pair_lead][i] = store_word();
+    init_queue.push_back(mover);
+    init_queue.push_back(lone_stalled);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 23));
+    init_queue.push_back(wid(0, 24));
+    init_queue.push_back(wid(1, 24));
+    foreach (lone[k]) begin
+      lone[k] = wid(k, 27);
+      setup_share_warp(lone[k], GangOne, 4'd14);
+      for (int i = 0; i < StallLoneStores; i++) code[lone[k]][i] = store_word();
+      init_queue.push_back(lone[k]);
+    end
+
+    lsu_model = 1;
+    serve_every = StallServe;
+    serve_wait = 0;
+    watchdog_limit = 16'd150;
+    backlog = 1'b0;
+    share_records.delete();
+    share_records_allowed = 1;
+    lone_stalled_issue = -1;
+    four_issue = -1;
+    done_at = -1;
+
+    for (int step = 0; step < StallSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = -1;
+      share_forced[3] = (step < StallFrom + StallWindow) ? OrdLimit : -1;
+      share_blocked = (step >= StallFrom && step < StallFrom + StallWindow) ? 3 : -1;
+      share_step(init_queue);
+
+      if (issue[3].valid && issue[3].slot == lone_stalled[4:0] && lone_stalled_issue < 0) begin
+        lone_stalled_issue = step;
+      end
+      if (gang_store_at(0, 4'hf) && issue[0].slot == four_lead[4:0] && four_issue < 0) begin
+        four_issue = step;
+      end
+      if (done_at < 0 && finished[pair_lead] && finished[lone[0]] && finished[lone[1]]) begin
+        done_at = step;
+      end
+    end
+    share_blocked = -1;
+    share_records_allowed = 0;
+
+    $display("stalled slice: slices 0 and 1 done at %0d, slice 3's lone store at %0d, gang store at %0d, %0d records",
+             done_at, lone_stalled_issue, four_issue, share_records.size());
+    foreach (share_records[k]) begin
+      check($sformatf("stalled slice: no record for warp %0d of slices 0 and 1", share_records[k]),
+            share_records[k] != pair_lead && share_records[k] != wid(1, 24) &&
+            share_records[k] != lone[0] && share_records[k] != lone[1]);
+    end
+    check("stalled slice: slices 0 and 1 finished inside the window",
+          done_at >= 0 && done_at < StallFrom + StallWindow);
+    check("stalled slice: slice 3's lone store entered after the window and before the gang's store",
+          lone_stalled_issue >= StallFrom + StallWindow && four_issue > lone_stalled_issue);
+    check("stalled slice: slice 3's warps and the gang finished",
+          finished[mover] && finished[lone_stalled] && finished[four_lead]);
+    watchdog_limit = 16'd0;
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 67 of the design review. Two gangs of four and a pair of slices 0
+  // and 1 starve behind slice 1's full share, beside lone store streams in
+  // slices 2 and 3. Once the share opens, the first store of a gang of four
+  // gives the pair the turn, and that store then waits in the issue stages
+  // for TurnBlock steps because slice 1 has no free collector. No gang may
+  // claim slices 2 and 3 unless a slice showed its limit, so the gang of four
+  // held only by the turn does not. The pair's store goes before the second
+  // gang's store, and lone stores enter slices 2 and 3 as soon as their
+  // stages are free.
+  localparam int TurnFull = 150;
+  localparam int TurnBlock = 30;
+  localparam int TurnSteps = 600;
+  localparam int TurnLoneWithin = 4;
+  localparam int TurnLoneStores = 40;
+  localparam int TurnServe = 2;
+
+  task automatic directed_turn_without_claim();
+    warp_t init_queue[$];
+    warp_t four_lead[2];
+    warp_t pair_lead;
+    warp_t lone[2];
+    logic [Slices-1:0] full_seen[$];
+    int block_from;
+    int first_store;
+    int first_slot;
+    int pair_issue;
+    int second_issue;
+    int lone_after[2];
+    int claims_without_limit;
+
+    begin_case("turn_without_claim");
+    foreach (four_lead[n]) begin
+      four_lead[n] = wid(0, 16 + n);
+      setup_share_warp(four_lead[n], GangFour, 4'd5);
+      code[four_lead[n]][0] = store_word();
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 16 + n));
+    end
+    pair_lead = wid(0, 18);
+    setup_share_warp(pair_lead, GangTwo, 4'd5);
+    code[pair_lead][0] = store_word();
+    init_queue.push_back(wid(0, 18));
+    init_queue.push_back(wid(1, 18));
+    foreach (lone[k]) begin
+      lone[k] = wid(2 + k, 29);
+      setup_share_warp(lone[k], GangOne, 4'd5);
+      for (int i = 0; i < TurnLoneStores; i++) code[lone[k]][i] = store_word();
+      init_queue.push_back(lone[k]);
+      lone_after[k] = -1;
+    end
+
+    lsu_model = 1;
+    serve_every = TurnServe;
+    serve_wait = 0;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    block_from = -1;
+    first_store = -1;
+    first_slot = -1;
+    pair_issue = -1;
+    second_issue = -1;
+    claims_without_limit = 0;
+
+    for (int step = 0; step < TurnSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = -1;
+      share_forced[1] = (step < TurnFull) ? OrdLimit : -1;
+      share_blocked = (block_from >= 0 && step >= block_from && step < block_from + TurnBlock) ? 1 : -1;
+      share_step(init_queue);
+      full_seen.push_back(ord_full);
+
+      // The first gang of four's store is handed to the stages in this step
+      if (block_from < 0 && step >= TurnFull && gang[1].valid && gang[1].group == 4'hf &&
+          gang[1].dec.op == OpStg) begin
+        block_from = step + 1;
+        first_slot = int'(gang[1].slot);
+      end
+
+      // A claim in this cycle was formed from the limits shown two steps ago
+      if (block_from >= 0 && second_issue < 0 && step >= 2 && full_seen[step-2] == '0) begin
+        claims_without_limit += int'(g_sched[2].dut_sched.claim_q) +
+            int'(g_sched[3].dut_sched.claim_q);
+      end
+
+      if (gang_store_at(0, 4'hf)) begin
+        if (int'(issue[0].slot) == first_slot && first_store < 0) first_store = step;
+        else if (int'(issue[0].slot) != first_slot && second_issue < 0) second_issue = step;
+      end
+      if (gang_store_at(0, 4'b0011) && pair_issue < 0) pair_issue = step;
+      foreach (lone[k]) begin
+        if (first_store >= 0 && lone_after[k] < 0 && issue[2+k].valid &&
+            issue[2+k].slot == lone[k][4:0] && step > first_store) begin
+          lone_after[k] = step;
+        end
+      end
+    end
+    share_blocked = -1;
+
+    $display("turn without claim: block from %0d, first gang store %0d, pair store %0d, second gang store %0d, lone stores %0d %0d, %0d claims without a limit",
+             block_from, first_store, pair_issue, second_issue, lone_after[0], lone_after[1],
+             claims_without_limit);
+    check("turn without claim: a gang of four's store waited in the stages",
+          block_from >= TurnFull && first_store >= block_from + TurnBlock);
+    check("turn without claim: no claim of slices 2 and 3 without a limit shown",
+          claims_without_limit == 0);
+    check("turn without claim: the pair's store went before the second gang's store",
+          pair_issue >= 0 && second_issue > pair_issue);
+    foreach (lone[k]) begin
+      check($sformatf("turn without claim: a lone store entered slice %0d at once", 2 + k),
+            lone_after[k] > first_store && lone_after[k] <= first_store + TurnLoneWithin);
+    end
+    check("turn without claim: every warp finished",
+          finished[four_lead[0]] && finished[four_lead[1]] && finished[pair_lead] &&
+          finished[lone[0]] && finished[lone[1]]);
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 71 of the design review. Three gangs of four and four pairs in each
+  // half stream stores beside a lone warp of slice 1 that stores too. The LSU
+  // model takes one group every FpServe cycles, so every gang starves. The
+  // CTA of a pair of slices 0 and 1 is killed right after a store of a gang
+  // of four, which gives that half the turn. A gang has starved once its
+  // leader slot has shown gang ready for StarveCycles cycles in a row, and
+  // every gang LSU-path instruction handed to the stages after that is
+  // checked against the counts of the rule. Under a backlog no watchdog
+  // record may come.
+  localparam int FpFours = 3;
+  localparam int FpPairs = 4;
+  localparam int FpGangs = FpFours + 2 * FpPairs;
+  localparam int FpStores = 12;
+  localparam int FpLoneStores = 4;
+  localparam int FpServe = 10;
+  localparam int FpKillAfter = 150;
+  localparam int FpKillCta = 15;
+  localparam int FpSteps = 4000;
+
+  typedef struct {
+    int step;
+    int gang;
+    int since;
+  } fp_issue_t;
+
+  // Gangs of four come first, then the pairs of each half
+  function automatic int fp_half(int g);
+    return (g < FpFours) ? -1 : (g - FpFours) / FpPairs;
+  endfunction
+
+  task automatic directed_fours_and_pairs_turns();
+    warp_t init_queue[$];
+    warp_t lead[FpGangs];
+    warp_t lone;
+    int ready_since[FpGangs];
+    fp_issue_t entered[$];
+    int kill_gang;
+    int kill_at;
+    int late;
+    int over;
+    logic [FpFours-1:0] fours_starved;
+    bit done;
+
+    begin_case("fours_and_pairs_turns");
+    for (int g = 0; g < FpGangs; g++) begin
+      int h = fp_half(g);
+      gang_e gw = (h < 0) ? GangFour : GangTwo;
+      lead[g] = (h < 0) ? wid(0, 12 + g) : wid(2 * h, 15 + (g - FpFours) % FpPairs);
+      setup_share_warp(lead[g], gw, cta_t'((g == FpFours) ? FpKillCta : 9));
+      for (int i = 0; i < FpStores; i++) code[lead[g]][i] = store_word();
+      for (int m = 0; m < member_count(gw); m++) begin
+        init_queue.push_back(wid(int'(lead[g][6:5]) + m, int'(lead[g][4:0])));
+      end
+      ready_since[g] = -1;
+    end
+    lone = wid(1, 30);
+    setup_share_warp(lone, GangOne, 4'd9);
+    for (int i = 0; i < FpLoneStores; i++) code[lone][i] = store_word();
+    init_queue.push_back(lone);
+
+    lsu_model = 1;
+    serve_every = FpServe;
+    serve_wait = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd4096;
+    backlog = 1'b1;
+    kill_gang = FpFours;
+    kill_at = -1;
+
+    for (int step = 0; step < FpSteps; step++) begin
+      int kill_cta = -1;
+      if (kill_at < 0 && entered.size() > 0 && entered[$].step == step - 1 &&
+          entered[$].gang < FpFours && step >= FpKillAfter && !finished[lead[kill_gang]]) begin
+        kill_at = step;
+        kill_cta = FpKillCta;
+        killed[lead[kill_gang]] = 1;
+        killed[wid(1, int'(lead[kill_gang][4:0]))] = 1;
+      end
+      share_step(init_queue, kill_cta);
+
+      // Gangs handed to the stages, and the ready runs of the rest
+      for (int g = 0; g < FpGangs; g++) begin
+        int s = int'(lead[g][6:5]);
+        bit loaded = gang[s].valid && gang[s].slot == lead[g][4:0] &&
+            gang[s].group == ((fp_half(g) < 0) ? 4'hf : smask_t'(2'b11 << s));
+        if (loaded && lsu_path(gang[s].dec.pipe, gang[s].dec.op)) begin
+          entered.push_back('{step: step, gang: g, since: ready_since[g]});
+        end
+        if (loaded || !gang_ready[s][lead[g][4:0]]) ready_since[g] = -1;
+        else if (ready_since[g] < 0) ready_since[g] = step;
+      end
+
+      done = finished[lone];
+      for (int g = 0; g < FpGangs; g++) done &= finished[lead[g]] || g == kill_gang;
+      if (done) break;
+    end
+
+    // Gang instructions that went ahead of each one after its gang starved
+    late = 0;
+    over = 0;
+    fours_starved = '0;
+    foreach (entered[e]) begin
+      int starved_at = entered[e].since + StarveCycles + HoldSlack;
+      int fours = 0;
+      int pairs[2] = '{0, 0};
+      int h = fp_half(entered[e].gang);
+      if (entered[e].since < 0 || entered[e].step <= starved_at) continue;
+      late++;
+      if (h < 0) fours_starved[entered[e].gang] = 1'b1;
+      for (int f = 0; f < e; f++) begin
+        if (entered[f].step <= starved_at) continue;
+        if (fp_half(entered[f].gang) < 0) fours++;
+        else pairs[fp_half(entered[f].gang)]++;
+      end
+      if (h < 0) begin
+        if (fours > FpFours - 1 || pairs[0] > fours + 1 || pairs[1] > fours + 1) begin
+          over++;
+          if (over <= 5) begin
+            $display("fours and pairs: gang %0d at %0d after %0d fours and %0d and %0d pairs",
+                     entered[e].gang, entered[e].step, fours, pairs[0], pairs[1]);
+          end
+        end
+      end else if (fours > FpPairs) begin
+        over++;
+        if (over <= 5) begin
+          $display("fours and pairs: pair %0d at %0d after %0d fours", entered[e].gang,
+                   entered[e].step, fours);
+        end
+      end
+    end
+
+    $display("fours and pairs: %0d gang LSU-path instructions, %0d after their gang starved, %0d over a count, kill at %0d",
+             entered.size(), late, over, kill_at);
+    check("fours and pairs: every gang of four starved", fours_starved == '1);
+    check("fours and pairs: every gang instruction within the counts of the rule", over == 0);
+    check("fours and pairs: the pair's CTA was killed", kill_at >= 0);
+    check("fours and pairs: every gang and the lone warp finished", done);
+    check("fours and pairs: the killed pair stopped",
+          !finished[lead[kill_gang]] && next_index[lead[kill_gang]] < FpStores);
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
     lsu_model = 0;
     end_case();
   endtask
@@ -1865,6 +2235,9 @@ module tb_issue;
     directed_quiesce_turns();
     directed_lone_claimant_killed();
     directed_four_beside_pairs();
+    directed_stalled_slice();
+    directed_turn_without_claim();
+    directed_fours_and_pairs_turns();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end
