@@ -586,9 +586,8 @@ fail today.
      - while a gang of four has starved, decode holds the LSU-path heads of
        the pairs, and after each LSU-path instruction of a gang of four the
        pairs of a half with a starved pair have the next turn, which holds
-       the gangs of four (pair_turn_q); the RTL does not do this yet
-     - unit-fe (four_beside_pairs of the issue testbench, known failing,
-       see doc/known_issues.rst)
+       the gangs of four (pair_turn_q)
+     - unit-fe (four_beside_pairs of the issue testbench)
    * - 66
      - slice 3 has no free collector for 400 cycles, a gang of four with a
        store starves because slice 3 cannot take it, and its hold of the
@@ -604,8 +603,7 @@ fail today.
        the pairs while a slice is stalled; the gang's own hold is
        unchanged; the bounds hold from the end of the stall plus one drain
        of the member shares
-     - unit-fe (stalled_slice of the issue testbench, known failing, see
-       doc/known_issues.rst)
+     - unit-fe (stalled_slice of the issue testbench)
    * - 67
      - a gang of four held only by the pairs' turn has starved and claims
        all four slices while the pair waits about 30 cycles for a collector,
@@ -615,8 +613,7 @@ fail today.
      - a gang claims only while its head is held by the limit of a member
        slice (a full share or a lone claim), read from its hold flop and the
        registered limits (ord_full_q)
-     - unit-fe (turn_without_claim of the issue testbench, known failing,
-       see doc/known_issues.rst)
+     - unit-fe (turn_without_claim of the issue testbench)
    * - 68
      - the watchdog and the performance events count every hold of a gang
        head by another gang as a full-share hold, and a lone head held by
@@ -656,5 +653,4 @@ fail today.
        are not checked by any test
      - low
      - none needed in the specification
-     - unit-fe (fours_and_pairs_turns of the issue testbench, known
-       failing, see doc/known_issues.rst)
+     - unit-fe (fours_and_pairs_turns of the issue testbench)

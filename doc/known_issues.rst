@@ -16,25 +16,6 @@ Failing tests
   branch at 0x1068 (reconvergence 0x1070). Both records (TABLE_CORRECTED at
   cycle 9639, TABLE_PARITY at cycle 8331) carry pc 0x1070, and every other
   field is as expected.
-* four_beside_pairs of the issue testbench (make unit-fe) fails, because the
-  RTL does not yet take the turns of gangs of four and pairs (see below).
-  Eight pairs in each half stream stores against the share, and the LSU
-  model takes one group every 10 cycles. The first store of the gang of four
-  reached its head at step 204 and issued at step 1751, where the bound that
-  the case derives from the rule is 176 cycles. After it had starved, 64 pair
-  stores entered each half before it, where the rule allows one. The case is
-  listed in dv/known_failing.txt, so unit-fe reports it and still passes.
-* stalled_slice, turn_without_claim and fours_and_pairs_turns of the issue
-  testbench (make unit-fe) fail for the same reason and are listed in
-  dv/known_failing.txt. In stalled_slice the gang of four claims slices 0
-  to 2 while slice 3 has no collector, so two lone warps of slices 0 and 1
-  reach the watchdog limit and those slices finish at step 492, after the
-  window that ends at step 410. In turn_without_claim the second gang of
-  four's store enters at step 183, one step before the pair's store that
-  had the turn. In fours_and_pairs_turns 14 of the 15 gang LSU-path
-  instructions that enter after their gang starved exceed a count of the
-  rule, for example a gang of four after three pair stores in each half
-  where one is allowed.
 
 Missed targets
 --------------
@@ -118,14 +99,6 @@ directed cases, so the random traffic around them still leaves gaps:
 Features not built
 ------------------
 
-* The turns of gangs of four and pairs at the LSU-path share are specified
-  (cases 65 to 70 of the design review) but not built, and neither are the
-  stalled slices and the rule that a gang claims only while the limit of a
-  member slice holds it. gsc_decode_issue neither holds the pairs' LSU-path
-  heads while a gang of four has starved nor keeps pair_turn_q, so a gang of
-  four beside pairs that stream stores in both halves waits until the
-  streams end (four_beside_pairs above), and under a backlog its watchdog
-  count stands still meanwhile.
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,
@@ -259,20 +232,15 @@ Design weaknesses
   the rand variant with seed 1 only, which passes, and the full build was
   not tried with other seeds. The netlist has no assertions, so make gls is
   not affected.
-* A lone claim ends only when a lone LSU-path instruction enters the issue
-  stage or no starved lone head is left. While a slice has no free
-  collector, its issue stage cannot pass that instruction on, so the claim
-  stands and shows the share full for as long. A starved gang of four with
-  an LSU-path head is then held and claims every slice, which holds the lone
-  LSU-path heads of the other slices after their one turn until the
-  collectors come back. We saw this only on a copy of the RTL with a trial
-  of the turns of gangs of four and pairs, in the random phase of the issue
-  testbench (make unit-fe on that copy), where slice 3 has no collector for
-  400 cycles. Four lone warps and a pair of slices 0 and 1 then gave
-  WATCHDOG records beside the six of this revision's run, 11 in all where
-  the testbench allows 6, one of them 3 cycles after the window.
-  The RTL of this revision has the same rules but did not take this path in
-  that run.
+* A slice counts as stalled only after its issue stage has waited 64
+  cycles for a collector. Until then a starved gang held by the slice's
+  limit still claims its other member slices, and a starved gang of four
+  still holds the pairs, so the lone warps and pairs there can lose up to
+  about 66 cycles at the start of a long collector stall. stalled_slice of
+  the issue testbench (make unit-fe) has such a start and passes.
+* The counting of holds between gangs in the watchdog and the performance
+  events (case 68 of the design review) and the k + 1 and lapse bounds of a
+  claiming gang (case 69) are built, but no test checks them yet.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

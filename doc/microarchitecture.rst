@@ -239,9 +239,9 @@ rule, pairs that stream stores in both halves refill each half's share in
 the cycle it opens, and a gang of four waits until both streams end. We say
 that a gang has starved when its head takes the LSU path, is ready and has
 waited 64 cycles. While a gang of four has starved and no slice is stalled,
-decode holds the LSU-path heads of every pair, just as the gang's claim holds the lone heads
-of its slices. The shares then drain until all four have room, and the gang
-goes in.
+decode holds the LSU-path heads of every pair, just as the gang's claim
+holds the lone heads of its slices. The shares then drain until all four
+have room, and the gang goes in.
 
 The pairs of each half get their turn back through a flop in
 gsc_decode_issue (pair_turn_q, one per half). It is set when an LSU-path

@@ -226,8 +226,7 @@ means the test runs and is listed in the known-issues document.
        turn_without_claim and fours_and_pairs_turns (design review cases
        61, 63, 65, 66, 67 and 71); unit fe scheduler turns test
      - unit-fe
-     - passes at unit level only, except four_beside_pairs, stalled_slice,
-       turn_without_claim and fours_and_pairs_turns (known failing)
+     - passes at unit level only
    * - Branches granted without the LSU, event credits and the credit claim
      - unit gang credit cases (a branch granted while the LSU is not ready,
        random kinds against the testbench's own credit count, a gang of four

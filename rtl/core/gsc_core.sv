@@ -111,6 +111,7 @@ module gsc_core
   logic [MaxSlices-1:0] sched_starve;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
   logic [MaxSlices-1:0] sched_ord_full_next;
+  logic [MaxSlices-1:0] sched_stalled;
   logic [MaxSlices-1:0] sched_ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_held;
   logic [MaxSlices-1:0] sched_gang_held_here;
@@ -348,6 +349,7 @@ module gsc_core
       .sched_starve_i     (sched_starve),
       .sched_gang_starve_i(sched_gang_starve),
       .sched_ord_full_next_i(sched_ord_full_next),
+      .sched_stalled_i(sched_stalled),
       .sched_ord_claim_o  (sched_ord_claim),
       .sched_gang_held_o  (sched_gang_held),
       .sched_gang_held_here_o(sched_gang_held_here),
@@ -436,6 +438,7 @@ module gsc_core
           .coll_free_i     (coll_free[slice]),
           .ord_held_i      (ord_held),
           .ord_full_next_o (sched_ord_full_next[slice]),
+          .stalled_o       (sched_stalled[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
           .backlog_i       (lsu_backlog),
           .quiesce_i       (quiesce),
@@ -563,6 +566,7 @@ module gsc_core
       assign sched_starve[slice] = 1'b0;
       assign sched_gang_starve[slice] = '0;
       assign sched_ord_full_next[slice] = 1'b0;
+      assign sched_stalled[slice] = 1'b0;
 
       // Signals towards a slice that this build leaves out
       /* verilator lint_off UNUSEDSIGNAL */

@@ -19,6 +19,8 @@ module gsc_decode_gang (
     input  logic           [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_starve_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [gsc_pkg::MaxSlices-1:0]                        load_o,
+    output logic           [ gsc_pkg::MaxSlots-1:0]                        four_load_o,
+    output logic           [                   1:0][gsc_pkg::MaxSlots-1:0] pair_load_o,
     output gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0]                        slot_o,
     output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0]                        leader_o
 );
@@ -105,6 +107,8 @@ module gsc_decode_gang (
 
   // Member slices of the winners
   always_comb begin
+    four_load_o = four_grant & {MaxSlots{take_four}};
+    for (int p = 0; p < 2; p++) pair_load_o[p] = pair_grant[p] & {MaxSlots{take_pairs}};
     load_o   = '0;
     slot_o   = '0;
     leader_o = '0;

@@ -2,7 +2,9 @@
 // We register which heads are free of hazards, mask that copy with the picks,
 // kills and dropped entries of the current cycle, and hand the lone warps to
 // the slice schedulers. Joined gangs go through the gang arbiter, which skips
-// a gang whose ordered-path head meets a full share in a member slice.
+// a gang whose ordered-path head meets a full share in a member slice. Gangs
+// of four and pairs also hold each other at the share, so that a starved gang
+// of four and the starved pairs of each half take turns.
 module gsc_decode_issue #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -33,6 +35,7 @@ module gsc_decode_issue #(
     input  logic               [gsc_pkg::MaxSlices-1:0]                        starve_i,
     input  logic               [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_starve_i,
     input  logic               [gsc_pkg::MaxSlices-1:0]                        ord_full_next_i,
+    input  logic               [gsc_pkg::MaxSlices-1:0]                        stalled_i,
     output logic               [gsc_pkg::MaxSlices-1:0]                        ord_claim_o,
     output logic               [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] gang_held_o,
     output logic               [gsc_pkg::MaxSlices-1:0]                        gang_held_here_o,
@@ -130,23 +133,72 @@ module gsc_decode_issue #(
 
   // A ganged ordered-path head waits while any member slice has its ordered
   // share full. Once it has starved it claims the share in every member
-  // slice, which then holds its own lone ordered heads until the gang is in.
+  // slice, which then holds its own lone ordered heads while the limit lasts.
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
   slot_vec_t four_held_next;
   slot_vec_t [1:0] pair_held_next;
   slot_vec_t four_open;
   slot_vec_t [1:0] pair_open;
+  slot_vec_t four_load;
+  slot_vec_t [1:0] pair_load;
 
-  // We register the hold from this cycle's head and the schedulers' limit of
-  // the next cycle, to keep both off the gang pick. A head that changes in
+  // Registered limits and stalls of the slices
+  logic [MaxSlices-1:0] ord_full_q;
+  logic [MaxSlices-1:0] stalled_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_full_q <= '0;
+      stalled_q  <= '0;
+    end else begin
+      ord_full_q <= ord_full_next_i;
+      stalled_q  <= stalled_i;
+    end
+  end
+
+  // Turns of gangs of four and pairs
+  logic four_starved_d;
+  logic four_starved_q;
+  logic [1:0] pair_starved;
+  logic four_entering;
+  logic [1:0] pair_entering;
+  logic [1:0] pair_turn_d;
+  logic [1:0] pair_turn_q;
+
+  always_comb begin
+    four_starved_d = (four_ready & lsu_head_i[MaxSlots-1:0] & gang_starve_i[0]) != '0;
+    four_entering  = (four_load & lsu_head_i[MaxSlots-1:0]) != '0;
+    for (int p = 0; p < 2; p++) begin
+      pair_starved[p] = (pair_ready[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots] &
+                         gang_starve_i[2*p]) != '0;
+      pair_entering[p] = (pair_load[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots]) != '0;
+      if (pair_turn_q[p]) pair_turn_d[p] = !pair_entering[p] && pair_starved[p];
+      else pair_turn_d[p] = four_entering && pair_starved[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      four_starved_q <= 1'b0;
+      pair_turn_q <= '0;
+    end else begin
+      four_starved_q <= four_starved_d;
+      pair_turn_q <= pair_turn_d;
+    end
+  end
+
+  // We register the hold from this cycle's head and the next cycle's limits,
+  // stalls and turns, to keep them off the gang pick. A head that changes in
   // between belongs to a gang that is not ready in the next cycle (picked,
-  // emptied or killed), so the flop always matches a same-cycle hold.
+  // emptied or killed), so the flop always matches the hold of its cycle.
   always_comb begin
     for (int t = 0; t < MaxSlots; t++) begin
-      four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0);
+      four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0 || pair_turn_d != '0);
       for (int p = 0; p < 2; p++) begin
-        pair_held_next[p][t] = lsu_head_i[2*p*MaxSlots+t] && (ord_full_next_i[2*p+:2] != 2'b00);
+        pair_held_next[p][t] = lsu_head_i[2*p*MaxSlots+t] &&
+            (ord_full_next_i[2*p+:2] != 2'b00 ||
+             (four_starved_d && !pair_turn_d[p] && stalled_i == '0));
       end
     end
   end
@@ -161,12 +213,23 @@ module gsc_decode_issue #(
     end
   end
 
+  // A gang claims only while a limit of a member slice holds it, and never
+  // with a stalled member. A stalled slice cannot drain, so a claim there
+  // would keep the lone heads of the other members out for the whole stall.
+  logic four_limit;
+  logic [1:0] pair_limit;
+
   always_comb begin
+    four_limit = ord_full_q != '0 && stalled_q == '0;
+    for (int p = 0; p < 2; p++) begin
+      pair_limit[p] = ord_full_q[2*p+:2] != 2'b00 && stalled_q[2*p+:2] == 2'b00;
+    end
+
     ord_claim_o = '0;
     for (int t = 0; t < MaxSlots; t++) begin
-      if (four_ready[t] && four_held[t] && gang_starve_i[0][t]) ord_claim_o = '1;
+      if (four_ready[t] && four_held[t] && four_limit && gang_starve_i[0][t]) ord_claim_o = '1;
       for (int p = 0; p < 2; p++) begin
-        if (pair_ready[p][t] && pair_held[p][t] && gang_starve_i[2*p][t]) begin
+        if (pair_ready[p][t] && pair_held[p][t] && pair_limit[p] && gang_starve_i[2*p][t]) begin
           ord_claim_o[2*p+:2] = 2'b11;
         end
       end
@@ -175,22 +238,41 @@ module gsc_decode_issue #(
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
   end
 
-  // Held gang heads for the schedulers' performance events and watchdog
+  // Held gang heads for the schedulers' performance events and watchdog. A
+  // head counts as held by a full share while the limit of a member slice
+  // that is not stalled holds it, or a gang of four that is held that way.
+  logic [MaxSlices-1:0] live_limit;
+  logic four_full;
+  logic [1:0] pair_full;
+
   always_comb begin
+    live_limit = ord_full_q & ~stalled_q;
+    four_full  = live_limit != '0;
+    for (int p = 0; p < 2; p++) begin
+      pair_full[p] = live_limit[2*p+:2] != 2'b00 ||
+          (four_starved_q && !pair_turn_q[p] && stalled_q == '0 && four_full);
+    end
+
     gang_held_o = '0;
     gang_held_here_o = '0;
     gang_held_other_o = '0;
     for (int t = 0; t < MaxSlots; t++) begin
       if (four_ready[t] && four_held[t]) begin
-        gang_held_o[0][t] = 1'b1;
-        gang_held_here_o  = '1;
-        if (!load_store_head_i[t]) gang_held_other_o = '1;
+        if (four_full) begin
+          gang_held_o[0][t] = 1'b1;
+          gang_held_here_o  = '1;
+        end
+        if (!four_full || !load_store_head_i[t]) gang_held_other_o = '1;
       end
       for (int p = 0; p < 2; p++) begin
         if (pair_ready[p][t] && pair_held[p][t]) begin
-          gang_held_o[2*p][t] = 1'b1;
-          gang_held_here_o[2*p+:2] = 2'b11;
-          if (!load_store_head_i[2*p*MaxSlots+t]) gang_held_other_o[2*p+:2] = 2'b11;
+          if (pair_full[p]) begin
+            gang_held_o[2*p][t] = 1'b1;
+            gang_held_here_o[2*p+:2] = 2'b11;
+          end
+          if (!pair_full[p] || !load_store_head_i[2*p*MaxSlots+t]) begin
+            gang_held_other_o[2*p+:2] = 2'b11;
+          end
         end
       end
     end
@@ -205,6 +287,8 @@ module gsc_decode_issue #(
       .starve_i     (starve_i),
       .gang_starve_i(gang_starve_i),
       .load_o       (gang_load_o),
+      .four_load_o  (four_load),
+      .pair_load_o  (pair_load),
       .slot_o       (gang_slot_o),
       .leader_o     (gang_leader_o)
   );
@@ -226,25 +310,36 @@ module gsc_decode_issue #(
     else $error("gsc_decode_issue: lone pick of a warp that is not ready");
   end
 
-  // Registered gang hold against the hold of the same cycle
-  logic [MaxSlices-1:0] ord_full_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) ord_full_q <= '0;
-    else ord_full_q <= ord_full_next_i;
-  end
-
+  // Hold flops against the registered limits, turns and stalls
   for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
     assert property (@(posedge clk) disable iff (!rst_ni)
-                     four_ready[t] |-> four_held[t] == (lsu_head_i[t] && ord_full_q != '0))
+                     four_ready[t] |->
+                     four_held[t] == (lsu_head_i[t] && (ord_full_q != '0 || pair_turn_q != '0)))
     else $error("gsc_decode_issue: registered hold of the gang of four at slot %0d out of step", t);
     for (genvar p = 0; p < 2; p++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_ni)
                        pair_ready[p][t] |->
-                       pair_held[p][t] == (lsu_head_i[2*p*MaxSlots+t] && ord_full_q[2*p+:2] != '0))
+                       pair_held[p][t] == (lsu_head_i[2*p*MaxSlots+t] &&
+                                           (ord_full_q[2*p+:2] != '0 ||
+                                            four_starved_q && !pair_turn_q[p] && stalled_q == '0)))
       else $error("gsc_decode_issue: registered hold of pair %0d at slot %0d out of step", p, t);
     end
   end
+
+  // Claims come only from a limit of an unstalled member slice
+  for (genvar s = 0; s < MaxSlices; s++) begin : g_claim_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     ord_claim_o[s] |-> ord_full_q != '0 && stalled_q[s] == 1'b0)
+    else $error("gsc_decode_issue: slice %0d claimed without a limit or while stalled", s);
+  end
+
+  // The pairs' turn needs gangs of four
+  if (Slices < 4) begin : g_no_four_check
+    assert property (@(posedge clk) disable iff (!rst_ni) pair_turn_q == '0)
+    else $error("gsc_decode_issue: pairs' turn in a build without gangs of four");
+  end
+  assert property (@(posedge clk) disable iff (!rst_ni) !(four_entering && pair_entering != '0))
+  else $error("gsc_decode_issue: gang of four and pair entering in one cycle");
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // A pick or a joined gang's instruction waits in the issue stage until every
 // member slice has a free collector. LSU-path heads are held while four
 // collectors of the slice hold such instructions, and starved lone heads and
-// gangs take turns at that share.
+// gangs take turns at that share. A stage that has waited 64 cycles for a
+// collector marks the slice as stalled, which keeps gangs from claiming it.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -19,6 +20,7 @@ module gsc_sched #(
     // Collectors that hold LSU-path instructions in this cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_next_o,
+    output logic                      stalled_o,
     input  logic                      ord_claim_i,
     input  logic                      backlog_i,
     input  logic                      quiesce_i,
@@ -29,7 +31,7 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
-    // Gang heads held by a full member share
+    // Gang heads held by a full share, and other held gang heads
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
     input  logic                                    gang_held_other_i,
@@ -344,6 +346,27 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
+  // Collector stall, counted like starvation so that a short wait for a
+  // collector does not make the gangs' claims start and stop
+  logic stage_stalled;
+  logic [StarveBits-1:0] stall_q;
+  logic stalled_q;
+
+  assign stage_stalled = stage_q.valid && !stage_leaving && !stage_killed && !coll_free_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q   <= '0;
+      stalled_q <= 1'b0;
+    end else begin
+      if (!stage_stalled) stall_q <= '0;
+      else if (stall_q != StarveLimit) stall_q <= stall_q + 1'b1;
+      stalled_q <= stage_stalled && stall_q >= StarveLimit - StarveBits'(1);
+    end
+  end
+
+  assign stalled_o = stalled_q;
+
   // Watchdog report, once until the count clears. It goes to the lowest
   // overdue slot that is not loaded now. We read the heads of the lowest two
   // without the load, so the load only chooses between them at the end.
@@ -420,13 +443,13 @@ module gsc_sched #(
     end
 
     stage_waits = stage_q.valid && !go_i && !stage_killed;
-    held_any = held != '0 || gang_held_here_i;
+    held_any = held != '0 || gang_held_here_i || gang_held_other_i;
     held_memory_only = (held & ~(load_store_head & {MaxSlots{ord_throttle}})) == '0 &&
         !gang_held_other_i;
     quiet = !stage_leaving && !stage_q.valid && lone_ready == '0 && !gang_i.valid;
 
-    stall_collector = !stage_leaving && (stage_waits ||
-        (!coll_free_i && (eligible != '0 || gang_i.valid || gang_held_here_i)));
+    stall_collector = !stage_leaving && (stage_waits || (!coll_free_i &&
+        (eligible != '0 || gang_i.valid || gang_held_here_i || gang_held_other_i)));
     memstall_event = !stall_collector && quiet && held_any && held_memory_only && backlog_i;
     stall_event = stall_collector || (quiet && held_any && !memstall_event);
     hold_event = stage_leaving && held_any;
@@ -486,6 +509,8 @@ module gsc_sched #(
   else $error("gsc_sched: gang LSU-path instruction entered under a lone claim");
   assert property (@(posedge clk) disable iff (!rst_ni) !(lone_claim_q && gang_turn_q))
   else $error("gsc_sched: lone claim during a gang's turn");
+  assert property (@(posedge clk) disable iff (!rst_ni) stalled_q |-> $past(stage_stalled))
+  else $error("gsc_sched: slice stalled without a stage waiting for a collector");
 `endif
 
 endmodule

@@ -83,6 +83,7 @@ module tb_decode_lsplit;
       .sched_starve_i     ('0),
       .sched_gang_starve_i('0),
       .sched_ord_full_next_i('0),
+      .sched_stalled_i('0),
       .sched_ord_claim_o  (ord_claim)
   );
 

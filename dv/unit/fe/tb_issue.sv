@@ -70,6 +70,7 @@ module tb_issue;
   err_evt_t [MaxSlices-1:0] err;
   logic [MaxSlices-1:0][3:0] ord_held = '0;
   logic [MaxSlices-1:0] ord_full;
+  logic [MaxSlices-1:0] stalled;
   logic [MaxSlices-1:0] ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] gang_held;
   logic [MaxSlices-1:0] gang_held_here;
@@ -112,6 +113,7 @@ module tb_issue;
       .sched_stage_i      (stage),
       .sched_starve_i     (starve),
       .sched_ord_full_next_i(ord_full),
+      .sched_stalled_i    (stalled),
       .sched_ord_claim_o  (ord_claim),
       .sched_gang_held_o  (gang_held),
       .sched_gang_held_here_o(gang_held_here),
@@ -130,6 +132,7 @@ module tb_issue;
         .coll_free_i     (coll_free[s]),
         .ord_held_i      (ord_held[s]),
         .ord_full_next_o (ord_full[s]),
+        .stalled_o       (stalled[s]),
         .ord_claim_i     (ord_claim[s]),
         .backlog_i       (backlog),
         .quiesce_i       (quiesce),

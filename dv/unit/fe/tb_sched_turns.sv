@@ -58,6 +58,7 @@ module tb_sched_turns;
   issue_t stage;
   logic starve;
   slot_vec_t gang_starve;
+  logic stalled;
 
   gsc_sched #(
       .Cfg  (Cfg),
@@ -69,6 +70,7 @@ module tb_sched_turns;
       .coll_free_i      (1'b1),
       .ord_held_i       (ord_held),
       .ord_full_next_o  (ord_full_next),
+      .stalled_o        (stalled),
       .ord_claim_i      (ord_claim),
       .backlog_i        (backlog),
       .quiesce_i        (1'b0),
@@ -304,6 +306,7 @@ module tb_sched_turns;
       #1;
       take_entries();
       advance();
+      check("no stall with every collector free", !stalled);
     end
 
     for (int w = 0; w < LoneWarps; w++) begin
