@@ -636,8 +636,7 @@ fail today.
        per member slice; during a lapse lone LSU-path instructions enter
        freely until the shares are full; the claim lasts while the limit of
        a member slice holds the gang
-     - none yet (the gang-claim case does not count the lone stores before
-       the gang's store with a standing lone claim or a lapse)
+     - unit-fe (claim_counts of the issue testbench)
    * - 70
      - the assertion of the registered gang hold compares the flop with the
        head and the registered limits alone, which the holds between gangs

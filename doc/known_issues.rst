@@ -239,8 +239,11 @@ Design weaknesses
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
 * The counting of holds between gangs in the watchdog and the performance
-  events (case 68 of the design review) and the k + 1 and lapse bounds of a
-  claiming gang (case 69) are built, but no test checks them yet.
+  events (case 68 of the design review) is built, but no test checks it yet.
+* The turns of gangs of four and pairs add fan-out from the gang arbiter's
+  grant and from the starvation OR to the hold flops of decode. Only decode
+  synthesized alone has been run on them (make synth-unit UNIT=gsc_decode),
+  not make synth on the full build.
 * Lone warps' stores can wait past the watchdog limit behind a stream of
   scattered gang stores. Twelve gangs of four that store eight words per
   lane, each lane to a line of its own, beside 64 lone warps that store after

@@ -338,7 +338,12 @@ next cycle on, and its hold ends one cycle after it is handed in. The turn
 holds the gangs of four from the cycle after the grant, so no second gang of
 four can follow the first while a pair of the half has starved. A gang's
 claim reads its hold flop, the registered limits of its member slices
-(ord_full_q) and stalled_q, all of them flops.
+(ord_full_q) and stalled_q, all of them flops. The next turn drives the 96
+hold flops and the OR over the starved gangs of four drives the 64 pair
+flops. Decode synthesized alone (make synth-unit UNIT=gsc_decode) has 11
+more flops and 313,294 cells against 312,191 before the turns, and none of
+its failing endpoints is a hold, turn or stall flop. Its worst paths start
+at kill_i in both runs.
 
 gsc_decode_issue asserts the hold flops of every ready gang against the
 registered values of the same cycle. A gang of four is held exactly when its

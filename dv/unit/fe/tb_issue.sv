@@ -1938,6 +1938,103 @@ module tb_issue;
     end_case();
   endtask
 
+  // Case 69 of the design review. Slice 1 keeps its share full while its lone
+  // warp's store starves and raises the lone claim, and a gang of four with a
+  // store starves after it, so the gang begins to claim while the lone claim
+  // stands. Once the share opens, slice 1 may take k + 1 lone stores before
+  // the gang's store, where k is 0 here. In the second run slice 2 has no free
+  // collector in the cycle after the lone store is picked, while a lone move
+  // waits in its stage, so the gang's turn can lapse. During a lapse
+  // the lone stores enter freely until the share is full, and the count of
+  // k + 1 starts again. The move warp is set up and placed shortly before the
+  // share opens, so it still issues then and the fetch model does not fetch
+  // for its slot before the placement.
+  localparam int CountFull = 150;
+  localparam int CountSteps = 400;
+  localparam int CountLoneStores = 16;
+  localparam int CountMoverLead = 20;
+
+  task automatic directed_claim_counts();
+    warp_t init_queue[$];
+    warp_t lone;
+    warp_t four_lead;
+    warp_t mover;
+    int lone_before;
+    int four_issue;
+    int lone_issue;
+    int lone_pick;
+    int blocked_at;
+
+    begin_case("claim_counts");
+    lone = wid(1, 29);
+    four_lead = wid(0, 31);
+    mover = wid(2, 30);
+    for (int run = 0; run < 2; run++) begin
+      setup_share_warp(lone, GangOne, 4'd6);
+      for (int i = 0; i < CountLoneStores; i++) code[lone][i] = store_word();
+      setup_share_warp(four_lead, GangFour, 4'd6);
+      code[four_lead][0] = store_word();
+      init_queue.push_back(lone);
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 31));
+
+      lsu_model = 1;
+      serve_every = 2;
+      serve_wait = 0;
+      watchdog_limit = 16'd0;
+      backlog = 1'b0;
+      lone_before = 0;
+      four_issue = -1;
+      lone_issue = -1;
+      lone_pick = -1;
+      blocked_at = -1;
+
+      for (int step = 0; step < CountSteps; step++) begin
+        foreach (share_forced[s]) share_forced[s] = -1;
+        share_forced[1] = (step < CountFull) ? OrdLimit : -1;
+        if (step == CountFull - CountMoverLead) begin
+          setup_share_warp(mover, GangOne, 4'd6);
+          for (int i = 0; i < ProgramLength - 1; i++) begin
+            code[mover][i] = make(OpMovi, 0, 8 + i % 8, 0, 0, 0, i);
+          end
+          init_queue.push_back(mover);
+        end
+        share_blocked = (run == 1 && lone_pick >= 0 && step == lone_pick + 1) ? 2 : -1;
+        if (share_blocked == 2) blocked_at = step;
+        share_step(init_queue);
+
+        if (pick_valid[1] && pick_slot[1] == lone[4:0] && lone_pick < 0 && step >= CountFull) begin
+          lone_pick = step;
+        end
+        if (issue[1].valid && issue[1].slot == lone[4:0] && issue[1].group == 4'b0010) begin
+          if (lone_issue < 0) lone_issue = step;
+          if (four_issue < 0) lone_before++;
+        end
+        if (gang_store_at(0, 4'hf) && issue[0].slot == four_lead[4:0] && four_issue < 0) begin
+          four_issue = step;
+        end
+      end
+
+      $display("claim counts, run %0d: first lone store at %0d, slice 2 blocked at %0d, gang store at %0d after %0d lone stores",
+               run, lone_issue, blocked_at, four_issue, lone_before);
+      check($sformatf("claim counts, run %0d: the share opened before any store", run),
+            lone_issue >= CountFull && four_issue >= CountFull);
+      if (run == 0) begin
+        check("claim counts: at most k + 1 lone stores before the gang's store", lone_before <= 1);
+      end else begin
+        check("claim counts: after a lapse, at most a full share and k + 1 more",
+              lone_before <= 1 + OrdLimit + 1);
+      end
+      check($sformatf("claim counts, run %0d: the lone warp finished (%0d of %0d)", run,
+                      next_index[lone], CountLoneStores + 1), finished[lone]);
+      check($sformatf("claim counts, run %0d: the gang finished", run), finished[four_lead]);
+      check($sformatf("claim counts, run %0d: the move warp finished (%0d of %0d)", run,
+                      next_index[mover], ProgramLength), finished[mover]);
+    end
+    share_blocked = -1;
+    lsu_model = 0;
+    end_case();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2241,6 +2338,7 @@ module tb_issue;
     directed_stalled_slice();
     directed_turn_without_claim();
     directed_fours_and_pairs_turns();
+    directed_claim_counts();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end
