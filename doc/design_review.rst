@@ -623,8 +623,7 @@ fail today.
        while the holding gang is held by the limit of a slice that is not
        stalled; a head held only by the pairs' turn or by a stalled slice
        counts as held by a claim
-     - none yet (the performance-event case does not run the scenario of
-       case 67 with a backlog)
+     - unit-fe (turn_counts_as_claim of the issue testbench)
    * - 69
      - three stated bounds do not hold as written: a starved lone head that
        raised the lone claim before a gang began to claim also goes first;

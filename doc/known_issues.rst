@@ -238,8 +238,6 @@ Design weaknesses
   still holds the pairs, so the lone warps and pairs there can lose up to
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
-* The counting of holds between gangs in the watchdog and the performance
-  events (case 68 of the design review) is built, but no test checks it yet.
 * The turns of gangs of four and pairs add fan-out from the gang arbiter's
   grant and from the starvation OR to the hold flops of decode. Only decode
   synthesized alone has been run on them (make synth-unit UNIT=gsc_decode),

@@ -717,6 +717,9 @@ module tb_issue;
       if (!ibuf_empty[w] || fetch_sent[w] || fetch_stopped[w] || halted[w]) continue;
       if (killed[w] && w != zombie_warp) continue;
       if (resume_at[w] > cycle) continue;
+
+      // A warp placed in this cycle takes no fetch yet
+      if (warp_init.valid && warp_init.warp == w) continue;
       if ($urandom_range(0, 2) == 0) continue;
       index = (ctx_pc[w] - base[w]) / 8;
       packet[sent].valid = 1'b1;
@@ -1686,14 +1689,21 @@ module tb_issue;
   // held only by the turn does not. The pair's store goes before the second
   // gang's store, and lone stores enter slices 2 and 3 as soon as their
   // stages are free.
+  //
+  // Case 68 runs the same with a backlog, a watchdog limit of TurnLimit and
+  // a longer wait. The gang held only by the turn counts as held by a claim,
+  // so its watchdog count runs on and it gives a record, and slices 2 and 3
+  // count no memory stall while the first gang waits in their stages.
   localparam int TurnFull = 150;
   localparam int TurnBlock = 30;
+  localparam int TurnCountBlock = 60;
+  localparam int TurnLimit = 40;
   localparam int TurnSteps = 600;
   localparam int TurnLoneWithin = 4;
   localparam int TurnLoneStores = 40;
   localparam int TurnServe = 2;
 
-  task automatic directed_turn_without_claim();
+  task automatic directed_turn_without_claim(string name, int block, bit counts);
     warp_t init_queue[$];
     warp_t four_lead[2];
     warp_t pair_lead;
@@ -1706,8 +1716,11 @@ module tb_issue;
     int second_issue;
     int lone_after[2];
     int claims_without_limit;
+    int stalls;
+    int memstalls;
+    bit second_record;
 
-    begin_case("turn_without_claim");
+    begin_case(name);
     foreach (four_lead[n]) begin
       four_lead[n] = wid(0, 16 + n);
       setup_share_warp(four_lead[n], GangFour, 4'd5);
@@ -1730,8 +1743,12 @@ module tb_issue;
     lsu_model = 1;
     serve_every = TurnServe;
     serve_wait = 0;
-    watchdog_limit = 16'd0;
-    backlog = 1'b0;
+    watchdog_limit = counts ? 16'(TurnLimit) : 16'd0;
+    backlog = counts;
+    share_records.delete();
+    share_records_allowed = counts;
+    stalls = 0;
+    memstalls = 0;
     block_from = -1;
     first_store = -1;
     first_slot = -1;
@@ -1742,9 +1759,15 @@ module tb_issue;
     for (int step = 0; step < TurnSteps; step++) begin
       foreach (share_forced[s]) share_forced[s] = -1;
       share_forced[1] = (step < TurnFull) ? OrdLimit : -1;
-      share_blocked = (block_from >= 0 && step >= block_from && step < block_from + TurnBlock) ? 1 : -1;
+      share_blocked = (block_from >= 0 && step >= block_from && step < block_from + block) ? 1 : -1;
       share_step(init_queue);
       full_seen.push_back(ord_full);
+      if (share_blocked == 1) begin
+        for (int s = 2; s < Slices; s++) begin
+          stalls += int'(perf[s].stall);
+          memstalls += int'(perf[s].memstall);
+        end
+      end
 
       // The first gang of four's store is handed to the stages in this step
       if (block_from < 0 && step >= TurnFull && gang[1].valid && gang[1].group == 4'hf &&
@@ -1772,12 +1795,21 @@ module tb_issue;
       end
     end
     share_blocked = -1;
+    share_records_allowed = 0;
+    second_record = 0;
+    foreach (share_records[k]) begin
+      foreach (four_lead[n]) begin
+        if (share_records[k] == four_lead[n] && int'(four_lead[n][4:0]) != first_slot) begin
+          second_record = 1;
+        end
+      end
+    end
 
-    $display("turn without claim: block from %0d, first gang store %0d, pair store %0d, second gang store %0d, lone stores %0d %0d, %0d claims without a limit",
-             block_from, first_store, pair_issue, second_issue, lone_after[0], lone_after[1],
-             claims_without_limit);
+    $display("%s: block from %0d, first gang store %0d, pair store %0d, second gang store %0d, lone stores %0d %0d, %0d claims without a limit, %0d stalls and %0d memory stalls in slices 2 and 3, %0d records",
+             name, block_from, first_store, pair_issue, second_issue, lone_after[0], lone_after[1],
+             claims_without_limit, stalls, memstalls, share_records.size());
     check("turn without claim: a gang of four's store waited in the stages",
-          block_from >= TurnFull && first_store >= block_from + TurnBlock);
+          block_from >= TurnFull && first_store >= block_from + block);
     check("turn without claim: no claim of slices 2 and 3 without a limit shown",
           claims_without_limit == 0);
     check("turn without claim: the pair's store went before the second gang's store",
@@ -1789,6 +1821,13 @@ module tb_issue;
     check("turn without claim: every warp finished",
           finished[four_lead[0]] && finished[four_lead[1]] && finished[pair_lead] &&
           finished[lone[0]] && finished[lone[1]]);
+    if (counts) begin
+      check("turn counts as claim: the gang held only by the turn gave a record", second_record);
+      check("turn counts as claim: slices 2 and 3 counted stalls and no memory stall",
+            stalls > 0 && memstalls == 0);
+    end
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
     lsu_model = 0;
     end_case();
   endtask
@@ -2336,7 +2375,8 @@ module tb_issue;
     directed_lone_claimant_killed();
     directed_four_beside_pairs();
     directed_stalled_slice();
-    directed_turn_without_claim();
+    directed_turn_without_claim("turn_without_claim", TurnBlock, 0);
+    directed_turn_without_claim("turn_counts_as_claim", TurnCountBlock, 1);
     directed_fours_and_pairs_turns();
     directed_claim_counts();
     foreach (known_cases[name]) begin
