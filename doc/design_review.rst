@@ -645,7 +645,7 @@ fail today.
        the registered limits and the pairs' turn, and the hold of a pair
        against the head, the registered limits of its slices, four_starved_q,
        its half's turn and stalled_q
-     - unit-fe, unit-diverge and the top-level tests (assertions)
+     - unit-fe and the top-level tests (assertions)
    * - 71
      - most of the stated bounds of the turns between gangs of four and pairs
        are not checked by any test
