@@ -3,8 +3,9 @@ Known issues
 
 Each line names a failing test, a missed target, a weakness or a feature not
 yet built, with its reason. A test listed here still runs in CI and is
-reported, but does not fail the run (dv/known_failing.txt for unit tests,
-dv/tests/known_failing.txt for top-level tests).
+reported, but does not fail the run (dv/known_failing.txt for unit tests and
+single cases of a unit testbench, dv/tests/known_failing.txt for top-level
+tests).
 
 Failing tests
 -------------
@@ -222,6 +223,16 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
+* A slice counts as stalled only after its issue stage has waited 64
+  cycles for a collector. Until then a starved gang held by the slice's
+  limit still claims its other member slices, and a starved gang of four
+  still holds the pairs, so the lone warps and pairs there can lose up to
+  about 66 cycles at the start of a long collector stall. stalled_slice of
+  the issue testbench (make unit-fe) has such a start and passes.
+* The turns of gangs of four and pairs add fan-out from the gang arbiter's
+  grant and from the starvation OR to the hold flops of decode. Only decode
+  synthesized alone has been run on them (make synth-unit UNIT=gsc_decode),
+  not make synth on the full build.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so
