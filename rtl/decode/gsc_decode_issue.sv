@@ -133,32 +133,37 @@ module gsc_decode_issue #(
   // slice, which then holds its own lone ordered heads until the gang is in.
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
-  slot_vec_t four_held_next;
-  slot_vec_t [1:0] pair_held_next;
   slot_vec_t four_open;
   slot_vec_t [1:0] pair_open;
 
   // We register the hold from this cycle's head and the schedulers' limit of
   // the next cycle, to keep both off the gang pick. A head that changes in
   // between belongs to a gang that is not ready in the next cycle (picked,
-  // emptied or killed), so the flop always matches a same-cycle hold.
-  always_comb begin
-    for (int t = 0; t < MaxSlots; t++) begin
-      four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0);
-      for (int p = 0; p < 2; p++) begin
-        pair_held_next[p][t] = lsu_head_i[2*p*MaxSlots+t] && (ord_full_next_i[2*p+:2] != 2'b00);
-      end
-    end
-  end
+  // emptied or killed), so the hold always matches a same-cycle hold. The
+  // leaders' LSU-path flags and the limits are registered apart and ANDed
+  // after the flops, so the schedulers' late limit goes into three flops
+  // rather than a flop per gang.
+  slot_vec_t [1:0] lead_lsu_q;
+  logic            four_full_q;
+  logic      [1:0] pair_full_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      four_held <= '0;
-      pair_held <= '0;
+      lead_lsu_q  <= '0;
+      four_full_q <= 1'b0;
+      pair_full_q <= '0;
     end else begin
-      four_held <= four_held_next;
-      pair_held <= pair_held_next;
+      for (int p = 0; p < 2; p++) begin
+        lead_lsu_q[p]  <= lsu_head_i[2*p*MaxSlots+:MaxSlots];
+        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00;
+      end
+      four_full_q <= ord_full_next_i != '0;
     end
+  end
+
+  always_comb begin
+    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q}};
+    for (int p = 0; p < 2; p++) pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p]}};
   end
 
   always_comb begin
