@@ -120,6 +120,7 @@ module gsc_sched #(
   logic stage_ordered;
   logic pick_ordered;
   logic entering_ordered;
+  logic [4:0] ord_base;
   logic ord_throttle_d;
   logic gate_q;
   logic claim_q;
@@ -131,8 +132,10 @@ module gsc_sched #(
     stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
     if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
     else entering_ordered = pick_valid && pick_ordered;
-    ord_throttle_d = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed) + 5'(entering_ordered)
-                   >= 5'(OrdLimit);
+    // The count without the entering instruction is compared first, and the
+    // late entering flag only picks between two compares
+    ord_base = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed);
+    ord_throttle_d = ord_base >= 5'(OrdLimit) || (entering_ordered && ord_base == 5'(OrdLimit - 1));
   end
 
   // Lone and gang turns. The lone claim shows the share as full to decode,
