@@ -123,6 +123,7 @@ module gsc_ras_log
   source_vec_t moving;
   source_vec_t keep;
   source_vec_t dropped;
+  source_vec_t drop_candidates;
 
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
@@ -136,7 +137,8 @@ module gsc_ras_log
 
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
-      dropped[i] = event_valid[i] && event_q[i].irq && keep[i];
+      drop_candidates[i] = event_valid[i] && event_q[i].irq && urgent_wait[i];
+      dropped[i] = drop_candidates[i] && !moving[i];
     end
   end
 
@@ -253,7 +255,10 @@ module gsc_ras_log
       irq_hits = irq_hits | event_irq[i];
     end
     if (dropped != '0) irq_hits[IrqOverflow] = 1'b1;
-    dropped_count = HitBits'($countones(dropped));
+    // Counted before the moves, which take off at most one source each
+    dropped_count = HitBits'($countones(drop_candidates)) -
+        HitBits'((drop_candidates & slot_select[0]) != '0) -
+        HitBits'((drop_candidates & slot_select[1]) != '0);
   end
 
   // FIFO pointers and counters
@@ -337,6 +342,8 @@ module gsc_ras_log
       moving
   ) == int'(moves) && moves <= 2'd2)
   else $error("gsc_ras_log: more than two records moved in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_ni) int'(dropped_count) == $countones(dropped))
+  else $error("gsc_ras_log: dropped count differs from the dropped records");
   assert property (@(posedge clk) disable iff (!rst_ni) (moving & ~hold_valid) == '0)
   else $error("gsc_ras_log: empty holding register moved");
   assert property (@(posedge clk) disable iff (!rst_ni)
