@@ -139,16 +139,24 @@ module gsc_lsu_write
   assign head_killed_now = killed_i[write_cta[write_issue_ptr]];
   assign head_killed_after = killed_i[write_cta[next_entry(write_issue_ptr)]];
 
+  // Both outcomes are formed first, and the late advance only selects. The
+  // advance waits on the AXI master's ready.
+  logic enqueue_now;
+  logic enqueue_after;
+
+  assign enqueue_now   = enqueue_i && write_alloc_ptr == write_issue_ptr;
+  assign enqueue_after = enqueue_i && write_alloc_ptr == next_entry(write_issue_ptr);
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       head_clear_q  <= 1'b0;
       head_killed_q <= 1'b0;
-    end else if (enqueue_i && write_alloc_ptr == head_next) begin
-      head_clear_q  <= 1'b0;
-      head_killed_q <= 1'b0;
+    end else if (head_advance) begin
+      head_clear_q  <= head_clear_after && !enqueue_after;
+      head_killed_q <= head_killed_after && !enqueue_after;
     end else begin
-      head_clear_q  <= head_advance ? head_clear_after : head_clear_now;
-      head_killed_q <= head_advance ? head_killed_after : head_killed_now;
+      head_clear_q  <= head_clear_now && !enqueue_now;
+      head_killed_q <= head_killed_now && !enqueue_now;
     end
   end
 
