@@ -129,6 +129,30 @@ module gsc_lsu_input
     gmask_t     out_of_range;
   } group_check_t;
 
+  // Whether (x + y) mod 2^32 reaches a 17-bit bound, without an add ahead of
+  // the compare. The low 17 bits are compared through one three-input sum,
+  // and the upper bits are tested for zero without a carry chain, for a
+  // carry into them of 0 and of 1, which the low sum then selects.
+  function automatic logic sum_at_least(logic [31:0] x, logic [31:0] y, logic [16:0] bound);
+    logic [17:0] low_sum;
+    logic [19:0] low_less;
+    logic [14:0] high_x;
+    logic [14:0] high_y;
+    logic [14:0] high_or;
+    logic        high_zero;
+    logic        high_zero_carry;
+
+    low_sum = 18'(x[16:0]) + 18'(y[16:0]);
+    low_less = 20'(x[16:0]) + 20'(y[16:0]) - 20'(bound);
+    high_x = x[31:17];
+    high_y = y[31:17];
+    high_or = high_x | high_y;
+    high_zero = (high_x ^ high_y) == {high_or[13:0], 1'b0};
+    high_zero_carry = (high_x ^ high_y) == {high_or[13:0], 1'b1};
+    if (low_sum[17]) return !high_zero_carry || (!low_less[19] && low_less[18:17] != 2'b00);
+    return !high_zero || !low_less[19];
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Common fields come from the leader, lane operands from every member
   function automatic group_check_t check_group(ord_group_t group, cta_info_t [MaxCtas-1:0] infos);
@@ -173,12 +197,16 @@ module gsc_lsu_input
       end
     end
 
-    for (int lane = 0; lane < GroupLanes; lane++) begin
-      result.misaligned[lane] = result.checked.mask[lane] && result.checked.addr[lane][1:0] != 2'b00 &&
-          result.checked.kind inside {KindGlobalLoad, KindGlobalStore, KindSharedLoad, KindSharedStore};
-      result.out_of_range[lane] = result.checked.mask[lane] &&
-          result.checked.kind inside {KindSharedLoad, KindSharedStore} &&
-          result.checked.addr[lane] >= {15'd0, info.smem_bytes};
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        automatic int position = slice * Lanes + lane;
+        result.misaligned[position] = result.checked.mask[position] &&
+            result.checked.addr[position][1:0] != 2'b00 &&
+            result.checked.kind inside {KindGlobalLoad, KindGlobalStore, KindSharedLoad, KindSharedStore};
+        result.out_of_range[position] = result.checked.mask[position] &&
+            result.checked.kind inside {KindSharedLoad, KindSharedStore} &&
+            sum_at_least(group.lane[slice].a[lane], leader.dec.imm, info.smem_bytes);
+      end
     end
     return result;
   endfunction
