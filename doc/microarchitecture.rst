@@ -127,8 +127,15 @@ eligibility, because the re-joined gang is still fetched through the
 leader's entries.
 
 gsc_decode holds the buffer entries and the per-warp state, works out the
-hazards of every head and applies the pops, halts and kills. The rest of the
-unit sits in these submodules:
+hazards of every head and applies the pops, halts and kills. The issue
+updates are formed per warp. The instruction that each warp would issue
+(its own head, or the leader's head while a gang of its slice is loaded) is
+selected before the picks arrive, and a pick only compares its slot with the
+warp's, so the scoreboard, the memory and ordered-path waits and the pops
+all follow the pick through one compare. The scoreboard's next busy flag
+reduces the bits that stay and adds the issued destination as one term,
+rather than reducing the next scoreboard. The rest of the unit sits in these
+submodules:
 
 ================ ==========================================================
 Module           Job
@@ -226,13 +233,16 @@ unchanged, so the scoreboard and the reference model need no change. The
 gain has not been measured yet. The path that remains starts at gate_q and
 has the depth of the pick itself.
 
-Decode keeps the gang hold in one flop per gang (four_held, pair_held). The
-flop is set from the gang's head in this cycle and the limit that each
-member slice will show in the next cycle (ord_full_next_o of gsc_sched,
-which is ord_throttle_d or the next cycle's lone claim). The head can change in between only for a gang
+Decode registers the gang hold (four_held, pair_held) from the gang's head
+in this cycle and the limit that each member slice will show in the next
+cycle (ord_full_next_o of gsc_sched, which is ord_throttle_d or the next
+cycle's lone claim). The leaders' LSU-path flags and the limits of the
+member slices (any of four, either pair) go into flops of their own, and the
+hold is their AND after the flops, so the late limit loads three flops
+rather than one per gang. The head can change in between only for a gang
 that is not ready in the next cycle anyway, because it was picked, its
 entries were dropped or its CTA is being killed. Whenever the gang pick
-reads the flop, it therefore holds the hold of that cycle, and issue timing,
+reads the hold, it therefore holds the hold of that cycle, and issue timing,
 the scoreboard and the reference model are unchanged. Before, the
 gang pick read the registered limit of every member slice and decoded the
 leader's head in the same cycle, and the path from ord_throttle through the
@@ -274,7 +284,14 @@ A starved read only slows the drain, and a bank that serves partial writes
 still pops at least four in every nine cycles.
 
 A collector with all operands dispatches to its pipe after reserving a slot
-in the destination bank's write queue, because the pipes never stall.
+in the destination bank's write queue, because the pipes never stall. Each
+pipe takes its oldest ready collector, and the INT pipe reserves first, then
+the FMA and the SFU pipe. The three picks stay one-hot, and a later pipe's
+credit check compares its write bank, as a one-hot vector, with the banks
+that the earlier picks reserve, so the FMA and SFU picks do not wait for the
+INT pick to be encoded and looked up. For example, when the INT and FMA picks
+both write bank 2 and the bank has one credit left, the FMA collector waits
+for the next cycle.
 
 Every pipe request and register writeback carries the CTA slot of its warp.
 A bank drops a write (full or read-merge-write) whose CTA is dead at the cycle
@@ -835,7 +852,15 @@ its dispatch stage holds one that cannot leave, which the schedulers use for
 the memory stall and the watchdog.
 
 Address check comes first: a misaligned address or a shared address outside
-the CTA's allocation faults the group before any lane takes effect. Global
+the CTA's allocation faults the group before any lane takes effect. The
+address adders and checks are built twice, once for the buffer head and once
+for the arriving group, and the buffer's valid flop selects the result, so
+the adders start from registers rather than from the select of a group of
+about 2,200 bits. The shared range test does not wait for the address sum.
+It compares the low 17 bits through one three-input sum (operand plus offset
+minus the CTA's size) and tests the upper 15 bits of the sum for zero
+without a carry chain, once for each carry into them, and the carry of the
+low sum selects the result. Global
 accesses are coalesced into 128-byte line pieces, one piece per cycle into
 the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
 per cycle, with a broadcast for equal addresses, and conflicting lanes replay
@@ -943,7 +968,9 @@ Fill drain. A completed fill is popped from the drain queue, which reads its
 four line buffer rows and its first target row. The drain then spends one
 cycle in a check state, in which the 32 words are decoded and the check
 result is registered. This is the one added cycle of latency, and it keeps
-the decoders off the install enable and the delivery. The buffer outputs
+the decoders off the install enable and the delivery. The MSHR's line and
+way are copied into the drain's flops in the same state, from the
+registered MSHR index rather than the queue head. The buffer outputs
 hold until the next pop, so the send state decodes the same read again for
 the data it installs and delivers. A single-bit error is corrected there and
 gives a LINE_CORRECTED record. A double-bit error gives LINE_UNCORRECTED,
@@ -1176,6 +1203,18 @@ writes. gsc_cta takes a kill request in every phase until the CTA is freed
 and holds back the report and the release while one is pending, so a kill
 that arrives after the CTA drained still ends in a KILLED report. When a
 CTA is freed, decode clears whatever its warps still show as pending.
+
+Decode keeps both lookups of a warp in flops. The dead bit is read at the
+CTA that the warp will hold in the next cycle, and the kill match compares
+that CTA with the kill that gsc_cta will send in the next cycle
+(kill_next_o, the pick of its kill arbiter). The kill match covers the cycle
+in which the dead bit rises, because gsc_cta sets both at the same edge.
+Before, the compare of kill_i against the CTA of every warp led the path
+through the issue pick into warp_busy_o, which missed 400 MHz by 276 ps on
+the layout estimate (make synth). The collectors keep their CTA's dead bit in
+a flop in the same way and compare kill_i themselves. Assertions in
+gsc_decode and gsc_collector check both flops against the same-cycle lookup,
+so issue timing is unchanged.
 
 When a warp halts on a fault, decode clears its memory wait and the pending
 bit of its last memory instruction. With precise mode off, the faulting load
