@@ -136,8 +136,6 @@ module gsc_decode_issue #(
   // slice, which then holds its own lone ordered heads while the limit lasts.
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
-  slot_vec_t four_held_next;
-  slot_vec_t [1:0] pair_held_next;
   slot_vec_t four_open;
   slot_vec_t [1:0] pair_open;
   slot_vec_t four_load;
@@ -192,25 +190,31 @@ module gsc_decode_issue #(
   // stalls and turns, to keep them off the gang pick. A head that changes in
   // between belongs to a gang that is not ready in the next cycle (picked,
   // emptied or killed), so the flop always matches the hold of its cycle.
-  always_comb begin
-    for (int t = 0; t < MaxSlots; t++) begin
-      four_held_next[t] = lsu_head_i[t] && (ord_full_next_i != '0 || pair_turn_d != '0);
-      for (int p = 0; p < 2; p++) begin
-        pair_held_next[p][t] = lsu_head_i[2*p*MaxSlots+t] &&
-            (ord_full_next_i[2*p+:2] != 2'b00 ||
-             (four_starved_d && !pair_turn_d[p] && stalled_i == '0));
-      end
-    end
-  end
+  // The leaders' LSU-path flags and the limits are registered apart and
+  // ANDed after the flops, so the late limits and turns go into three flops
+  // rather than a flop per gang.
+  slot_vec_t [1:0] lead_lsu_q;
+  logic            four_full_q;
+  logic      [1:0] pair_full_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      four_held <= '0;
-      pair_held <= '0;
+      lead_lsu_q  <= '0;
+      four_full_q <= 1'b0;
+      pair_full_q <= '0;
     end else begin
-      four_held <= four_held_next;
-      pair_held <= pair_held_next;
+      for (int p = 0; p < 2; p++) begin
+        lead_lsu_q[p]  <= lsu_head_i[2*p*MaxSlots+:MaxSlots];
+        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00 ||
+            (four_starved_d && !pair_turn_d[p] && stalled_i == '0);
+      end
+      four_full_q <= ord_full_next_i != '0 || pair_turn_d != '0;
     end
+  end
+
+  always_comb begin
+    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q}};
+    for (int p = 0; p < 2; p++) pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p]}};
   end
 
   // A gang claims only while a limit of a member slice holds it, and never
