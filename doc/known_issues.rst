@@ -83,20 +83,23 @@ Missed targets
 Mutant survivors
 ----------------
 
-No row of the mutant table survives its test. Row 31 is waived, because its
-change cannot be seen at the core's ports, and the RTL mutants document gives
-the argument under Results. Row 29 is proved equivalent in every run of make
-mutants.
+Row 38 survives its test (make mutants). It resets the register file's
+row-clear register to 1, which sets a bit of the row count while valid stays
+low, and the banks read the count only under valid, so we take it to be
+equivalent. An equivalence run of the whole register file was stopped after
+30 minutes without an answer, so it is not proved (see the RTL mutants
+document under Results). Row 31 is waived, because its change cannot be seen
+at the core's ports, and the same document gives the argument. Row 29 is
+proved equivalent in every run of make mutants.
 
-The unit tests that killed the last two survivors reach their faults only in
+The unit tests that killed the earlier survivors reach their faults only in
 directed cases, so the random traffic around them still leaves gaps:
 
 * The issue testbench's random run leaves the slice schedulers' ordered
-  counts at zero, so only its directed cases run with a full share. The
-  ordered-limit case holds one slice for 50 cycles, shorter than the
-  64-cycle starvation claim. The performance-event case keeps two shares
-  full for longer, so a gang of two claims there, but no unit test checks
-  what a gang's claim does to the lone heads of its member slices.
+  counts at zero, so only its directed cases run with a full share. Those
+  cases cover a gang's claim beside the lone heads of its member slices,
+  the turns of lone warps, pairs and gangs of four, a stalled slice and a
+  killed claimant, each with one fixed arrangement of warps.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. The collector testbench checks it
   through the held and rewrite cycles of every scrub. quiesce_scrub_reset
@@ -155,22 +158,12 @@ Design weaknesses
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice
   is starved of collectors for 400 cycles).
-* The exec's FMA stage 1 and INT stage 2 are negative on the path report of
-  make synth, which times the operand flops' fan-out without buffers. The
-  layout estimate meets every register path of the exec. Synthesized alone
-  (make synth-unit UNIT=gsc_exec), the exec meets the estimate with 62 ps to
-  spare and shows -319 ps on the path report, from the FMA operand ports
-  into the stage 1 partial products, whose final adder synthesis builds as a
-  ripple chain to save area. The unit alone sees its inputs 500 ps after the
-  clock. Its worst register paths are the FMA stage 3 (-111 ps) and stage 2
-  (-92 ps).
-* The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 4 ps to spare, but its path report shows -543 ps.
-  The worst paths run in the LSU input, from the ordered-path port into the
-  dispatch register, and in the load return, from its picked slot into its
-  skip mask (-440 ps). No L1 path fails there. Shared memory's worst paths
-  run from a bank's read register through the scrub's corrected rewrite into
-  the macro write data (-149 ps) and into the macro address (-132 ps).
+* The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) met 400 MHz on
+  the layout estimate with 36 ps to spare, but its path report showed
+  -477 ps, from the ordered-path port into the LSU input's fault lanes, and
+  272 failing L1 endpoints down to -118 ps, from the drain's line into the
+  target-row flops. That run came before the LSU input and L1 changes that
+  followed it, and it has not been repeated.
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
@@ -195,12 +188,6 @@ Design weaknesses
   that none of them shows for two cycles would let STATUS.quiesced rise
   early. No such hand-off is known, and none has been searched for beyond
   the system tests of quiesce and local reset.
-* RAS now takes 26 record sources in one cycle (it took 15), with its rank
-  counts rewritten as parallel counts. make synth-unit UNIT=gsc_ras gives
-  -84 ps on the path report and +5 ps on the layout estimate, against -90 ps
-  and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
-  in both runs is the error counters' add of the registered events, which
-  make synth times at -215 ps in the core.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
