@@ -1253,8 +1253,8 @@ module tb_issue;
   // ---------------------------------------------------------------------------
 
   // Each slice's share count comes from the LSU model, or from share_forced
-  // where that is not negative. A kill of the CTA kill_cta takes effect in
-  // this cycle.
+  // where that is not negative. A kill of the CTA kill_cta is announced in
+  // this cycle and takes effect in the next, as gsc_cta announces it.
   localparam int OrdLimit = 4;
   localparam int StarveCycles = 64;
 
@@ -1262,6 +1262,7 @@ module tb_issue;
   int share_blocked = -1;
   bit share_records_allowed = 0;
   warp_t share_records[$];
+  int share_pending_kill = -1;
 
   task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1);
     @(negedge clk);
@@ -1286,10 +1287,13 @@ module tb_issue;
       warp_init.pc = ctx_pc[w];
     end
     kill = '0;
-    if (kill_cta >= 0) begin
-      kill = '{valid: 1'b1, cta: cta_t'(kill_cta)};
-      cta_dead[kill_cta] = 1'b1;
+    kill_next = '0;
+    if (share_pending_kill >= 0) begin
+      kill = '{valid: 1'b1, cta: cta_t'(share_pending_kill)};
+      cta_dead[share_pending_kill] = 1'b1;
     end
+    if (kill_cta >= 0) kill_next = '{valid: 1'b1, cta: cta_t'(kill_cta)};
+    share_pending_kill = kill_cta;
     cta_freed = '0;
     lsu_fault = '0;
     if (init_queue.size() == 0) drive_fetch();
