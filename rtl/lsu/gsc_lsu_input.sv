@@ -133,6 +133,8 @@ module gsc_lsu_input
   // the compare. The low 17 bits are compared through one three-input sum,
   // and the upper bits are tested for zero without a carry chain, for a
   // carry into them of 0 and of 1, which the low sum then selects.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the carry of the low sum and the sign end of the difference are read
   function automatic logic sum_at_least(logic [31:0] x, logic [31:0] y, logic [16:0] bound);
     logic [17:0] low_sum;
     logic [19:0] low_less;
@@ -152,6 +154,7 @@ module gsc_lsu_input
     if (low_sum[17]) return !high_zero_carry || (!low_less[19] && low_less[18:17] != 2'b00);
     return !high_zero || !low_less[19];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Common fields come from the leader, lane operands from every member
