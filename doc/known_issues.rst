@@ -52,22 +52,23 @@ Missed targets
   the fast corner. These figures come from the flow's reports of those
   steps, before routing, and we have not checked how much of the two paths
   is wire between the macros.
-* 400 MHz at the slow corner, missed after three rounds of fixes in the RTL.
-  On this revision make synth gives a worst setup slack of -450 ps on the
-  path report and -211 ps on the tool's layout estimate (2,205,962 cells),
-  and make synth-reduced -244 ps and -234 ps (1,069,719 cells). Before this
-  round they gave -694 ps and -572 ps, and -383 ps and -133 ps. A run of the
-  full build a few minutes earlier, on RTL that differed only in one index
-  width of the gang arbiter, gave -461 ps and -315 ps, which shows how far
-  the figures move between runs. The worst groups of the full build run
-  from the RAS log's record count into its FIFO entries (-450 ps, a fan-out
-  into 16 entries), from the schedulers' share gate and ordered-path limit
-  into decode's warp_busy_o and pc_q (-384 ps, through decode's gang hold,
-  which reads the registered limit of every member slice and feeds its gang
-  pick in the same cycle), through the FMA pipe's second stage, from the
-  stage 1 signs into the window sums (-332 ps, also the two-slice build's
-  worst path at -244 ps), and from the collectors into the share gate
-  (-269 ps).
+* 400 MHz at the slow corner, met by the two-slice build on the layout
+  estimate and missed by the full build. On this revision make synth gives a
+  worst setup slack of -656 ps on the path report and -130 ps on the tool's
+  layout estimate (2,308,054 cells), and make synth-reduced -715 ps and
+  +141 ps (1,142,912 cells). Before this revision's fixes they gave
+  -1,099 ps and -276 ps, and -964 ps and -44 ps. The estimate's latest path
+  in the full build runs from decode's buffer heads through a slice
+  scheduler's ready warps into its watchdog record (err_o), which finds the
+  lowest overdue slot, selects its head's PC and CTA and checks whether this
+  cycle's pick loads it. The worst groups of the path report are the I-cache
+  tag write from the registered fill way into the 128 tag entries (-656 ps,
+  and -715 ps in the two-slice build, a fan-out that the estimate buffers),
+  the gang table into fetch's in-flight flags (-362 ps), the L1's decision
+  into the load return's pending counts (-356 ps) and target row flops
+  (-313 ps), the watchdog record (-333 ps) and decode's buffer heads into
+  warp_busy_o (-248 ps) and the scoreboard (-207 ps). In the two-slice build
+  the AXI write ready into the write table follows (-226 ps).
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
@@ -142,6 +143,18 @@ Design weaknesses
   credit reserved in each claimed slice. No such case is known.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
+* The LSU input's shared-memory range test is formed from the operands
+  (one three-input sum of the low 17 bits and a carry-free zero test of the
+  upper 15 bits), not from the address sum. The unit and top-level tests
+  only issue shared accesses whose operand and offset stay far below 2^17,
+  so no test runs the upper-bit test or a sum that wraps past 2^32. The
+  function was compared with the add-and-compare by a SAT proof of a miter,
+  which is not part of make formal.
+* The collectors' and decode's registered dead bits rely on gsc_cta raising
+  a dead bit in the cycle of its kill, and a CTA slot being placed again only
+  once nothing of it is left in the slice. Assertions in both units check
+  this in every simulation. The collector testbench modelled the dead bit a
+  cycle after the kill and now raises it with the kill, as gsc_cta does.
 * A gang instruction held in the issue stages of its member slices waits
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice
