@@ -136,14 +136,11 @@ module gsc_lsu_input
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the carry of the low sum and the sign end of the difference are read
   function automatic logic sum_at_least(logic [31:0] x, logic [31:0] y, logic [16:0] bound);
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the carries of the low sums and the lower bits of high_or are read
     logic [17:0] low_sum;
     logic [19:0] low_less;
-    logic [14:0] high_or;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic [14:0] high_x;
     logic [14:0] high_y;
+    logic [14:0] high_or;
     logic        high_zero;
     logic        high_zero_carry;
 
