@@ -81,11 +81,11 @@ Missed targets
 * CI on two cores takes longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
-  (119 minutes) from start to end. It ran every step, lint, elab, test
-  (174 top-level runs), mutants (30 rows, two at a time), formal and coverage,
-  and failed only at the end, because the coverage build of the exec
-  testbench stopped on a circular-logic warning of the adder trees, which
-  has been waived since. The steps that take the most processor time are
+  (119 minutes) from start to end. It ran every step (lint, elab, the unit
+  tests and 175 top-level runs, 30 mutants two at a time, formal and
+  coverage) and failed only at the end, because the coverage build of the
+  exec testbench stopped on a circular-logic warning of the adder trees,
+  which has been waived since. The steps that take the most processor time are
   the simulator builds with coverage, the top-level CI list and the mutant
   builds. Nothing was cut to fit the target.
 * Verilator counts no hit on an arm whose statement is a return, so make
