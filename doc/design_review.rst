@@ -18,8 +18,9 @@ records in per-source holding registers and stops the watchdog under
 quiesce added cases 57 to 60. The review of the turns that lone warps and
 gangs take at the LSU-path share added cases 61 to 65. That review read the
 rule after its first RTL had been written, and the fixes of cases 61, 63 and
-64 came after it. Each fix below is part of the
-specification. The last column names the test or run that covers the case,
+64 came after it. The turns of gangs of four and pairs, written to fix case
+65, were reviewed before their RTL and added cases 66 to 71. Each fix below
+is part of the specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
 
