@@ -62,22 +62,23 @@ Missed targets
   steps, before routing, and we have not checked how much of the two paths
   is wire between the macros.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
-  estimate and missed by the full build. On this revision make synth gives a
-  worst setup slack of -656 ps on the path report and -130 ps on the tool's
-  layout estimate (2,308,054 cells), and make synth-reduced -715 ps and
-  +141 ps (1,142,912 cells). Before this revision's fixes they gave
-  -1,099 ps and -276 ps, and -964 ps and -44 ps. The estimate's latest path
-  in the full build runs from decode's buffer heads through a slice
-  scheduler's ready warps into its watchdog record (err_o), which finds the
-  lowest overdue slot, selects its head's PC and CTA and checks whether this
-  cycle's pick loads it. The worst groups of the path report are the I-cache
-  tag write from the registered fill way into the 128 tag entries (-656 ps,
-  and -715 ps in the two-slice build, a fan-out that the estimate buffers),
+  estimate and missed by the full build, after two attempts in this round.
+  On this revision make synth gives a worst setup slack of -484 ps on the
+  path report and -94 ps on the tool's layout estimate (2,310,049 cells),
+  and make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start
+  of the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
+  estimate's latest path in the full build runs from decode's buffer heads
+  into the hold flops of the turns of gangs of four and pairs
+  (u_issue.pair_full_q), through the starvation OR of the gangs of four,
+  and in the two-slice build from a scheduler's issue stage into its
+  watchdog counts. The worst groups of the path report are the I-cache tag
+  write from the registered fill way into the 128 tag entries (-484 ps, and
+  -588 ps in the two-slice build, a fan-out that the estimate buffers), and,
+  on the revision before the turns of gangs of four and pairs were merged,
   the gang table into fetch's in-flight flags (-362 ps), the L1's decision
   into the load return's pending counts (-356 ps) and target row flops
-  (-313 ps), the watchdog record (-333 ps) and decode's buffer heads into
-  warp_busy_o (-248 ps) and the scoreboard (-207 ps). In the two-slice build
-  the AXI write ready into the write table follows (-226 ps).
+  (-313 ps), a scheduler's watchdog record (-333 ps) and decode's buffer
+  heads into warp_busy_o (-248 ps) and the scoreboard (-207 ps).
 * CI on two cores takes longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
