@@ -241,9 +241,10 @@ Design weaknesses
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
 * The turns of gangs of four and pairs add fan-out from the gang arbiter's
-  grant and from the starvation OR to the hold flops of decode. Only decode
-  synthesized alone has been run on them (make synth-unit UNIT=gsc_decode),
-  not make synth on the full build.
+  grant and from the starvation OR to the hold flops of decode. In make
+  synth this is the latest path of the layout estimate (-94 ps, see the
+  400 MHz entry). The starvation OR could be registered a cycle earlier,
+  which would make a gang of four hold the pairs one cycle later.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so
