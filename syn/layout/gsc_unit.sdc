@@ -8,12 +8,19 @@ set output_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# In the core, a unit's ports face flops of other units on the same clock
+# tree. The port delays are therefore given against a virtual clock, which
+# the layout flow gives the latency of the unit's own tree once it is built.
+# Against the ideal edge of clk, a tree of 700 ps would be charged in full to
+# every output's setup and every input's hold.
+create_clock -name clk_ports -period $clock_period
+
 # Data ports
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk_ports -max $input_max $data_inputs
+set_input_delay -clock clk_ports -min $input_min $data_inputs
+set_output_delay -clock clk_ports -max $output_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_min [all_outputs]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
