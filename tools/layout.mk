@@ -81,7 +81,9 @@ $(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%: pnr-list
 	  files $(PNR_DIR)/pnr_syn.f out $(PNR_DIR)/$*/synth stages $(PNR_DIR)/$*/stages \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 
-# Layout in the stock flow, then its reports read back
+# Layout in the stock flow, then its reports read back. A hook after the
+# floorplan aligns the port clock with the unit's tree, because the flow's
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 left its latency at 0.
 $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
@@ -89,6 +91,7 @@ $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%:
 	  DESIGN_NAME=$(call PNR_TOP,$*) DESIGN_NICKNAME=$* \
 	  WORK_HOME=$(PNR_DIR)/$*/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  POST_FLOORPLAN_TCL=$(abspath tools/layout_ports.tcl) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	python3 syn/layout/check_layout.py $(PNR_DIR)/$*/flow $* > $(PNR_DIR)/$*/check.txt; \
 	  status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status

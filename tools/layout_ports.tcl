@@ -1,0 +1,3 @@
+# laypnr hook after the floorplan: the virtual port clock of gsc_unit.sdc
+# takes the latency of the unit's clock tree at every later step
+align_virtual_clocks -follow
