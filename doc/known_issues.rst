@@ -28,39 +28,17 @@ Failing tests
 Missed targets
 --------------
 
-* gsc_ifetch does not route clean (make pnr-gsc_ifetch). After global
-  routing it meets 400 MHz at the slow corner with 837 ps to spare and has no
-  hold violation, but the detailed router leaves 2,260 faults after seven
-  rounds. Nearly all are M4 spacing, end-of-line and short faults within
-  0.1 um of the edges of its 24 ``fakeregfile_128x64`` macros, most of them
-  against the macros' own M4 supply pins, which end 0.048 um inside the edge
-  beside the signal pins. Extraction refuses a layout with shorts, so the
-  flow stops before its final timing report, and the table of the README
-  gives only the fault count. 2,223 of the faults lay at the macros that the
-  macro placer had turned to R0 or R180. A second attempt mirrored those
-  macros to MX or MY, realigned to the M4 tracks, and left 2,144 faults,
-  which had moved with the mirrored macros. A third attempt at 30% core
-  utilization still had 1,622 faults after four rounds and was stopped. The
-  gsc_regfile layout, whose macros are ``fakeram7`` shapes, routes with no
-  fault, so we take the cause to be the pin access of the ``fakeregfile``
-  macro at a 2 um halo rather than the RTL. The routed netlist with the
-  faults is still proven equal to the RTL.
-* gsc_lsu has no finished layout (make pnr-gsc_lsu). Its one attempt was
-  stopped in global routing after 35 minutes, where the first routes were
-  short of tracks on 70,595 of the grid's edges. The unit has 284 macros,
-  and the macro placer left 136,363 um2 of rows for 45,905 um2 of cells.
-  After detailed placement, 4,127 endpoints failed setup at the slow corner.
-  The worst path ran from the input port ``ord_i[2554]`` to
-  ``u_input.dispatch_fault_lanes[2]`` (-820 ps, of which 500 ps is the
-  input delay), and the worst register path from ``u_smem.instr[1699]`` to
-  ``u_smem.err_o[15]`` (-638 ps, about 30 cells and buffers from the shared
-  memory's held instruction to its error record). Repair during the clock
-  tree step brought this to 36 failing endpoints and -29 ps, with
-  ``u_input.buffer_valid`` to ``u_input.dispatch[1375]`` at -2 ps as the
-  worst register path, but left 7,964 endpoints counted as missing hold at
-  the fast corner. These figures come from the flow's reports of those
-  steps, before routing, and we have not checked how much of the two paths
-  is wire between the macros.
+* The unit layouts (make pnr) have not been run on this revision. The last
+  round laid out every unit and LSU sub-unit with this revision's layout
+  settings on the RTL before the timing changes, the L1 parity record and
+  the turns of gangs of four and pairs were merged. All but gsc_decode
+  routed with no fault, met both corners and were proved equal to their RTL
+  (the README's table). The gsc_decode layout had not finished when the
+  round ended, so it has no figures. gsc_ifetch, which left 2,260 router
+  faults at its fakeregfile_128x64 macros before, now routes clean on
+  fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
+  stopped in global routing, now routes as seven sub-units. make gls has
+  not been run on this revision.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
   estimate and missed by the full build, after two attempts in this round.
   On this revision make synth gives a worst setup slack of -484 ps on the
