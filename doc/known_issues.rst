@@ -57,6 +57,13 @@ Missed targets
   into the load return's pending counts (-356 ps) and target row flops
   (-313 ps), a scheduler's watchdog record (-333 ps) and decode's buffer
   heads into warp_busy_o (-248 ps) and the scoreboard (-207 ps).
+* The performance and coverage figures of the README were not measured
+  again on this revision. On the revision before this round's second set of
+  timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
+  31.19 and sys_collector 4.15% collector stalls (make test-top), and with
+  the turns of gangs of four and pairs but without those timing changes
+  sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
+  their targets, but none was measured on the merged revision.
 * CI on two cores takes longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
