@@ -7,6 +7,13 @@ reported, but does not fail the run (dv/known_failing.txt for unit tests and
 single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
+The block is not released. A release needs every unit laid out clean on its
+final RTL at both corners with its routed netlist proved equal, and this
+list free of missing features, data corruption and hangs. Today the layouts
+ran on an earlier revision and gsc_decode's did not finish, the full build
+misses 400 MHz on the layout estimate, and the error counters can miss
+corrected register-file errors (record_staging).
+
 Failing tests
 -------------
 
