@@ -1,12 +1,7 @@
-// Execution pipes of one slice. Each pipe returns a writeback exactly its
-// fixed latency after the request, so the register file can reserve the write
-// slot at dispatch and no pipe ever stalls. The SFU takes a new instruction
-// every fourth cycle and holds sfu_ready_o low in between. busy_slots_o is
-// registered and marks every warp slot with an instruction at a pipe input, in
-// a pipe stage or on a writeback port in the cycle before.
+// The INT, FMA and SFU pipes of one slice, each with a fixed latency and no stall
 module gsc_exec #(
     /* verilator lint_off UNUSEDPARAM */
-    // Sizes come from gsc_pkg, and the parameters keep the slice interface uniform
+    // Sizes come from gsc_pkg, the parameters only keep the slice interface uniform
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
     /* verilator lint_on UNUSEDPARAM */
@@ -57,7 +52,7 @@ module gsc_exec #(
       .busy_slots_o(sfu_busy)
   );
 
-  // Slot presence
+  // Slot presence, one cycle late
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_slots_o <= '0;
@@ -67,6 +62,7 @@ module gsc_exec #(
   end
 
 `ifndef SYNTHESIS
+  // Pipe opcode ranges
   function automatic logic is_int_op(op_e op);
     return (op inside {[OpNop : OpS2r]});
   endfunction
@@ -75,12 +71,14 @@ module gsc_exec #(
     return (op inside {[OpFfma : OpU2f], [OpHfma2 : OpHmul2]});
   endfunction
 
+  // Opcode routing
   assert property (@(posedge clk) disable iff (!rst_ni) int_i.valid |-> is_int_op(int_i.op))
   else $error("gsc_exec: INT pipe got opcode %h", int_i.op);
 
   assert property (@(posedge clk) disable iff (!rst_ni) fma_i.valid |-> is_fma_op(fma_i.op))
   else $error("gsc_exec: FMA pipe got opcode %h", fma_i.op);
 
+  // Writeback latencies
   assert property (@(posedge clk) disable iff (!rst_ni)
                    int_i.valid && int_i.wr_rd |-> ##IntLatency int_wb_o.valid)
   else $error("gsc_exec: INT writeback missing");
@@ -89,6 +87,7 @@ module gsc_exec #(
                    fma_i.valid && fma_i.wr_rd |-> ##FmaLatency fma_wb_o.valid)
   else $error("gsc_exec: FMA writeback missing");
 
+  // SFU passes and writeback
   assert property (@(posedge clk) disable iff (!rst_ni)
                    sfu_i.valid |-> sfu_ready_o && (sfu_i.op inside {[OpRcp : OpLg2]}))
   else $error("gsc_exec: SFU request while busy or with opcode %h", sfu_i.op);
@@ -100,7 +99,7 @@ module gsc_exec #(
   assert property (@(posedge clk) disable iff (!rst_ni) sfu_i.valid |=> !sfu_ready_o [* 3])
   else $error("gsc_exec: SFU ready during its passes");
 
-  // Presence covers every request and writeback, so no hand-off leaves a gap
+  // Hand-off presence
   slot_vec_t handoff_slots;
 
   always_comb begin

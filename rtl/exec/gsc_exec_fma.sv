@@ -1,4 +1,4 @@
-// FMA pipe: eight FP32 and FP16x2 lanes, FmaLatency stages
+// FMA pipe of eight lanes
 module gsc_exec_fma (
     input  logic               clk,
     input  logic               rst_ni,

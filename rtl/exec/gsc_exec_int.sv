@@ -1,9 +1,8 @@
-// INT and byte-SIMD pipe, eight lanes in IntLatency stages.
-// Stage 1 only latches the operands, because each operand bit fans out from
-// the collector's dispatch register into every unit of the lane. Stage 2
-// finishes the single-cycle operations, reduces a multiply to a sum and a
-// carry row and forms the SAD byte differences. Stage 3 adds the two rows and
-// accumulates SAD.
+// INT and byte-SIMD pipe of eight lanes in three stages. Stage 1 only latches
+// the operands, because every operand bit fans out from the collector's dispatch
+// register into each unit of the lane. Stage 2 does the single-cycle operations,
+// the multiply down to a sum and a carry row and the SAD byte differences, and
+// stage 3 adds the two rows and accumulates SAD.
 module gsc_exec_int (
     input  logic               clk,
     input  logic               rst_ni,
@@ -38,6 +37,7 @@ module gsc_exec_int (
   assign multiply = (req_i.op inside {OpMullo, OpMulhi, OpMulhiu});
   assign shift_op = (req_i.op inside {OpShl, OpShr, OpSra});
 
+  // Control pipeline
   op_e  s1_op;
   sel_e s1_select;
   logic s1_signed_high;
@@ -53,7 +53,7 @@ module gsc_exec_int (
   lanes_t result;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    // Stage 1: operand latch
+    // Stage 1 operand latch
     word_t a;
     word_t b;
     word_t c;
@@ -61,10 +61,9 @@ module gsc_exec_int (
     word_t multiplier;
     logic [4:0] shift;
 
-    // The multiplier and the shifter get their own operand flops, loaded only
-    // for their opcodes. This cuts the fan-out of the shared operand flops,
-    // which otherwise costs a third of the stage, and keeps synthesis from
-    // merging the copies with a and b.
+    // The multiplier and the shifter get their own operand flops, held at zero
+    // for other opcodes. This cuts the fan-out of a and b, which otherwise costs
+    // a third of the stage, and keeps synthesis from merging the copies.
     always_ff @(posedge clk) begin
       a            <= req_i.a[lane];
       b            <= req_i.b[lane];
@@ -74,7 +73,7 @@ module gsc_exec_int (
       shift        <= shift_op ? req_i.b[lane][4:0] : '0;
     end
 
-    // Stage 2: single-cycle operations
+    // Stage 2 single-cycle operations
     word_t direct;
     word_t sum;
     word_t difference;
@@ -89,12 +88,14 @@ module gsc_exec_int (
     assign less_signed = (a[31] != b[31]) ? a[31] : less_unsigned;
     assign equal = (a == b);
 
+    // Byte averages, rounded up
     for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_avg
       logic [8:0] byte_sum;
       assign byte_sum = {1'b0, a[8*byte_index+:8]} + {1'b0, b[8*byte_index+:8]} + 9'd1;
       assign average[8*byte_index+:8] = 8'(byte_sum >> 1);
     end
 
+    // Direct result select
     always_comb begin
       unique case (s1_op)
         OpAdd: direct = sum;
@@ -124,9 +125,6 @@ module gsc_exec_int (
     end
 
     // Carry-save multiplier
-    // Besides the 32 partial rows, two inverted rows and a constant take the
-    // signed correction of MULHI off the upper half. Rows are reduced three at
-    // a time in order, a Wallace tree of eight levels, modulo 2^64.
     localparam int ProductBits = 2 * WordBits;
     localparam int Rows = WordBits + 3;
     localparam int TreeRows = 3 * Rows - 4;
@@ -144,14 +142,18 @@ module gsc_exec_int (
     assign fix_multiplier   = (s1_signed_high && multiplicand[WordBits-1]) ? multiplier : '0;
     assign fix_multiplicand = (s1_signed_high && multiplier[WordBits-1]) ? multiplicand : '0;
 
+    // Partial product rows
     for (genvar row = 0; row < WordBits; row++) begin : g_partial
       assign tree[row] = multiplier[row] ? (row_t'(multiplicand) << row) : '0;
     end
 
+    // Two inverted rows and a constant take the signed correction of MULHI off
+    // the upper half, so the array itself stays unsigned
     assign tree[WordBits]   = {~fix_multiplier, {WordBits{1'b0}}};
     assign tree[WordBits+1] = {~fix_multiplicand, {WordBits{1'b0}}};
     assign tree[WordBits+2] = row_t'(2) << WordBits;
 
+    // Carry-save reduction
     for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
       row_t in_a;
       row_t in_b;
@@ -177,6 +179,7 @@ module gsc_exec_int (
 
     assign diff_sum = 10'(byte_diff[0]) + 10'(byte_diff[1]) + 10'(byte_diff[2]) + 10'(byte_diff[3]);
 
+    // Stage 2 register
     word_t s2_direct;
     word_t s2_c;
     row_t s2_product_sum;
@@ -191,10 +194,11 @@ module gsc_exec_int (
       s2_diff_sum      <= diff_sum;
     end
 
-    // Stage 3: product and SAD
-    // Synthesis sizes a long sum to just meet its own estimate, which misses
-    // the clock once wired, so the product adds in 8-bit blocks that are
-    // formed for both carries and picked.
+    // Stage 3 product and SAD
+
+    // We add the product in 8-bit blocks formed for both carries. Synthesis
+    // sizes one long sum to just meet its own estimate, which misses the clock
+    // once wired.
     localparam int Blocks = 8;
     localparam int BlockBits = ProductBits / Blocks;
 
@@ -221,6 +225,7 @@ module gsc_exec_int (
 
     assign sad = s2_c + 32'(s2_diff_sum);
 
+    // Result select
     always_ff @(posedge clk) begin
       unique case (s2_select)
         SelLow:  result[lane] <= product[WordBits-1:0];
@@ -231,6 +236,7 @@ module gsc_exec_int (
     end
   end
 
+  // Writeback tags
   gsc_exec_tag #(
       .Depth(IntLatency)
   ) u_tag (

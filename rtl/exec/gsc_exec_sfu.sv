@@ -1,8 +1,7 @@
-// SFU pipe: two lanes in SfuLatency stages serve an eight-lane instruction in
-// four passes. Lanes 0 and 1 enter in the cycle of the request and the other
-// pairs follow from a hold register, one pair per cycle, while ready is low.
-// Finished pairs shift into a collect register, so the writeback three cycles
-// after the last pass is driven straight from flops.
+// SFU pipe, in which two lanes serve an eight-lane instruction in four passes.
+// Lanes 0 and 1 enter in the cycle of the request and the other pairs follow
+// from a hold register, one pair a cycle, while ready is low. Finished pairs
+// shift into a collect register, so the writeback comes straight from flops.
 module gsc_exec_sfu (
     input  logic               clk,
     input  logic               rst_ni,
@@ -44,8 +43,7 @@ module gsc_exec_sfu (
   end
 
   // Waiting pairs shift toward the lanes, so the lane operand is a two-way
-  // choice and not a choice by pass number in the same cycle as argument
-  // reduction.
+  // choice and not a pick by pass number in the cycle of argument reduction
   pair_t [HoldPairs-1:0] hold_q;
 
   always_ff @(posedge clk) begin
@@ -65,11 +63,13 @@ module gsc_exec_sfu (
   pair_t pass_operand;
   pair_t pass_result;
 
+  // Lane operand select
   always_comb begin
     pass_op = busy_q ? op_q : req_i.op;
     pass_operand = busy_q ? hold_q[0] : req_i.a[SfuLanes-1:0];
   end
 
+  // Lane pair
   for (genvar lane = 0; lane < SfuLanes; lane++) begin : g_lane
     gsc_sfu_lane u_lane (
         .clk,
@@ -79,7 +79,7 @@ module gsc_exec_sfu (
     );
   end
 
-  // Collect the first three pairs of an instruction
+  // Collect register
   pair_t [CollectPairs-1:0] collect_q;
 
   always_ff @(posedge clk) begin
@@ -89,6 +89,7 @@ module gsc_exec_sfu (
     end
   end
 
+  // Writeback tags
   ex_req_t tag_req;
 
   always_comb begin

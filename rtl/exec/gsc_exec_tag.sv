@@ -1,4 +1,4 @@
-// Writeback tag delay line and slot presence for one fixed-latency pipe
+// Writeback tags and slot presence
 module gsc_exec_tag #(
     parameter int unsigned Depth = 3
 ) (
@@ -24,6 +24,7 @@ module gsc_exec_tag #(
     lmask_t mask;
   } tag_t;
 
+  // Tag delay line
   tag_t [Depth-1:0] tag_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -44,6 +45,7 @@ module gsc_exec_tag #(
     end
   end
 
+  // Writeback from the last tag
   assign wb_o = '{
           valid: tag_q[Depth-1].valid,
           slot: tag_q[Depth-1].slot,
@@ -54,7 +56,7 @@ module gsc_exec_tag #(
           sb_clear: tag_q[Depth-1].valid
       };
 
-  // Request at the input and every stage up to the writeback
+  // Slot presence
   always_comb begin
     busy_slots_o = '0;
     if (req_i.valid) busy_slots_o[req_i.slot] = 1'b1;

@@ -47,14 +47,13 @@ module gsc_fma_core #(
   typedef logic [Window:0] window_t;
   typedef logic [NormBits-1:0] norm_t;
 
-  // Leading-zero count as a tree of pairs
-  // The window is padded to a power of two with a one below its LSB, so an
-  // empty window counts Window + 1.
+  // Leading-zero count
   localparam int CountSize = 2 ** ShiftBits;
 
   function automatic logic [ShiftBits-1:0] count_leading_zeros(window_t value);
     logic [CountSize-1:0] zero;
     logic [CountSize-1:0][ShiftBits-1:0] count;
+    // The pad has a one below the LSB, so an empty window counts Window + 1
     zero  = ~{value, 1'b1, {(CountSize - Window - 2) {1'b0}}};
     count = '0;
     for (int level = 0; level < ShiftBits; level++) begin
@@ -74,7 +73,7 @@ module gsc_fma_core #(
 
   typedef logic [WideBits-1:0] wide_t;
 
-  // Stage 1: classify, multiply to carry-save form, align the addend
+  // Stage 1 classify, multiply, align
 
   logic prod_sign;
   logic effective_sub;
@@ -112,11 +111,11 @@ module gsc_fma_core #(
   assign exp_z = sexp_t'(exp_i[2]);
 
   // Addend placement
-  // align_i is KMax minus the offset of the addend LSB above the product LSB,
-  // exp_x + exp_y - exp_z + KMax - Q, which the lane forms from the raw
-  // exponents of each operation. Only the shift amount and the mantissa are
-  // registered here, and stage 2 shifts, because the range checks come too
-  // late to steer a 100-bit select after the operand ports.
+
+  // align_i is exp_x + exp_y - exp_z + KMax - Q, which the lane forms from the
+  // raw exponents. We register only the shift amount and the mantissa and shift
+  // in stage 2, because the range checks come too late to steer a 100-bit
+  // select right after the operand ports.
   assign align = align_i;
   assign product_below = !prod_zero && !addend_zero && (align < 0);
   assign addend_below = !prod_zero && !addend_zero && (align > sexp_t'(KMax - KMin));
@@ -151,15 +150,11 @@ module gsc_fma_core #(
     end
   end
 
-  // Window exponent candidates, picked in stage 2
+  // Window exponent candidates
   assign product_exp = exp_x + exp_y - sexp_t'(2 * Q + ProdShift);
   assign addend_exp  = exp_z - sexp_t'(Q + ProdShift);
 
-  // Carry-save multiplier
-  // The array stops at a sum and a carry row that stage 2 adds into the
-  // window, so no carry-propagate adder follows the operand ports. Rows are
-  // reduced three at a time in order, seven levels for FP32, and no carry
-  // leaves the top bit because every row is positive.
+  // Carry-save multiplier, no final add
   localparam int TreeRows = 3 * M - 4;
 
   typedef logic [2*M-1:0] row_t;
@@ -172,10 +167,12 @@ module gsc_fma_core #(
   row_t product_sum;
   row_t product_carry;
 
+  // Partial product rows
   for (genvar row = 0; row < M; row++) begin : g_partial
     assign tree[row] = mult_i[1][row] ? (row_t'(mult_i[0]) << row) : '0;
   end
 
+  // Carry-save reduction
   for (genvar adder = 0; adder < M - 2; adder++) begin : g_csa
     row_t in_a;
     row_t in_b;
@@ -187,9 +184,9 @@ module gsc_fma_core #(
     assign tree[M+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
   end
 
-  // The multiplier reads the raw mantissas in mult_i. When y is exactly
-  // 2^(M-1) (unit_y_i) the product is taken from the selected x after the
-  // array, so the operand select does not sit in front of it.
+  // The array reads the raw mantissas of mult_i. For a unit y (unit_y_i) we
+  // take the product from the selected x after it, which keeps the operand
+  // select out of the array's path.
   always_comb begin
     product_sum   = tree[TreeRows-2];
     product_carry = tree[TreeRows-1];
@@ -199,6 +196,7 @@ module gsc_fma_core #(
     end
   end
 
+  // Stage 1 register
   logic                    s1_prod_sign;
   logic                    s1_addend_sign;
   logic                    s1_sub;
@@ -235,14 +233,8 @@ module gsc_fma_core #(
     s1_product_carry <= product_carry;
   end
 
-  // Stage 2: add or subtract in the window
+  // Stage 2 window add
 
-  // An addend shifted out below the window is kept as one sticky bit under
-  // it, which gives exact round and sticky bits for both signs of the sum as
-  // long as the round position is above it.
-  // With the addend A inverted, T = P + ~A gives P - A as T + 1 and A - P as
-  // ~T. One carry-save row feeds both adders, which differ only in the
-  // carry-in.
   localparam int LowBits = ProdShift + 1;
   localparam int MidBits = 2 * M + 1;
   localparam int HighBits = WideBits - LowBits - MidBits;
@@ -254,6 +246,7 @@ module gsc_fma_core #(
   logic [Window-1:0] addend_window;
   wide_t addend_term;
 
+  // Addend shift
   assign addend_field = {1'b0, s1_addend_mant, {(Window - M - 1) {1'b0}}};
 
   always_comb begin
@@ -267,9 +260,12 @@ module gsc_fma_core #(
     end
   end
 
+  // An addend shifted out below the window is kept as one sticky bit under it.
+  // That gives exact round and sticky bits for both signs of the sum, as long
+  // as the round position is above it.
   assign addend_term = {s1_sub, addend_window ^ {Window{s1_sub}}, s1_addend_sticky};
 
-  // Carry-save row of the product part
+  // Product carry-save row
   logic [MidBits-1:0] mid_addend;
   logic [MidBits-1:0] mid_product_sum;
   logic [MidBits-1:0] mid_product_carry;
@@ -288,10 +284,9 @@ module gsc_fma_core #(
   } << 1;
 
   // Carry-select adders
-  // Below the product rows the addend alone takes the carry-in, and above
-  // them the result is the addend or the addend plus one. Synthesis sizes a
-  // long sum to just meet its own estimate, which misses the clock once
-  // wired, so the middle adds in blocks formed for both carries.
+
+  // The middle adds in blocks formed for both carries. Synthesis sizes one
+  // long sum to just meet its own estimate, which misses the clock once wired.
   localparam int Blocks = 4;
   localparam int BlockBits = MidBits / Blocks;
 
@@ -304,6 +299,8 @@ module gsc_fma_core #(
   logic [HighBits-1:0] high_plain;
   logic [HighBits-1:0] high_next;
 
+  // With the addend A inverted, T = P + ~A gives P - A as T + 1 and A - P as
+  // ~T, so the first and the total sum differ only in the carry-in
   assign low_carry = s1_sub && (&addend_term[LowBits-1:0]);
   assign low_first = addend_term[LowBits-1:0] + LowBits'(s1_sub);
 
@@ -325,6 +322,7 @@ module gsc_fma_core #(
     assign carry_first[block+1] = carry_first[block] ? next[Width] : plain[Width];
   end
 
+  // High part, plain and incremented
   assign high_plain = addend_term[HighBase+:HighBits];
   assign high_next  = high_plain + HighBits'(1);
 
@@ -341,20 +339,20 @@ module gsc_fma_core #(
   assign first_borrow = carry_first[Blocks] ? high_next[HighBits-1] : high_plain[HighBits-1];
 
   // Product below the addend
-  // The addend then sits at the top of the window and the product only sets
-  // the sticky bit under it. These results are formed apart and picked at the
-  // register, so the late range check of stage 1 never gates the product rows.
   localparam int MantBase = Window - M - 1;
 
   logic [M-1:0] below_mant;
   window_t below_first;
   window_t below_second;
 
+  // The addend sits at the top and the product only sets the sticky bit. We
+  // form these results apart and pick them at the register, so the late range
+  // check of stage 1 never gates the product rows.
   assign below_mant   = s1_addend_mant - M'(1);
   assign below_first  = {1'b0, s1_addend_mant, {MantBase{1'b0}}, 1'b1};
   assign below_second = {1'b0, below_mant, {MantBase{1'b1}}, 1'b1};
 
-  // Exponent of the window LSB
+  // Window LSB exponent
   sexp_t base_exp;
 
   always_comb begin
@@ -367,6 +365,7 @@ module gsc_fma_core #(
     end
   end
 
+  // Stage 2 register
   logic                       s2_negative;
   logic                       s2_prod_sign;
   logic                       s2_addend_sign;
@@ -416,7 +415,7 @@ module gsc_fma_core #(
     end
   end
 
-  // Stage 3: difference, leading zeros and exponent
+  // Stage 3 magnitude, count, exponent
 
   logic result_sign;
   window_t magnitude;
@@ -428,6 +427,7 @@ module gsc_fma_core #(
   logic exact_zero;
   sexp_t result_exp;
 
+  // Sum candidates
   window_t first_value;
   window_t second_value;
 
@@ -439,12 +439,11 @@ module gsc_fma_core #(
   assign exact_zero = !s2_negative && (first_value == '0);
   assign underflow = s2_shift_limit < 0;
 
-  // Both candidates get their own count, shift and exponent, and the borrow
-  // picks among the results. Never normalize below the smallest normal
-  // exponent. The limit and the exponent terms come registered from stage 2.
+  // Count per candidate
   assign leading_zeros[0] = count_leading_zeros(first_value);
   assign leading_zeros[1] = count_leading_zeros(second_value);
 
+  // Clamp at smallest normal
   always_comb begin
     for (int pick = 0; pick < 2; pick++) begin
       if (sexp_t'(leading_zeros[pick]) > s2_clamp_count) begin
@@ -457,6 +456,7 @@ module gsc_fma_core #(
     end
   end
 
+  // Borrow picks the candidate
   always_comb begin
     if (underflow || exact_zero) begin
       norm_shift = '0;
@@ -467,6 +467,7 @@ module gsc_fma_core #(
     end
   end
 
+  // Stage 3 register
   logic                    s3_sign;
   logic                    s3_zero;
   logic                    s3_zero_sign;
@@ -489,7 +490,7 @@ module gsc_fma_core #(
     s3_magnitude    <= magnitude;
   end
 
-  // Stage 4: normalize, round and pack
+  // Stage 4 normalize, round, pack
 
   norm_t normalized;
   logic [M-1:0] mantissa;
@@ -512,6 +513,7 @@ module gsc_fma_core #(
   assign packed_value = {(mantissa[M-1] ? ExpBits'(s3_exp) : ExpBits'(0)), mantissa[M-2:0]};
   assign rounded = packed_value + (ResultBits - 1)'(round_up);
 
+  // Result select
   always_comb begin
     if (s3_special_nan) begin
       result_o = QuietNan;

@@ -1,8 +1,8 @@
-// One lane of the FMA pipe: FP32 arithmetic, compares, conversions and FP16x2.
-// FADD and FMUL run through the fused datapath as a * 1 + b and a * b + (-0),
-// and I2F and U2F as hi * 2^16 + lo on the two integer halves, so every
-// rounded result comes from one rounding step. Compares and float-to-integer
-// conversions are done in the first stage and carried to the output.
+// One lane of the FMA pipe, for FP32 arithmetic, compares, conversions and
+// FP16x2. FADD and FMUL run through the fused datapath as a * 1 + b and
+// a * b + (-0), and I2F and U2F as hi * 2^16 + lo on the two integer halves, so
+// every rounded result comes from one rounding step. Compares and float to
+// integer conversions take two stages and are carried to the output.
 module gsc_fma_lane (
     input  logic           clk,
     input  gsc_pkg::op_e   op_i,
@@ -98,7 +98,7 @@ module gsc_fma_lane (
     return value[31] ? ~value : (value | 32'h8000_0000);
   endfunction
 
-  // FP32 operand selection
+  // FP32 operand select
 
   word_t   x_word;
   word_t   y_word;
@@ -133,6 +133,7 @@ module gsc_fma_lane (
   assign int_signed = (op_i == OpI2f) && a_i[31];
   assign int_high = int_signed ? (16'd0 - a_i[31:16]) : a_i[31:16];
 
+  // Integer halves as operands
   always_comb begin
     x_core = x_single;
     y_core = y_single;
@@ -156,14 +157,14 @@ module gsc_fma_lane (
     end
   end
 
+  // Raw multiplier mantissas
   logic [SingleMant-1:0] a_mant;
   logic [SingleMant-1:0] b_mant;
 
   assign a_mant = {a_i[30:23] != '0, a_i[22:0]};
   assign b_mant = {b_i[30:23] != '0, b_i[22:0]};
 
-  // Addend alignment per operation, selected after the adders. FMUL takes
-  // the FFMA sum, which its zero addend makes harmless.
+  // Addend alignment, picked last
   single_align_t single_fma_align;
   single_align_t single_add_align;
   single_align_t single_align;
@@ -181,6 +182,7 @@ module gsc_fma_lane (
       b_i[30:23]
   )) + single_align_t'(127 + SingleAlignBias);
 
+  // FMUL takes the FFMA alignment, which is harmless with its zero addend
   always_comb begin
     if (int_convert) begin
       single_align = single_align_t'(int'(ScaleExp) + SingleAlignBias);
@@ -191,7 +193,7 @@ module gsc_fma_lane (
     end
   end
 
-  // Zero product from the raw operands, with the operation picked last
+  // Zero product, picked last
   logic single_prod_zero;
 
   always_comb begin
@@ -204,6 +206,7 @@ module gsc_fma_lane (
     end
   end
 
+  // FP32 datapath
   word_t single_result;
 
   gsc_fma_core #(
@@ -240,6 +243,7 @@ module gsc_fma_lane (
     half_align_t add_align;
     half_align_t align;
 
+    // Half operand select
     always_comb begin
       x_bits = a_i[16*h+:16];
       y_bits = b_i[16*h+:16];
@@ -258,6 +262,7 @@ module gsc_fma_lane (
     assign a_mant_half = {a_i[16*h+10+:5] != '0, a_i[16*h+:10]};
     assign b_mant_half = {b_i[16*h+10+:5] != '0, b_i[16*h+:10]};
 
+    // Half addend alignment
     assign fma_align = half_align_t'(half_exp(
         a_i[16*h+10+:5]
     )) + half_align_t'(half_exp(
@@ -290,11 +295,11 @@ module gsc_fma_lane (
     );
   end
 
-  // Compares, min, max and float to integer
+  // Compares and float to integer
 
-  // These results take two stages, the compares and the truncating shift in
-  // the first and the selection, saturation and negation in the second, so
-  // the operand fan-out of stage 1 has only the compares behind it.
+  // These take two stages, the compares and the truncating shift in the first
+  // and the select, saturation and negation in the second. That leaves only
+  // the compares behind the operand fan-out of stage 1.
   localparam int TruncBase = 158;
 
   logic a_nan;
@@ -312,6 +317,7 @@ module gsc_fma_lane (
       ({a_i[30:23] != '0, a_i[22:0], 8'b0} >> trunc_shift[4:0]);
   assign at_least_2p32 = a_exp > SingleExp'(TruncBase);
 
+  // Stage 1 register
   op_e   s1_op;
   word_t s1_a;
   word_t s1_b;
@@ -336,6 +342,7 @@ module gsc_fma_lane (
     s1_at_least_2p32 <= at_least_2p32;
   end
 
+  // Ordered compare
   logic  ordered;
   logic  equal;
   logic  less;
@@ -346,6 +353,7 @@ module gsc_fma_lane (
   assign equal = ordered && (s1_same || s1_both_zero);
   assign less = ordered && !s1_both_zero && s1_key_less;
 
+  // Min and max
   always_comb begin
     if (s1_a_nan && s1_b_nan) begin
       min_value = CanonicalNan;
@@ -362,6 +370,7 @@ module gsc_fma_lane (
     end
   end
 
+  // Saturating conversions
   logic  at_least_2p31;
   word_t to_signed;
   word_t to_unsigned;
@@ -414,6 +423,7 @@ module gsc_fma_lane (
     endcase
   end
 
+  // Select and direct delay line
   localparam int unsigned Carry = FmaLatency - 1;
 
   sel_e  [Carry-1:0] select_q;
@@ -430,6 +440,7 @@ module gsc_fma_lane (
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     unique case (select_q[Carry-1])
       SelSingle: result_o <= single_result;

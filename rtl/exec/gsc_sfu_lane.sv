@@ -1,10 +1,10 @@
-// One SFU lane: RCP, RSQ, EX2 and LG2 by table lookup and quadratic interpolation.
-// Stage 1 reduces the argument to a table segment and an offset h, stage 2
-// reads the coefficients, squares h and forms the result exponent base, stage 3
-// reduces the polynomial terms to a sum and a carry row, stage 4 adds them,
-// and stages 5 and 6 normalize, round to nearest even and pack.
-// Results of arguments that reduce to exactly the start of the range (powers
-// of two, and integer EX2 arguments) are exact.
+// One SFU lane, which computes RCP, RSQ, EX2 and LG2 by table lookup and
+// quadratic interpolation. Stage 1 reduces the argument to a table segment and
+// an offset h, stage 2 reads the coefficients, squares h and forms the exponent
+// base, and stage 3 reduces the polynomial terms to a sum and a carry row.
+// Stage 4 adds them, and stages 5 and 6 normalize, round to nearest even and
+// pack. Arguments that reduce to the start of the range (powers of two,
+// integer EX2 arguments) give exact results.
 module gsc_sfu_lane (
     input  logic           clk,
     input  gsc_pkg::op_e   op_i,
@@ -35,8 +35,7 @@ module gsc_sfu_lane (
 
   typedef logic signed [ExpBits-1:0] sexp_t;
 
-  // Leading-zero counts as trees of pairs, over the value padded to a power
-  // of two with a one below its LSB
+  // Leading-zero counts
   function automatic logic [4:0] count_leading_zeros(logic [23:0] value);
     logic [31:0] zero;
     logic [31:0][4:0] count;
@@ -73,7 +72,7 @@ module gsc_sfu_lane (
     return count[0];
   endfunction
 
-  // Stage 1: argument reduction and special cases
+  // Stage 1 argument reduction
 
   logic        sign;
   logic [ 7:0] field;
@@ -97,10 +96,7 @@ module gsc_sfu_lane (
   assign effective_field = (field == '0) ? 8'd1 : field;
   assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
 
-  // EX2 argument in fixed point with 30 fraction bits. A negative argument
-  // is negated without a carry chain. The fraction of -m flips every bit above
-  // the lowest set bit of m, and the integer part is ~I, plus one that stage 2
-  // adds when the fraction is zero.
+  // EX2 fixed-point argument
   logic ex2_large;
   logic [7:0] ex2_shift;
   logic [FixedBits-1:0] fixed_magnitude;
@@ -118,6 +114,9 @@ module gsc_sfu_lane (
   assign magnitude_integer = sexp_t'(fixed_magnitude[FixedBits-1:FixedFrac]);
   assign fraction_nonzero = (magnitude_fraction != '0);
 
+  // We negate without a carry chain. The fraction of -m flips every bit above
+  // the lowest set bit of m, and the integer part is ~I, plus one that stage 2
+  // adds when the fraction is zero.
   assign lower_set[0] = 1'b0;
   for (genvar position = 1; position < FixedFrac; position++) begin : g_lower_set
     assign lower_set[position] = |magnitude_fraction[position-1:0];
@@ -141,6 +140,7 @@ module gsc_sfu_lane (
   logic special;
   word_t special_value;
 
+  // Table select and specials
   always_comb begin
     table_select = TableRcp;
     index = norm_fraction[22:16];
@@ -202,6 +202,7 @@ module gsc_sfu_lane (
     endcase
   end
 
+  // Stage 1 register
   op_e s1_op;
   logic s1_log;
   logic s1_exact;
@@ -232,7 +233,7 @@ module gsc_sfu_lane (
     s1_offset        <= offset;
   end
 
-  // Stage 2: coefficient lookup and h squared
+  // Stage 2 coefficients, h squared
 
   logic [29:0] c0;
   logic [23:0] c1;
@@ -264,6 +265,7 @@ module gsc_sfu_lane (
     endcase
   end
 
+  // Stage 2 register
   logic s2_log;
   logic s2_exact;
   logic s2_sign;
@@ -290,12 +292,9 @@ module gsc_sfu_lane (
     s2_square        <= offset_square;
   end
 
-  // Stage 3: polynomial rows
+  // Stage 3 polynomial rows
 
-  // c1 * h, c2 * h^2 and c0 are summed at 2^-52 as 41 rows, reduced three at
-  // a time modulo 2^56. The signed rows carry their sign bit inverted and a
-  // constant row takes the added weight off again. Sign extension would repeat
-  // one bit across the top of the tree and give its adders a large fan-out.
+  // Terms at 2^-52, modulo 2^56
   localparam int SumBits = 56;
   localparam int LinearRows = 23;
   localparam int QuadraticRows = 16;
@@ -304,26 +303,33 @@ module gsc_sfu_lane (
 
   typedef logic [SumBits-1:0] row_t;
 
+  // The signed rows carry their sign bit inverted, and a constant row takes the
+  // added weight off again. Sign extension would repeat one bit across the top
+  // of the tree and give its adders a large fan-out.
   localparam row_t SignWeight = (row_t'(1) << 53) + (row_t'(1) << 46) + (row_t'(1) << 39) -
       (row_t'(1) << 24);
 
   row_t tree[TreeRows];
 
+  // Linear term rows
   for (genvar row = 0; row < LinearRows; row++) begin : g_linear
     logic [23:0] term;
     assign term = {~(s2_offset[row] && s2_c1[23]), s2_offset[row] ? s2_c1[22:0] : 23'b0};
     assign tree[row] = row_t'(term) << row;
   end
 
+  // Quadratic term rows
   for (genvar row = 0; row < QuadraticRows; row++) begin : g_quadratic
     logic [15:0] term;
     assign term = {~(s2_square[row] && s2_c2[15]), s2_square[row] ? s2_c2[14:0] : 15'b0};
     assign tree[LinearRows+row] = row_t'(term) << (row + 8);
   end
 
+  // Constant and sign weight rows
   assign tree[Rows-2] = row_t'({~s2_c0[29], s2_c0[28:0]}) << 24;
   assign tree[Rows-1] = row_t'(0) - SignWeight;
 
+  // Carry-save reduction
   for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
     row_t in_a;
     row_t in_b;
@@ -335,6 +341,7 @@ module gsc_sfu_lane (
     assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
   end
 
+  // Stage 3 register
   logic  s3_log;
   logic  s3_exact;
   logic  s3_sign;
@@ -355,9 +362,9 @@ module gsc_sfu_lane (
     s3_carry_row     <= tree[TreeRows-1];
   end
 
-  // Stage 4: polynomial sum, cut back to 2^-28
+  // Stage 4 sum at 2^-28
 
-  // Four blocks formed for both carries, as in the INT multiplier
+  // Carry-select sum, four blocks
   localparam int Blocks = 4;
   localparam int BlockBits = SumBits / Blocks;
 
@@ -385,11 +392,13 @@ module gsc_sfu_lane (
     assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
   end
 
+  // Exact at the range start
   always_comb begin
     value = total[24+:YBits];
     if (s3_exact) value = s3_log ? '0 : YBits'(1) <<< YFrac;
   end
 
+  // Stage 4 register
   logic s4_log;
   logic s4_sign;
   logic s4_special;
@@ -406,7 +415,7 @@ module gsc_sfu_lane (
     s4_value         <= value;
   end
 
-  // Stage 5: normalize the mantissa, or form and count the LG2 sum
+  // Stage 5 normalize, LG2 count
 
   logic [SigBits-1:0] significand;
   sexp_t exponent;
@@ -415,7 +424,8 @@ module gsc_sfu_lane (
   logic [5:0] log_zeros;
 
   assign log_sum = (LogBits'(s4_exp_base) <<< YFrac) + LogBits'(s4_value);
-  // Negated without a carry chain, as for the EX2 argument
+
+  // Carry-free LG2 negate
   logic [LogBits-2:0] log_lower_set;
 
   assign log_lower_set[0] = 1'b0;
@@ -438,8 +448,7 @@ module gsc_sfu_lane (
     end
   end
 
-  // Subnormal shift, formed here from the exponent of the interpolated value.
-  // An LG2 result is never subnormal.
+  // Subnormal shift, never for LG2
   logic [5:0] denormal_shift;
 
   always_comb begin
@@ -449,6 +458,7 @@ module gsc_sfu_lane (
     end
   end
 
+  // Stage 5 register
   logic                s5_log;
   logic                s5_sign;
   logic                s5_special;
@@ -475,14 +485,14 @@ module gsc_sfu_lane (
     s5_denormal_shift <= denormal_shift;
   end
 
-  // Stage 6: subnormal shift, round and pack
+  // Stage 6 shift, round, pack
 
   // The LG2 normalize shift and the subnormal shift never both move a
   // result, so each path rounds on its own and the register picks one
   localparam int RoundBlocks = 3;
   localparam int RoundBlockBits = 11;
 
-  // Round to nearest even at bit 6, in blocks formed for both carries
+  // Nearest-even round at bit 6
   function automatic logic [30:0] round_pack(logic [7:0] exponent_field,
                                              logic [SigBits-2:0] significand_bits, logic sticky);
     logic [30:0] packed_value;
@@ -515,6 +525,7 @@ module gsc_sfu_lane (
   logic [30:0] log_rounded;
   logic [30:0] denormal_rounded;
 
+  // LG2 and subnormal paths
   assign log_normal = s5_log_magnitude << s5_log_zeros;
   assign denormal = (SigBits - 1)'(s5_significand >> s5_denormal_shift);
   assign denormal_sticky = (s5_significand & ~(SigBits'('1) << s5_denormal_shift)) != '0;
@@ -526,6 +537,7 @@ module gsc_sfu_lane (
       s5_subnormal ? 8'd0 : s5_exponent, denormal, denormal_sticky
   );
 
+  // Output register
   always_ff @(posedge clk) begin
     if (s5_special) begin
       result_o <= s5_special_value;
