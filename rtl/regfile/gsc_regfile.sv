@@ -60,12 +60,13 @@ module gsc_regfile
   logic [Rows-1:0] clear_rows;
   logic clear_done_q;
 
-  // Writeback sources in queue port order
+  // Writeback sources, port order
   assign source[0] = int_wb_i;
   assign source[1] = fma_wb_i;
   assign source[2] = sfu_wb_i;
   assign source[3] = lsu_wb_i;
 
+  // Queue entries
   always_comb begin
     for (int port = 0; port < WqPorts; port++) begin
       source_push[port] = source[port].valid;
@@ -84,6 +85,7 @@ module gsc_regfile
 
   // Banks and their queues
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    // Pushes for this bank
     logic [WqPorts-1:0] bank_push;
 
     always_comb begin
@@ -125,6 +127,7 @@ module gsc_regfile
         .rmw_slot_o  (rmw_slot[bank])
     );
 
+    // Collector status
     assign wq_head_partial_o[bank] = ~(&head[bank].mask);
     assign wq_credit_o[bank] = pop[bank] & ~head[bank].from_lsu;
 
@@ -202,6 +205,7 @@ module gsc_regfile
     end
   end
 
+  // Rows in the clear range
   always_comb begin
     for (int row = 0; row < Rows; row++) begin
       clear_rows[row] = ({1'b0, row_t'(row)} >= {1'b0, clear_q.row_base})
@@ -213,13 +217,15 @@ module gsc_regfile
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
+  // Assertions sample the reset synchronously on purpose
+
+  // LSU writeback known
   assert property (@(posedge clk) disable iff (!rst_ni) lsu_wb_i.valid && lsu_wb_ready_o |-> !$isunknown(
       lsu_wb_i
   ))
   else $error("gsc_regfile: unknown LSU writeback");
 
-  // Row ownership. A row is written only by a write of the slot whose CTA
-  // owns it, or by a scrub of that row, which keeps every good codeword.
+  // Row ownership
   cta_t [MaxSlots-1:0] owner_slot_cta;
   cta_t [Rows-1:0] owner_row_cta;
   logic [Rows-1:0] owner_row_known;
@@ -241,8 +247,10 @@ module gsc_regfile
     end
   end
 
+  // A row is written only by a slot of its own CTA, or by a scrub of that row,
+  // which keeps every good codeword. Rows not given to any warp since reset
+  // have no owner to compare with.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_owner_check
-    // Rows not given to any warp since reset have no owner to compare with
     assert property (@(posedge clk) disable iff (!rst_ni)
                      bank_write[bank] && owner_row_known[bank_write_entry[bank].row]
                      |-> bank_write_entry[bank].cta == owner_slot_cta[bank_write_entry[bank].slot]
@@ -254,6 +262,7 @@ module gsc_regfile
                 bank_scrub_row[bank]);
   end
 
+  // Pipe writebacks known
   for (genvar port = 0; port < WqPorts - 1; port++) begin : g_pipe_check
     assert property (@(posedge clk) disable iff (!rst_ni) source[port].valid |-> !$isunknown(
         source[port]

@@ -52,6 +52,7 @@ module gsc_rf_bank
   logic full_commit;
   logic rmw_commit;
 
+  // Partial write hold
   logic rmw_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The origin bit is only needed at the queue head
@@ -59,6 +60,7 @@ module gsc_rf_bank
   /* verilator lint_on UNUSEDSIGNAL */
   code_row_t hold_code_q;
 
+  // Scrub sequence
   logic scrub_read_q;
   logic scrub_write_q;
   row_t scrub_row_q;
@@ -76,6 +78,7 @@ module gsc_rf_bank
   logic [Lanes-1:0][6:0] decode_syndrome;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Commit observation
   wb_t obs_q;
   sb_clear_t sb_clear_q;
 
@@ -93,7 +96,7 @@ module gsc_rf_bank
   assign full_commit = full_write & ~cta_dead_i[head_i.cta];
   assign rmw_commit = rmw_q & ~cta_dead_i[hold_q.cta];
 
-  // Lane encoders, shared by queue writes and scrub rewrites
+  // Lane codecs
   assign encode_data = scrub_write_q ? scrub_data_q : head_i.data;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -168,6 +171,7 @@ module gsc_rf_bank
     end
   end
 
+  // Sequence data
   always_ff @(posedge clk) begin
     if (partial_start) begin
       hold_q <= head_i;
@@ -205,12 +209,13 @@ module gsc_rf_bank
   assign obs_o = obs_q;
   assign sb_clear_o = sb_clear_q;
 
-  // Array writes, for the ownership check
+  // Writes for the ownership check
   assign write_o = full_commit | rmw_commit;
   assign write_entry_o = rmw_q ? hold_q : head_i;
   assign scrub_write_o = scrub_commit;
   assign scrub_row_o = scrub_row_q;
 
+  // Slot presence
   assign rmw_busy_o = rmw_q;
   assign rmw_slot_o = hold_q.slot;
 

@@ -1,4 +1,4 @@
-// Register-file bank commands and write-queue entries
+// Bank commands and write-queue entries
 package gsc_rf_pkg;
 
   import gsc_pkg::*;
@@ -6,8 +6,7 @@ package gsc_rf_pkg;
   // The collector and the register file each use only some of these
   /* verilator lint_off UNUSEDPARAM */
 
-  // Write queue per bank. The pipes own WqPipeCredits entries through
-  // reservations made at dispatch, and the LSU owns the rest.
+  // Write queue shares
   localparam int unsigned WqDepth = 8;
   localparam int unsigned WqLsuEntries = 2;
   localparam int unsigned WqPipeCredits = WqDepth - WqLsuEntries;
@@ -15,8 +14,8 @@ package gsc_rf_pkg;
   localparam int unsigned WqUrgent = WqDepth / 2;
   localparam int unsigned WqPorts = 4;
 
-  // Waiting limits in cycles, after which a queued write counts as urgent, a
-  // scrub goes ahead of reads and the oldest read goes ahead of everything
+  // Waiting limits in cycles, past which a queued write turns urgent, a scrub
+  // goes ahead of reads and the oldest read goes ahead of everything
   localparam int unsigned WriteAgeLimit = 16;
   localparam int unsigned ScrubAgeLimit = 64;
   localparam int unsigned ReadAgeLimit = 8;
@@ -24,6 +23,7 @@ package gsc_rf_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Bank access types
   localparam int unsigned BankBits = $clog2(NumBanks);
 
   typedef logic [BankBits-1:0] bank_t;
@@ -36,12 +36,13 @@ package gsc_rf_pkg;
     RfScrub
   } rf_op_e;
 
-  // One bank access, executed by the bank in the cycle after it is granted
+  // Bank command
   typedef struct packed {
     rf_op_e op;
     row_t   row;
   } rf_cmd_t;
 
+  // Write queue entry
   typedef struct packed {
     slot_t  slot;
     cta_t   cta;
@@ -53,6 +54,7 @@ package gsc_rf_pkg;
     logic   from_lsu;
   } wq_entry_t;
 
+  // Register placement
   /* verilator lint_off UNUSEDSIGNAL */
   // Each helper takes whole identifiers and uses only the bits it needs
   function automatic bank_t bank_of(slot_t slot, reg_t register_index);

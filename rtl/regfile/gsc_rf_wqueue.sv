@@ -22,7 +22,7 @@ module gsc_rf_wqueue
   logic [WqPorts-1:0][PtrBits-1:0] push_ptr;
   logic [WqCountBits-1:0] push_count;
 
-  // Same-cycle pushes take consecutive entries in port order
+  // Push slots in port order
   always_comb begin
     push_count = '0;
     for (int port = 0; port < WqPorts; port++) begin
@@ -31,6 +31,7 @@ module gsc_rf_wqueue
     end
   end
 
+  // Pointers and count
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr  <= '0;
@@ -43,6 +44,7 @@ module gsc_rf_wqueue
     end
   end
 
+  // Entry writes
   always_ff @(posedge clk) begin
     for (int port = 0; port < WqPorts; port++) begin
       if (push_i[port]) entries[push_ptr[port]] <= push_data_i[port];
@@ -52,7 +54,7 @@ module gsc_rf_wqueue
   assign head_o  = entries[read_ptr];
   assign count_o = count;
 
-  // Slots with an entry between the pointers
+  // Slot presence
   logic [WqDepth-1:0][PtrBits-1:0] offset;
 
   always_comb begin
