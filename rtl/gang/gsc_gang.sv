@@ -1,9 +1,8 @@
-// Gang manager, with the gang table and the ordered-path group arbiter. A
-// gang forms from the warp_init broadcasts of its members and joins once every
-// member named in the broadcast has arrived, so fetch never starts a gang with
-// members missing. A member whose threads have all ended leaves the gang, and
-// branch splits and re-joins are tracked per member in gsc_diverge. Every
-// owned entry is checked for parity in every cycle, and an error kills its CTA.
+// Gang manager, with the gang table and the ordered-path group arbiter. A gang
+// forms from the warp_init broadcasts of its members and joins once every member
+// named in the broadcast has arrived, so fetch never starts a gang with members
+// missing. A member whose threads have all ended leaves the gang, and a parity
+// error in an owned entry kills its CTA.
 module gsc_gang
   import gsc_pkg::*;
 #(
@@ -27,7 +26,7 @@ module gsc_gang
     /* verilator lint_on UNUSEDSIGNAL */
     output err_evt_t                   err_o,
     output logic       [  MaxCtas-1:0] kill_req_o,
-    // gsc_diverge
+    // Divergence unit
     input  warp_vec_t                  warp_live_i,
     /* verilator lint_off UNUSEDSIGNAL */  // branch splits are resolved in gsc_diverge
     input  br_res_t    [MaxSlices-1:0] br_res_i,
@@ -62,6 +61,7 @@ module gsc_gang
     cta_t cta;
   } gang_owner_t;
 
+  // Parity seal
   function automatic gang_entry_t seal_gang(gang_entry_t entry);
     gang_entry_t sealed;
     sealed = entry;
@@ -70,11 +70,13 @@ module gsc_gang
     return sealed;
   endfunction
 
+  // Slices of a gang
   function automatic smask_t gang_slices(gang_e width, int unsigned pair);
     if (width == GangFour) return 4'b1111;
     return (pair == 0) ? 4'b0011 : 4'b1100;
   endfunction
 
+  // Table state
   gang_entry_t [NumPairs-1:0][MaxSlots-1:0] gang_q;
   gang_entry_t [NumPairs-1:0][MaxSlots-1:0] gang_d;
   gang_owner_t [NumPairs-1:0][MaxSlots-1:0] owner_q;
@@ -102,6 +104,7 @@ module gsc_gang
 
       assign init_here = init_gang && (init_pair == 1'(p)) && (init_slot == slot_t'(t));
 
+      // Live members
       always_comb begin
         for (int s = 0; s < MaxSlices; s++) begin
           live_members[s] = warp_live_i[warp_id(slice_t'(s), slot_t'(t))];
@@ -113,8 +116,8 @@ module gsc_gang
         owner_d[p][t] = owner_q[p][t];
         members_next  = gang_q[p][t].members;
 
-        // A member leaves when its threads have all ended. Liveness can trail
-        // the init broadcast, so only a member once seen live can leave.
+        // Liveness can trail the init broadcast, so only a member once seen
+        // live can leave
         if (gang_q[p][t].valid) begin
           gang_d[p][t].seen = gang_q[p][t].seen | (members_next & live_members);
           members_next = members_next & ~(gang_q[p][t].seen & ~live_members);
@@ -137,7 +140,7 @@ module gsc_gang
         gang_d[p][t].members = members_next;
         if (parity_err[p][t]) owner_d[p][t].reported = 1'b1;
 
-        // Join when every member is in
+        // Join once all are in
         if (gang_d[p][t].forming && (gang_d[p][t].expected & ~members_next) == '0) begin
           gang_d[p][t].forming = 1'b0;
           gang_d[p][t].joined  = 1'b1;
@@ -155,9 +158,10 @@ module gsc_gang
         gang_d[p][t] = seal_gang(gang_d[p][t]);
       end
 
-      // Every owned entry is checked in every cycle, the valid bit included
+      // Parity check, valid bit included
       assign parity_err[p][t] = owner_q[p][t].valid && !owner_q[p][t].reported && (^entry_q);
 
+      // Table registers
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
           entry_q <= '0;
@@ -203,7 +207,7 @@ module gsc_gang
     end
   end
 
-  // Table parity
+  // Parity error report
   err_evt_t               err_d;
   logic     [MaxCtas-1:0] kill_req_d;
 
@@ -248,6 +252,7 @@ module gsc_gang
     for (int w = 0; w < MaxWarps; w++) warp_dead[w] = cta_dead_i[warp_cta[w]];
   end
 
+  // Ordered-path arbiter
   gsc_gang_arb #(
       .Cfg(Cfg)
   ) u_arb (
@@ -261,6 +266,7 @@ module gsc_gang
   );
 
 `ifndef SYNTHESIS
+  // Gang placement
   assert property (@(posedge clk) disable iff (!rst_ni)
                    init_gang |-> (init_pair == 1'b0 || NumSlices > 2))
   else $error("gsc_gang: gang placed in slices that are not built");

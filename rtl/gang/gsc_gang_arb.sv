@@ -28,7 +28,7 @@ module gsc_gang_arb
   localparam smask_t [NumSets-1:0] SliceSets = {
     4'b1111, 4'b1100, 4'b0011, 4'b1000, 4'b0100, 4'b0010, 4'b0001
   };
-  // Only the ganged sets 4 to 6 claim credits
+  // Ganged sets claim credits
   localparam int unsigned FirstGangSet = 4;
   localparam int unsigned GangSets = NumSets - FirstGangSet;
   localparam int unsigned EventCredits = 4;
@@ -37,6 +37,7 @@ module gsc_gang_arb
   typedef logic [2:0] credit_t;
   typedef logic [4:0] claim_wait_t;
 
+  // Credit and claim state
   credit_t [MaxSlices-1:0] event_credit_q;
   credit_t [MaxSlices-1:0] event_credit_d;
 
@@ -46,6 +47,7 @@ module gsc_gang_arb
   smask_t                  claim_slices;
   claim_wait_t [MaxSlots-1:0][GangSets-1:0] claim_wait_q;
 
+  // Candidate vectors
   logic [NumCand-1:0] open;
   logic [NumCand-1:0] needs_lsu;
   logic [NumCand-1:0] takes_credit;
@@ -99,6 +101,7 @@ module gsc_gang_arb
     end
   end
 
+  // Round-robin grant
   gsc_rr_arb #(
       .N(NumCand)
   ) u_rr (
@@ -110,7 +113,7 @@ module gsc_gang_arb
       .valid_o  (grant_any)
   );
 
-  // One-hot grant to slot and slice set
+  // Grant to slot and set
   slot_t  grant_slot;
   smask_t grant_group;
   logic   grant_credit;
@@ -133,6 +136,7 @@ module gsc_gang_arb
     end
   end
 
+  // Grant register
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ord_gnt_o <= '0;
@@ -160,8 +164,7 @@ module gsc_gang_arb
     end
   end
 
-  // Credit claim. A ganged candidate counts the cycles in which it lacked
-  // only credits, and the lowest one at the limit claims.
+  // Credit claim
   logic [NumCand-1:0] at_limit;
   logic [CandBits-1:0] first_at_limit;
   smask_t first_slices;
@@ -175,6 +178,8 @@ module gsc_gang_arb
   assign grant_span = CandSpan'(grant);
   assign dead_span  = CandSpan'(dead);
 
+  // A ganged candidate counts the cycles in which it lacked only credits, and
+  // the lowest one at the limit claims
   always_comb begin
     at_limit = '0;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -197,6 +202,7 @@ module gsc_gang_arb
     claim_end  = credit_claim_q && (grant_span[claim_cand_q] || dead_span[claim_cand_q]);
   end
 
+  // Wait counters and claim
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_wait_q   <= '0;
@@ -227,6 +233,7 @@ module gsc_gang_arb
   end
 
 `ifndef SYNTHESIS
+  // Grant checks
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(grant))
   else $error("gsc_gang_arb: two groups granted in one cycle");
 
@@ -237,6 +244,7 @@ module gsc_gang_arb
                    credit_claim_q |-> $countones(claim_slices_q) > 1)
   else $error("gsc_gang_arb: credit claim by a lone candidate");
 
+  // Credit checks
   for (genvar s = 0; s < MaxSlices; s++) begin : g_credit_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      event_credit_q[s] <= credit_t'(EventCredits))
