@@ -33,6 +33,7 @@ module gsc_fifo #(
   assign pop = pop_valid_o & pop_ready_i;
   assign count_o = count;
 
+  // Pointer wrap
   function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);
     return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction

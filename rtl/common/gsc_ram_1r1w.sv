@@ -38,6 +38,7 @@ module gsc_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // Enable check
   assert property (@(posedge clk) (re_i || we_i) |-> !$isunknown({re_i, we_i}))
   else $error("gsc_ram_1r1w: unknown enable");
 `endif

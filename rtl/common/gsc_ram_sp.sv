@@ -16,6 +16,7 @@ module gsc_ram_sp #(
   // this array must stay a plain unreset memory.
   logic [Width-1:0] mem[Depth];
 
+  // Array access
   always_ff @(posedge clk) begin
     if (req_i) begin
       if (we_i) mem[addr_i] <= wdata_i;
@@ -40,6 +41,7 @@ module gsc_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // Request checks
   assert property (@(posedge clk) req_i |-> !$isunknown({we_i, addr_i}))
   else $error("gsc_ram_sp: unknown control on a request");
   if (Depth != (1 << AddrBits)) begin : g_range_check

@@ -44,6 +44,7 @@ module gsc_rr_arb #(
   end
 
 `ifndef SYNTHESIS
+  // Grant checks
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(gnt_o))
   else $error("gsc_rr_arb: more than one grant");
   assert property (@(posedge clk) disable iff (!rst_ni) (gnt_o & ~req_i) == '0)
