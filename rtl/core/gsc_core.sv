@@ -1,10 +1,9 @@
-// Greta-SC shader core top level
-//
-// Wires the eleven units: CTA dispatch, fetch, decode and the slice schedulers
-// issue into per-slice collectors, register files and pipes; memory, shuffle,
-// barrier, branch and exit instructions leave the collectors one group per
-// cycle on the ordered path to the LSU and the divergence unit. Everything but
-// RAS is held by the local reset, which RAS sequences after draining AXI.
+// Top level of the Greta-SC shader core. CTA dispatch, fetch, decode and the
+// slice schedulers issue into the collectors, register files and pipes of each
+// slice. Memory, shuffle, barrier, branch and exit instructions leave the
+// collectors one group per cycle on the ordered path to the LSU and the
+// divergence unit. Everything but RAS is held by the local reset, which RAS
+// sequences after draining AXI.
 module gsc_core
   import gsc_pkg::*;
 #(
@@ -35,7 +34,7 @@ module gsc_core
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned NumErrSources = 8 + FetchErrSources + 3 * MaxSlices + AxiChannels;
 
-  // Resets
+  // Reset signals
   logic ras_rst_n;
   logic core_rst_request_n;
   logic core_rst_n;
@@ -119,7 +118,7 @@ module gsc_core
   logic [MaxSlices-1:0] sched_gang_held_other;
   logic lsu_backlog;
 
-  // Slices
+  // Slice signals
   issue_t [MaxSlices-1:0] issue;
   logic [MaxSlices-1:0] coll_free;
   coll_src_t [MaxSlices-1:0][7:0] coll_src;
@@ -175,7 +174,6 @@ module gsc_core
       .rst_no(ras_rst_n)
   );
 
-  // The load-split pulse is tied low until the divergence unit drives it
   gsc_ras #(
       .Cfg(Cfg),
       .apb_req_t(apb_req_t),
@@ -208,6 +206,7 @@ module gsc_core
       .rst_no(core_rst_n)
   );
 
+  // Core idle
   assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0) & (slot_busy == '0)
       & (event_busy == '0);
 
@@ -215,9 +214,11 @@ module gsc_core
   // CTA dispatch and barriers
   // ---------------------------------------------------------------------------
 
+  // Kill requests
   assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
       | coll_kill_req[2] | coll_kill_req[3] | lsu_kill_req;
-  // Each cache may answer at its own time; hold each answer until the
+
+  // Each cache may answer at its own time, so we hold each answer until the
   // request drops
   logic icache_inv_seen;
   logic l1_inv_seen;
@@ -237,9 +238,9 @@ module gsc_core
 
   assign inv_done   = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
 
-  // Slot presence of the collectors, pipes and write queues of every slice.
-  // Each source is registered in its unit, and a hand-off between two units
-  // leaves at most one cycle uncovered, which gsc_cta's two-sample rule spans.
+  // Every source of slot presence is registered in its unit, so a hand-off
+  // between two units can leave one cycle uncovered. The two-sample drain rule
+  // of gsc_cta spans that cycle.
   always_comb begin
     for (int slice = 0; slice < MaxSlices; slice++) begin
       slot_busy[slice*MaxSlots+:MaxSlots] = coll_busy_slots[slice] | rf_busy_slots[slice]
@@ -411,7 +412,7 @@ module gsc_core
   );
 
   // ---------------------------------------------------------------------------
-  // Slices
+  // Slice instances
   // ---------------------------------------------------------------------------
 
   for (genvar slice = 0; slice < MaxSlices; slice++) begin : g_slice
@@ -544,6 +545,7 @@ module gsc_core
           .busy_slots_o(exec_busy_slots[slice])
       );
     end else begin : g_absent
+      // Outputs of an absent slice
       assign issue[slice] = '0;
       assign coll_free[slice] = 1'b0;
       assign coll_src[slice] = '0;
@@ -608,6 +610,7 @@ module gsc_core
     else ord_gnt_q <= ord_gnt;
   end
 
+  // Ordered group assembly
   always_comb begin
     ord_group = '0;
     ord_group.valid = ord_gnt_q.valid;
@@ -662,10 +665,11 @@ module gsc_core
       .idle_o           (lsu_idle)
   );
 
-  // Faults go to RAS as records
+  // Fault records
   assign fault_err[0] = '{valid: fault[0].valid, irq: 1'b1, rec: fault[0].rec};
   assign fault_err[1] = '{valid: fault[1].valid, irq: 1'b1, rec: fault[1].rec};
 
+  // Error sources to RAS
   assign err = {
     axi_stall_err,
     coll_err,
@@ -682,11 +686,11 @@ module gsc_core
   };
 
 `ifndef SYNTHESIS
+  // Ordered group members
   assert property (@(posedge clk) disable iff (!rst_ni) ord_group.valid |-> ord_group.group != '0)
   else $error("gsc_core: ordered group without members");
 
-  // Event credits: left in the arbiter plus held by the grant register, the
-  // presentation, res_q and the queue, per slice
+  // Event credits conserved per slice
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit_check
     logic [3:0] credits_held;
 
@@ -701,11 +705,13 @@ module gsc_core
                      core_idle |-> u_gang.u_arb.event_credit_q[slice] == 3'd4)
     else $error("gsc_core: idle with event credits of slice %0d out", slice);
   end
+
+  // AXI quiet in local reset
   assert property (@(posedge clk) disable iff (!rst_ni)
                    !(axi_req_o.ar_valid || axi_req_o.aw_valid) || core_rst_n)
   else $error("gsc_core: AXI request while the core is in local reset");
 
-  // Ports while the core is in reset and in the first cycle after
+  // Ports closed around reset
   assert property (@(posedge clk) disable iff (!rst_ni) !core_rst_n || !$past(
       core_rst_n
   ) |-> !cta_ready_o && !done_valid_o)

@@ -1,4 +1,4 @@
-// Reduced build for place and route: two slices of 16 warp slots
+// Reduced build of two slices with 16 warp slots, for place and route
 module gsc_core_reduced
   import gsc_pkg::*;
 (
