@@ -5,7 +5,7 @@ package gsc_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
-  // Configuration
+  // Build configuration
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
@@ -40,7 +40,7 @@ package gsc_pkg;
       watchdog_reset: 4096
   };
 
-  // Reduced build for place and route: two slices of 16 slots, all else unchanged
+  // Reduced two-slice build
   localparam gsc_cfg_t GscReducedCfg = '{
       num_slices: 2,
       warps_per_slice: 16,
@@ -57,8 +57,7 @@ package gsc_pkg;
       watchdog_reset: 4096
   };
 
-  // Type widths are sized for the full build. A smaller build leaves the
-  // upper slice and slot codes unused.
+  // Widths of the full build
   localparam int unsigned MaxSlices = 4;
   localparam int unsigned MaxSlots = 32;
   localparam int unsigned MaxWarps = MaxSlices * MaxSlots;
@@ -74,6 +73,7 @@ package gsc_pkg;
   localparam int unsigned WordBits = 32;
   localparam int unsigned CodeBits = 39;
 
+  // Common types
   typedef logic [1:0] slice_t;
   typedef logic [4:0] slot_t;
   typedef logic [6:0] warp_t;  // {slice, slot}
@@ -94,6 +94,7 @@ package gsc_pkg;
   typedef logic [MaxSlots-1:0] slot_vec_t;
   typedef logic [MaxCtas-1:0] cta_vec_t;
 
+  // Warp number of a slot
   function automatic warp_t warp_id(slice_t slice, slot_t slot);
     return {slice, slot};
   endfunction
@@ -101,16 +102,8 @@ package gsc_pkg;
   // ---------------------------------------------------------------------------
   // Instruction set
   // ---------------------------------------------------------------------------
-  //
-  // [63]    imm_b   source B is imm
-  // [62:56] opcode
-  // [55:50] rd
-  // [49:44] ra
-  // [43:38] rb      (branch: [43:42] condition)
-  // [37:32] rc
-  // [31:0]  imm     (branch: [31:16] target offset, [15:0] reconvergence offset,
-  //                  both signed counts of instructions from the branch)
 
+  // Opcode values
   typedef enum logic [6:0] {
     OpNop    = 7'h00,
     OpAdd    = 7'h01,
@@ -175,12 +168,14 @@ package gsc_pkg;
     OpExit = 7'h62
   } op_e;
 
+  // Branch conditions
   typedef enum logic [1:0] {
     CondAlways = 2'd0,
     CondNonzero = 2'd1,
     CondZero = 2'd2
   } cond_e;
 
+  // Special registers
   typedef enum logic [1:0] {
     SregTid   = 2'd0,
     SregCtaid = 2'd1,
@@ -188,6 +183,16 @@ package gsc_pkg;
     SregParam = 2'd3
   } sreg_e;
 
+  // Instruction word, with the branch fields in rb and imm
+  //
+  // [63]    imm_b   source B is imm
+  // [62:56] opcode
+  // [55:50] rd
+  // [49:44] ra
+  // [43:38] rb      (branch: [43:42] condition)
+  // [37:32] rc
+  // [31:0]  imm     (branch: [31:16] target offset, [15:0] reconvergence offset,
+  //                  both signed counts of instructions from the branch)
   typedef struct packed {
     logic imm_b;
     logic [6:0] opcode;
@@ -198,23 +203,26 @@ package gsc_pkg;
     logic [31:0] imm;
   } instr_t;
 
+  // Canonical NaNs
   localparam word_t CanonicalNan = 32'h7fc0_0000;
   localparam logic [15:0] CanonicalNanHalf = 16'h7e00;
 
+  // Issue pipes
   typedef enum logic [2:0] {
-    PipeInt,  // INT and byte-SIMD, 3 stages
-    PipeFma,  // FP32 and FP16x2, 4 stages
-    PipeSfu,  // two lanes, 6 stages, 4 cycles per 8-lane instruction
-    PipeMem,  // ordered path to the LSU: loads, stores, shuffles, barrier
-    PipeCtrl  // ordered path to the divergence unit: branch, exit
+    PipeInt,
+    PipeFma,
+    PipeSfu,  // two lanes, four cycles for an 8-lane instruction
+    PipeMem,  // ordered path to the LSU
+    PipeCtrl  // ordered path to the divergence unit
   } pipe_e;
 
+  // Pipe latencies
   localparam int unsigned IntLatency = 3;
   localparam int unsigned FmaLatency = 4;
   localparam int unsigned SfuLatency = 6;
   localparam int unsigned SfuLanes = 2;
 
-  // Decoded instruction, carried from the instruction buffer to the pipes
+  // Decoded instruction
   typedef struct packed {
     op_e op;
     pipe_e pipe;
@@ -222,7 +230,7 @@ package gsc_pkg;
     reg_t ra;
     reg_t rb;
     reg_t rc;
-    logic wr_rd;  // writes rd
+    logic wr_rd;
     logic use_ra;
     logic use_rb;  // clear when imm_b replaces rb
     logic use_rc;
@@ -232,12 +240,12 @@ package gsc_pkg;
     logic lsplit;  // ganged global load whose L1 outcome may split the gang
   } dec_t;
 
-  // Instructions that pass the LSU input and count toward the share
+  // Share-counted LSU instructions
   function automatic logic lsu_path(pipe_e pipe, op_e op);
     return pipe == PipeMem || (pipe == PipeCtrl && op != OpBra);
   endfunction
 
-  // Loads and stores, whose share holds count as memory stalls
+  // Memory stall instructions
   function automatic logic load_store(op_e op);
     return op inside {OpLdg, OpStg, OpLds, OpSts};
   endfunction
@@ -246,12 +254,14 @@ package gsc_pkg;
   // Top-level ports
   // ---------------------------------------------------------------------------
 
+  // Gang widths
   typedef enum logic [1:0] {
     GangOne  = 2'd0,
     GangTwo  = 2'd1,
     GangFour = 2'd2
   } gang_e;
 
+  // CTA descriptor
   typedef struct packed {
     logic invalidate;   // clear the I-cache and L1 before the first fetch
     logic [31:0] param_addr;
@@ -263,6 +273,7 @@ package gsc_pkg;
     pc_t entry_pc;
   } cta_desc_t;
 
+  // Completion status
   typedef enum logic [2:0] {
     StatusOk = 3'd0,
     StatusFault = 3'd1,
@@ -271,6 +282,7 @@ package gsc_pkg;
     StatusAborted = 3'd4
   } status_e;
 
+  // Error classes
   typedef enum logic [4:0] {
     ErrNone = 5'd0,
     ErrRfCorrected = 5'd1,
@@ -302,25 +314,26 @@ package gsc_pkg;
     ErrWdataUncorrected = 5'd27
   } err_class_e;
 
-  // Error record, also the first-error field of a completion report
+  // Error record
   typedef struct packed {
     err_class_e cls;
     warp_t      warp;
     cta_t       cta;
     logic [4:0] lane;      // lane within the issuing group
     logic [6:0] syndrome;  // SECDED syndrome or parity position
-    logic [1:0] resp;      // AXI response
+    logic [1:0] resp;
     pc_t        pc;
     addr_t      addr;      // memory address, or RAM row for array errors
   } err_rec_t;
 
+  // Completion report
   typedef struct packed {
     logic [31:0] cta_id;
     status_e status;
     err_rec_t first_error;
   } done_t;
 
-  // AXI4, 256-bit data, 32-bit address, 7-bit ID
+  // AXI4 master
   localparam int unsigned AxiIdBits = 7;
   localparam int unsigned AxiAddrBits = 32;
   localparam int unsigned AxiDataBits = 256;
@@ -340,6 +353,7 @@ package gsc_pkg;
   } axi_chan_e;
   localparam int unsigned AxiChannels = 5;
 
+  // AXI channel payloads
   typedef struct packed {
     axi_id_t id;
     logic [AxiAddrBits-1:0] addr;
@@ -370,6 +384,7 @@ package gsc_pkg;
     logic last;
   } axi_r_t;
 
+  // AXI request and response
   typedef struct packed {
     axi_ax_t aw;
     logic aw_valid;
@@ -391,12 +406,13 @@ package gsc_pkg;
     axi_r_t r;
   } axi_rsp_t;
 
+  // AXI response codes
   localparam logic [1:0] AxiOkay = 2'b00;
   localparam logic [1:0] AxiSlverr = 2'b10;
   localparam logic [1:0] AxiDecerr = 2'b11;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
 
-  // APB3
+  // APB3 port
   typedef struct packed {
     logic [11:0] paddr;
     logic psel;
@@ -436,6 +452,7 @@ package gsc_pkg;
   localparam logic [11:0] RegPerfHolds = 12'h0b8;
   localparam logic [11:0] RegPerfMemstalls = 12'h0c0;
 
+  // Register fields
   localparam logic [31:0] GscIdValue = 32'h4753_4301;
 
   typedef enum int unsigned {
@@ -459,14 +476,14 @@ package gsc_pkg;
   // Inter-unit types
   // ---------------------------------------------------------------------------
 
-  // Policy bits, sampled per CTA at dispatch
+  // Policy, sampled at dispatch
   typedef struct packed {
     logic merge_en;
     logic loadsplit_en;
     logic precise;
   } policy_t;
 
-  // Per-CTA information held by gsc_cta for the other units
+  // Per-CTA information
   typedef struct packed {
     logic valid;
     logic [31:0] cta_id;
@@ -477,7 +494,7 @@ package gsc_pkg;
     policy_t policy;
   } cta_info_t;
 
-  // Warp initialization, broadcast by gsc_cta once per placed narrow warp
+  // Warp initialization broadcast
   typedef struct packed {
     logic       valid;
     warp_t      warp;
@@ -492,33 +509,33 @@ package gsc_pkg;
     policy_t    policy;
   } warp_init_t;
 
-  // Register-row clear, gsc_cta to one slice's register file
+  // Register row clear
   typedef struct packed {
     logic valid;
     row_t row_base;
     logic [4:0] row_count;
   } rf_clear_t;
 
-  // Shared-memory zeroing, gsc_cta to gsc_lsu
+  // Shared-memory zeroing
   typedef struct packed {
     logic valid;
     logic [6:0] granule_base;
     logic [6:0] granule_count;  // 1 to 64
   } smem_clear_t;
 
-  // Fetch context of one narrow warp or joined gang, gsc_diverge to gsc_ifetch
+  // Warp or gang fetch context
   typedef struct packed {
-    logic   valid;       // a ready split to fetch for; leader only while joined
+    logic   valid;       // a ready split to fetch for, leader only while joined
     split_t split;
     pc_t    pc;
     logic   stop_valid;
     pc_t    stop_pc;     // reconvergence PC of the split's innermost merge entry
     gmask_t mask;        // member m of a joined gang at bits [8m +: 8]
     gang_e  width;       // GangOne unless joined
-    logic   lsplit;      // member of a load-split gang: stop at the next BRA or SHFL
+    logic   lsplit;      // load-split member, stops at the next BRA or SHFL
   } fetch_ctx_t;
 
-  // Fetched instruction pair, gsc_ifetch to gsc_decode
+  // Fetched instruction pair
   typedef struct packed {
     logic             valid;
     warp_t            warp;
@@ -526,7 +543,7 @@ package gsc_pkg;
     pc_t              pc;          // PC of the first valid instruction
     logic [1:0]       count;       // one or two instructions
     logic [1:0][63:0] instr;
-    logic             fault;       // the fill returned an error: fault at pc
+    logic             fault;       // the fill returned an error, fault at pc
     logic [1:0]       resp;
     gmask_t           mask;
     gang_e            width;
@@ -535,23 +552,24 @@ package gsc_pkg;
     logic             lsplit;
   } fetch_pkt_t;
 
-  // Instruction-buffer advance, gsc_decode to gsc_diverge
+  // Instruction buffer advance
   typedef struct packed {
     logic   valid;
     warp_t  warp;
     split_t split;
     pc_t    next_pc;
-    logic   ctrl;     // a branch, barrier, exit or split-check load was buffered; fetch waits
+    logic   ctrl;     // fetch waits on a buffered branch, barrier, exit or split-check load
     logic   park;     // load-split member stops at next_pc, a BRA or SHFL not buffered
   } fetch_adv_t;
 
-  // I-cache line fill, gsc_ifetch to the AXI master in gsc_lsu
+  // I-cache line fill
   typedef struct packed {
     logic       valid;
     logic [1:0] id;     // AXI ID 64 + id
-    addr_t      addr;   // line address
+    addr_t      addr;
   } ifill_req_t;
 
+  // I-cache fill response
   typedef struct packed {
     logic valid;
     logic [1:0] id;
@@ -572,7 +590,7 @@ package gsc_pkg;
     smask_t group;  // slices of a joined gang, or the issuing slice alone
   } issue_t;
 
-  // Source-read state of one collector, for the WAR check at issue
+  // Source reads for WAR check
   typedef struct packed {
     logic busy;
     slot_t slot;
@@ -580,7 +598,7 @@ package gsc_pkg;
     logic [2:0] pending;  // source not yet read from its bank
   } coll_src_t;
 
-  // Collector to one pipe of the same slice
+  // Pipe request
   typedef struct packed {
     logic valid;
     slot_t slot;
@@ -594,7 +612,7 @@ package gsc_pkg;
     lanes_t c;
   } ex_req_t;
 
-  // Register writeback into one slice's write queues
+  // Register writeback
   typedef struct packed {
     logic   valid;
     slot_t  slot;
@@ -605,15 +623,14 @@ package gsc_pkg;
     logic   sb_clear;  // last write of the instruction clears the scoreboard bit
   } wb_t;
 
-  // Scoreboard clear, one per bank per slice
+  // Scoreboard clear per bank
   typedef struct packed {
     logic  valid;
     slot_t slot;
     reg_t  rd;
   } sb_clear_t;
 
-  // Ordered path: memory, shuffle, barrier, branch and exit leave the
-  // collectors one group per cycle, a joined gang whole
+  // Ordered-path lane
   typedef struct packed {
     logic   valid;
     slot_t  slot;
@@ -626,6 +643,7 @@ package gsc_pkg;
     lanes_t b;      // store data or shuffle lane operand
   } ord_lane_t;
 
+  // Ordered-path group
   typedef struct packed {
     logic valid;
     logic credit;
@@ -634,9 +652,7 @@ package gsc_pkg;
     ord_lane_t [MaxSlices-1:0] lane;
   } ord_group_t;
 
-  // Ordered-path request of one slice's collectors: per warp slot, an
-  // instruction waits to leave, whether it needs the LSU input ready, whether
-  // it takes an event credit, and the group it was issued to
+  // Ordered-path request per slot
   typedef struct packed {
     logic [MaxSlots-1:0]   ready;
     logic [MaxSlots-1:0]   lsu;
@@ -644,8 +660,7 @@ package gsc_pkg;
     smask_t [MaxSlots-1:0] group;
   } ord_req_t;
 
-  // Ordered-path grant. Granted in cycle t, the group's lanes are presented
-  // by the member collectors in cycle t+1.
+  // Ordered-path grant
   typedef struct packed {
     logic   valid;
     logic   credit;  // holds an event credit of every member slice
@@ -653,11 +668,10 @@ package gsc_pkg;
     smask_t group;
   } ord_gnt_t;
 
-  // Memory instruction release, per narrow warp (address check passed, and
-  // in precise mode a global access completed without error)
+  // One bit per narrow warp
   typedef logic [MaxWarps-1:0] warp_vec_t;
 
-  // Barrier arrival, gsc_lsu to gsc_cta
+  // Barrier arrival
   typedef struct packed {
     logic   valid;
     cta_t   cta;
@@ -667,7 +681,7 @@ package gsc_pkg;
     pc_t    pc;
   } bar_arrive_t;
 
-  // Exit or halt of threads, gsc_diverge to gsc_cta
+  // Thread exit or halt
   typedef struct packed {
     logic   valid;
     warp_t  warp;
@@ -676,8 +690,7 @@ package gsc_pkg;
     logic   halt;   // halted on a fault rather than exited
   } exit_evt_t;
 
-  // Precise fault of an issuing group (address check, AXI error, invalid
-  // opcode, failed instruction fill). Every member warp of the group halts.
+  // Precise fault of a group, which halts every member warp
   typedef struct packed {
     logic valid;
     slot_t slot;
@@ -686,17 +699,16 @@ package gsc_pkg;
     err_rec_t rec;
   } fault_t;
 
-  // L1 outcome of a split-check load, gsc_lsu to gsc_diverge. One per such
-  // load that passed address check; split when some members hit and some missed.
+  // Split-check load outcome
   typedef struct packed {
     logic   valid;
     slot_t  slot;
     smask_t group;
     cta_t   cta;
-    logic   split;
+    logic   split;  // some members hit and some missed
   } lsplit_res_t;
 
-  // Branch resolution of one member warp, computed on the ordered path
+  // Member branch resolution
   typedef struct packed {
     logic valid;
     warp_t warp;
@@ -708,22 +720,22 @@ package gsc_pkg;
     pc_t reconv;
   } br_res_t;
 
-  // Error event into gsc_ras
+  // Error event
   typedef struct packed {
     logic     valid;
-    logic     irq;    // raises the interrupt; otherwise a record only while room is left
+    logic     irq;    // raises the interrupt, otherwise a record only while room is left
     err_rec_t rec;
   } err_evt_t;
 
   // AXI_STALL events, one per channel
   typedef err_evt_t [AxiChannels-1:0] axi_stall_t;
 
-  // Records of the units that request kills, for the CTAs' first error: the
-  // divergence unit per slice, the gang manager, the LSU and the collectors
+  // One kill record per divergence unit and collector of a slice, plus the
+  // gang manager and the LSU
   localparam int unsigned KillErrSources = 2 * MaxSlices + 2;
   typedef err_evt_t [KillErrSources-1:0] kill_err_t;
 
-  // I-cache parity events of one cycle: tag and data check of both lookups
+  // I-cache parity events of one cycle, tag and data of both lookups
   localparam int unsigned FetchErrSources = 4;
   typedef err_evt_t [FetchErrSources-1:0] fetch_err_t;
 
@@ -737,13 +749,13 @@ package gsc_pkg;
     logic       hold;      // issued while a head was held by the share
   } perf_evt_t;
 
-  // Kill of one CTA, gsc_cta to every unit
+  // CTA kill
   typedef struct packed {
     logic valid;
     cta_t cta;
   } kill_t;
 
-  // Retire observation for the testbench: one per slice, equal to the issue
+  // Testbench retire observation
   typedef struct packed {
     logic valid;
     slot_t slot;
