@@ -638,10 +638,7 @@ module gsc_core
       .wb_o             (lsu_wb),
       .wb_ready_i       (lsu_wb_ready),
       .mem_pass_o       (mem_pass),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The divergence unit has no input for the decision yet
       .lsplit_o         (lsplit_res),
-      /* verilator lint_on PINCONNECTEMPTY */
       .bar_arrive_o     (bar_arrive),
       .fault_o          (fault[1]),
       .smem_clear_i     (smem_clear),
