@@ -105,6 +105,12 @@ inline unsigned count_class(const std::vector<Record>& records, unsigned cls) {
       std::count_if(records.begin(), records.end(), [cls](const Record& record) { return record.cls == cls; }));
 }
 
+// The first record of a class, or null when there is none
+inline const Record* first_of_class(const std::vector<Record>& records, unsigned cls) {
+  auto found = std::find_if(records.begin(), records.end(), [cls](const Record& record) { return record.cls == cls; });
+  return found == records.end() ? nullptr : &*found;
+}
+
 inline Record to_record(const ErrRec& rec) {
   Record record;
   record.cls = rec.cls;
@@ -482,6 +488,15 @@ class Test {
     check_counters(scenario, result);
     if (scenario.check_lsplits) check_lsplits(scenario, result);
     return !failed_;
+  }
+
+  // For tests that watch the run through the issue and cycle hooks, which
+  // are dropped once it ends
+  bool run_and_unhook(const Scenario& scenario, RunResult& result) {
+    bool passed = run(scenario, result);
+    bench_.issue_hook = nullptr;
+    bench_.every_cycle = nullptr;
+    return passed;
   }
 
   // PERF_LSPLITS must count exactly the splits the model makes from the L1

@@ -1248,9 +1248,7 @@ int run_table_error(Bench& bench, const SimOptions& options, bool gang_table, bo
   };
 
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   if (armed && !flipped)
     test.fail(kernel.name, "an issue of " + hex(join_pc) + " by the warp after cycle " + std::to_string(arm_cycle),
               "none");
@@ -1470,9 +1468,7 @@ int run_ret_error(Bench& bench, const SimOptions& options, bool double_bit) {
   scenario.after_launch = [&] { bench.l2.slow_line(far_line, 2000); };
 
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   if (ram < 0) {
     test.fail(kernel.name, "the load return buffer RAM of lane 0", "none in this build");
     return test.finish();
@@ -1548,9 +1544,7 @@ int run_axi_stall_load(Bench& bench, const SimOptions& options) {
   };
 
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   bench.l2.config().ar_ready_pct = ready_pct;
   if (!held_from) {
     test.fail(kernel.name, "an issue of the load at " + hex(load_pc), "none");
@@ -2353,9 +2347,7 @@ int run_table_pair(Bench& bench, const SimOptions& options) {
   };
 
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   if (!flipped) {
     test.fail(kernel.name, "the gang's leader issuing " + hex(join_pc) + " after placement", "never");
     return test.finish();

@@ -241,9 +241,7 @@ int run_target_error(Bench& bench, const SimOptions& options, bool double_bit) {
 
   test.mark_issue_base();
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   bench.l2.config().keep_log = false;
   uint64_t merged_issue = load_issue.count(merged.cta_id) ? load_issue[merged.cta_id] : 0;
   if (!flip_cycle || !merged_issue || merged_issue <= flip_cycle) {
@@ -358,9 +356,7 @@ int run_wdata_error(Bench& bench, const SimOptions& options, bool double_bit, un
 
   test.mark_issue_base();
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   bench.l2.config().keep_log = false;
   uint64_t first_issue = store_issue.count(0) ? store_issue[0] : 0;
   uint64_t later_issue = store_issue.count(later.cta_id) ? store_issue[later.cta_id] : 0;

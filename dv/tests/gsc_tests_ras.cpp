@@ -15,6 +15,18 @@ unsigned first_warp(const CtaTrace* trace) {
   return 0;
 }
 
+// The ICACHE_PARITY record of the loop's warp on its line, without the PC
+// and syndrome, which come from the fetch that found the error
+Record icache_record(const Bench& bench, uint32_t line) {
+  const CtaTrace* trace = bench.monitor.trace(0);
+  Record want;
+  want.cls = kErrIcacheParity;
+  want.warp = first_warp(trace);
+  want.cta = trace ? trace->cta_slot : 0;
+  want.addr = line;
+  return want;
+}
+
 void check_one_record(Test& test, const std::string& kernel, const std::vector<Record>& records, unsigned cls,
                       const Record& want) {
   unsigned count = count_class(records, cls);
@@ -65,9 +77,7 @@ int run_icache_data_parity(Bench& bench, const SimOptions& options) {
 
   test.mark_issue_base();
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   if (!flip_cycle) {
     test.fail(kernel.name, "the loop running " + std::to_string(kFlipSettle) + " cycles after the first issue",
               "no issue");
@@ -77,15 +87,9 @@ int run_icache_data_parity(Bench& bench, const SimOptions& options) {
   // The record's PC is the fetch that found the error, so the instruction
   // named lies in the fetched pair or, for a fetch that spans two pairs, in
   // the next one, and always in the flipped bank
-  const CtaTrace* trace = bench.monitor.trace(0);
-  auto found = std::find_if(result.records.begin(), result.records.end(),
-                            [](const Record& record) { return record.cls == kErrIcacheParity; });
-  Record want;
-  want.cls = kErrIcacheParity;
-  want.warp = first_warp(trace);
-  want.cta = trace ? trace->cta_slot : 0;
-  want.addr = line;
-  if (found != result.records.end()) {
+  const Record* found = first_of_class(result.records, kErrIcacheParity);
+  Record want = icache_record(bench, line);
+  if (found) {
     const Record& got = *found;
     unsigned fetched_pair = (got.pc - line) / 16;
     unsigned named = got.syndrome ? got.syndrome - 1 : 0;
@@ -150,9 +154,7 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
 
   test.mark_issue_base();
   RunResult result;
-  test.run(scenario, result);
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
+  test.run_and_unhook(scenario, result);
   bench.l2.config().keep_log = false;
   if (!flip_cycle) {
     test.fail(kernel.name, "the loop running " + std::to_string(kFlipSettle) + " cycles after the first issue",
@@ -181,15 +183,9 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
       refetched_pc = pc;
       break;
     }
-  const CtaTrace* trace = bench.monitor.trace(0);
-  auto found = std::find_if(result.records.begin(), result.records.end(),
-                            [](const Record& record) { return record.cls == kErrIcacheParity; });
-  Record want;
-  want.cls = kErrIcacheParity;
-  want.warp = first_warp(trace);
-  want.cta = trace ? trace->cta_slot : 0;
-  want.addr = line;
-  if (found != result.records.end()) {
+  const Record* found = first_of_class(result.records, kErrIcacheParity);
+  Record want = icache_record(bench, line);
+  if (found) {
     const Record& got = *found;
     bool on_path = !result.model.at(0).warp_pcs.empty() && result.model.at(0).warp_pcs[0].count(got.pc);
     if (!on_path) test.fail(kernel.name, "an ICACHE_PARITY record at a PC the warp retired", hex(got.pc));
@@ -276,10 +272,8 @@ int run_l1_parity(Bench& bench, const SimOptions& options, bool tag) {
   };
 
   RunResult result;
-  test.run(scenario, result);
+  test.run_and_unhook(scenario, result);
   bench.write_hook = nullptr;
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
   if (!flip_cycle || !second_issue || second_issue < flip_cycle) {
     test.fail(label, "the flips between the first load's write and the second load",
               "write at " + std::to_string(loaded) + ", flips at " + std::to_string(flip_cycle) +
@@ -556,10 +550,8 @@ int run_record_staging(Bench& bench, const SimOptions& options) {
   };
 
   RunResult result;
-  test.run(scenario, result);
+  test.run_and_unhook(scenario, result);
   bench.write_hook = nullptr;
-  bench.issue_hook = nullptr;
-  bench.every_cycle = nullptr;
   if (!flip_cycle) {
     test.fail(kernel.name, "every warp writing r31 before its loop ends", std::to_string(written.size()) + " warps");
     return test.finish();

@@ -1177,23 +1177,24 @@ module tb_gsc_lsu;
 
   // A data row holds one beat, word w in bits 32w to 32w + 31, and the flip
   // goes into every way of the set
+  // A generate index must be a constant, so each beat gets its own arm
+`define TB_FLIP_L1_WAYS(BEAT) \
+    begin \
+      dut.u_l1.g_way[0].g_beat[BEAT].u_data.mem[set][bit_index] ^= 1'b1; \
+      dut.u_l1.g_way[1].g_beat[BEAT].u_data.mem[set][bit_index] ^= 1'b1; \
+      dut.u_l1.g_way[2].g_beat[BEAT].u_data.mem[set][bit_index] ^= 1'b1; \
+      dut.u_l1.g_way[3].g_beat[BEAT].u_data.mem[set][bit_index] ^= 1'b1; \
+    end
+
   task automatic flip_l1(int set, int beat, int bit_index);
     case (beat)
-      0: begin
-        dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-      end
-      2: begin
-        dut.u_l1.g_way[0].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[1].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[2].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[3].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-      end
+      0: `TB_FLIP_L1_WAYS(0)
+      2: `TB_FLIP_L1_WAYS(2)
       default: check(0, "testbench flips only beats 0 and 2");
     endcase
   endtask
+
+`undef TB_FLIP_L1_WAYS
 
   // The tag row holds a 20-bit field per way, with its parity bit on top
   task automatic flip_l1_tags(int set);
