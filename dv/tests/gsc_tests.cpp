@@ -2112,6 +2112,162 @@ int run_branch_barrier_scatter(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// Lone warps beside ganged branches and barriers: only ganged groups claim
+// event credits, so a lone branch, barrier or exit gets its credit from the
+// round robin alone
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kCreditBarrierRounds = 24;
+constexpr unsigned kErrBarrier = 15;
+
+int run_lone_credits(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("lone_credits", kernel)) return test.finish();
+
+  // CTAs 0 and 1 run the barrier loop in gangs of four, CTA 2 in pairs and
+  // CTA 3 in lone warps, and CTA 4 runs the branch loop in lone warps. Each
+  // takes a quarter of the slots of every slice or, for the lone CTAs, an
+  // eighth. The two-slice build has no gangs of four and half the slots.
+  const bool four = bench.num_slices() >= 4;
+  const unsigned slots = bench.num_slices() * bench.warps_per_slice();
+  const uint32_t spin_entry = pc_of(kernel, kOpExit) + 8;
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.ctas.clear();
+  const unsigned gangs[] = {four ? 4u : 2u, four ? 4u : 2u, 2, 1, 1};
+  for (uint32_t cta = 0; cta < 5; cta++) {
+    CtaDesc desc = case_desc(kernel.header, cta);
+    desc.gang_size = gangs[cta];
+    desc.threads = kLanes * (cta < 3 ? slots / 4 : slots / 8);
+    if (cta == 4) desc.entry_pc = spin_entry;
+    scenario.ctas.push_back(desc);
+  }
+  const std::set<uint32_t> lone = {3, 4};
+  const uint32_t barrier_cta = 3;
+  const unsigned barrier_warps = scenario.ctas[barrier_cta].threads / kLanes;
+
+  // Waits of a lone warp: from a branch to its next issue, from the release
+  // of a barrier (the last arrival of its CTA, or its own arrival if later)
+  // to its next issue, and from its CTA's last exit to the CTA's report
+  struct Wait {
+    uint64_t cycles = 0, at = 0;
+    unsigned warp = 0;
+    uint32_t pc = 0;
+    void take(uint64_t wait, uint64_t cycle, unsigned slice, unsigned slot, uint32_t from_pc) {
+      if (wait <= cycles) return;
+      cycles = wait;
+      at = cycle;
+      warp = slice * kMaxSlots + slot;
+      pc = from_pc;
+    }
+  };
+  Wait lone_branch, lone_barrier, gang_branch;
+  struct Pending {
+    uint64_t since = 0;
+    uint32_t pc = 0;
+    bool barrier = false;
+    unsigned round = 0;
+  };
+  std::map<std::pair<unsigned, unsigned>, Pending> pending;
+  std::map<unsigned, unsigned> arrivals;  // per lone warp of the barrier CTA
+  std::vector<uint64_t> released;          // cycle of the last arrival of each round
+  unsigned barrier_issues = 0, early = 0, lone_branches = 0;
+  uint64_t early_cycle = 0;
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid) return;
+    const bool is_lone = lone.count(warp.cta_id) != 0;
+    const std::pair<unsigned, unsigned> key{slice, issue.slot};
+    auto open = pending.find(key);
+    if (open != pending.end()) {
+      const Pending& from = open->second;
+      if (!from.barrier) {
+        (is_lone ? lone_branch : gang_branch).take(cycle - from.since, cycle, slice, issue.slot, from.pc);
+      } else if (from.round < released.size()) {
+        uint64_t start = std::max(from.since, released[from.round]);
+        lone_barrier.take(cycle - start, cycle, slice, issue.slot, from.pc);
+      } else if (!early++) {
+        early_cycle = cycle;
+      }
+      pending.erase(open);
+    }
+    if (issue.op == kOpBra) {
+      pending[key] = {cycle, issue.pc, false, 0};
+      lone_branches += is_lone;
+    } else if (issue.op == kOpBar && warp.cta_id == barrier_cta) {
+      unsigned round = arrivals[slice * kMaxSlots + issue.slot]++;
+      pending[key] = {cycle, issue.pc, true, round};
+      if (++barrier_issues % barrier_warps == 0) released.push_back(cycle);
+    }
+  };
+  uint32_t limit = 0;
+  scenario.after_launch = [&] { limit = bench.apb_read(kRegWatchdog).data & 0xffff; };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.issue_hook = nullptr;
+
+  // Every lone warp exits and its CTA reports
+  uint64_t exit_wait = 0;
+  uint32_t exit_cta = 0;
+  for (uint32_t cta : lone) {
+    const CtaTrace* trace = bench.monitor.trace(cta);
+    auto report = bench.distributor.reports().find(cta);
+    unsigned exited = 0;
+    uint64_t last_exit = 0;
+    if (trace)
+      for (const auto& thread : trace->thread) {
+        exited += thread.exited;
+        last_exit = std::max(last_exit, thread.exit_cycle);
+      }
+    if (exited != scenario.ctas[cta].threads)
+      test.fail(kernel.name, "every thread of lone CTA " + std::to_string(cta) + " exited",
+                std::to_string(exited) + " of " + std::to_string(scenario.ctas[cta].threads));
+    if (report == bench.distributor.reports().end()) {
+      test.fail(kernel.name, "a report for lone CTA " + std::to_string(cta), "none");
+    } else if (last_exit && report->second.cycle - last_exit > exit_wait) {
+      exit_wait = report->second.cycle - last_exit;
+      exit_cta = cta;
+    }
+  }
+
+  // Starvation shows in no record, because a warp whose event waits for its
+  // credit is not ready and its watchdog count stands still, so we hold each
+  // wait to the watchdog limit that would flag a ready warp
+  unsigned watchdogs = count_class(result.records, kErrWatchdog);
+  unsigned barriers = count_class(result.records, kErrBarrier);
+  if (watchdogs || barriers)
+    test.fail(kernel.name, "no WATCHDOG and no BARRIER record",
+              std::to_string(watchdogs) + " WATCHDOG and " + std::to_string(barriers) + " BARRIER records");
+  if (early)
+    test.fail(kernel.name, "no lone warp issuing past the barrier before the last arrival of its CTA",
+              std::to_string(early) + " issues, the first at cycle " + std::to_string(early_cycle));
+  if (!lone_branches || released.size() != kCreditBarrierRounds)
+    test.fail(kernel.name,
+              "lone branches and " + std::to_string(kCreditBarrierRounds) + " barrier rounds of lone CTA " +
+                  std::to_string(barrier_cta),
+              std::to_string(lone_branches) + " branches and " + std::to_string(released.size()) + " rounds");
+  if (!limit) test.fail(kernel.name, "a WATCHDOG limit other than 0", "0");
+  const std::pair<const char*, const Wait*> waits[] = {{"branch", &lone_branch}, {"barrier", &lone_barrier}};
+  for (const auto& [what, wait] : waits)
+    if (limit && wait->cycles >= limit)
+      test.fail(kernel.name, std::string("every lone ") + what + " followed by an issue within the WATCHDOG limit of " +
+                                 std::to_string(limit) + " cycles",
+                std::to_string(wait->cycles) + " cycles for warp " + hex(wait->warp) + " after " + hex(wait->pc) +
+                    ", next issue at cycle " + std::to_string(wait->at));
+  if (limit && exit_wait >= limit)
+    test.fail(kernel.name, "lone CTA reports within " + std::to_string(limit) + " cycles of their last exit",
+              std::to_string(exit_wait) + " cycles for CTA " + std::to_string(exit_cta));
+
+  test.note(kernel.name + ": longest lone wait " + std::to_string(lone_branch.cycles) + " cycles after a branch (warp " +
+            hex(lone_branch.warp) + ", pc " + hex(lone_branch.pc) + "), " + std::to_string(lone_barrier.cycles) +
+            " after a barrier release, " + std::to_string(exit_wait) + " from the last exit to the report; " +
+            "ganged branches " + std::to_string(gang_branch.cycles) + "; WATCHDOG limit " + std::to_string(limit) +
+            "; " + std::to_string(lone_branches) + " lone branches in " + std::to_string(bench.cycle()) + " cycles");
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // A single-bit register error whose scrub is queued as quiesce starts, then
 // a local reset and a new CTA
 // ---------------------------------------------------------------------------
@@ -2446,6 +2602,7 @@ const std::map<std::string, Runner>& registry() {
       {"record_staging", run_record_staging},
       {"watchdog_fires", run_watchdog_fires},
       {"branch_barrier_scatter", run_branch_barrier_scatter},
+      {"lone_credits", run_lone_credits},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},
       {"imprecise_axi_quiesce", run_imprecise_axi_quiesce},
       {"line_sbe", [](Bench& bench, const SimOptions& options) { return run_line_error(bench, options, false); }},
