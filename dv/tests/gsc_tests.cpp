@@ -2604,6 +2604,7 @@ const std::map<std::string, Runner>& registry() {
       {"branch_barrier_scatter", run_branch_barrier_scatter},
       {"lone_credits", run_lone_credits},
       {"quiesce_scrub_reset", run_quiesce_scrub_reset},
+      {"quiesce_idle_scrub", run_quiesce_idle_scrub},
       {"imprecise_axi_quiesce", run_imprecise_axi_quiesce},
       {"line_sbe", [](Bench& bench, const SimOptions& options) { return run_line_error(bench, options, false); }},
       {"line_dbe", [](Bench& bench, const SimOptions& options) { return run_line_error(bench, options, true); }},

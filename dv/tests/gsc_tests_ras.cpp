@@ -607,4 +607,261 @@ int run_record_staging(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Quiesce while corrected register errors are being scrubbed
+// ---------------------------------------------------------------------------
+
+constexpr unsigned kIdleRounds = 4;
+constexpr uint64_t kIdleHold = 200;
+constexpr uint32_t kStatusIdle = 1u << 2;
+constexpr unsigned kRecordRoom = 16 - 4;  // FIFO entries that corrected records may fill
+constexpr unsigned kIdleSlowStore = 12000;
+constexpr uint32_t kIdleWatchdog = 0xffff;
+
+// staging_reads on a slow L2, CTA 0 alone at first. 16 cycles after a warp
+// has written r31, we flip one bit of every word of r8 to r31 that lives in bank 0 of its
+// slice, so each flip is found by the one read of its register and queues a
+// scrub of bank 0. The flips stay out of the other banks because errors found
+// in several banks of a slice at once lose counts (record_staging). CTA 1 is
+// launched once CTA 0 stores, and the lines of the stores take 12,000 cycles
+// more, so CTA 0's writes are still open while CTA 1 reads. WATCHDOG is set
+// to its largest value, so the B channel raises no AXI_STALL record. Each CTA gets two
+// rounds, at its first read of a flipped word and half way through them, in
+// which we quiesce in the cycle after that read issues and poll STATUS until
+// it shows quiesced. While a poll shows quiesced or idle, the L2 must hold no
+// open transaction and every CTA whose threads have all exited must have
+// reported. While quiesced, nothing may issue, write a register, start an AXI
+// transaction, report or count an error, and the corrected records must leave
+// four FIFO entries free. Then we resume, and the run must match the model
+// with one correction per flip.
+int run_quiesce_idle_scrub(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("staging_reads", kernel)) return test.finish();
+  apply_l2_profile(bench.l2.config(), "slow");
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.ctas.resize(2);
+  const unsigned rows = (kernel.header.regs + kBanks - 1) / kBanks;
+  const unsigned per_slice = std::min(bench.warps_per_slice(), 256 / rows);
+  const unsigned share = std::min(32u, bench.num_slices() * per_slice / 2);
+  for (auto& desc : scenario.ctas) desc.threads = share * kLanes;
+  scenario.corrected_allowed = true;
+  const uint32_t first_read_pc = pc_of(kernel, kOpBra) + 8;
+  const uint32_t policy = kCtrlPolicy;
+
+  // Flips and reads per CTA
+  std::set<std::pair<unsigned, unsigned>> flipped_warps;
+  std::set<std::tuple<unsigned, unsigned, unsigned>> flipped, read;  // {slice, slot, reg}
+  unsigned flips[2] = {0, 0}, reads[2] = {0, 0};
+  uint64_t flipped_read = 0, early_reads = 0, first_store = 0;
+  unsigned last_read_cta = 0;
+  uint64_t issues = 0, writes = 0;
+  std::map<std::pair<unsigned, unsigned>, uint64_t> due;  // warp to the cycle of its flips
+  bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t cycle) {
+    writes++;
+    if (write.rd == kStagingFirstReg + kStagingRegs - 1) due.insert({{slice, write.slot}, cycle + kFlipDelay});
+  };
+  uint64_t l2_busy = 0;  // last cycle with a transaction open at the L2
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (!bench.l2.idle()) l2_busy = cycle;
+    for (auto next = due.begin(); next != due.end();) {
+      auto [slice, slot] = next->first;
+      const WarpSlot& warp = bench.monitor.warp(slice, slot);
+      int ram = regfile_ram(slice, 0);
+      if (cycle < next->second || !warp.valid || warp.cta_id > 1 || ram < 0 || flipped_warps.count(next->first)) {
+        ++next;
+        continue;
+      }
+      unsigned warp_id = slice * kMaxSlots + slot;
+      for (unsigned reg = kStagingFirstReg; reg < kStagingFirstReg + kStagingRegs; reg++) {
+        if ((reg + warp_id) % kBanks != 0) continue;
+        int bit = static_cast<int>((reg % kLanes) * kCodewordBits + reg % kCodewordBits);
+        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + reg / 4), bit, cycle);
+        flipped.insert({slice, slot, reg});
+        flips[warp.cta_id]++;
+      }
+      flipped_warps.insert(next->first);
+      test.note_flips();
+      next = due.erase(next);
+    }
+  };
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    issues++;
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid || warp.cta_id > 1) return;
+    if (issue.op == kOpStg && !first_store) first_store = cycle;
+    if (issue.pc < first_read_pc || issue.pc >= first_read_pc + 8 * kStagingRegs) return;
+    if (!flipped_warps.count({slice, issue.slot})) early_reads++;
+    auto word = std::make_tuple(slice, issue.slot, kStagingFirstReg + (issue.pc - first_read_pc) / 8);
+    if (!flipped.count(word) || !read.insert(word).second) return;
+    flipped_read = cycle;
+    last_read_cta = warp.cta_id;
+    reads[warp.cta_id]++;
+  };
+
+  // Anything the harness sees outstanding while a poll shows quiesced or idle
+  auto outstanding = [&]() -> std::string {
+    std::string open;
+    if (!bench.l2.idle())
+      open += std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+              std::to_string(bench.l2.writes_outstanding()) + " writes open at the L2";
+    for (const auto& desc : scenario.ctas) {
+      const CtaTrace* trace = bench.monitor.trace(desc.cta_id);
+      if (!trace || trace->thread.size() < desc.threads || bench.distributor.reports().count(desc.cta_id)) continue;
+      if (std::all_of(trace->thread.begin(), trace->thread.end(), [](const ThreadTrace& t) { return t.exited; }))
+        open += (open.empty() ? "" : ", ") + std::string("CTA ") + std::to_string(desc.cta_id) + " exited, no report";
+    }
+    return open;
+  };
+
+  // Corrected records leave four FIFO entries free
+  auto check_room = [&](const std::string& when, bool full) {
+    uint32_t held = bench.apb_read(kRegRecStatus).data & 0x1f;
+    unsigned room = std::min<unsigned>(kRecordRoom, static_cast<unsigned>(flipped.size()));
+    if (full ? held != room : held > kRecordRoom)
+      test.fail(kernel.name, std::string(full ? "exactly " : "at most ") + std::to_string(full ? room : kRecordRoom) +
+                                 " records held " + when,
+                std::to_string(held));
+  };
+
+  struct Round {
+    uint64_t start = 0, took = 0;
+    unsigned reads_open = 0, writes_open = 0;
+  };
+  std::vector<Round> rounds;
+  auto quiesce_round = [&](unsigned round) {
+    Round got;
+    got.reads_open = bench.l2.reads_outstanding();
+    got.writes_open = bench.l2.writes_outstanding();
+    bench.apb_write(kRegCtrl, policy | kCtrlQuiesce);
+    got.start = bench.cycle();
+    uint32_t status = 0;
+    while (!(status & kStatusQuiesced) && bench.cycle() - std::max(got.start, l2_busy) < kQuiesceLimit) {
+      status = bench.apb_read(kRegStatus).data;
+      if (!(status & (kStatusQuiesced | kStatusIdle))) continue;
+      std::string open = outstanding();
+      if (!open.empty())
+        test.fail(kernel.name, "nothing outstanding while STATUS reads " + hex(status) + " in round " +
+                                   std::to_string(round),
+                  open);
+    }
+    if (!(status & kStatusQuiesced)) {
+      test.fail(kernel.name, "STATUS.quiesced within " + std::to_string(kQuiesceLimit) +
+                                 " cycles of quiesce or of the L2's last answer in round " + std::to_string(round),
+                "STATUS " + hex(status) + ", " + outstanding());
+      bench.apb_write(kRegCtrl, policy);
+      return false;
+    }
+    got.took = bench.cycle() - got.start;
+    if (!(status & kStatusIdle))
+      test.fail(kernel.name, "STATUS idle set with quiesced in round " + std::to_string(round), hex(status));
+
+    // Held: no issue, register write, AXI request, report or counted error
+    uint64_t issues_before = issues, writes_before = writes;
+    uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
+    size_t reports = bench.distributor.reports().size();
+    uint32_t corrected = bench.apb_read(kRegErrCount).data;
+    bench.run(kIdleHold);
+    uint32_t held = bench.apb_read(kRegStatus).data;
+    uint32_t corrected_after = bench.apb_read(kRegErrCount).data;
+    uint64_t new_requests = bench.l2.stats().reads + bench.l2.stats().writes - requests;
+    if (issues != issues_before || writes != writes_before || new_requests ||
+        bench.distributor.reports().size() != reports || corrected_after != corrected)
+      test.fail(kernel.name, "nothing moving while quiesced in round " + std::to_string(round),
+                std::to_string(issues - issues_before) + " issues, " + std::to_string(writes - writes_before) +
+                    " register writes, " + std::to_string(new_requests) + " AXI requests, " +
+                    std::to_string(bench.distributor.reports().size() - reports) + " reports, ERR_COUNT0 " +
+                    std::to_string(corrected) + " to " + std::to_string(corrected_after));
+    if ((held & (kStatusQuiesced | kStatusIdle)) != (kStatusQuiesced | kStatusIdle))
+      test.fail(kernel.name, "STATUS quiesced and idle throughout the hold", hex(held));
+    check_room("while quiesced in round " + std::to_string(round), false);
+    bench.apb_write(kRegCtrl, policy);
+    rounds.push_back(got);
+    return true;
+  };
+
+  scenario.after_launch = [&] {
+    for (const auto& desc : scenario.ctas)
+      for (uint32_t line = desc.param_addr; line < desc.param_addr + 4 * desc.threads; line += 128)
+        bench.l2.slow_line(line, kIdleSlowStore);
+    // Before the first cycle, so CTA 1 has not been offered yet
+    bench.distributor.clear_queue();
+    bench.distributor.push(Test::to_bits(scenario.ctas[0]));
+    bench.apb_write(kRegWatchdog, kIdleWatchdog);
+
+    for (unsigned round = 0; round < kIdleRounds; round++) {
+      const unsigned cta = round / 2;
+      if (cta == 1 && round % 2 == 0) {
+        if (!bench.run_until([&] { return first_store != 0; }, 200000)) {
+          test.fail(kernel.name, "a store of CTA 0", "none");
+          return;
+        }
+        bench.distributor.push(Test::to_bits(scenario.ctas[1]));
+      }
+      uint64_t seen = flipped_read;
+      auto due = [&] {
+        return flipped_read != seen && last_read_cta == cta && (round % 2 == 0 || 2 * reads[cta] >= flips[cta]);
+      };
+      if (!bench.run_until(due, 200000)) {
+        test.fail(kernel.name, "a read of a flipped word of CTA " + std::to_string(cta) + " for round " +
+                                   std::to_string(round),
+                  "none");
+        return;
+      }
+      if (!quiesce_round(round)) return;
+    }
+
+    // The FIFO fills up to its room once every flip has been read
+    if (bench.run_until([&] { return read.size() == flipped.size() && flipped_warps.size() == narrow_warps(scenario.ctas); },
+                        200000)) {
+      bench.run(kIdleHold);
+      check_room("after every flipped word was read", true);
+    }
+  };
+
+  RunResult result;
+  test.run_and_unhook(scenario, result);
+  bench.write_hook = nullptr;
+  if (flipped_warps.size() != narrow_warps(scenario.ctas))
+    test.fail(kernel.name, "every warp writing r31", std::to_string(flipped_warps.size()) + " warps");
+  if (early_reads) test.fail(kernel.name, "no register read before the flips", std::to_string(early_reads) + " reads");
+  if (read.size() != flipped.size())
+    test.fail(kernel.name, "every flipped word read after its flip",
+              std::to_string(read.size()) + " of " + std::to_string(flipped.size()));
+  if (std::none_of(rounds.begin(), rounds.end(), [](const Round& round) { return round.reads_open + round.writes_open; }))
+    test.fail(kernel.name, "an AXI transaction open as some round quiesces", "none in any round");
+
+  // One correction per flip in ERR_COUNT0 and nothing in the other counters.
+  // Records waiting in their sources' holding registers enter the FIFO as
+  // it is drained, so more than its room can be read at the end.
+  for (unsigned counter = 0; counter < 8; counter++) {
+    uint32_t expected = counter == err_counter_of(kErrRfCorrected) ? static_cast<uint32_t>(flipped.size()) : 0;
+    uint32_t count = bench.apb_read(kRegErrCount + 4 * counter).data;
+    if (count != expected)
+      test.fail(kernel.name, "ERR_COUNT" + std::to_string(counter) + " " + std::to_string(expected),
+                std::to_string(count));
+  }
+  unsigned kept = count_class(result.records, kErrRfCorrected);
+  unsigned room = std::min<unsigned>(kRecordRoom, static_cast<unsigned>(flipped.size()));
+  if (kept < room || kept != result.records.size())
+    test.fail(kernel.name, "at least " + std::to_string(room) + " RF_CORRECTED records and no other",
+              std::to_string(kept) + " of " + std::to_string(result.records.size()));
+
+  uint32_t watchdog = bench.apb_read(kRegWatchdog).data;
+  if (watchdog != kIdleWatchdog) test.fail(kernel.name, "WATCHDOG " + hex(kIdleWatchdog), hex(watchdog));
+
+  std::string taken;
+  for (const Round& round : rounds)
+    taken += (taken.empty() ? "" : ", ") + std::to_string(round.took) + " at " + std::to_string(round.start) + " (" + std::to_string(round.reads_open) +
+             " reads and " + std::to_string(round.writes_open) + " writes open at the start)";
+  test.note(kernel.name + ": " + std::to_string(flipped.size()) + " flips in bank 0, " + std::to_string(kept) +
+            " records kept, quiesced after " + taken + " cycles; the specification gives no bound, the test allows " +
+            std::to_string(kQuiesceLimit) + " after the quiesce write or the L2's last answer");
+  auto launched = bench.distributor.accepted().find(1);
+  if (launched != bench.distributor.accepted().end())
+    test.note(kernel.name + ": CTA 0 stored first at cycle " + std::to_string(first_store) + ", CTA 1 accepted at " +
+              std::to_string(launched->second));
+  return test.finish();
+}
+
 }  // namespace gsc
