@@ -108,8 +108,19 @@ directed cases, so the random traffic around them still leaves gaps:
   and the local reset's wait for idle. The collector testbench checks it
   through the held and rewrite cycles of every scrub. quiesce_scrub_reset
   quiesces as soon as ERR_COUNT0 shows the first correction of its planted
-  errors, but it cannot see from the ports whether that scrub is still
-  queued, and no system test reads the idle bit.
+  errors, and quiesce_idle_scrub in the cycle after a flipped register's
+  read issues, but neither can see from the ports whether a scrub is still
+  queued. quiesce_idle_scrub reads the idle bit with STATUS.quiesced at
+  every poll of four quiesce rounds and holds both to what the harness sees
+  outstanding (transactions open at the L2, CTAs whose threads have all
+  exited without a report). Seeds 1 and 2 passed (make test-top runs seed
+  1, seed 2 was run by hand with gsc_sim). With nothing open, quiesced rose
+  18 to 27 cycles after the quiesce write, and with 32 writes held open at
+  the L2 on purpose it rose 4,518 cycles (seed 1) and 4,449 cycles (seed 2)
+  later, after their responses. No poll showed the idle bit while the
+  harness saw anything open, and every correction was counted. The test
+  keeps its flips to bank 0 of each slice, because errors found in several
+  banks of one slice at once lose counts (record_staging).
 
 Features not built
 ------------------
@@ -145,8 +156,26 @@ Design weaknesses
   is not part of make unit-collector.
 * Only ganged groups claim event credits. A lone branch, barrier or exit
   relies on the round robin, which serves it whenever its slice has a
-  credit in the cycle of its turn. No test has shown a lone group starving
-  for credits, and none looks for it.
+  credit in the cycle of its turn. A lone warp whose event waits for a
+  credit has issued it and fetches nothing until it resolves, so it is not
+  ready and its watchdog count stands still. Starvation there would raise
+  no WATCHDOG record and would show only as a CTA that never reports.
+  lone_credits looks for it with two CTAs in gangs of four and one in pairs
+  running divergent branches and a barrier in every round, beside 16 lone
+  warps in the same loop and 16 that branch as often without the barrier.
+  On seeds 1 and 2 every lone warp finished. The longest wait of a lone
+  warp was 127 and 145 cycles from a branch to its next issue, 74 and 121
+  cycles from its barrier's last arrival to its next issue, and 16 and 15
+  cycles from its CTA's last exit to the report, against a WATCHDOG limit
+  of 4,096 (a ganged warp waited up to 247 and 263 cycles after a branch).
+  make test-top runs seed 1, and seed 2 was run by hand with gsc_sim. The
+  waits include instruction fills and branch resolution, because the
+  ports do not show credits, and one arrangement of warps was run, so this
+  shows no starvation there but bounds none.
+* The interface gives no bound on the time from CTRL.quiesce to
+  STATUS.quiesced. The system tests allow 5,000 cycles from the quiesce
+  write, and quiesce_idle_scrub 5,000 from the later of that write and the
+  L2's last answer.
 * A request that has waited its limit at a table's select stage does not go
   ahead of a queued resolution of its own slot, which keeps the events of a
   warp in order. A pick is then served within 12 cycles, not eight, so the

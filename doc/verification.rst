@@ -233,7 +233,9 @@ means the test runs and is listed in the known-issues document.
      - unit gang credit cases (a branch granted while the LSU is not ready,
        random kinds against the testbench's own credit count, a gang of four
        that claims against lone branches, a claim held by an exit pair with
-       the LSU input closed); the arbiter's and the core's credit assertions
+       the LSU input closed); the arbiter's and the core's credit assertions;
+       lone_credits (lone warps that branch and wait at barriers beside gangs
+       of four and pairs doing the same, every lone warp finishing)
      - unit-gang, test-top
      - passes
    * - Event input of the divergence tables
@@ -364,6 +366,8 @@ means the test runs and is listed in the known-issues document.
      - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
        warp halted with a stale pending load (precise mode off); local_reset;
        quiesce_scrub_reset (scrubs queued as quiesce starts);
+       quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
+       scrubs are queued and writes are open at the L2);
        imprecise_axi_quiesce (precise mode off, a failed load that is not the
        warp's last memory instruction)
      - unit-ras, unit-lsu, unit-fe, test-top
@@ -628,6 +632,14 @@ Corner cases
      - test-top
    * - Quiesce while a scrub is queued, then local reset
      - quiesce_scrub_reset
+     - test-top
+   * - Quiesce in four rounds while scrubs are queued, with and without
+       writes open at the L2, polling the idle bit
+     - quiesce_idle_scrub
+     - test-top
+   * - Lone branches, barriers and exits that take event credits beside
+       ganged branches and barriers that claim them
+     - lone_credits
      - test-top
    * - Quiesce with precise mode off after a failed load that later memory
        instructions follow
