@@ -56,6 +56,9 @@ rtl/lsu/gsc_lsu_coalesce.sv
 rtl/lsu/gsc_lsu_ecc_enc.sv
 rtl/lsu/gsc_lsu_ecc_dec.sv
 rtl/lsu/gsc_lsu_input.sv
+rtl/lsu/gsc_lsu_l1_array.sv
+rtl/lsu/gsc_lsu_l1_mshr.sv
+rtl/lsu/gsc_lsu_l1_fill.sv
 rtl/lsu/gsc_lsu_l1.sv
 rtl/lsu/gsc_lsu_return.sv
 rtl/lsu/gsc_lsu_smem.sv

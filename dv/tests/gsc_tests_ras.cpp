@@ -247,7 +247,9 @@ int run_l1_parity(Bench& bench, const SimOptions& options, bool tag) {
       rams.push_back(find_ram({"u_l1", indexed("g_way", way), indexed("g_beat", 0), "u_data"}));
   }
   if (std::any_of(rams.begin(), rams.end(), [](int ram) { return ram < 0; })) {
-    test.fail(label, tag ? "the L1 tag RAM u_l1.u_tags" : "L1 data RAMs u_l1.g_way[w].g_beat[0].u_data", "missing");
+    test.fail(label,
+              tag ? "the L1 tag RAM u_l1.u_array.u_tags" : "L1 data RAMs u_l1.u_array.g_way[w].g_beat[0].u_data",
+              "missing");
     return test.finish();
   }
 

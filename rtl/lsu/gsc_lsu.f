@@ -13,6 +13,9 @@ rtl/lsu/gsc_lsu_input.sv
 rtl/lsu/gsc_lsu_smem.sv
 rtl/lsu/gsc_lsu_coalesce.sv
 rtl/lsu/gsc_lsu_write.sv
+rtl/lsu/gsc_lsu_l1_array.sv
+rtl/lsu/gsc_lsu_l1_mshr.sv
+rtl/lsu/gsc_lsu_l1_fill.sv
 rtl/lsu/gsc_lsu_l1.sv
 rtl/lsu/gsc_lsu_axi.sv
 rtl/lsu/gsc_lsu_return.sv

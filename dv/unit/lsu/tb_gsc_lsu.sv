@@ -1012,7 +1012,7 @@ module tb_gsc_lsu;
         late_killed_smem++;
       end
     end
-    if (dut.u_l1.drain_accept && dut.u_l1.drain_target == 0 && dut.u_l1.mshr_has_way[
+    if (dut.u_l1.drain_accept && dut.u_l1.drain_target == 0 && dut.u_l1.u_mshr.mshr_has_way[
         dut.u_l1.drain_mshr] && dut.u_l1.store_marks[dut.u_l1.drain_mshr]) begin
       same_cycle_marks++;
     end
@@ -1021,7 +1021,7 @@ module tb_gsc_lsu;
       watch_store = cycle;
     end
     if (dut.u_l1.drain_accept && dut.u_l1.drain_target == 0 &&
-        dut.u_l1.mshr_line[dut.u_l1.drain_mshr] == watch_line && watch_drain < 0) begin
+        dut.u_l1.u_mshr.mshr_line[dut.u_l1.drain_mshr] == watch_line && watch_drain < 0) begin
       watch_drain = cycle;
     end
     allocated_last = dut.u_l1.allocate;
@@ -1180,16 +1180,16 @@ module tb_gsc_lsu;
   task automatic flip_l1(int set, int beat, int bit_index);
     case (beat)
       0: begin
-        dut.u_l1.g_way[0].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[1].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[2].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[3].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[0].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[1].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[2].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[3].g_beat[0].u_data.mem[set][bit_index] ^= 1'b1;
       end
       2: begin
-        dut.u_l1.g_way[0].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[1].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[2].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
-        dut.u_l1.g_way[3].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[0].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[1].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[2].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
+        dut.u_l1.u_array.g_way[3].g_beat[2].u_data.mem[set][bit_index] ^= 1'b1;
       end
       default: check(0, "testbench flips only beats 0 and 2");
     endcase
@@ -1197,7 +1197,7 @@ module tb_gsc_lsu;
 
   // The tag row holds a 20-bit field per way, with its parity bit on top
   task automatic flip_l1_tags(int set);
-    for (int way = 0; way < 4; way++) dut.u_l1.u_tags.mem[set][20*way+19] ^= 1'b1;
+    for (int way = 0; way < 4; way++) dut.u_l1.u_array.u_tags.mem[set][20*way+19] ^= 1'b1;
   endtask
 
   // Streams groups as the ordered path does: a group granted in a cycle
@@ -1808,12 +1808,12 @@ module tb_gsc_lsu;
       do begin
         @(posedge clk);
         #1;
-      end while (dut.u_l1.mshr_beats[id] != 2);
-      dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+5] =
-          ~dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+5];
+      end while (dut.u_l1.u_mshr.mshr_beats[id] != 2);
+      dut.u_l1.u_fill.g_linebuf[1].u_linebuf.mem[id][3*39+5] =
+          ~dut.u_l1.u_fill.g_linebuf[1].u_linebuf.mem[id][3*39+5];
       if (flips == 2) begin
-        dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+17] =
-            ~dut.u_l1.g_linebuf[1].u_linebuf.mem[id][3*39+17];
+        dut.u_l1.u_fill.g_linebuf[1].u_linebuf.mem[id][3*39+17] =
+            ~dut.u_l1.u_fill.g_linebuf[1].u_linebuf.mem[id][3*39+17];
       end
       expected_records.push_back(spec_record(
           flips == 1 ? ErrLineCorrected : ErrLineUncorrected, -1, 0,
@@ -1851,11 +1851,11 @@ module tb_gsc_lsu;
       while (!ar_ids.exists(line)) @(posedge clk);
       id = int'(ar_ids[line][0]);
       wait_cycles(20);
-      check(dut.u_l1.mshr_targets[id] == 2, "second load merged into the line's MSHR");
+      check(dut.u_l1.u_mshr.mshr_targets[id] == 2, "second load merged into the line's MSHR");
       if (flips == 3) kill_cta(2);
-      dut.u_l1.u_targets.mem[id*4][39+7] = ~dut.u_l1.u_targets.mem[id*4][39+7];
+      dut.u_l1.u_mshr.u_targets.mem[id*4][39+7] = ~dut.u_l1.u_mshr.u_targets.mem[id*4][39+7];
       if (flips >= 2) begin
-        dut.u_l1.u_targets.mem[id*4][39+30] = ~dut.u_l1.u_targets.mem[id*4][39+30];
+        dut.u_l1.u_mshr.u_targets.mem[id*4][39+30] = ~dut.u_l1.u_mshr.u_targets.mem[id*4][39+30];
       end
       if (flips == 1) begin
         expected_records.push_back(spec_record(ErrTargetCorrected, -1, 2, secded_column(7),
@@ -2458,7 +2458,7 @@ module tb_gsc_lsu;
           @(posedge clk);
           waited++;
           targets = 0;
-          for (int mshr = 0; mshr < 64; mshr++) targets += int'(dut.u_l1.mshr_targets[mshr]);
+          for (int mshr = 0; mshr < 64; mshr++) targets += int'(dut.u_l1.u_mshr.mshr_targets[mshr]);
         end while (!(variant == 0 ? dut.u_l1.mshr_valid == '1 : targets == 4) && waited < 200);
         check(waited < 200, "MSHRs taken before the split-check load");
       end

@@ -17,6 +17,9 @@ LSU_SOURCES = \
 	$(RTL)/lsu/gsc_lsu_smem.sv \
 	$(RTL)/lsu/gsc_lsu_coalesce.sv \
 	$(RTL)/lsu/gsc_lsu_write.sv \
+	$(RTL)/lsu/gsc_lsu_l1_array.sv \
+	$(RTL)/lsu/gsc_lsu_l1_mshr.sv \
+	$(RTL)/lsu/gsc_lsu_l1_fill.sv \
 	$(RTL)/lsu/gsc_lsu_l1.sv \
 	$(RTL)/lsu/gsc_lsu_axi.sv \
 	$(RTL)/lsu/gsc_lsu_return.sv \
