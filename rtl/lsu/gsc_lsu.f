@@ -18,5 +18,8 @@ rtl/lsu/gsc_lsu_l1_mshr.sv
 rtl/lsu/gsc_lsu_l1_fill.sv
 rtl/lsu/gsc_lsu_l1.sv
 rtl/lsu/gsc_lsu_axi.sv
+rtl/lsu/gsc_lsu_return_count.sv
+rtl/lsu/gsc_lsu_return_read.sv
+rtl/lsu/gsc_lsu_return_finish.sv
 rtl/lsu/gsc_lsu_return.sv
 rtl/lsu/gsc_lsu.sv

@@ -22,6 +22,9 @@ LSU_SOURCES = \
 	$(RTL)/lsu/gsc_lsu_l1_fill.sv \
 	$(RTL)/lsu/gsc_lsu_l1.sv \
 	$(RTL)/lsu/gsc_lsu_axi.sv \
+	$(RTL)/lsu/gsc_lsu_return_count.sv \
+	$(RTL)/lsu/gsc_lsu_return_read.sv \
+	$(RTL)/lsu/gsc_lsu_return_finish.sv \
 	$(RTL)/lsu/gsc_lsu_return.sv \
 	$(RTL)/lsu/gsc_lsu.sv \
 	dv/common/gsc_tb_secded_pkg.sv \
