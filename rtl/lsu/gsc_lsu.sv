@@ -1,8 +1,10 @@
-// Load-store unit. Groups from the ordered path are checked and dispatched in
-// order, global accesses through the coalescer, L1 and AXI master, shared
-// accesses to the banked shared memory and shuffles to their own network. All
-// results meet in one writeback register toward the slices. The load return
-// also tells divergence whether a split-check load hit for only some members.
+// Load-store unit
+//
+// Groups from the ordered path are checked and dispatched in order, global
+// accesses through the coalescer, L1 and AXI master, shared accesses to the
+// banked shared memory and shuffles to their own network. All results meet in
+// one writeback register toward the slices. The load return also tells
+// divergence whether a split-check load hit for only some members.
 module gsc_lsu
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -380,7 +382,7 @@ module gsc_lsu
   assign wb_take = wb_free && (return_wb_valid || smem_wb_valid || shuffle_valid);
   assign wb_next = return_wb_valid ? return_wb : smem_wb_valid ? smem_wb : shuffle_result;
 
-  // A load result with an uncorrectable lane is taken and dropped here
+  // Dropped load result
   logic wb_next_drop;
 
   assign wb_next_drop = return_wb_valid && return_wb_drop;
@@ -458,8 +460,10 @@ module gsc_lsu
     end
   end
 
-  // Write data record. The store's slot stays allocated until its pieces
-  // retire, which is after the check, so its group and PC are still there.
+  // Write data record
+  //
+  // The store's slot stays allocated until its pieces retire, which is after
+  // the check, so its group and PC are still there.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wdata_err_o <= '0;
@@ -489,7 +493,9 @@ module gsc_lsu
     end
   end
 
-  // Kill records toward the CTA's first error, one per cycle. The target and
+  // Kill records
+  //
+  // Records go toward the CTA's first error, one per cycle. The target and
   // write data records wait a cycle behind the merged record, and a second
   // one of a source in that wait replaces the first, which only costs the
   // first-error field of a CTA that is being killed twice.

@@ -1,8 +1,9 @@
-// AXI4 master for the line reads of the MSHRs and instruction fills, and for
-// line writes. AR sends one request at a time from a register, fills first.
-// Read data is always accepted and routed by ID, and write responses pass
-// straight back to the write table. A stall counter per channel raises one
-// AXI_STALL record when a handshake or an answer waits for the watchdog limit.
+// AXI4 master for MSHR line reads, instruction fills and line writes
+//
+// AR sends one request at a time from a register, fills first. Read data is
+// always accepted and routed by ID, and write responses pass straight back to
+// the write table. A stall counter per channel raises one AXI_STALL record
+// when a handshake or an answer waits for the watchdog limit.
 module gsc_lsu_axi
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -192,9 +193,10 @@ module gsc_lsu_axi
     end
   end
 
-  // Write payload, not reset. It loads whenever a write can be taken, valid
-  // or not, which keeps the request's valid off the enable of the wide
-  // payload.
+  // Write payload, not reset
+  //
+  // It loads whenever a write can be taken, valid or not, which keeps the
+  // request's valid off the enable of the wide payload.
   always_ff @(posedge clk) begin
     if (write_req_ready_o) write <= write_req_i;
   end

@@ -1,6 +1,7 @@
-// SECDED check of a RAM row of several words. The corrected data always
-// leaves, and the row reports one word for its record: the lowest word with an
-// uncorrectable error if there is one, else the lowest corrected word.
+// SECDED check of a RAM row of several words
+//
+// The corrected data always leaves. The row's record names the lowest word
+// with an uncorrectable error if there is one, else the lowest corrected word.
 module gsc_lsu_ecc_dec
   import gsc_pkg::*;
 #(

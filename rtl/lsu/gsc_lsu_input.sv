@@ -61,7 +61,7 @@ module gsc_lsu_input
 
   assign push = ord_i.valid && !ord_pipe_ctrl(ord_i);
 
-  // An arriving group skips the buffer when nothing waits ahead of it
+  // Buffer bypass
   assign bypass = push && !buffer_valid && head_pop;
   assign buffer_push = push && !bypass;
   assign buffer_pop = buffer_valid && head_pop;
@@ -80,7 +80,7 @@ module gsc_lsu_input
     end
   end
 
-  // Entries move up on a pop, and an arrival lands behind the last one left
+  // Buffer shift
   always_ff @(posedge clk) begin
     if (buffer_push && fill == CountBits'(0)) buffer_head <= ord_i;
     else if (buffer_pop) buffer_head <= buffer_second;
@@ -119,10 +119,11 @@ module gsc_lsu_input
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Address generation and check. The buffer head and the arriving group
-  // are both checked, and buffer_valid selects between the results, so the
-  // adders and range compares start from registers rather than from the
-  // wide select of the head.
+  // Address generation and check
+  //
+  // The buffer head and the arriving group are both checked, and buffer_valid
+  // selects between the results, so the adders and range compares start from
+  // registers rather than from the wide select of the head.
   typedef struct packed {
     lsu_instr_t checked;
     gmask_t     misaligned;
@@ -411,7 +412,7 @@ module gsc_lsu_input
   assign shuffle_valid_o = shuffle_busy;
   assign shuffle_o = shuffle_q;
 
-  // Groups held in the buffer, per CTA
+  // Buffered groups per CTA
   cta_t arriving_cta;
   cta_t buffer_leader_cta;
   logic [MaxCtas-1:0][CountBits-1:0] buffered;
@@ -454,7 +455,7 @@ module gsc_lsu_input
 
   assign empty_o = !buffer_valid && !dispatch_valid && !shuffle_busy;
 
-  // Backlog for the schedulers: a group waits in the buffer or in dispatch
+  // Backlog to the schedulers
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) backlog_o <= 1'b0;
     else backlog_o <= buffer_valid || (dispatch_valid && !dispatch_done);

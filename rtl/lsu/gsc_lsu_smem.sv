@@ -1,5 +1,6 @@
-// Shared memory with 32 SECDED banks, conflict replay, scrub and clear. One
-// instruction is held at a time. Each cycle a bank serves the row of its
+// Shared memory with 32 SECDED banks, conflict replay, scrub and clear
+//
+// One instruction is held at a time. Each cycle a bank serves the row of its
 // lowest pending lane and all pending lanes on that row, and the other lanes
 // replay later. A single-bit error queues a locked read-correct-write scrub,
 // which runs between instructions as clearing does.
@@ -251,7 +252,7 @@ module gsc_lsu_smem
     return check;
   endfunction
 
-  // Read check, a cycle after the access
+  // Read check
   logic [SmemBanks-1:0] read_banks;
   logic                 read_double;
   logic                 read_single;
@@ -434,8 +435,7 @@ module gsc_lsu_smem
     if (err_o.valid) cta_busy_o[err_o.rec.cta] = 1'b1;
   end
 
-  // The read check and its record keep the unit busy until the record has
-  // left, as they did when the record left in the cycle after the read
+  // Idle after the record leaves
   assign idle_o = state == StateIdle && !check_valid && !err_o.valid;
 
 `ifndef SYNTHESIS

@@ -81,11 +81,13 @@ module gsc_lsu_write
   assign full_o  = write_count == (WriteBits + 1)'(WriteEntries);
   assign empty_o = write_count == '0;
 
-  // Issue, two stages: the head's data is read while the entry before it
-  // is on the request port, so back-to-back writes leave one per cycle.
-  // The head's flags (older reads all returned, CTA killed) are registered
-  // a cycle ahead for both the current and the next entry, so no cycle
-  // selects among the entries after deciding to advance.
+  // Issue
+  //
+  // The head's data is read while the entry before it is on the request port,
+  // so back-to-back writes leave one per cycle. The head's flags (older reads
+  // all returned, CTA killed) are registered a cycle ahead for both the
+  // current and the next entry, so no cycle selects among the entries after
+  // deciding to advance.
   logic                             head_ready;
   logic                             head_killed;
   logic                             head_skip;
@@ -116,8 +118,7 @@ module gsc_lsu_write
   assign head_ready = write_unissued != '0 && head_clear_q;
   assign write_committed = write_outstanding + (WriteBits + 1)'(send_valid);
 
-  // A write of a killed CTA is dropped at the head, whatever reads it waits
-  // for, or on the request port until its handshake with the AXI master
+  // Head skip or read
   assign head_skip = head_killed;
   assign head_read = head_ready && !head_killed && (!send_valid || write_sent || send_drop) &&
       write_committed < (WriteBits + 1)'(Cfg.max_writes);
@@ -139,8 +140,7 @@ module gsc_lsu_write
   assign head_killed_now = killed_i[write_cta[write_issue_ptr]];
   assign head_killed_after = killed_i[write_cta[next_entry(write_issue_ptr)]];
 
-  // Both outcomes are formed first, and the late advance only selects. The
-  // advance waits on the AXI master's ready.
+  // Both outcomes are formed first, and the late advance only selects
   logic enqueue_now;
   logic enqueue_after;
 
@@ -209,7 +209,7 @@ module gsc_lsu_write
       .syndrome_o(write_syndrome)
   );
 
-  // Check result and event, in the piece's first cycle on the port
+  // Check result and event
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       send_checked <= 1'b0;
@@ -224,6 +224,7 @@ module gsc_lsu_write
     if (send_valid && !send_checked) send_uncorrected <= write_double;
   end
 
+  // Write data record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wdata_check_o <= '0;
@@ -240,6 +241,7 @@ module gsc_lsu_write
     end
   end
 
+  // Request port
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       send_valid <= 1'b0;
@@ -256,7 +258,8 @@ module gsc_lsu_write
     end
   end
 
-  // Completion, in table order
+  // Completion in table order
+  //
   // Responses wait in their own queue, so BREADY stays high while a dropped
   // entry ahead of them completes.
   localparam int unsigned ResponseDepth = Cfg.max_writes;
@@ -300,6 +303,7 @@ module gsc_lsu_write
       !write_skipped[write_done_ptr] && b_pending;
   assign write_complete = write_complete_skipped || write_complete_sent;
 
+  // Store completion
   always_comb begin
     store_done_o = '0;
     store_done_o.valid = write_complete;
@@ -317,6 +321,7 @@ module gsc_lsu_write
   assign unissued_up   = write_unissued + 1'b1;
   assign unissued_down = write_unissued - 1'b1;
 
+  // Table state
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid <= '0;
@@ -371,6 +376,7 @@ module gsc_lsu_write
     end
   end
 
+  // Entry payload
   always_ff @(posedge clk) begin
     if (enqueue_i) begin
       write_line[write_alloc_ptr] <= piece_i.line;
