@@ -1,38 +1,37 @@
 // ECC events of the collector reads. Each returning read gives at most one
-// record, chosen in the order consumed double-bit lane, corrected lane,
-// unconsumed double-bit lane. Records wait in a small queue per bank and
-// leave one per cycle, and a consumed double-bit lane also requests the kill
-// of its CTA.
+// record, picked in the order consumed double-bit lane, corrected lane,
+// unconsumed double-bit lane, and the reads of every bank are a record source
+// of their own in RAS. A consumed double-bit lane also requests the kill of
+// its CTA.
 module gsc_coll_err
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
 #(
     parameter int unsigned Slice = 0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_ni,
-    input  logic     [NumBanks-1:0]                 read_valid_i,
-    input  row_t     [NumBanks-1:0]                 read_row_i,
-    input  lmask_t   [NumBanks-1:0]                 single_i,
-    input  lmask_t   [NumBanks-1:0]                 double_i,
-    input  logic     [NumBanks-1:0][Lanes-1:0][6:0] syndrome_i,
-    input  lmask_t   [NumBanks-1:0]                 consumed_i,
-    input  slot_t    [NumBanks-1:0]                 slot_i,
-    input  cta_t     [NumBanks-1:0]                 cta_i,
-    input  pc_t      [NumBanks-1:0]                 pc_i,
-    input  smask_t   [NumBanks-1:0]                 group_i,
-    output logic     [NumBanks-1:0]                 fatal_o,
-    output err_evt_t                                err_o,
-    output logic     [ MaxCtas-1:0]                 kill_req_o,
-    output logic                                    busy_o
+    input  logic                                          clk,
+    input  logic                                          rst_ni,
+    input  logic           [NumBanks-1:0]                 read_valid_i,
+    input  row_t           [NumBanks-1:0]                 read_row_i,
+    input  lmask_t         [NumBanks-1:0]                 single_i,
+    input  lmask_t         [NumBanks-1:0]                 double_i,
+    input  logic           [NumBanks-1:0][Lanes-1:0][6:0] syndrome_i,
+    input  lmask_t         [NumBanks-1:0]                 consumed_i,
+    input  slot_t          [NumBanks-1:0]                 slot_i,
+    input  cta_t           [NumBanks-1:0]                 cta_i,
+    input  pc_t            [NumBanks-1:0]                 pc_i,
+    input  smask_t         [NumBanks-1:0]                 group_i,
+    output logic           [NumBanks-1:0]                 fatal_o,
+    output collector_err_t                                err_o,
+    output logic           [ MaxCtas-1:0]                 kill_req_o,
+    output logic                                          busy_o
 );
-
-  localparam int unsigned ErrDepth = 2;
 
   logic [NumBanks-1:0] event_valid;
   err_evt_t [NumBanks-1:0] event_data;
   logic [MaxCtas-1:0] kill_req_d;
 
+  // Record of each read
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_event
     lmask_t fatal_lanes;
     lmask_t pick_lanes;
@@ -58,13 +57,14 @@ module gsc_coll_err
         pick_lanes = double_i[bank];
       end
 
+      // Lowest lane of the class
       pick = '0;
       for (int lane = Lanes - 1; lane >= 0; lane--) begin
         if (pick_lanes[lane]) pick = 3'(lane);
       end
 
       // Lane numbers count within the issuing group, so a gang's record names
-      // its leader, the member in the lowest slice
+      // its leader, the member in the lowest slice.
       member = 2'($countones(group_i[bank] & smask_t'((1 << Slice) - 1)));
       leader = slice_t'(Slice);
       for (int slice = MaxSlices - 1; slice >= 0; slice--) begin
@@ -81,6 +81,7 @@ module gsc_coll_err
     end
   end
 
+  // Kill requests
   always_comb begin
     kill_req_d = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -88,76 +89,55 @@ module gsc_coll_err
     end
   end
 
-  // Record queues. When a queue is full the new record is dropped, which
-  // takes several errors in one burst.
-  logic [NumBanks-1:0] err_ready;
-  logic [NumBanks-1:0] err_head_valid;
-  err_evt_t [NumBanks-1:0] err_head;
-  logic [NumBanks-1:0] err_pick;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Fill levels and the any-request flag are not needed
-  logic [NumBanks-1:0][$clog2(ErrDepth+1)-1:0] err_count;
-  logic err_any;
-  /* verilator lint_on UNUSEDSIGNAL */
-  err_evt_t err_q;
+  // Record registers
+  //
+  // The second register only delays, which keeps a kill's record one cycle
+  // behind its request at the CTA unit.
+  collector_err_t record_q;
+  collector_err_t err_q;
   logic [MaxCtas-1:0] kill_req_q;
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
-    gsc_fifo #(
-        .T    (err_evt_t),
-        .Depth(ErrDepth)
-    ) u_queue (
-        .clk         (clk),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(event_valid[bank]),
-        .push_ready_o(err_ready[bank]),
-        .push_data_i (event_data[bank]),
-        .pop_valid_o (err_head_valid[bank]),
-        .pop_ready_i (err_pick[bank]),
-        .pop_data_o  (err_head[bank]),
-        .count_o     (err_count[bank])
-    );
-  end
-
-  gsc_rr_arb #(
-      .N(NumBanks)
-  ) u_arb (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .req_i    (err_head_valid),
-      .advance_i(1'b1),
-      .gnt_o    (err_pick),
-      .valid_o  (err_any)
-  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      record_q <= '0;
       err_q <= '0;
       kill_req_q <= '0;
     end else begin
-      err_q <= '0;
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (err_pick[bank]) err_q <= err_head[bank];
-      end
+      record_q <= event_data;
+      err_q <= record_q;
       kill_req_q <= kill_req_d;
     end
   end
 
   assign err_o = err_q;
   assign kill_req_o = kill_req_q;
-  assign busy_o = |err_head_valid;
+
+  always_comb begin
+    busy_o = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) busy_o |= record_q[bank].valid;
+  end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   // Assertions sample the reset synchronously on purpose
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
-    assert property (@(posedge clk) disable iff (!rst_ni) event_valid[bank] && event_data[bank].irq
-                     |-> err_ready[bank])
-    else $error("gsc_coll_err: slice %0d lost an uncorrectable-error record", Slice);
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_record_check
+    assert property (@(posedge clk) disable iff (!rst_ni) record_q[bank].valid && record_q[bank].irq
+                     |-> kill_req_q[record_q[bank].rec.cta])
+    else $error("gsc_coll_err: slice %0d bank %0d kill record without its request", Slice, bank);
   end
-  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(err_pick))
-  else $error("gsc_coll_err: two records in one cycle");
+  for (genvar cta = 0; cta < MaxCtas; cta++) begin : g_kill_check
+    logic recorded;
+    always_comb begin
+      recorded = 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (record_q[bank].valid && record_q[bank].irq && record_q[bank].rec.cta == cta_t'(cta)) begin
+          recorded = 1'b1;
+        end
+      end
+    end
+    assert property (@(posedge clk) disable iff (!rst_ni) kill_req_q[cta] |-> recorded)
+    else $error("gsc_coll_err: slice %0d kill request for CTA %0d without its record", Slice, cta);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -10,38 +10,38 @@ module gsc_collector
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg,
     parameter int unsigned Slice = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_ni,
-    input  issue_t                                     issue_i,
-    output logic                                       coll_free_o,
-    output coll_src_t  [         7:0]                  coll_src_o,
+    input  logic                                           clk,
+    input  logic                                           rst_ni,
+    input  issue_t                                         issue_i,
+    output logic                                           coll_free_o,
+    output coll_src_t      [         7:0]                  coll_src_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slot, CTA, thread base and row base of a warp are kept here
-    input  warp_init_t                                 warp_init_i,
+    input  warp_init_t                                     warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cta_info_t  [ MaxCtas-1:0]                  cta_info_i,
-    input  kill_t                                      kill_i,
-    input  cta_vec_t                                   cta_dead_i,
-    output slot_vec_t                                  busy_slots_o,
-    output logic       [         3:0]                  ord_held_o,
-    output ord_req_t                                   ord_req_o,
+    input  cta_info_t      [ MaxCtas-1:0]                  cta_info_i,
+    input  kill_t                                          kill_i,
+    input  cta_vec_t                                       cta_dead_i,
+    output slot_vec_t                                      busy_slots_o,
+    output logic           [         3:0]                  ord_held_o,
+    output ord_req_t                                       ord_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the grant's credit flag is for the divergence unit
-    input  ord_gnt_t                                   ord_gnt_i,
+    input  ord_gnt_t                                       ord_gnt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output ord_lane_t                                  ord_lane_o,
-    output ex_req_t                                    int_o,
-    output ex_req_t                                    fma_o,
-    output ex_req_t                                    sfu_o,
-    input  logic                                       sfu_ready_i,
-    output err_evt_t                                   err_o,
-    output logic       [ MaxCtas-1:0]                  kill_req_o,
-    output logic                                       busy_o,
-    output rf_cmd_t    [NumBanks-1:0]                  rf_cmd_o,
-    output row_t       [MaxSlots-1:0]                  row_base_o,
-    input  code_row_t  [NumBanks-1:0]                  rd_data_i,
-    input  logic       [NumBanks-1:0][WqCountBits-1:0] wq_count_i,
-    input  logic       [NumBanks-1:0]                  wq_head_partial_i,
-    input  logic       [NumBanks-1:0]                  wq_credit_i
+    output ord_lane_t                                      ord_lane_o,
+    output ex_req_t                                        int_o,
+    output ex_req_t                                        fma_o,
+    output ex_req_t                                        sfu_o,
+    input  logic                                           sfu_ready_i,
+    output collector_err_t                                 err_o,
+    output logic           [ MaxCtas-1:0]                  kill_req_o,
+    output logic                                           busy_o,
+    output rf_cmd_t        [NumBanks-1:0]                  rf_cmd_o,
+    output row_t           [MaxSlots-1:0]                  row_base_o,
+    input  code_row_t      [NumBanks-1:0]                  rd_data_i,
+    input  logic           [NumBanks-1:0][WqCountBits-1:0] wq_count_i,
+    input  logic           [NumBanks-1:0]                  wq_head_partial_i,
+    input  logic           [NumBanks-1:0]                  wq_credit_i
 );
 
   localparam int unsigned Colls = Cfg.num_collectors;

@@ -33,7 +33,8 @@ module gsc_core
 );
 
   localparam int unsigned NumSlices = Cfg.num_slices;
-  localparam int unsigned NumErrSources = 8 + FetchErrSources + 3 * MaxSlices + AxiChannels;
+  localparam int unsigned NumErrSources = 8 + FetchErrSources + 2 * MaxSlices + NumBanks * MaxSlices +
+      AxiChannels;
 
   // Resets
   logic ras_rst_n;
@@ -159,7 +160,7 @@ module gsc_core
   err_evt_t lsu_kill_err;
   err_evt_t [1:0] fault_err;
   err_evt_t [MaxSlices-1:0] sched_err;
-  err_evt_t [MaxSlices-1:0] coll_err;
+  collector_err_t [MaxSlices-1:0] coll_err;
   axi_stall_t axi_stall_err;
   logic [MaxSlices-1:0][MaxCtas-1:0] coll_kill_req;
   logic [MaxCtas-1:0] diverge_kill_req;

@@ -718,9 +718,13 @@ package gsc_pkg;
   // AXI_STALL events, one per channel
   typedef err_evt_t [AxiChannels-1:0] axi_stall_t;
 
+  // Register-file read events of one slice, one per bank
+  typedef err_evt_t [NumBanks-1:0] collector_err_t;
+
   // Records of the units that request kills, for the CTAs' first error: the
-  // divergence unit per slice, the gang manager, the LSU and the collectors
-  localparam int unsigned KillErrSources = 2 * MaxSlices + 2;
+  // divergence unit per slice, the gang manager, the LSU and every bank of
+  // the collectors
+  localparam int unsigned KillErrSources = MaxSlices + NumBanks * MaxSlices + 2;
   typedef err_evt_t [KillErrSources-1:0] kill_err_t;
 
   // I-cache parity events of one cycle: tag and data check of both lookups

@@ -9,7 +9,8 @@ module gsc_ras
     parameter gsc_cfg_t Cfg = GscFullCfg,
     parameter type apb_req_t = gsc_pkg::apb_req_t,
     parameter type apb_rsp_t = gsc_pkg::apb_rsp_t,
-    parameter int unsigned NumErrSources = 26
+    parameter int unsigned NumErrSources =
+        8 + FetchErrSources + 2 * MaxSlices + NumBanks * MaxSlices + AxiChannels
 ) (
     input  logic                          clk,
     input  logic                          rst_ni,

@@ -6,7 +6,8 @@
 module gsc_ras_log
   import gsc_pkg::*;
 #(
-    parameter int unsigned NumErrSources = 26
+    parameter int unsigned NumErrSources =
+        8 + FetchErrSources + 2 * MaxSlices + NumBanks * MaxSlices + AxiChannels
 ) (
     input  logic                               clk,
     input  logic                               rst_ni,

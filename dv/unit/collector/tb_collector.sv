@@ -44,7 +44,7 @@ module tb_collector;
   ex_req_t fma_req;
   ex_req_t sfu_req;
   logic sfu_ready;
-  err_evt_t err;
+  collector_err_t err;
   logic [MaxCtas-1:0] kill_req;
   logic coll_busy;
 
@@ -328,6 +328,8 @@ module tb_collector;
   int fill_full = 0;
   int bank_idle[NumBanks];
   logic [MaxCtas-1:0] kill_seen = '0;
+  err_evt_t record_log[$];
+  int record_cycle[$];
 
   // The testbench keeps its own generator so that every call advances one
   // fixed-seed sequence
@@ -702,23 +704,29 @@ module tb_collector;
       count_kill_req++;
       kill_seen |= kill_req;
     end
-    if (!err.valid) return;
-    check(err.rec.warp[6:5] == slice_t'(Slice), "error record names another slice");
-    case (err.rec.cls)
-      ErrRfCorrected: begin
-        count_corrected++;
-        check(!err.irq, "corrected error raised the interrupt");
-      end
-      ErrRfUncorrected: begin
-        count_uncorrected++;
-        check(err.irq, "uncorrectable error without the interrupt");
-      end
-      ErrRfUnconsumed: begin
-        count_unconsumed++;
-        check(!err.irq, "unconsumed error raised the interrupt");
-      end
-      default: check(0, "unexpected error class");
-    endcase
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      err_evt_t record = err[bank];
+      if (!record.valid) continue;
+      record_log.push_back(record);
+      record_cycle.push_back(cycle);
+      check(record.rec.warp[6:5] == slice_t'(Slice), "error record names another slice");
+      check(record.rec.addr[9:8] == bank_t'(bank), "error record names the row of another bank");
+      case (record.rec.cls)
+        ErrRfCorrected: begin
+          count_corrected++;
+          check(!record.irq, "corrected error raised the interrupt");
+        end
+        ErrRfUncorrected: begin
+          count_uncorrected++;
+          check(record.irq, "uncorrectable error without the interrupt");
+        end
+        ErrRfUnconsumed: begin
+          count_unconsumed++;
+          check(!record.irq, "unconsumed error raised the interrupt");
+        end
+        default: check(0, "unexpected error class");
+      endcase
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -998,6 +1006,30 @@ module tb_collector;
       end
       scrub_cmd_prior = scrub_cmd_last;
       for (int bank = 0; bank < NumBanks; bank++) scrub_cmd_last[bank] = rf_cmd[bank].op == RfScrub;
+    end
+  end
+
+  // Corrected reads per cycle
+  bit watch_banks = 0;
+  int multi_bank_cycles = 0;
+  int multi_bank_run = 0;
+  int multi_bank_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && watch_banks) begin
+      int corrected_banks;
+      corrected_banks = 0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (u_coll.u_read.result_tag_q[bank].valid && u_coll.u_read.result_q[bank].single_err != '0)
+          corrected_banks++;
+      end
+      if (corrected_banks >= 2) begin
+        multi_bank_cycles++;
+        multi_bank_run++;
+        if (multi_bank_run > multi_bank_longest) multi_bank_longest = multi_bank_run;
+      end else begin
+        multi_bank_run = 0;
+      end
     end
   end
 
@@ -1622,6 +1654,187 @@ module tb_collector;
     check(secded_syndrome(stored[3]) == '0 && stored[3][31:0] == 32'h4200_0000, "idle scrub: row not rewritten");
   endtask
 
+  // Corrected reads in every bank of the slice, one per flipped row, with
+  // consumed double-bit reads of two other CTAs among them. Every read must
+  // give its own record, and each kill's record must carry the interrupt. The
+  // warps are placed again first, so that this case writes every row it reads.
+  localparam int BurstRegs = 24;
+  localparam int BurstVictims = 2;
+  localparam int BurstVictimSlot[BurstVictims] = '{8, 10};
+  localparam int BurstVictimReg[BurstVictims] = '{20, 23};
+  localparam int BurstMultiCycles = 40;
+  localparam int BurstMultiRun = 8;
+  localparam int BurstPasses = 16;
+
+  function automatic int dirty_codewords();
+    int dirty = 0;
+    for (int slot = 0; slot < NumWarps; slot++) begin
+      if (warp_dead[slot]) continue;
+      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
+        int bank = bank_index(slot, register_index);
+        int row = row_index(slot, register_index);
+        code_row_t stored = ram_row(bank, row);
+        if (!row_is_valid(bank, row)) continue;
+        for (int lane = 0; lane < Lanes; lane++) dirty += int'(secded_syndrome(stored[lane]) != '0);
+      end
+    end
+    return dirty;
+  endfunction
+
+  task automatic directed_bank_burst();
+    dec_t dec;
+    issue_t victim[BurstVictims];
+    int victim_key[BurstVictims];
+    int victim_found[BurstVictims];
+    int victim_cycle[BurstVictims];
+    cta_vec_t victim_ctas;
+    int flipped[int];
+    int found[int];
+    int first_record;
+    int corrected = 0;
+    int left;
+    int passes = 0;
+    setup_warps();
+
+    for (int slot = 0; slot < TrafficWarps; slot++) begin
+      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
+        dec = base_dec(OpMovi, PipeInt);
+        {dec.imm_b, dec.wr_rd} = 2'b11;
+        dec.rd = reg_t'(register_index);
+        dec.imm = rand_word();
+        directed_queue.push_back(make_issue(slot, dec, '1));
+        directed_die.push_back(0);
+      end
+    end
+    victim_ctas = '0;
+    for (int index = 0; index < BurstVictims; index++) begin
+      write_reg(BurstVictimSlot[index], BurstVictimReg[index], 32'h8800_0000 + 32'(index));
+      victim_key[index] = bank_index(BurstVictimSlot[index], BurstVictimReg[index]) * 256 +
+          row_index(BurstVictimSlot[index], BurstVictimReg[index]);
+      victim_found[index] = 0;
+      victim_ctas[warp_cta[BurstVictimSlot[index]]] = 1'b1;
+    end
+
+    // One bit in a random lane of every row, two bits in lane 0 of each victim
+    for (int slot = 0; slot < TrafficWarps; slot++) begin
+      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
+        int bank = bank_index(slot, register_index);
+        int row = row_index(slot, register_index);
+        check(row_is_valid(bank, row), "bank burst: row not written");
+        flip_bit(bank, row, rand_range(0, Lanes - 1) * CodeBits + rand_range(0, CodeBits - 1));
+        flipped[bank*256+row] = 1;
+      end
+    end
+    for (int index = 0; index < BurstVictims; index++) begin
+      int bank = bank_index(BurstVictimSlot[index], BurstVictimReg[index]);
+      int row = row_index(BurstVictimSlot[index], BurstVictimReg[index]);
+      flip_bit(bank, row, 5);
+      flip_bit(bank, row, 23);
+    end
+
+    // Three-source reads of every register, the victims' reads halfway through
+    for (int group = 0; group < BurstRegs / 3; group++) begin
+      for (int slot = 0; slot < TrafficWarps; slot++) begin
+        dec = base_dec(OpFfma, PipeFma);
+        {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+        dec.ra = reg_t'(3 * group);
+        dec.rb = reg_t'(3 * group + 1);
+        dec.rc = reg_t'(3 * group + 2);
+        dec.rd = reg_t'(40 + group);
+        directed_queue.push_back(make_issue(slot, dec, '1));
+        directed_die.push_back(0);
+      end
+      if (group == BurstRegs / 6) begin
+        for (int index = 0; index < BurstVictims; index++) begin
+          dec = base_dec(OpAdd, PipeInt);
+          {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+          dec.ra = reg_t'(BurstVictimReg[index]);
+          dec.rd = reg_t'(BurstVictimReg[index] + 1);
+          dec.imm = 32'd1;
+          victim[index] = make_issue(BurstVictimSlot[index], dec, '1);
+          directed_queue.push_back(victim[index]);
+          directed_die.push_back(1);
+        end
+      end
+    end
+
+    first_record = record_log.size();
+    kill_seen = '0;
+    multi_bank_cycles = 0;
+    multi_bank_run = 0;
+    multi_bank_longest = 0;
+    watch_banks = 1;
+    while (directed_queue.size() != 0) @(posedge clk);
+    wait_cycles(60);
+    watch_banks = 0;
+    $display("bank burst: %0d cycles with corrected reads in two banks or more, %0d in a row",
+             multi_bank_cycles, multi_bank_longest);
+    check(multi_bank_cycles >= BurstMultiCycles && multi_bank_longest >= BurstMultiRun,
+          "bank burst: too few cycles with corrected reads in several banks");
+
+    for (int index = first_record; index < record_log.size(); index++) begin
+      err_evt_t record = record_log[index];
+      int key = int'(record.rec.addr);
+      if (record.rec.cls == ErrRfCorrected) begin
+        corrected++;
+        check(flipped.exists(key), $sformatf("bank burst: corrected record of row %0h", key));
+        found[key] = found.exists(key) ? found[key] + 1 : 1;
+      end else if (record.rec.cls == ErrRfUncorrected) begin
+        bit known = 0;
+        for (int victim_index = 0; victim_index < BurstVictims; victim_index++) begin
+          int slot = BurstVictimSlot[victim_index];
+          if (key != victim_key[victim_index]) continue;
+          known = 1;
+          victim_found[victim_index]++;
+          victim_cycle[victim_index] = record_cycle[index];
+          check(record.irq && record.rec.warp == warp_id(slice_t'(Slice), slot_t'(slot))
+                && int'(record.rec.cta) == warp_cta[slot] && record.rec.pc == victim[victim_index].pc
+                && record.rec.lane == 5'd0, "bank burst: fields of a kill record");
+        end
+        check(known, $sformatf("bank burst: uncorrectable record of row %0h", key));
+      end else begin
+        check(0, "bank burst: record of another class");
+      end
+    end
+    check(corrected == flipped.size(), $sformatf(
+          "bank burst: %0d corrected records for %0d flipped rows", corrected, flipped.size()));
+    check(found.size() == flipped.size(), "bank burst: flipped rows without a record");
+    foreach (found[key]) check(found[key] == 1, $sformatf("bank burst: row %0h reported twice", key));
+    for (int index = 0; index < BurstVictims; index++) begin
+      check(victim_found[index] == 1, $sformatf("bank burst: %0d kill records of victim %0d",
+                                                victim_found[index], index));
+    end
+    check(kill_seen == victim_ctas, "bank burst: kill requests differ from the victims' CTAs");
+    $display("bank burst: kill records in cycles %0d and %0d", victim_cycle[0], victim_cycle[1]);
+    check(victim_cycle[0] == victim_cycle[1], "bank burst: the two kill records came in different cycles");
+
+    // Kills, one per cycle, as the CTA unit sends them
+    for (int index = 0; index < BurstVictims; index++) begin
+      int slot = BurstVictimSlot[index];
+      pipe_expect.delete(pipe_key(slot, BurstVictimReg[index] + 1));
+      warp_dead[slot] = 1;
+      warp_dead[slot^1] = 1;
+      kill_cycle[slot] = cycle;
+      kill_cycle[slot^1] = cycle;
+      kill <= #1 '{valid: 1'b1, cta: cta_t'(warp_cta[slot])};
+      @(posedge clk);
+    end
+    kill <= #1'0;
+    drain(2000);
+
+    // A scrub that finds its bank's scrub queue full is dropped, and the next
+    // read of the row queues it again. The burst overflows those queues, so we
+    // read the rows again until every upset is gone.
+    left = dirty_codewords();
+    while (passes < BurstPasses && dirty_codewords() != 0) begin
+      read_sweep();
+      drain(4000);
+      passes++;
+    end
+    $display("bank burst: %0d upsets left after the burst, %0d read passes to clear them", left, passes);
+    check(dirty_codewords() == 0, "bank burst: upsets left after the read passes");
+  endtask
+
   // Reset in mid-traffic. Everything in flight is gone, every row reads as
   // zero again, and an instruction waits at the issue port in the first
   // cycle after the reset.
@@ -1759,6 +1972,7 @@ module tb_collector;
     directed_dead_ordered();
     directed_kill();
     directed_idle_scrub();
+    directed_bank_burst();
 
     // Read everything back and compare the arrays
     read_sweep();

@@ -6,7 +6,7 @@ module tb_ras;
   import gsc_pkg::*;
 
   localparam gsc_cfg_t Cfg = GscFullCfg;
-  localparam int NumErrSources = 5 + FetchErrSources + 3 * MaxSlices + AxiChannels;
+  localparam int NumErrSources = 8 + FetchErrSources + 2 * MaxSlices + NumBanks * MaxSlices + AxiChannels;
   localparam int Depth = 16;
   localparam int FreeReserveModel = 4;
 
@@ -497,6 +497,7 @@ module tb_ras;
   task automatic test_records();
     err_evt_t ev[$];
     int n = 0;
+    int first_of_cycle;
     // Plain records stop at four free entries
     for (int i = 0; i < 14; i++) begin
       ev.delete();
@@ -518,6 +519,7 @@ module tb_ras;
     check_log("after three pops");
 
     // Many sources in one cycle, mixed
+    first_of_cycle = n;
     ev.delete();
     for (int i = 0; i < NumErrSources; i++) begin
       ev.push_back('{valid: 1'b1, irq: (i % 3 == 0),
@@ -525,7 +527,26 @@ module tb_ras;
     end
     send(ev);
     check_log("one cycle of every source");
-    while (fifo.size() != 0) pop_and_check("drain");
+    // Records of the cycle, told apart by their PC, carry one stamp
+    begin
+      logic [31:0] pc;
+      logic [31:0] data;
+      logic [15:0] stamp;
+      int of_cycle = 0;
+      int other_stamps = 0;
+      while (fifo.size() != 0) begin
+        read_value(RegRecWord + 12'h4, pc);
+        read_value(RegRecWord + 12'hc, data);
+        if (pc >= make_rec(ErrAxiRead, first_of_cycle).pc && pc < make_rec(ErrAxiRead, n).pc) begin
+          if (of_cycle == 0) stamp = data[15:0];
+          else if (data[15:0] != stamp) other_stamps++;
+          of_cycle++;
+        end
+        pop_and_check("drain");
+      end
+      check(of_cycle == NumErrSources && other_stamps == 0, $sformatf(
+            "%0d records of one cycle, %0d with another stamp", of_cycle, other_stamps));
+    end
     pop_and_check("empty pop");
     check_log("drained");
 
