@@ -52,6 +52,7 @@ module gsc_coll_arb
     endcase
   endfunction
 
+  // Per-bank grant
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic [Colls-1:0] bank_req;
     logic [Colls-1:0] winner;
@@ -120,6 +121,7 @@ module gsc_coll_arb
         .count_o     (scrub_count[bank])
     );
 
+    // Scrub aging
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         scrub_age_q <= '0;
@@ -132,13 +134,15 @@ module gsc_coll_arb
 
     assign scrub_aged = (scrub_age_q == AgeBits'(ScrubAgeLimit));
 
-    // A write is not granted twice in a row: the queue head and count move
-    // only when the bank executes the first one.
+    // Write eligibility
+    //
+    // A write is never granted twice in a row, because the queue head and
+    // count move only when the bank executes the first one.
     assign write_ok = (wq_count_i[bank] != '0) && (cmd_q[bank].op != RfWrite);
     assign write_urgent = (wq_count_i[bank] > WqCountBits'(WqUrgent))
                         || (write_age_q >= AgeBits'(WriteAgeLimit));
 
-    // A lone queued write must not wait forever behind a stream of reads
+    // Write aging
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         write_age_q <= '0;
@@ -149,9 +153,11 @@ module gsc_coll_arb
       end
     end
 
-    // Age of the oldest read, counted while the bank grants something else.
-    // Without it a stream of partial writes above half full would hold the
-    // bank for as long as the queue stays that full.
+    // Read aging
+    //
+    // The oldest read ages while the bank grants something else. Without it a
+    // stream of partial writes above half full would hold the bank for as long
+    // as the queue stays that full.
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         read_age_q <= '0;
@@ -164,6 +170,7 @@ module gsc_coll_arb
 
     assign read_starved = (read_age_q == ReadAgeBits'(ReadAgeLimit));
 
+    // Grant priority
     always_comb begin
       grant_op = RfIdle;
       if (block_q[bank] != '0) grant_op = RfIdle;
@@ -180,8 +187,9 @@ module gsc_coll_arb
     assign gnt_coll_o[bank] = read_coll;
     assign gnt_src_o[bank] = read_src;
 
-    // Registered command. A partial write holds the port for one more cycle
-    // and a scrub for two.
+    // Registered command
+    //
+    // A partial write holds the port for one more cycle and a scrub for two.
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cmd_q[bank]     <= '0;
@@ -226,6 +234,7 @@ module gsc_coll_arb
 
   assign rf_cmd_o = cmd_q;
 
+  // Busy, scrub rewrites included
   always_comb begin
     busy_o = 1'b0;
     for (int bank = 0; bank < NumBanks; bank++) begin

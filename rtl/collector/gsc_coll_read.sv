@@ -73,11 +73,11 @@ module gsc_coll_read
     endcase
   endfunction
 
-  // Read tags follow the access through the array and the decoders, so the
-  // decode sits a full stage after the array output. The returning read's
-  // collector, operand slots and lane mask are looked up one stage early,
-  // which is safe because a collector with a read in flight keeps its
-  // instruction.
+  // Read pipeline
+  //
+  // The returning read's collector, operand slots and lane mask are looked up
+  // one stage early. This is safe because a collector with a read in flight
+  // keeps its instruction.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
     lanes_t decode_data;
     lmask_t decode_single;
@@ -183,8 +183,10 @@ module gsc_coll_read
       .busy_o      (err_busy)
   );
 
-  // Reads returning this cycle. At most one read returns for an operand
-  // slot, so the operands are an AND-OR of the banks.
+  // Operand return
+  //
+  // At most one read returns for an operand slot, so the operands are an
+  // AND-OR of the banks.
   logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
 
   always_comb begin
@@ -204,6 +206,7 @@ module gsc_coll_read
     end
   end
 
+  // Result and busy outputs
   always_comb begin
     busy_o = err_busy;
     for (int bank = 0; bank < NumBanks; bank++) begin

@@ -124,7 +124,7 @@ module gsc_collector
     end
   end
 
-  // A repeated source register is read once and fills every operand naming it
+  // Repeated sources read once
   always_comb begin
     issue_reg[0] = issue_i.dec.ra;
     issue_reg[1] = issue_i.dec.rb;
@@ -188,8 +188,10 @@ module gsc_collector
       .busy_o           (arb_busy)
   );
 
-  // Reads returning this cycle. A collector can dispatch in the cycle its
-  // last operand is latched, taking that operand from the returning read.
+  // Returning reads
+  //
+  // A collector can dispatch in the cycle its last operand is latched, taking
+  // that operand from the returning read.
   logic [NumBanks-1:0] result_valid;
   coll_idx_t [NumBanks-1:0] result_coll;
   logic [NumBanks-1:0][1:0] result_src;
@@ -326,13 +328,11 @@ module gsc_collector
     end
   end
 
-  // Three pipes can reserve in one bank in the same cycle. The INT pipe goes
-  // first, and a later pipe waits when the bank has no credit left for it.
-  // The picks stay one-hot and each pick's write bank is a one-hot vector, so
-  // the FMA and SFU checks compare bank vectors against credit flags rather
-  // than wait for the earlier picks to be encoded and looked up. A candidate
-  // has at least one credit in its bank, so only an earlier reservation in
-  // the same bank can stop it.
+  // Pipe picks and credits
+  //
+  // The INT pipe reserves first. The FMA and SFU checks compare one-hot bank
+  // vectors with credit flags rather than wait for the earlier picks to be
+  // encoded and looked up, which keeps the encoder off the dispatch path.
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
       write_bank[coll] = dec_q[coll].wr_rd ? bank_vec_t'(1) << wbank_q[coll] : '0;
@@ -401,7 +401,7 @@ module gsc_collector
     end
   end
 
-  // Requests selected by AND-OR on the one-hot picks
+  // Pipe request select
   always_comb begin
     int_request = '0;
     fma_request = '0;
@@ -491,8 +491,10 @@ module gsc_collector
   logic [Colls-1:0] busy_next;
   logic [Colls-1:0] granted_now;
 
-  // A collector of a dead CTA is freed in the cycle the kill is seen, unless
-  // a read of it is in flight or granted now, whose return must still find it
+  // Release
+  //
+  // A collector of a dead CTA waits while a read of it is in flight or
+  // granted now, because the read's return must still find it.
   always_comb begin
     granted_now = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin

@@ -216,8 +216,10 @@ module gsc_ras_log
     end
   end
 
-  // Round-robin pointers. The pointer after each pick is formed before the
-  // moves are decided, which then only select.
+  // Round-robin pointers
+  //
+  // The pointer after each pick is formed before the moves are decided, so
+  // the moves only select.
   source_vec_t urgent_after_first;
   source_vec_t urgent_after_second;
   source_vec_t plain_after_first;
