@@ -32,7 +32,7 @@ PNR_TOP = $(if $(filter macro_%,$1),gsc_macro_trial,$1)
 PNR_PARAMETERS = $(if $(filter macro_%,$1),Macro=gsc_asap7_pkg::$(PNR_MACRO_$(1:macro_%=%)),\
   $(if $(filter $(PNR_NO_CFG),$1),,Cfg=gsc_pkg::GscReducedCfg) $(PNR_PARAMETERS_$1))
 PNR_NO_CFG := gsc_lsu_input gsc_lsu_coalesce gsc_lsu_return
-PNR_PARAMETERS_gsc_ras := NumErrSources=8+gsc_pkg::FetchErrSources+3*gsc_pkg::MaxSlices+gsc_pkg::AxiChannels
+PNR_PARAMETERS_gsc_ras := NumErrSources=8+gsc_pkg::FetchErrSources+2*gsc_pkg::MaxSlices+gsc_pkg::NumBanks*gsc_pkg::MaxSlices+gsc_pkg::AxiChannels
 PNR_PARAMETERS_gsc_sched := Slice=0
 PNR_PARAMETERS_gsc_collector := Slice=0
 PNR_PARAMETERS_gsc_regfile := Slice=0
