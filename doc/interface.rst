@@ -528,4 +528,7 @@ an interrupting record arrives with the FIFO it is dropped and the overflow coun
 full
 a non-interrupting record with four or fewer only its counter moves, so a kill or fault record
 free FIFO entries                            always finds room
+consumed double-bit errors of one CTA, read  every read gives its record, and first_error takes the
+                                             one of the lowest slice, then of the lowest bank
+in several register-file banks in one cycle
 ============================================ ========================================================

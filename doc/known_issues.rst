@@ -10,27 +10,8 @@ tests).
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
 list free of missing features, data corruption and hangs. Today the layouts
-ran on an earlier revision and gsc_decode's did not finish, the full build
-misses 400 MHz on the layout estimate, and the error counters can miss
-corrected register-file errors (record_staging).
-
-Failing tests
--------------
-
-* record_staging (seed 1) reads 760 in ERR_COUNT0 after 768 single-bit
-  flips, each found by a read of its own register row (make test-top). The
-  registers document counts every event in its class counter, whether its
-  record is kept or not, and the interface gives one record per read. Seed 2
-  gave 764. With the flips kept to one slice the count was 380 of 384, and
-  with them kept to bank 0 of that slice it was exact (96), so the loss needs
-  errors in several banks of one slice within a few cycles. The seed 2 run
-  and the two narrowed runs were made by hand (the narrowed ones with a
-  changed copy of the test). Reading the RTL gives the cause: the collectors
-  of a slice queue their records in two entries per bank and send at most
-  one per cycle to RAS, which counts a record only when it arrives, so a
-  record that finds its bank's queue full is lost uncounted. The fix is to
-  give each bank's reads a record source of their own in RAS, as the staging
-  rules of the registers document ask, which adds three sources per slice.
+ran on an earlier revision and gsc_decode's did not finish, and the full
+build misses 400 MHz on the layout estimate.
 
 Missed targets
 --------------
@@ -134,6 +115,11 @@ Features not built
   the line.
 * No system test raises an I-cache tag and data error in one cycle, which
   the I-cache testbench covers.
+* No test reads consumed double-bit errors of one CTA in two register-file
+  banks in one cycle, so the rule that the CTA's first error then names the
+  lowest slice and bank is not checked. The collector testbench's bank burst
+  reads two such errors of two CTAs in one cycle and checks both records and
+  kill requests, and unit-cta gives no two first-error inputs in one cycle.
 
 Design weaknesses
 -----------------
@@ -237,6 +223,13 @@ Design weaknesses
   synth this is the latest path of the layout estimate (-94 ps, see the
   400 MHz entry). The starvation OR could be registered a cycle earlier,
   which would make a gang of four hold the pairs one cycle later.
+* A burst of corrected register-file reads fills the banks' scrub queues,
+  and a scrub that finds its queue full is dropped, so its row keeps the
+  upset until the next read finds it again. In the bank burst of the
+  collector testbench (make unit-collector), 160 of the 192 single-bit
+  upsets were still in the array after every row had been read once, and
+  nine more read passes over all rows were needed to clear them. A second
+  flip in such a row before its next read would make it uncorrectable.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so

@@ -422,6 +422,21 @@ for the register file a write queue entry, a writeback being pushed, or a
 read-merge-write in progress. They are meant for the CTA unit, which frees a
 CTA only once they have stayed low for two samples.
 
+Each bank's returning read gives at most one ECC record (gsc_coll_err): a
+consumed double-bit lane first, then a corrected lane, then a double-bit lane
+that the instruction does not consume, each naming the lowest such lane. The
+reads of every bank are a record source of their own toward RAS, so a slice
+can report four records in one cycle and none waits for another. A record
+passes two registers and leaves two cycles after the read returns, while the
+kill request of a consumed double-bit lane leaves after one. The second
+register only delays, which keeps a kill's record one cycle behind its request
+at gsc_cta. When several records that kill one CTA reach gsc_cta in one cycle,
+its first error takes the one of the lowest slice, and within a slice that of
+the lowest bank. For example, an FFMA of slot 0 whose r1 (bank 1) and r2 (bank
+2) both hold consumed double-bit lanes, read in one cycle, gives two
+RF_UNCORRECTED records in one cycle. Both go to the FIFO, and the CTA's first
+error names the read of r1.
+
 A double-bit error in a lane the instruction consumes poisons the collector.
 The collector sends nothing on its pipe or the ordered path and writes
 nothing, so the destination's scoreboard bit stays set, and it asks for the
@@ -1361,10 +1376,16 @@ Every unit that can find several errors in one cycle has a record output for
 each of them, and RAS (gsc_ras_log) keeps a one-record holding register for
 every source: gsc_cta, the two fault ports, the gang manager, the LSU, a tag
 and a data check for each of the two I-cache lookups, the divergence table of
-each slice, the watchdog and the collector of each slice, and the five AXI
-channels. For example, a ganged branch that reads a correctable row in one
-member slice and an uncorrectable row in another gives a TABLE_CORRECTED and a
-TABLE_PARITY record in the same cycle, each in its own holding register.
+each slice, the watchdog of each slice, the reads of each register-file bank
+of each slice, and the five AXI channels. That makes 41 sources in the full
+build, and the two-slice build keeps the same 41 with the absent slices
+driving nothing. For example, a ganged branch that reads a correctable row in
+one member slice and an uncorrectable row in another gives a TABLE_CORRECTED
+and a TABLE_PARITY record in the same cycle, each in its own holding
+register, and a slice whose four banks return corrected reads in one cycle
+gives four RF_CORRECTED records, all counted in that cycle. The holding
+registers add up to more than 4,096 bits, but they stay in flops, because
+every one of them can be written in the same cycle.
 
 An event first passes an input register, where it takes its cycle stamp. In
 the next cycle its class counter and its IRQ_STATUS bit move, and its record

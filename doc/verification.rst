@@ -343,15 +343,20 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Every error event of a cycle gets its record or moves the overflow
        count
-     - unit ras, every source in one cycle against the log model, and the
-       four-free rule; unit diverge, a ganged branch with table errors in
-       both member slices; unit fe, a tag and a data error of one lookup lane
-       in one cycle and tag errors of both lanes; table_pair at the top
-       level (table errors of two slices read in one cycle);
+     - unit ras, every source in one cycle against the log model, one
+       stamp for the records of one cycle, and the four-free rule; unit
+       collector bank burst (one upset in each of 192 rows read by
+       three-source FMAs, 63 cycles with corrected reads in two banks or
+       more, 32 of them in a row, with consumed double-bit reads of two
+       CTAs in one cycle among them, every record and kill request checked
+       against the planted rows); unit diverge, a ganged branch with table
+       errors in both member slices; unit fe, a tag and a data error of one
+       lookup lane in one cycle and tag errors of both lanes; table_pair at
+       the top level (table errors of two slices read in one cycle);
        case:sys_collector@sbe with seeds 1 to 3; record_staging (corrected
        errors in two register files beside a kill, every event counted)
-     - unit-ras, unit-diverge, unit-fe, test-top
-     - passes, except record_staging (known failing)
+     - unit-ras, unit-collector, unit-diverge, unit-fe, test-top
+     - passes
    * - Branches that do not wait for the LSU
      - store_stall_loop (looping warps finish their loops while write
        responses are held); branch_barrier_scatter (branch-dense gangs beside
