@@ -94,6 +94,7 @@ struct Counters {
 struct Record {
   unsigned cls = 0, warp = 0, cta = 0, lane = 0, syndrome = 0, resp = 0;
   uint32_t pc = 0, addr = 0;
+  unsigned stamp = 0;  // REC_WORD3 cycle stamp, not compared
   bool operator==(const Record& o) const {
     return cls == o.cls && warp == o.warp && cta == o.cta && lane == o.lane && syndrome == o.syndrome &&
            resp == o.resp && pc == o.pc && addr == o.addr;
@@ -369,6 +370,7 @@ class Test {
       record.pc = bench_.apb_read(kRegRecWord + 4).data;
       record.addr = bench_.apb_read(kRegRecWord + 8).data;
       uint32_t word3 = bench_.apb_read(kRegRecWord + 12).data;
+      record.stamp = word3 & 0xffffu;
       bool raised = (word3 >> 31) & 1;
       if (raised != raises_interrupt(record.cls))
         fail(kernel, "REC_WORD3 bit 31 " + std::string(raised ? "clear" : "set") + " for class " +

@@ -879,6 +879,151 @@ PoisonCase split_reuse_case() {
 }
 
 // ---------------------------------------------------------------------------
+// Two consumed double-bit errors of one CTA read by one instruction: in r5
+// and r6 of one lone warp (two banks of a slice), or in r5 of members 1 and 2
+// of a gang of four (two slices). Both reads must give their records, and
+// the CTA's first error is the record of the earlier cycle, and within one
+// cycle that of the lower slice, then the lower bank.
+// ---------------------------------------------------------------------------
+
+struct TwoBankPlant {
+  uint32_t thread = 0;
+  unsigned reg = 0;
+  bool written = false, flipped = false;
+  unsigned slice = 0, slot = 0;
+  int row = -1;
+  uint64_t due = 0;
+};
+
+int run_dbe_two_banks(Bench& bench, const SimOptions& options, unsigned gang) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("poison_two_banks", kernel)) return test.finish();
+  if (gang > bench.num_slices()) {
+    test.fail(kernel.name, "a build with " + std::to_string(gang) + " slices", std::to_string(bench.num_slices()));
+    return test.finish();
+  }
+  Variant variant;
+  variant.gang = static_cast<int>(gang);
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const uint32_t victim = 0;
+  const uint32_t consumer_pc = pc_of(kernel, kOpFfma);
+  std::vector<TwoBankPlant> plants(2);
+  if (gang == 1) {
+    plants[0].thread = 3;
+    plants[0].reg = 5;
+    plants[1].thread = 5;
+    plants[1].reg = 6;
+  } else {
+    plants[0].thread = 11;
+    plants[0].reg = 5;
+    plants[1].thread = 21;
+    plants[1].reg = 5;
+  }
+  for (const TwoBankPlant& plant : plants)
+    scenario.poisons.push_back(
+        Poison{victim, false, plant.thread, plant.reg, pc_of(kernel, kOpMovi, plant.reg == 5 ? 0 : 1), 0});
+  scenario.not_modelled = {victim};
+  scenario.check_write_cta = true;
+
+  unsigned read_group = 0, read_gang = 0;
+  bool consumer_seen = false;
+  bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t cycle) {
+    const WarpSlot& warp = bench.monitor.warp(slice, write.slot);
+    for (TwoBankPlant& plant : plants) {
+      unsigned lane = plant.thread % kLanes;
+      if (plant.written || !warp.valid || warp.cta_id != victim || warp.tid_base != plant.thread - lane ||
+          write.rd != plant.reg || !((write.mask >> lane) & 1u))
+        continue;
+      plant.written = true;
+      plant.slice = slice;
+      plant.slot = write.slot;
+      plant.row = static_cast<int>(warp.row_base + plant.reg / 4);
+      plant.due = cycle + kFlipDelay;
+    }
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    for (TwoBankPlant& plant : plants) {
+      if (!plant.written || plant.flipped || cycle < plant.due) continue;
+      plant.flipped = true;
+      int ram = regfile_ram(plant.slice, (plant.reg + plant.slot) % kBanks);
+      if (ram < 0) {
+        test.fail(kernel.name, "the register bank RAM", "none found");
+        continue;
+      }
+      int bit = static_cast<int>(plant.thread % kLanes * kCodewordBits);
+      bench.faults.flip(static_cast<unsigned>(ram), plant.row, bit + 3, cycle);
+      bench.faults.flip(static_cast<unsigned>(ram), plant.row, bit + 7, cycle);
+      test.note_flips();
+    }
+  };
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t) {
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (consumer_seen || !warp.valid || warp.cta_id != victim || issue.pc != consumer_pc) return;
+    for (const TwoBankPlant& plant : plants)
+      if (!plant.flipped && warp.tid_base == plant.thread - plant.thread % kLanes)
+        test.fail(kernel.name, "both errors in place before the FFMA", "thread " + std::to_string(plant.thread) +
+                                                                          " unflipped at its issue");
+    if (warp.tid_base == plants[0].thread - plants[0].thread % kLanes) {
+      consumer_seen = true;
+      read_group = issue.group;
+      read_gang = warp.gang;
+    }
+  };
+
+  RunResult result;
+  test.run(scenario, result);
+  bench.write_hook = nullptr;
+  bench.every_cycle = nullptr;
+  bench.issue_hook = nullptr;
+  const CtaTrace* trace = bench.monitor.trace(victim);
+  auto report = bench.distributor.reports().find(victim);
+  if (!consumer_seen || !trace || report == bench.distributor.reports().end()) {
+    test.fail(kernel.name, "the victim's FFMA issued and its CTA reported", "missing");
+    return test.finish();
+  }
+  if (report->second.done.status != static_cast<unsigned>(Status::Killed))
+    test.fail(kernel.name, "CTA 0 KILLED", "status " + std::to_string(report->second.done.status));
+
+  // The expected record of each error, and the one the first error must name
+  const Record* first = nullptr;
+  std::vector<const Record*> found;
+  for (const TwoBankPlant& plant : plants) {
+    Record want;
+    want.cls = kErrRfUncorrected;
+    want.cta = trace->cta_slot;
+    want.pc = consumer_pc;
+    want.syndrome = bench.syndrome_of({3, 7});
+    unsigned first_slice = plant.slice;
+    if (__builtin_popcount(read_group) > 1) first_slice = read_gang == 2 ? 0 : plant.slice & ~1u;
+    want.warp = first_slice * kMaxSlots + plant.slot;
+    want.lane = (plant.slice - first_slice) * kLanes + plant.thread % kLanes;
+    want.addr = (plant.reg + plant.slot) % kBanks * 256 + static_cast<uint32_t>(plant.row);
+    auto got = std::find(result.records.begin(), result.records.end(), want);
+    if (got == result.records.end()) {
+      test.fail(kernel.name, "a record " + describe(want), std::to_string(result.records.size()) + " records");
+      continue;
+    }
+    found.push_back(&*got);
+  }
+  if (found.size() != plants.size()) return test.finish();
+  auto key = [&](size_t index) {
+    return std::make_tuple(found[index]->stamp, plants[index].slice, (plants[index].reg + plants[index].slot) % kBanks);
+  };
+  first = key(0) < key(1) ? found[0] : found[1];
+  test.note("records stamped " + std::to_string(found[0]->stamp) + " and " + std::to_string(found[1]->stamp) +
+            ", slices " + std::to_string(plants[0].slice) + " and " + std::to_string(plants[1].slice) + ", banks " +
+            std::to_string((plants[0].reg + plants[0].slot) % kBanks) + " and " +
+            std::to_string((plants[1].reg + plants[1].slot) % kBanks));
+  if (found[0]->stamp != found[1]->stamp)
+    test.fail(kernel.name, "both records found in one cycle", "stamps " + std::to_string(found[0]->stamp) + " and " +
+                                                                 std::to_string(found[1]->stamp));
+  if (!(to_record(report->second.done.first_error) == *first))
+    test.fail(kernel.name, "first error " + describe(*first), describe(to_record(report->second.done.first_error)));
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // A kill, then quiesce with the killed CTA's destination left pending, then
 // resume: the other CTAs finish exactly
 // ---------------------------------------------------------------------------
@@ -2418,6 +2563,9 @@ const std::map<std::string, Runner>& registry() {
       {"gang_dbe_branch", poison_runner(ordered_case("poison_branch", kOpBra, 1, {0}))},
       {"gang_dbe_shfl", poison_runner(ordered_case("poison_shfl", kOpShflXor, 2, {0}))},
       {"poison_exit", poison_runner(exit_case())},
+      {"dbe_two_banks", [](Bench& bench, const SimOptions& options) { return run_dbe_two_banks(bench, options, 1); }},
+      {"dbe_two_slices_gang4",
+       [](Bench& bench, const SimOptions& options) { return run_dbe_two_banks(bench, options, 4); }},
       {"poison_early", poison_runner(early_case())},
       {"lsplit_kill_2", poison_runner(split_case(2))},
       {"lsplit_kill_4", poison_runner(split_case(4))},
