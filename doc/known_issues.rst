@@ -25,8 +25,16 @@ Missed targets
   round ended, so it has no figures. gsc_ifetch, which left 2,260 router
   faults at its fakeregfile_128x64 macros before, now routes clean on
   fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
-  stopped in global routing, now routes as seven sub-units. make gls has
-  not been run on this revision.
+  stopped in global routing, now routes as seven sub-units. gsc_ras alone
+  was laid out again after it grew to 41 error sources, one per
+  register-file bank of each slice among them (make pnr-gsc_ras). It routed
+  with no fault, met both corners (setup +397 ps at WC and +1,423 ps at BC,
+  hold +23 ps and +9 ps) and was proved equal to its RTL, with 54,170 cells
+  and 7,958 um2. Its synthesis (make pnr-synth-gsc_ras) gave 12,123
+  registers, against 9,446 when the same target was given 29 sources, and
+  met 400 MHz on the layout estimate with only 1 ps to spare, on a path from
+  the holding registers through the move picks into the FIFO entries. make
+  gls has not been run on this revision.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
   estimate and missed by the full build, after two attempts in this round.
   On this revision make synth gives a worst setup slack of -484 ps on the
@@ -115,11 +123,6 @@ Features not built
   the line.
 * No system test raises an I-cache tag and data error in one cycle, which
   the I-cache testbench covers.
-* No test reads consumed double-bit errors of one CTA in two register-file
-  banks in one cycle, so the rule that the CTA's first error then names the
-  lowest slice and bank is not checked. The collector testbench's bank burst
-  reads two such errors of two CTAs in one cycle and checks both records and
-  kill requests, and unit-cta gives no two first-error inputs in one cycle.
 
 Design weaknesses
 -----------------

@@ -349,10 +349,13 @@ means the test runs and is listed in the known-issues document.
        three-source FMAs, 63 cycles with corrected reads in two banks or
        more, 32 of them in a row, with consumed double-bit reads of two
        CTAs in one cycle among them, every record and kill request checked
-       against the planted rows); unit diverge, a ganged branch with table
-       errors in both member slices; unit fe, a tag and a data error of one
-       lookup lane in one cycle and tag errors of both lanes; table_pair at
-       the top level (table errors of two slices read in one cycle);
+       against the planted rows); dbe_two_banks and dbe_two_slices_gang4
+       (two consumed double-bit errors of one CTA in two banks or two slices,
+       both records with one stamp and the first error of the lower bank or
+       slice); unit diverge, a ganged branch with table errors in both
+       member slices; unit fe, a tag and a data error of one lookup lane in
+       one cycle and tag errors of both lanes; table_pair at the top level
+       (table errors of two slices read in one cycle);
        case:sys_collector@sbe with seeds 1 to 3; record_staging (corrected
        errors in two register files beside a kill, every event counted)
      - unit-ras, unit-collector, unit-diverge, unit-fe, test-top
