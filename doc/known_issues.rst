@@ -10,27 +10,8 @@ tests).
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
 list free of missing features, data corruption and hangs. Today the layouts
-ran on an earlier revision and gsc_decode's did not finish, the full build
-misses 400 MHz on the layout estimate, and the error counters can miss
-corrected register-file errors (record_staging).
-
-Failing tests
--------------
-
-* record_staging (seed 1) reads 760 in ERR_COUNT0 after 768 single-bit
-  flips, each found by a read of its own register row (make test-top). The
-  registers document counts every event in its class counter, whether its
-  record is kept or not, and the interface gives one record per read. Seed 2
-  gave 764. With the flips kept to one slice the count was 380 of 384, and
-  with them kept to bank 0 of that slice it was exact (96), so the loss needs
-  errors in several banks of one slice within a few cycles. The seed 2 run
-  and the two narrowed runs were made by hand (the narrowed ones with a
-  changed copy of the test). Reading the RTL gives the cause: the collectors
-  of a slice queue their records in two entries per bank and send at most
-  one per cycle to RAS, which counts a record only when it arrives, so a
-  record that finds its bank's queue full is lost uncounted. The fix is to
-  give each bank's reads a record source of their own in RAS, as the staging
-  rules of the registers document ask, which adds three sources per slice.
+ran on an earlier revision and gsc_decode's did not finish, and the full
+build misses 400 MHz on the layout estimate.
 
 Missed targets
 --------------
@@ -44,8 +25,16 @@ Missed targets
   round ended, so it has no figures. gsc_ifetch, which left 2,260 router
   faults at its fakeregfile_128x64 macros before, now routes clean on
   fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
-  stopped in global routing, now routes as seven sub-units. make gls has
-  not been run on this revision.
+  stopped in global routing, now routes as seven sub-units. gsc_ras alone
+  was laid out again after it grew to 41 error sources, one per
+  register-file bank of each slice among them (make pnr-gsc_ras). It routed
+  with no fault, met both corners (setup +397 ps at WC and +1,423 ps at BC,
+  hold +23 ps and +9 ps) and was proved equal to its RTL, with 54,170 cells
+  and 7,958 um2. Its synthesis (make pnr-synth-gsc_ras) gave 12,123
+  registers, against 9,446 when the same target was given 29 sources, and
+  met 400 MHz on the layout estimate with only 1 ps to spare, on a path from
+  the holding registers through the move picks into the FIFO entries. make
+  gls has not been run on this revision.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
   estimate and missed by the full build, after two attempts in this round.
   On this revision make synth gives a worst setup slack of -484 ps on the
@@ -266,6 +255,19 @@ Design weaknesses
   synth this is the latest path of the layout estimate (-94 ps, see the
   400 MHz entry). The starvation OR could be registered a cycle earlier,
   which would make a gang of four hold the pairs one cycle later.
+* table_pair stops on the two-slice build (gsc_sim --reduced --test
+  table_pair --seed 1, run by hand) at cycle 1351, where gsc_diverge asserts
+  that a ganged branch holds lanes of a warp outside a gang, in slot 7 of
+  both slices. The revision before the per-bank record sources stops in the
+  same cycle, so the cause lies outside them. The test is not in the
+  two-slice list, passes on the full build and has not been looked into.
+* A burst of corrected register-file reads fills the banks' scrub queues,
+  and a scrub that finds its queue full is dropped, so its row keeps the
+  upset until the next read finds it again. In the bank burst of the
+  collector testbench (make unit-collector), 160 of the 192 single-bit
+  upsets were still in the array after every row had been read once, and
+  nine more read passes over all rows were needed to clear them. A second
+  flip in such a row before its next read would make it uncorrectable.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so

@@ -13,31 +13,31 @@ module gsc_coll_read
     localparam int unsigned CollBits = $clog2(Colls),
     localparam int unsigned NumSrcs = 3
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_ni,
-    input  logic      [NumBanks-1:0]                            gnt_valid_i,
-    input  logic      [NumBanks-1:0][CollBits-1:0]              gnt_coll_i,
-    input  logic      [NumBanks-1:0][         1:0]              gnt_src_i,
-    input  row_t      [   Colls-1:0][ NumSrcs-1:0]              src_row_i,
-    input  logic      [   Colls-1:0][ NumSrcs-1:0][NumSrcs-1:0] src_dest_i,
-    input  lmask_t    [   Colls-1:0]                            mask_i,
-    input  slot_t     [   Colls-1:0]                            slot_i,
-    input  cta_t      [   Colls-1:0]                            cta_i,
-    input  pc_t       [   Colls-1:0]                            pc_i,
-    input  smask_t    [   Colls-1:0]                            group_i,
-    input  code_row_t [NumBanks-1:0]                            rd_data_i,
-    output logic      [NumBanks-1:0]                            result_valid_o,
-    output logic      [NumBanks-1:0][CollBits-1:0]              result_coll_o,
-    output logic      [NumBanks-1:0][         1:0]              result_src_o,
-    output logic      [NumBanks-1:0]                            result_fatal_o,
-    output logic      [   Colls-1:0][ NumSrcs-1:0]              arrived_o,
-    output lanes_t    [   Colls-1:0][ NumSrcs-1:0]              returned_o,
-    output logic      [   Colls-1:0]                            fatal_now_o,
-    output logic      [NumBanks-1:0]                            scrub_push_o,
-    output row_t      [NumBanks-1:0]                            scrub_row_o,
-    output err_evt_t                                            err_o,
-    output logic      [ MaxCtas-1:0]                            kill_req_o,
-    output logic                                                busy_o
+    input  logic                                                     clk,
+    input  logic                                                     rst_ni,
+    input  logic           [NumBanks-1:0]                            gnt_valid_i,
+    input  logic           [NumBanks-1:0][CollBits-1:0]              gnt_coll_i,
+    input  logic           [NumBanks-1:0][         1:0]              gnt_src_i,
+    input  row_t           [   Colls-1:0][ NumSrcs-1:0]              src_row_i,
+    input  logic           [   Colls-1:0][ NumSrcs-1:0][NumSrcs-1:0] src_dest_i,
+    input  lmask_t         [   Colls-1:0]                            mask_i,
+    input  slot_t          [   Colls-1:0]                            slot_i,
+    input  cta_t           [   Colls-1:0]                            cta_i,
+    input  pc_t            [   Colls-1:0]                            pc_i,
+    input  smask_t         [   Colls-1:0]                            group_i,
+    input  code_row_t      [NumBanks-1:0]                            rd_data_i,
+    output logic           [NumBanks-1:0]                            result_valid_o,
+    output logic           [NumBanks-1:0][CollBits-1:0]              result_coll_o,
+    output logic           [NumBanks-1:0][         1:0]              result_src_o,
+    output logic           [NumBanks-1:0]                            result_fatal_o,
+    output logic           [   Colls-1:0][ NumSrcs-1:0]              arrived_o,
+    output lanes_t         [   Colls-1:0][ NumSrcs-1:0]              returned_o,
+    output logic           [   Colls-1:0]                            fatal_now_o,
+    output logic           [NumBanks-1:0]                            scrub_push_o,
+    output row_t           [NumBanks-1:0]                            scrub_row_o,
+    output collector_err_t                                           err_o,
+    output logic           [ MaxCtas-1:0]                            kill_req_o,
+    output logic                                                     busy_o
 );
 
   typedef logic [CollBits-1:0] coll_idx_t;
@@ -73,11 +73,11 @@ module gsc_coll_read
     endcase
   endfunction
 
-  // Read tags follow the access through the array and the decoders, so the
-  // decode sits a full stage after the array output. The returning read's
-  // collector, operand slots and lane mask are looked up one stage early,
-  // which is safe because a collector with a read in flight keeps its
-  // instruction.
+  // Read pipeline
+  //
+  // The returning read's collector, operand slots and lane mask are looked up
+  // one stage early. This is safe because a collector with a read in flight
+  // keeps its instruction.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
     lanes_t decode_data;
     lmask_t decode_single;
@@ -183,8 +183,10 @@ module gsc_coll_read
       .busy_o      (err_busy)
   );
 
-  // Reads returning this cycle. At most one read returns for an operand
-  // slot, so the operands are an AND-OR of the banks.
+  // Operand return
+  //
+  // At most one read returns for an operand slot, so the operands are an
+  // AND-OR of the banks.
   logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
 
   always_comb begin
@@ -204,6 +206,7 @@ module gsc_coll_read
     end
   end
 
+  // Result and busy outputs
   always_comb begin
     busy_o = err_busy;
     for (int bank = 0; bank < NumBanks; bank++) begin

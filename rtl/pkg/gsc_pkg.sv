@@ -730,9 +730,12 @@ package gsc_pkg;
   // AXI_STALL events, one per channel
   typedef err_evt_t [AxiChannels-1:0] axi_stall_t;
 
-  // One kill record per divergence unit and collector of a slice, plus the
-  // gang manager and the LSU
-  localparam int unsigned KillErrSources = 2 * MaxSlices + 2;
+  // Bank read events of one slice
+  typedef err_evt_t [NumBanks-1:0] collector_err_t;
+
+  // Kill records: the divergence unit per slice, the gang manager, the LSU
+  // and every collector bank
+  localparam int unsigned KillErrSources = MaxSlices + NumBanks * MaxSlices + 2;
   typedef err_evt_t [KillErrSources-1:0] kill_err_t;
 
   // I-cache parity events of one cycle, tag and data of both lookups

@@ -6,7 +6,8 @@
 module gsc_ras_log
   import gsc_pkg::*;
 #(
-    parameter int unsigned NumErrSources = 26
+    parameter int unsigned NumErrSources =
+        8 + FetchErrSources + 2 * MaxSlices + NumBanks * MaxSlices + AxiChannels
 ) (
     input  logic                               clk,
     input  logic                               rst_ni,
@@ -215,8 +216,10 @@ module gsc_ras_log
     end
   end
 
-  // Round-robin pointers. The pointer after each pick is formed before the
-  // moves are decided, which then only select.
+  // Round-robin pointers
+  //
+  // The pointer after each pick is formed before the moves are decided, so
+  // the moves only select.
   source_vec_t urgent_after_first;
   source_vec_t urgent_after_second;
   source_vec_t plain_after_first;
