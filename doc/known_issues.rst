@@ -108,8 +108,7 @@ directed cases, so the random traffic around them still leaves gaps:
   the L2 on purpose it rose 4,518 cycles (seed 1) and 4,449 cycles (seed 2)
   later, after their responses. No poll showed the idle bit while the
   harness saw anything open, and every correction was counted. The test
-  keeps its flips to bank 0 of each slice, because errors found in several
-  banks of one slice at once lose counts (record_staging).
+  keeps its flips to bank 0 of each slice.
 
 Features not built
 ------------------
