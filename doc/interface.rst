@@ -299,6 +299,11 @@ report the RAM location, because that is what shows a weak cell when errors
 repeat, and the register follows from the warp's placement. Row 1 of bank 1,
 for example, reads 0x101.
 
+The response in an AXI_FILL record is the last beat's response when that is
+an error, and otherwise the first error among the beats of the line. A line
+whose beats return SLVERR on beat 0 and DECERR on beat 2 therefore reports
+SLVERR, and one with SLVERR on beat 1 and DECERR on beat 3 reports DECERR.
+
 Every SECDED word in the core is a (39,32) Hsiao code. A codeword holds its
 32 data bits in bits 0 to 31 and its seven check bits in bits 32 to 38, and a
 RAM row of several codewords holds codeword w in bits 39w to 39w + 38. Check

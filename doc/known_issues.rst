@@ -56,9 +56,17 @@ Missed targets
   into the hold flops of the turns of gangs of four and pairs
   (u_issue.pair_full_q), through the starvation OR of the gangs of four,
   and in the two-slice build from a scheduler's issue stage into its
-  watchdog counts. The worst groups of the path report are the I-cache tag
+  watchdog counts. The worst groups of the path report were the I-cache tag
   write from the registered fill way into the 128 tag entries (-484 ps, and
-  -588 ps in the two-slice build, a fan-out that the estimate buffers), and,
+  -588 ps in the two-slice build, a fan-out that the estimate buffers). The
+  tag write now loads its entry from flops registered a cycle ahead. With
+  that change make synth-unit UNIT=gsc_ifetch gives -225 ps on the path
+  report and +13 ps on the estimate, against -552 ps and +7 ps before. No
+  failing path of that run starts at the fill registers or ends in a tag
+  entry, and its worst group is now inv_req_i into the fetch select's
+  round-robin masks. make synth and make
+  synth-reduced were not run again after the change, so their figures above
+  are from before it. The next groups were,
   on the revision before the turns of gangs of four and pairs were merged,
   the gang table into fetch's in-flight flags (-362 ps), the L1's decision
   into the load return's pending counts (-356 ps) and target row flops

@@ -96,6 +96,31 @@ instructions. Up to four line fills are outstanding while hits for other
 warps go on. Fetch stops for a split after a branch, barrier or exit until
 the divergence unit has resolved it.
 
+The I-cache tags are flops with one parity bit over the tag and the fill's
+response. A fill picks its victim way at allocation and clears that way's
+valid bit. The victim choice skips every way that a valid fill slot holds,
+cancelled or not, so a way has at most one fill in flight and its entry stays
+invalid until that fill leaves. The last beat of a line reaches fetch in
+cycle T, straight from the LSU's registers. In T we register a one-hot write
+enable for the entry together with the finished entry (tag, response and
+parity), and at the end of T+1 the entry and its valid bit are written, at
+the same edge as the last data bank write. We build the entry a cycle ahead
+because the set and way decode and the parity, placed in front of all 128
+entries, missed the clock. A lookup of the set sees the old tags up to T+1
+and the new line from T+2. A miss looked up in T+1 still finds the fill slot
+at T+2, so it waits for the wake of that cycle and does not fill the line
+again. The entry's response is the last beat's error if it has one, and
+otherwise the first error among the line's beats.
+
+When other requests meet a tag write on the same set, they go in this order:
+
+* A parity or fault drop of the set in T+1 is applied first, and the write
+  after it.
+* An invalidate in T or T+1 wins, and the entry stays invalid. One in T
+  cancels the fill before its write enable is registered, and one in T+1
+  clears every valid bit at the edge of the write.
+* A fill cancelled by an invalidate writes neither its tag nor its valid bit.
+
 Decode writes up to two buffer entries per narrow warp, each tagged with its
 split. It stops a pair at the first control instruction and at the split's
 stop PC (the reconvergence PC of its innermost merge entry), and reports the

@@ -186,8 +186,9 @@ means the test runs and is listed in the known-issues document.
      - unit-cta, test-top
      - passes
    * - I-cache, 4-way, 128-byte lines, parity
-     - unit fe I-cache test with random fill latency, fill errors, parity
-       faults and invalidate
+     - unit fe I-cache test with random fill latency, fill errors (two lines
+       with two different errors), parity faults and invalidates, some aimed
+       from the cycle before a last beat to two cycles after it
      - unit-fe
      - passes
    * - Instruction buffer of two entries and per-warp scoreboard

@@ -105,6 +105,11 @@ module gsc_ifetch #(
     return ^{tag, resp};
   endfunction
 
+  // Fill response, first error kept
+  function automatic logic [1:0] fill_resp(logic [1:0] held, logic [1:0] beat);
+    return (beat != AxiOkay && held == AxiOkay) ? beat : held;
+  endfunction
+
   // Cache and pipeline state
   logic [Ways-1:0] tag_valid_q[Sets];
   tag_entry_t tag_q[Sets][Ways];
@@ -247,15 +252,70 @@ module gsc_ifetch #(
   fill_slot_t rsp_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The responding fill's line and way are registered with the response, so
-  // the tag and bank writes do not wait for the slot select. A fill keeps
-  // both from its allocation until it is done.
+  // We read the slot of the beat at fill_rsp_i a cycle ahead, so the tag and
+  // bank writes do not wait for the slot select. A fill keeps its line and
+  // way from its allocation until it is done.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line, way, error and cancel of the slot matter here
+  fill_slot_t beat_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_t rsp_line_q;
-  way_t  rsp_way_q;
+  way_t rsp_way_q;
+
+  assign beat_slot = fill_q[fill_rsp_i.id];
 
   always_ff @(posedge clk) begin
-    rsp_line_q <= fill_q[fill_rsp_i.id].line;
-    rsp_way_q  <= fill_q[fill_rsp_i.id].way;
+    rsp_line_q <= beat_slot.line;
+    rsp_way_q  <= beat_slot.way;
+  end
+
+  // Tag write a cycle ahead
+  //
+  // We decode the set and way and build the tag entry from the last beat at
+  // fill_rsp_i, and write the entry a cycle later with rsp_q, at the same
+  // edge as the last bank write. Done at the write, the decode and the parity
+  // sat in front of all 128 entries and missed the clock.
+  logic [1:0] slot_resp;
+  logic [1:0] entry_resp;
+  tag_t entry_tag;
+  tag_entry_t tag_entry_d;
+  tag_entry_t tag_entry_q;
+  logic [Sets-1:0][Ways-1:0] tag_write_d;
+  logic [Sets-1:0][Ways-1:0] tag_write_q;
+
+  // An error beat in rsp_q reaches the slot at the coming edge, so we take it
+  // here as the slot's response at the write.
+  always_comb begin
+    slot_resp = beat_slot.resp;
+    if (rsp_q.valid && rsp_q.id == fill_rsp_i.id) slot_resp = fill_resp(beat_slot.resp, rsp_q.resp);
+    entry_resp  = (fill_rsp_i.resp != AxiOkay) ? fill_rsp_i.resp : slot_resp;
+    entry_tag   = tag_of({beat_slot.line, 7'd0});
+    tag_entry_d = '{tag: entry_tag, resp: entry_resp, parity: tag_parity(entry_tag, entry_resp)};
+  end
+
+  // A fill cancelled by now or by this cycle's invalidate installs nothing
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      for (int way = 0; way < Ways; way++) begin
+        tag_write_d[set][way] = fill_rsp_i.valid && fill_rsp_i.last && !beat_slot.cancel &&
+            !inv_req_i && set_of({beat_slot.line, 7'd0}) == set_t'(set) &&
+            beat_slot.way == way_t'(way);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_write_q <= '0;
+    end else begin
+      tag_write_q <= tag_write_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_rsp_i.valid && fill_rsp_i.last) begin
+      tag_entry_q <= tag_entry_d;
+    end
   end
 
   always_comb begin
@@ -374,10 +434,10 @@ module gsc_ifetch #(
       waiting_d[s2_q[miss_lane].warp] = 1'b1;
     end
 
-    // A finished fill wakes all parked warps, which then look up again
+    // Wake on a finished fill
     if (fill_finished) waiting_d = '0;
 
-    // A warp placed again starts without the wait of the slot's last owner
+    // A warp placed again must not inherit the wait of the slot's last owner
     if (warp_init_i.valid) waiting_d[warp_init_i.warp] = 1'b0;
 
     if (inv_req_i) begin
@@ -491,12 +551,14 @@ module gsc_ifetch #(
 
       // Fill data
       if (rsp_q.valid) begin
-        if (rsp_q.resp != AxiOkay && rsp_slot.resp == AxiOkay) fill_q[rsp_q.id].resp <= rsp_q.resp;
-        if (rsp_q.last) begin
-          fill_q[rsp_q.id].done <= 1'b1;
-          if (!rsp_slot.cancel) begin
-            tag_valid_q[set_of({rsp_slot.line, 7'd0})][rsp_slot.way] <= 1'b1;
-          end
+        fill_q[rsp_q.id].resp <= fill_resp(rsp_slot.resp, rsp_q.resp);
+        if (rsp_q.last) fill_q[rsp_q.id].done <= 1'b1;
+      end
+
+      // Install
+      for (int set = 0; set < Sets; set++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (tag_write_q[set][way]) tag_valid_q[set][way] <= 1'b1;
         end
       end
 
@@ -510,19 +572,10 @@ module gsc_ifetch #(
 
   // Tag payload, not reset
   always_ff @(posedge clk) begin
-    if (rsp_q.valid && rsp_q.last) begin
-      tag_q[set_of(
-          {rsp_slot.line, 7'd0}
-      )][rsp_slot.way] <=
-      '{
-          tag: tag_of({rsp_slot.line, 7'd0}),
-          resp: (rsp_q.resp != AxiOkay) ? rsp_q.resp : rsp_slot.resp,
-          parity:
-          tag_parity
-          (
-              tag_of({rsp_slot.line, 7'd0}), (rsp_q.resp != AxiOkay) ? rsp_q.resp : rsp_slot.resp
-          )
-      };
+    for (int set = 0; set < Sets; set++) begin
+      for (int way = 0; way < Ways; way++) begin
+        if (tag_write_q[set][way]) tag_q[set][way] <= tag_entry_q;
+      end
     end
   end
 
@@ -534,8 +587,10 @@ module gsc_ifetch #(
     for (int f = 0; f < Fills; f++) busy_o |= fill_q[f].valid;
   end
 
-  // Parity records and invalidate handshake. Each lookup has its own tag and
-  // data record, so a tag error and a data error of one cycle both reach RAS.
+  // Parity records and invalidate handshake
+  //
+  // Each lookup has its own tag and data record, so a tag error and a data
+  // error of one cycle both reach RAS.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
@@ -598,11 +653,39 @@ module gsc_ifetch #(
   assert property (@(posedge clk) disable iff (!rst_ni)
                    rsp_q.valid |-> rsp_line_q == fill_q[rsp_q.id].line && rsp_way_q == fill_q[rsp_q.id].way)
   else $error("gsc_ifetch: registered line or way of the responding fill out of step");
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(tag_write_q))
+  else $error("gsc_ifetch: two tag entries written at once");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   rsp_q.valid && rsp_q.last && !fill_q[rsp_q.id].cancel |->
+                   tag_write_q[set_of({rsp_line_q, 7'd0})][rsp_way_q])
+  else $error("gsc_ifetch: finished fill without its tag write");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   tag_write_q != '0 |-> rsp_q.valid && rsp_q.last && !fill_q[rsp_q.id].cancel)
+  else $error("gsc_ifetch: tag write without a finished fill");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   rsp_q.valid && rsp_q.last |-> tag_entry_q == tag_entry_t'{
+                       tag: tag_of({rsp_line_q, 7'd0}),
+                       resp: (rsp_q.resp != AxiOkay) ? rsp_q.resp : rsp_slot.resp,
+                       parity: tag_parity(
+                           tag_of({rsp_line_q, 7'd0}),
+                           (rsp_q.resp != AxiOkay) ? rsp_q.resp : rsp_slot.resp
+                       )
+                   })
+  else $error("gsc_ifetch: registered tag entry differs from the finished fill");
   assert property (@(posedge clk) disable iff (!rst_ni)
                    s1_q[0].valid && s1_q[1].valid |-> s1_q[0].warp != s1_q[1].warp)
   else $error("gsc_ifetch: one warp looked up twice");
   assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !s1_d[0].valid && !s1_d[1].valid)
   else $error("gsc_ifetch: fetch selected under quiesce");
+  for (genvar a = 0; a < Fills; a++) begin : g_fill_a
+    for (genvar b = a + 1; b < Fills; b++) begin : g_fill_b
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       fill_q[a].valid && fill_q[b].valid &&
+                       set_of({fill_q[a].line, 7'd0}) == set_of({fill_q[b].line, 7'd0}) |->
+                       fill_q[a].way != fill_q[b].way)
+      else $error("gsc_ifetch: two fill slots hold one way");
+    end
+  end
   for (genvar set = 0; set < Sets; set++) begin : g_tag_check
     for (genvar a = 0; a < Ways; a++) begin : g_way_a
       for (genvar b = a + 1; b < Ways; b++) begin : g_way_b

@@ -6,6 +6,7 @@ module tb_ifetch;
   localparam gsc_cfg_t Cfg = GscFullCfg;
   localparam int NumWarps = 24;
   localparam int Cycles = 40000;
+  localparam int AimCycles = 12000;
   localparam pc_t CodeBase = 32'h0001_0000;
   localparam int CodeBytes = 24 * 1024;
   localparam pc_t ErrorBase = 32'h0004_0000;
@@ -66,6 +67,28 @@ module tb_ifetch;
     return pc >= ErrorBase && pc < ErrorBase + ErrorBytes;
   endfunction
 
+  // Each of the four error lines has its own pattern of beat responses, two of
+  // them with different errors in one line
+  function automatic logic [1:0] beat_resp(pc_t line, int beat);
+    if (!error_line(line)) return AxiOkay;
+    case (line[8:7])
+      2'd0: return (beat == 2) ? AxiSlverr : AxiOkay;
+      2'd1: return (beat == 0) ? AxiSlverr : ((beat == 2) ? AxiDecerr : AxiOkay);
+      2'd2: return (beat == 0) ? AxiDecerr : ((beat == 2) ? AxiSlverr : AxiOkay);
+      default: return (beat == 1) ? AxiSlverr : ((beat == 3) ? AxiDecerr : AxiOkay);
+    endcase
+  endfunction
+
+  // The fault carries the last beat's error, else the first error of the line
+  function automatic logic [1:0] line_resp(pc_t pc);
+    logic [1:0] first;
+    first = AxiOkay;
+    for (int beat = 0; beat < 4; beat++) begin
+      if (first == AxiOkay) first = beat_resp({pc[31:7], 7'd0}, beat);
+    end
+    return (beat_resp({pc[31:7], 7'd0}, 3) != AxiOkay) ? beat_resp({pc[31:7], 7'd0}, 3) : first;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Fill model
   // ---------------------------------------------------------------------------
@@ -84,6 +107,10 @@ module tb_ifetch;
   int max_outstanding = 0;
   int fill_count = 0;
   int fill_errors = 0;
+  int mixed_back_to_back[4];
+  int last_sent = -1;
+  int last_sent_beat = -1;
+  int force_fill = -1;
 
   // ---------------------------------------------------------------------------
   // Warp model, standing in for decode and the divergence unit
@@ -131,6 +158,23 @@ module tb_ifetch;
     return CodeBase + 8 * $urandom_range(0, CodeBytes / 8 - 1);
   endfunction
 
+  task automatic send_beat(int f);
+    fill_rsp.valid = 1'b1;
+    fill_rsp.id = 2'(f);
+    fill_rsp.beat = 2'(fills[f].beat);
+    fill_rsp.last = (fills[f].beat == 3);
+    for (int i = 0; i < 4; i++) begin
+      fill_rsp.data[i*64+:64] = word_at(fills[f].line + 32 * fills[f].beat + 8 * i, fills[f].gen);
+    end
+    fill_rsp.resp = beat_resp(fills[f].line, fills[f].beat);
+    if (fill_rsp.resp != AxiOkay) fill_errors++;
+    fills[f].beat++;
+    if (fills[f].beat == 4) begin
+      fills[f].busy = 0;
+      outstanding--;
+    end
+  endtask
+
   task automatic take_packet(fetch_pkt_t packet);
     int index;
     if (!packet.valid) return;
@@ -144,7 +188,7 @@ module tb_ifetch;
     check("packet mask", packet.mask == gmask_t'(index + 1));
     if (error_line(pc[index])) begin
       faults++;
-      check("fault on an error line", packet.fault && packet.resp == AxiSlverr);
+      check("fault on an error line", packet.fault && packet.resp == line_resp(pc[index]));
       pc[index] = random_pc();
     end else begin
       check("no fault", !packet.fault);
@@ -174,8 +218,14 @@ module tb_ifetch;
     dut.tag_q[target[11:7]][$urandom_range(0, 3)].parity ^= 1'b1;
   endtask
 
+  int main_packets = 0;
+  int main_fills = 0;
   int quiet_from = -1;
   int inv_cycle = -1;
+  bit aim_armed = 0;
+  int aim_offset = 2;
+  int aim_countdown = 0;
+  int aimed[4];
 
   // ---------------------------------------------------------------------------
   // Parity errors that meet in one cycle
@@ -310,8 +360,14 @@ module tb_ifetch;
     repeat (4) @(negedge clk);
     rst_ni = 1'b1;
 
-    for (cycle = 0; cycle < Cycles; cycle++) begin
+    // The invalidates aimed at last beats run after the main part, because
+    // each one refills the cache and would thin out its packets
+    for (cycle = 0; cycle < Cycles + AimCycles; cycle++) begin
       @(negedge clk);
+      if (cycle == Cycles) begin
+        main_packets = packets;
+        main_fills   = fill_count;
+      end
 
       // Outputs of this cycle
       take_packet(fetch);
@@ -346,8 +402,9 @@ module tb_ifetch;
 
       // Fill data, one beat per cycle, fills interleaved
       fill_rsp = '0;
+      if (force_fill >= 0) send_beat(force_fill);
+      force_fill = -1;
       begin
-        int order [4];
         int start;
         start = $urandom_range(0, 3);
         for (int k = 0; k < 4; k++) begin
@@ -355,23 +412,16 @@ module tb_ifetch;
           f = (start + k) % 4;
           if (fill_rsp.valid || !fills[f].busy || fills[f].ready_at > cycle) continue;
           if ($urandom_range(0, 3) == 0) continue;
-          fill_rsp.valid = 1'b1;
-          fill_rsp.id = 2'(f);
-          fill_rsp.beat = 2'(fills[f].beat);
-          fill_rsp.last = (fills[f].beat == 3);
-          for (int i = 0; i < 4; i++) begin
-            fill_rsp.data[i*64+:64] =
-                word_at(fills[f].line + 32 * fills[f].beat + 8 * i, fills[f].gen);
-          end
-          fill_rsp.resp = (error_line(fills[f].line) && fills[f].beat == 2) ? AxiSlverr : AxiOkay;
-          if (fill_rsp.resp != AxiOkay) fill_errors++;
-          fills[f].beat++;
-          if (fills[f].beat == 4) begin
-            fills[f].busy = 0;
-            outstanding--;
-          end
+          send_beat(f);
         end
       end
+
+      // Last beats right behind an error beat 2 of a line with two errors
+      if (fill_rsp.valid && fill_rsp.last && last_sent == int'(fill_rsp.id) && last_sent_beat == 2) begin
+        mixed_back_to_back[fills[fill_rsp.id].line[8:7]] += error_line(fills[fill_rsp.id].line);
+      end
+      last_sent = fill_rsp.valid ? int'(fill_rsp.id) : -1;
+      last_sent_beat = int'(fill_rsp.beat);
 
       // A warp placed again while it waits for a fill stops waiting. The
       // fetch model keeps its context, so it simply looks up again.
@@ -397,10 +447,41 @@ module tb_ifetch;
       end
       if (cycle == 20999) check("idle after quiesce", !busy && outstanding == 0);
 
-      // Invalidate with new memory contents
+      // Invalidate with new memory contents, at two fixed cycles and aimed at
+      // a last beat, from the cycle before it to two cycles after
       inv_req = 1'b0;
-      if (cycle == 12000 || cycle == 30000) begin
-        inv_req   = 1'b1;
+      if (cycle == 12000 || cycle == 30000) inv_req = 1'b1;
+      if (aim_countdown > 0) begin
+        aim_countdown--;
+        if (aim_countdown == 0) begin
+          inv_req = 1'b1;
+          aimed[aim_offset+1]++;
+        end
+      end else if (aim_armed) begin
+        if (aim_offset < 0) begin
+          for (int f = 0; f < 4 && aim_armed; f++) begin
+            if (fills[f].busy && fills[f].beat == 3 && fills[f].ready_at <= cycle + 1) begin
+              force_fill = f;
+              inv_req = 1'b1;
+              aimed[0]++;
+              aim_armed = 0;
+            end
+          end
+        end else if (fill_rsp.valid && fill_rsp.last) begin
+          aim_armed = 0;
+          if (aim_offset == 0) begin
+            inv_req = 1'b1;
+            aimed[1]++;
+          end else begin
+            aim_countdown = aim_offset;
+          end
+        end
+      end
+      if (cycle >= Cycles && cycle % 400 == 100) begin
+        aim_armed  = 1;
+        aim_offset = (aim_offset == 2) ? -1 : aim_offset + 1;
+      end
+      if (inv_req) begin
         inv_cycle = cycle;
         inv_count++;
         generation++;
@@ -432,14 +513,19 @@ module tb_ifetch;
     same_cycle_phase();
 
     check("four fills outstanding at once", max_outstanding == 4);
+    check("last beat right behind SLVERR then DECERR", mixed_back_to_back[1] > 0);
+    check("last beat right behind DECERR then SLVERR", mixed_back_to_back[2] > 0);
+    foreach (aimed[k]) check($sformatf("invalidates aimed at last beat %0d", k - 1), aimed[k] >= 5);
     check("warps placed again while waiting", reinits > 10);
     check("hits served while fills are out", packets_during_fills > 100);
     check("fill errors delivered as faults", fill_errors > 0 && faults > 0);
     check("parity errors recorded", parity_records >= 4);
-    check("enough packets", packets > 20000);
-    check("hits outnumber fills", packets > 4 * fill_count);
+    check("enough packets", main_packets > 20000);
+    check("hits outnumber fills", main_packets > 4 * main_fills);
     $display("packets %0d fills %0d faults %0d parity %0d max fills %0d", packets, fill_count,
              faults, parity_records, max_outstanding);
+    $display("mixed errors back to back %0d %0d, aimed invalidates %0d %0d %0d %0d",
+             mixed_back_to_back[1], mixed_back_to_back[2], aimed[0], aimed[1], aimed[2], aimed[3]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "I-cache test failed");
     $finish(0);
