@@ -29,6 +29,7 @@ rtl/decode/gsc_decode.sv
 rtl/decode/gsc_decode_instr.sv
 rtl/sched/gsc_sched.sv
 rtl/diverge/gsc_diverge.sv
+rtl/diverge/gsc_diverge_resolve.sv
 rtl/diverge/gsc_diverge_select.sv
 rtl/diverge/gsc_diverge_table.sv
 rtl/diverge/gsc_diverge_warp.sv

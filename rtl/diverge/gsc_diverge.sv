@@ -47,114 +47,23 @@ module gsc_diverge
   localparam int unsigned NumSlices = Cfg.num_slices;
   localparam int unsigned NumSlots = Cfg.warps_per_slice;
 
-  // Ordered-path resolution, one stage per slice
-  typedef struct packed {
-    logic   entry;  // holds an event credit, even when void
-    logic   bra;
-    logic   bar;
-    logic   ret;
-    logic   ganged;
-    slot_t  slot;
-    split_t split;
-    cta_t   cta;
-    lmask_t active;
-    lmask_t taken;
-    pc_t    target;
-    pc_t    fall;
-    pc_t    reconv;
-    logic   epoch;
-  } res_t;
+  // Ordered-path resolution
+  ord_res_t [MaxSlices-1:0] res_q;
+  cta_vec_t                 epoch_q;
+  logic                     gang_diverges;
 
-  res_t [MaxSlices-1:0] res_q;
-  res_t [MaxSlices-1:0] res_d;
-
-  // Barrier epoch of each CTA, flipped by every release
-  cta_vec_t epoch_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else if (bar_release_i.valid) begin
-      epoch_q[bar_release_i.cta] <= !epoch_q[bar_release_i.cta];
-    end
-  end
-
-  for (genvar s = 0; s < MaxSlices; s++) begin : g_res
-    /* verilator lint_off UNUSEDSIGNAL */  // store data and operand fields go to the LSU only
-    ord_lane_t lane;
-    /* verilator lint_on UNUSEDSIGNAL */
-    cond_e     cond;
-    lmask_t    holds;
-    logic      member;
-
-    assign lane   = ord_i.lane[s];
-    assign cond   = cond_e'(lane.dec.rb[5:4]);
-    assign member = ord_i.valid && ord_i.group[s] && lane.valid;
-
-    always_comb begin
-      for (int l = 0; l < Lanes; l++) begin
-        unique case (cond)
-          CondAlways:  holds[l] = 1'b1;
-          CondNonzero: holds[l] = (lane.a[l] != '0);
-          CondZero:    holds[l] = (lane.a[l] == '0);
-          default:     holds[l] = 1'b0;
-        endcase
-      end
-      res_d[s].entry  = ord_i.valid && ord_i.credit && ord_i.group[s] && s < NumSlices;
-      res_d[s].bra    = member && (lane.dec.op == OpBra);
-      res_d[s].bar    = member && (lane.dec.op == OpBar);
-      res_d[s].ret    = member && (lane.dec.op == OpExit);
-      res_d[s].ganged = (ord_i.group & (ord_i.group - 1'b1)) != '0;
-      res_d[s].slot   = ord_i.slot;
-      res_d[s].split  = lane.split;
-      res_d[s].cta    = lane.cta;
-      res_d[s].active = lane.mask;
-      res_d[s].taken  = lane.mask & holds;
-      res_d[s].target = lane.pc + {{13{lane.dec.imm[31]}}, lane.dec.imm[31:16], 3'b000};
-      res_d[s].reconv = lane.pc + {{13{lane.dec.imm[15]}}, lane.dec.imm[15:0], 3'b000};
-      res_d[s].fall   = lane.pc + 32'd8;
-      res_d[s].epoch  = epoch_q[lane.cta];
-    end
-
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        res_q[s] <= '0;
-      end else begin
-        res_q[s] <= res_d[s];
-      end
-    end
-
-    assign br_res_o[s] = '{
-            valid: res_q[s].bra,
-            warp: warp_id(slice_t'(s), res_q[s].slot),
-            split: res_q[s].split,
-            active: res_q[s].active,
-            taken: res_q[s].taken,
-            target: res_q[s].target,
-            fallthrough: res_q[s].fall,
-            reconv: res_q[s].reconv
-        };
-  end
-
-  // Gang divergence
-  //
-  // Only one group resolves per cycle, so one flag serves every slice.
-  logic gang_any_taken;
-  logic gang_any_fall;
-  logic gang_diverges;
-
-  always_comb begin
-    gang_any_taken = 1'b0;
-    gang_any_fall  = 1'b0;
-    for (int s = 0; s < MaxSlices; s++) begin
-      if (res_q[s].bra && res_q[s].ganged) begin
-        gang_any_taken = gang_any_taken || (res_q[s].taken != '0);
-        gang_any_fall  = gang_any_fall || ((res_q[s].active & ~res_q[s].taken) != '0);
-      end
-    end
-  end
-
-  assign gang_diverges = gang_any_taken && gang_any_fall;
+  gsc_diverge_resolve #(
+      .Cfg(Cfg)
+  ) u_resolve (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .ord_i          (ord_i),
+      .bar_release_i  (bar_release_i),
+      .res_o          (res_q),
+      .epoch_o        (epoch_q),
+      .gang_diverges_o(gang_diverges),
+      .br_res_o       (br_res_o)
+  );
 
   // Per-warp state, left unread in the upper slices of a reduced build
   /* verilator lint_off UNUSEDSIGNAL */
@@ -238,7 +147,7 @@ module gsc_diverge
           endcase
         end
 
-        // Joined while formed and not split
+        // Joined state
         assign joined_w[s][t] = gang_joined_i[Warp] && !gang_split_q && !lsplit_w[s][t];
 
         // Load-split check and decision

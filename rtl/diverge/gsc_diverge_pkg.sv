@@ -1,4 +1,4 @@
-// Split and merge table row, table events and context loads of the divergence unit
+// Types of the divergence unit
 package gsc_diverge_pkg;
   import gsc_pkg::*;
 
@@ -51,6 +51,24 @@ package gsc_diverge_pkg;
     EventPark   = 3'd4,
     EventRejoin = 3'd5
   } event_e;
+
+  // Ordered-path group of one slice, registered
+  typedef struct packed {
+    logic   entry;  // holds an event credit, even when void
+    logic   bra;
+    logic   bar;
+    logic   ret;
+    logic   ganged;
+    slot_t  slot;
+    split_t split;
+    cta_t   cta;
+    lmask_t active;
+    lmask_t taken;
+    pc_t    target;
+    pc_t    fall;
+    pc_t    reconv;
+    logic   epoch;
+  } ord_res_t;
 
   // Resolution from the ordered path
   typedef struct packed {

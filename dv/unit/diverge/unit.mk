@@ -4,7 +4,7 @@ DIVERGE_BUILD := $(BUILD)/unit/diverge
 DIVERGE_SRCS := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/diverge/gsc_diverge_pkg.sv \
   $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv $(RTL)/common/gsc_secded_enc.sv \
   $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_warp.sv $(RTL)/diverge/gsc_diverge_select.sv \
-  $(RTL)/diverge/gsc_diverge_table.sv \
+  $(RTL)/diverge/gsc_diverge_table.sv $(RTL)/diverge/gsc_diverge_resolve.sv \
   $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv dv/unit/diverge/tb_diverge_dpi.cpp
 
 .PHONY: unit-diverge
