@@ -93,10 +93,7 @@ module gsc_cta
     endcase
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Staging and launch check
-  // ---------------------------------------------------------------------------
-
   logic out_of_reset;
   logic stage_valid;
   logic stage_checked;
@@ -146,10 +143,7 @@ module gsc_cta
     check_granules <= 7'((18'(stage.smem_bytes) + 18'(SmemGranule - 1)) >> 10);
   end
 
-  // ---------------------------------------------------------------------------
   // Placement engine and barriers
-  // ---------------------------------------------------------------------------
-
   cta_phase_e [MaxCtas-1:0] phase;
   logic [MaxCtas-1:0][31:0] cta_id;
   logic [MaxCtas-1:0][4:0] cta_row_count;
@@ -273,10 +267,7 @@ module gsc_cta
       .waiter_pc_o    (waiter_pc)
   );
 
-  // ---------------------------------------------------------------------------
   // Per-CTA warp summaries
-  // ---------------------------------------------------------------------------
-
   logic [MaxCtas-1:0] unseen_any;
   logic [MaxCtas-1:0] live_any;
   logic [MaxCtas-1:0] unblocked_any;
@@ -318,10 +309,8 @@ module gsc_cta
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Kill, record and report arbitration
-  // ---------------------------------------------------------------------------
-
+  //
   // A kill is taken in every phase until the CTA is freed and holds back the
   // report and the release. A late kill then still ends in a KILLED report, or
   // at least in a dead slot.
@@ -399,10 +388,10 @@ module gsc_cta
     end
   end
 
-  // Decode registers its kill match from the kill of the next cycle
+  // Decode gets the kill a cycle early, because it registers its kill match
   assign kill_next_o = '{valid: kill_any, cta: kill_pick};
 
-  // A killed slot stays dead until it is placed again
+  // Dead and freed slots
   assign cta_dead_o = killed;
   assign cta_freed_o = '{valid: freed, cta: freed_cta};
 
@@ -416,10 +405,7 @@ module gsc_cta
     return StatusOk;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // State
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset <= 1'b0;
@@ -531,8 +517,10 @@ module gsc_cta
         end
       end
 
-      // Records of the units that request kills. They can trail the request
-      // by a few cycles, so we take them apart from it.
+      // Records of kill requests
+      //
+      // A record can trail its kill request by a few cycles, so we take it
+      // apart from the request.
       for (int k = KillErrSources - 1; k >= 0; k--) begin
         automatic cta_t c = kill_err_i[k].rec.cta;
         if (kill_err_i[k].valid && kill_err_i[k].irq && (phase[c] == CtaPrep || phase[c] == CtaRun ||
@@ -601,7 +589,7 @@ module gsc_cta
   end
 
 `ifndef SYNTHESIS
-  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  // The lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_ni) done_valid_o && !done_ready_i |=> done_valid_o
                    && $stable(

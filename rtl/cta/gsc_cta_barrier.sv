@@ -32,8 +32,10 @@ module gsc_cta_barrier
   tcount_t [MaxCtas-1:0] live;
   logic [MaxWarps-1:0][3:0] warp_arrived;
 
-  // Arrivals per member warp. A halted warp arrives no more, because an
-  // arrival can still come out of the LSU after another split has halted.
+  // Arrivals per member warp
+  //
+  // Arrivals of a halted warp are dropped, because one can still come out of
+  // the LSU after another split of the warp has halted.
   logic [MaxSlices-1:0][3:0] arrive_count;
   logic [5:0] arrive_total;
   logic [MaxWarps-1:0] halted_q;
@@ -67,8 +69,10 @@ module gsc_cta_barrier
     end
   end
 
-  // Counts per CTA. Late exits, halts and arrivals of a killed CTA are
-  // ignored, because its threads no longer count.
+  // Counts per CTA
+  //
+  // Late exits, halts and arrivals of a killed CTA are ignored, because its
+  // threads no longer count.
   tcount_t [MaxCtas-1:0] add;
   tcount_t [MaxCtas-1:0] take;
   tcount_t [MaxCtas-1:0] gone;
@@ -196,7 +200,7 @@ module gsc_cta_barrier
     end
   end
 
-  // Index of each warp within its CTA, read only while the warp is placed
+  // The warp index is not reset, because it is read only while the warp is placed
   always_ff @(posedge clk) begin
     if (init_valid_i) warp_index[init_warp_i] <= init_index_i;
   end
@@ -233,7 +237,7 @@ module gsc_cta_barrier
   end
 
 `ifndef SYNTHESIS
-  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  // The lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   for (genvar c = 0; c < MaxCtas; c++) begin : g_assert_cta
     assert property (@(posedge clk) disable iff (!rst_ni) active_i[c] |-> arrivals[c] <= live[c])

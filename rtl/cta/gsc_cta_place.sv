@@ -96,10 +96,7 @@ module gsc_cta_place
     for (int g = 0; g < 64; g++) granule_exists[g] = (g < NumGranules);
   end
 
-  // ---------------------------------------------------------------------------
   // State
-  // ---------------------------------------------------------------------------
-
   place_state_e state;
   logic [1:0] round_phase;
   logic retry_armed;
@@ -153,10 +150,7 @@ module gsc_cta_place
   cta_t walk_cta;
   logic [4:0] walk_row_count;
 
-  // ---------------------------------------------------------------------------
-  // Search, stages 1 and 2
-  // ---------------------------------------------------------------------------
-
+  // Search stages
   logic [7:0] warps_left;
   logic [2:0] unit_now;
   logic [MaxSlices-1:0][NumRows-1:0] row_avail;
@@ -197,10 +191,7 @@ module gsc_cta_place
       .granule_base_o (granule_base_q)
   );
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: claim, commit, prep, init
-  // ---------------------------------------------------------------------------
-
+  // Claim, commit, prep and init
   logic first_round;
   logic round_ok;
   logic [2:0] unit_size;
@@ -481,7 +472,7 @@ module gsc_cta_place
         default: state <= PlaceIdle;
       endcase
 
-      // A kill of the CTA in prep skips its warp inits
+      // Kill during prep
       if (kill_hit && state == PlacePrep) stopped <= 1'b1;
 
       // A local reset drops the CTA in progress because the core reset follows
@@ -544,7 +535,7 @@ module gsc_cta_place
   end
 
 `ifndef SYNTHESIS
-  // The checks sample rst_ni through disable iff, which the lint counts as a synchronous use
+  // The lint counts the reset in disable iff as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   for (genvar s = 0; s < MaxSlices; s++) begin : g_assert_slice
     assert property (@(posedge clk) disable iff (!rst_ni) (row_claim[s] & ~row_free[s]) == '0)

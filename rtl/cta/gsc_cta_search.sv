@@ -30,10 +30,7 @@ module gsc_cta_search
   localparam int unsigned NumRows = 256;
   localparam int unsigned MaxRun = 16;
 
-  // ---------------------------------------------------------------------------
-  // Stage 1: run detection
-  // ---------------------------------------------------------------------------
-
+  // Run detection
   logic [MaxRun-1:0] run_len_mask;
   logic [63:0] granule_len_mask;
   logic [MaxSlices-1:0][NumRows-1:0] run_now;
@@ -76,10 +73,7 @@ module gsc_cta_search
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 2: encode and choose slices
-  // ---------------------------------------------------------------------------
-
+  // Encode and slice choice
   logic [MaxSlices-1:0] rows_ok;
   row_t [MaxSlices-1:0] row_pick;
   logic [MaxSlices-1:0] lone_fit;

@@ -1,5 +1,4 @@
-// This module holds the split and merge tables of one slice, one RAM row per
-// warp slot. Every change to a warp's tables is an event that runs through a
+// Split and merge tables of one slice, one RAM row per warp slot. Every change to a warp's tables is an event that runs through a
 // five-stage pipeline at one event per cycle (select and read, correct,
 // modify, write back with the pick of the next split, and load of the running
 // context), and gsc_diverge_select chooses the event. The load stage starts
@@ -98,10 +97,7 @@ module gsc_diverge_table
   endfunction
 
 
-  // ---------------------------------------------------------------------------
   // Table RAM
-  // ---------------------------------------------------------------------------
-
   logic                ram_we;
   logic [AddrBits-1:0] ram_waddr;
   logic [ RamBits-1:0] ram_wdata;
@@ -120,10 +116,7 @@ module gsc_diverge_table
       .wdata_i(ram_wdata)
   );
 
-  // ---------------------------------------------------------------------------
   // Correct stage
-  // ---------------------------------------------------------------------------
-
   stage_t                              d_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the last word is padded past the row
   logic   [RowWords*WordBits-1:0]      d_data;
@@ -159,10 +152,7 @@ module gsc_diverge_table
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Modify stage
-  // ---------------------------------------------------------------------------
-
   stage_t           m_q;
   table_row_t       m_read_q;
   logic             m_single_q;
@@ -376,9 +366,11 @@ module gsc_diverge_table
       end
     endcase
 
-    // Arrival at the stop PC: join the merge entry, or park for the gang. It
-    // reads the row as it came in, because the event itself changes neither
-    // the split's mask and link nor the merge entries when it parks.
+    // Arrival at the stop PC
+    //
+    // The split joins the merge entry or parks for the gang. We read the row
+    // as it came in, because a park changes neither the split's mask and link
+    // nor the merge entries.
     link    = running.link;
     arrived = m_in.merge[link].arrived | running.mask;
     if (m_q.park) begin
@@ -403,10 +395,8 @@ module gsc_diverge_table
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
   // Write stage
-  // ---------------------------------------------------------------------------
-
+  //
   // The next split is the first ready one after the stopped split, else the
   // first ready one, else a barrier wait in the same order. Every split's stop
   // PC is looked up beside the pick, so only a one-hot select follows it.
@@ -535,10 +525,8 @@ module gsc_diverge_table
     if (w_q.kind inside {EventBranch, EventBar, EventExit}) w_err.pc = pc_of(w_q.fall_pc - 1'b1);
   end
 
-  // ---------------------------------------------------------------------------
   // Load stage
-  // ---------------------------------------------------------------------------
-
+  //
   // The context and the error report leave a cycle after the write. The load
   // drives every warp of the slice, so its slot arrives decoded, and a kill or
   // halt in this cycle still stops it.
@@ -568,10 +556,7 @@ module gsc_diverge_table
   assign load_valid_o = load_slot_q & ~drop_i;
   assign err_o        = err_q;
 
-  // ---------------------------------------------------------------------------
   // Pipeline registers
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       d_q          <= '0;

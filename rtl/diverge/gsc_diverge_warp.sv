@@ -1,6 +1,4 @@
-// Running context of one narrow warp.
-//
-// The split being fetched, the live mask and the barrier wait sit here in
+// Running context of one narrow warp. The split being fetched, the live mask and the barrier wait sit here in
 // flops, and everything else of the warp lives in its table row. An advance
 // moves the context PC, and only a control instruction, a park, the
 // initialization or a re-join becomes a table event. The context stays
@@ -114,9 +112,11 @@ module gsc_diverge_warp
   logic       skip_lead_q;
   logic       skip_lead_d;
 
-  // Load split: the LSU's decision waits here until the load's own advance
-  // has put the context in the Ctrl state. A decision for a member that has
-  // no split-check load outstanding is dropped.
+  // Load-split decision
+  //
+  // The LSU's decision waits here until the load's own advance has put the
+  // context in the Ctrl state. A decision for a member that has no
+  // split-check load outstanding is dropped.
   logic       expect_q;
   logic       expect_d;
   logic       decide_q;
@@ -209,8 +209,10 @@ module gsc_diverge_warp
       end
     end
 
-    // Load-split decision, then the park in front of an ordered instruction.
-    // Both stay in the context flops, because the member keeps its one split.
+    // Load-split decision and park
+    //
+    // The decision and the park in front of an ordered instruction stay in
+    // the context flops, because the member keeps its one split.
     if (lsplit_check_i && running) expect_d = 1'b1;
     if (decide_take) expect_d = 1'b0;
     if (decide_go) begin
