@@ -108,9 +108,8 @@ the same edge as the last data bank write. We build the entry a cycle ahead
 because the set and way decode and the parity, placed in front of all 128
 entries, missed the clock. A lookup of the set sees the old tags up to T+1
 and the new line from T+2. A miss looked up in T+1 still finds the fill slot
-at T+2, so it waits for the wake of that cycle and does not fill the line
-again. The entry's response is the last beat's error if it has one, and
-otherwise the first error among the line's beats.
+at T+2, so it does not fill the line again, and the wake of that cycle lets
+it look up again at once.
 
 When other requests meet a tag write on the same set, they go in this order:
 
