@@ -10,8 +10,8 @@ tests).
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
 list free of missing features, data corruption and hangs. Today the layouts
-ran on an earlier revision and gsc_decode's did not finish, the full build
-misses 400 MHz on the layout estimate, and the error counters can miss
+ran on an earlier revision and gsc_decode's did not finish, both builds
+miss 400 MHz on the layout estimate, and the error counters can miss
 corrected register-file errors (record_staging).
 
 Failing tests
@@ -46,32 +46,34 @@ Missed targets
   fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
   stopped in global routing, now routes as seven sub-units. make gls has
   not been run on this revision.
-* 400 MHz at the slow corner, met by the two-slice build on the layout
-  estimate and missed by the full build, after two attempts in this round.
-  On this revision make synth gives a worst setup slack of -484 ps on the
-  path report and -94 ps on the tool's layout estimate (2,310,049 cells),
-  and make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start
-  of the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
-  estimate's latest path in the full build runs from decode's buffer heads
-  into the hold flops of the turns of gangs of four and pairs
-  (u_issue.pair_full_q), through the starvation OR of the gangs of four,
-  and in the two-slice build from a scheduler's issue stage into its
-  watchdog counts. The worst groups of the path report were the I-cache tag
+* 400 MHz at the slow corner, missed by both builds on the layout estimate
+  in the last runs. On the revision before the I-cache tag write was built a
+  cycle ahead, make synth gave a worst setup slack of -484 ps on the path
+  report and -94 ps on the tool's layout estimate (2,310,049 cells), and
+  make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start of
+  the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
+  worst groups of the path report on that revision were the I-cache tag
   write from the registered fill way into the 128 tag entries (-484 ps, and
-  -588 ps in the two-slice build, a fan-out that the estimate buffers). The
-  tag write now loads its entry from flops registered a cycle ahead. With
-  that change make synth-unit UNIT=gsc_ifetch gives -225 ps on the path
-  report and +13 ps on the estimate, against -552 ps and +7 ps before. No
-  failing path of that run starts at the fill registers or ends in a tag
-  entry, and its worst group is now inv_req_i into the fetch select's
-  round-robin masks. make synth and make
-  synth-reduced were not run again after the change, so their figures above
-  are from before it. The next groups were,
-  on the revision before the turns of gangs of four and pairs were merged,
-  the gang table into fetch's in-flight flags (-362 ps), the L1's decision
-  into the load return's pending counts (-356 ps) and target row flops
-  (-313 ps), a scheduler's watchdog record (-333 ps) and decode's buffer
-  heads into warp_busy_o (-248 ps) and the scoreboard (-207 ps).
+  -588 ps in the two-slice build, a fan-out that the estimate buffers).
+  With the tag write built ahead, make synth gives -509 ps and -177 ps
+  (2,310,377 cells) and make synth-reduced -288 ps and -43 ps (1,142,746
+  cells), and no failing path of either run ends in a tag entry. make
+  synth-unit UNIT=gsc_ifetch gives -225 ps and +13 ps, against -552 ps and
+  +7 ps before. The worst group of the full build's path report is now
+  decode's hold flops of the turns of gangs of four and pairs
+  (u_issue.pair_full_q into four_full_q, -509 ps), and that of the two-slice
+  build the I-cache miss allocation (s2_q into fill_q, -288 ps). The
+  estimate's latest path runs in the full build from decode's buffer heads
+  into u_issue.four_full_q, and in the two-slice build from a scheduler's
+  issue stage into decode's warp_busy_o. The change touches neither path,
+  and synthesis moves an unchanged path by about 80 ps between runs, but we
+  did not run either build again to tell that spread from an effect of the
+  change. On the revision before the turns of gangs of four and pairs were
+  merged, the next groups were the gang table into fetch's in-flight flags
+  (-362 ps), the L1's decision into the load return's pending counts
+  (-356 ps) and target row flops (-313 ps), a scheduler's watchdog record
+  (-333 ps) and decode's buffer heads into warp_busy_o (-248 ps) and the
+  scoreboard (-207 ps).
 * The performance and coverage figures of the README were not measured
   again on this revision. On the revision before this round's second set of
   timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
