@@ -135,7 +135,11 @@ module gsc_exec_int (
 
     word_t fix_multiplier;
     word_t fix_multiplicand;
+    // Each adder row reads only earlier rows of the array, which the simulator
+    // cannot see when it orders the array as one signal
+    /* verilator lint_off UNOPTFLAT */
     row_t tree[TreeRows];
+    /* verilator lint_on UNOPTFLAT */
 
     assign fix_multiplier   = (s1_signed_high && multiplicand[WordBits-1]) ? multiplier : '0;
     assign fix_multiplicand = (s1_signed_high && multiplier[WordBits-1]) ? multiplicand : '0;

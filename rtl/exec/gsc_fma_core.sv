@@ -164,7 +164,11 @@ module gsc_fma_core #(
 
   typedef logic [2*M-1:0] row_t;
 
+  // Each adder row reads only earlier rows of the array, which the simulator
+  // cannot see when it orders the array as one signal
+  /* verilator lint_off UNOPTFLAT */
   row_t tree[TreeRows];
+  /* verilator lint_on UNOPTFLAT */
   row_t product_sum;
   row_t product_carry;
 
