@@ -18,8 +18,9 @@ records in per-source holding registers and stops the watchdog under
 quiesce added cases 57 to 60. The review of the turns that lone warps and
 gangs take at the LSU-path share added cases 61 to 65. That review read the
 rule after its first RTL had been written, and the fixes of cases 61, 63 and
-64 came after it. Each fix below is part of the
-specification. The last column names the test or run that covers the case,
+64 came after it. The turns of gangs of four and pairs, written to fix case
+65, were reviewed before their RTL and added cases 66 to 71. Each fix below
+is part of the specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
 
@@ -546,8 +547,7 @@ fail today.
      - low
      - a starved lone LSU-path head also raises the lone claim when a gang's
        LSU-path instruction enters its slice while it waits
-     - none yet (the scheduler testbench runs with an open share and no
-       quiesce)
+     - unit-fe (quiesce_turns of the issue testbench)
    * - 62
      - two claiming gangs of four share slice 3, and the turn given to the
        gangs in slice 1 is used by the second gang, so the first waits for
@@ -566,7 +566,7 @@ fail today.
      - medium
      - the lone claim also ends when no starved lone LSU-path head is left
        in the slice (the RTL did so already)
-     - none yet (no unit test kills the only lone claimant)
+     - unit-fe (lone_claimant_killed of the issue testbench)
    * - 64
      - a pair is held only by a lone claim raised from a gang-claim hold,
        and the rule's reason for counting it as a full-share hold (the claim
@@ -584,7 +584,72 @@ fail today.
        time and is refilled by an urgent pair in that cycle, so the gang of
        four waits until the pair streams end, with its watchdog count frozen
      - medium
-     - not fixed: while a gang claims, the LSU-path heads of other gangs that
-       share one of its slices should be held as lone heads are (older than
-       the turn rule)
-     - none yet (doc/known_issues.rst)
+     - while a gang of four has starved, decode holds the LSU-path heads of
+       the pairs, and after each LSU-path instruction of a gang of four the
+       pairs of a half with a starved pair have the next turn, which holds
+       the gangs of four (pair_turn_q)
+     - unit-fe (four_beside_pairs of the issue testbench)
+   * - 66
+     - slice 3 has no free collector for 400 cycles, a gang of four with a
+       store starves because slice 3 cannot take it, and its hold of the
+       pairs keeps the pair of slices 0 and 1 out although those slices
+       have room; the held pair then claims slices 0 and 1, and a lone
+       claim in slice 3 that cannot end while its stage waits also makes
+       the gang of four claim slices 0 to 2, so lone warps there reach the
+       watchdog limit
+     - high
+     - a slice is stalled once its issue stage has waited 64 cycles for a
+       free collector of the slice (a count in gsc_sched); a gang with a
+       stalled member slice does not claim, and a gang of four does not hold
+       the pairs while a slice is stalled; the gang's own hold is
+       unchanged; the bounds hold from the end of the stall plus one drain
+       of the member shares
+     - unit-fe (stalled_slice of the issue testbench)
+   * - 67
+     - a gang of four held only by the pairs' turn has starved and claims
+       all four slices while the pair waits about 30 cycles for a collector,
+       so slices 2 and 3 each let one lone store in and then hold every lone
+       LSU-path head until the gang of four goes in
+     - medium
+     - a gang claims only while its head is held by the limit of a member
+       slice (a full share or a lone claim), read from its hold flop and the
+       registered limits (ord_full_q)
+     - unit-fe (turn_without_claim of the issue testbench)
+   * - 68
+     - the watchdog and the performance events count every hold of a gang
+       head by another gang as a full-share hold, and a lone head held by
+       the claim of such a gang as memory backpressure
+     - low
+     - a gang head held by another gang counts as held by a full share only
+       while the holding gang is held by the limit of a slice that is not
+       stalled; a head held only by the pairs' turn or by a stalled slice
+       counts as held by a claim
+     - unit-fe (turn_counts_as_claim of the issue testbench)
+   * - 69
+     - three stated bounds do not hold as written: a starved lone head that
+       raised the lone claim before a gang began to claim also goes first;
+       a lapsed turn lets every lone LSU-path head in until the shares are
+       full, not one; and the claim was said to last until the gang issued
+       where it ends once the gang is no longer held
+     - low
+     - a claiming gang waits for at most k + 1 lone LSU-path instructions
+       per member slice; during a lapse lone LSU-path instructions enter
+       freely until the shares are full; the claim lasts while the limit of
+       a member slice holds the gang
+     - unit-fe (claim_counts of the issue testbench)
+   * - 70
+     - the assertion of the registered gang hold compares the flop with the
+       head and the registered limits alone, which the holds between gangs
+       break
+     - low
+     - gsc_decode_issue asserts the hold of a gang of four against the head,
+       the registered limits and the pairs' turn, and the hold of a pair
+       against the head, the registered limits of its slices, four_starved_q,
+       its half's turn and stalled_q
+     - unit-fe and the top-level tests (assertions)
+   * - 71
+     - most of the stated bounds of the turns between gangs of four and pairs
+       are not checked by any test
+     - low
+     - none needed in the specification
+     - unit-fe (fours_and_pairs_turns of the issue testbench)

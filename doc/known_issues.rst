@@ -3,8 +3,16 @@ Known issues
 
 Each line names a failing test, a missed target, a weakness or a feature not
 yet built, with its reason. A test listed here still runs in CI and is
-reported, but does not fail the run (dv/known_failing.txt for unit tests,
-dv/tests/known_failing.txt for top-level tests).
+reported, but does not fail the run (dv/known_failing.txt for unit tests and
+single cases of a unit testbench, dv/tests/known_failing.txt for top-level
+tests).
+
+The block is not released. A release needs every unit laid out clean on its
+final RTL at both corners with its routed netlist proved equal, and this
+list free of missing features, data corruption and hangs. Today the layouts
+ran on an earlier revision and gsc_decode's did not finish, the full build
+misses 400 MHz on the layout estimate, and the error counters can miss
+corrected register-file errors (record_staging).
 
 Failing tests
 -------------
@@ -27,75 +35,75 @@ Failing tests
 Missed targets
 --------------
 
-* gsc_ifetch does not route clean (make pnr-gsc_ifetch). After global
-  routing it meets 400 MHz at the slow corner with 837 ps to spare and has no
-  hold violation, but the detailed router leaves 2,260 faults after seven
-  rounds. Nearly all are M4 spacing, end-of-line and short faults within
-  0.1 um of the edges of its 24 ``fakeregfile_128x64`` macros, most of them
-  against the macros' own M4 supply pins, which end 0.048 um inside the edge
-  beside the signal pins. Extraction refuses a layout with shorts, so the
-  flow stops before its final timing report, and the table of the README
-  gives only the fault count. 2,223 of the faults lay at the macros that the
-  macro placer had turned to R0 or R180. A second attempt mirrored those
-  macros to MX or MY, realigned to the M4 tracks, and left 2,144 faults,
-  which had moved with the mirrored macros. A third attempt at 30% core
-  utilization still had 1,622 faults after four rounds and was stopped. The
-  gsc_regfile layout, whose macros are ``fakeram7`` shapes, routes with no
-  fault, so we take the cause to be the pin access of the ``fakeregfile``
-  macro at a 2 um halo rather than the RTL. The routed netlist with the
-  faults is still proven equal to the RTL.
-* gsc_lsu has no finished layout (make pnr-gsc_lsu). Its one attempt was
-  stopped in global routing after 35 minutes, where the first routes were
-  short of tracks on 70,595 of the grid's edges. The unit has 284 macros,
-  and the macro placer left 136,363 um2 of rows for 45,905 um2 of cells.
-  After detailed placement, 4,127 endpoints failed setup at the slow corner.
-  The worst path ran from the input port ``ord_i[2554]`` to
-  ``u_input.dispatch_fault_lanes[2]`` (-820 ps, of which 500 ps is the
-  input delay), and the worst register path from ``u_smem.instr[1699]`` to
-  ``u_smem.err_o[15]`` (-638 ps, about 30 cells and buffers from the shared
-  memory's held instruction to its error record). Repair during the clock
-  tree step brought this to 36 failing endpoints and -29 ps, with
-  ``u_input.buffer_valid`` to ``u_input.dispatch[1375]`` at -2 ps as the
-  worst register path, but left 7,964 endpoints counted as missing hold at
-  the fast corner. These figures come from the flow's reports of those
-  steps, before routing, and we have not checked how much of the two paths
-  is wire between the macros.
-* 400 MHz at the slow corner, missed after three rounds of fixes in the RTL.
-  On this revision make synth gives a worst setup slack of -450 ps on the
-  path report and -211 ps on the tool's layout estimate (2,205,962 cells),
-  and make synth-reduced -244 ps and -234 ps (1,069,719 cells). Before this
-  round they gave -694 ps and -572 ps, and -383 ps and -133 ps. A run of the
-  full build a few minutes earlier, on RTL that differed only in one index
-  width of the gang arbiter, gave -461 ps and -315 ps, which shows how far
-  the figures move between runs. The worst groups of the full build run
-  from the RAS log's record count into its FIFO entries (-450 ps, a fan-out
-  into 16 entries), from the schedulers' share gate and ordered-path limit
-  into decode's warp_busy_o and pc_q (-384 ps, through decode's gang hold,
-  which reads the registered limit of every member slice and feeds its gang
-  pick in the same cycle), through the FMA pipe's second stage, from the
-  stage 1 signs into the window sums (-332 ps, also the two-slice build's
-  worst path at -244 ps), and from the collectors into the share gate
-  (-269 ps).
+* The unit layouts (make pnr) have not been run on this revision. The last
+  round laid out every unit and LSU sub-unit with this revision's layout
+  settings on the RTL before the timing changes, the L1 parity record and
+  the turns of gangs of four and pairs were merged. All but gsc_decode
+  routed with no fault, met both corners and were proved equal to their RTL
+  (the README's table). The gsc_decode layout had not finished when the
+  round ended, so it has no figures. gsc_ifetch, which left 2,260 router
+  faults at its fakeregfile_128x64 macros before, now routes clean on
+  fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
+  stopped in global routing, now routes as seven sub-units. make gls has
+  not been run on this revision.
+* 400 MHz at the slow corner, met by the two-slice build on the layout
+  estimate and missed by the full build, after two attempts in this round.
+  On this revision make synth gives a worst setup slack of -484 ps on the
+  path report and -94 ps on the tool's layout estimate (2,310,049 cells),
+  and make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start
+  of the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
+  estimate's latest path in the full build runs from decode's buffer heads
+  into the hold flops of the turns of gangs of four and pairs
+  (u_issue.pair_full_q), through the starvation OR of the gangs of four,
+  and in the two-slice build from a scheduler's issue stage into its
+  watchdog counts. The worst groups of the path report are the I-cache tag
+  write from the registered fill way into the 128 tag entries (-484 ps, and
+  -588 ps in the two-slice build, a fan-out that the estimate buffers), and,
+  on the revision before the turns of gangs of four and pairs were merged,
+  the gang table into fetch's in-flight flags (-362 ps), the L1's decision
+  into the load return's pending counts (-356 ps) and target row flops
+  (-313 ps), a scheduler's watchdog record (-333 ps) and decode's buffer
+  heads into warp_busy_o (-248 ps) and the scoreboard (-207 ps).
+* The performance and coverage figures of the README were not measured
+  again on this revision. On the revision before this round's second set of
+  timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
+  31.19 and sys_collector 4.15% collector stalls (make test-top), and with
+  the turns of gangs of four and pairs but without those timing changes
+  sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
+  their targets, but none was measured on the merged revision.
+* CI on two cores takes longer than its 100-minute target. One run of
+  .ci/run from a clean clone with an empty HOME, held to two cores by
+  processor affinity while other jobs used the other six, took 7,117 s
+  (119 minutes) from start to end. It ran every step (lint, elab, the unit
+  tests and 175 top-level runs, 30 mutants two at a time, formal and
+  coverage) and failed only at the end, because the coverage build of the
+  exec testbench stopped on a circular-logic warning of the adder trees,
+  which has been waived since. The steps that take the most processor time are
+  the simulator builds with coverage, the top-level CI list and the mutant
+  builds. Nothing was cut to fit the target.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
 Mutant survivors
 ----------------
 
-No row of the mutant table survives its test. Row 31 is waived, because its
-change cannot be seen at the core's ports, and the RTL mutants document gives
-the argument under Results. Row 29 is proved equivalent in every run of make
-mutants.
+Row 38 survives its test (make mutants). It resets the register file's
+row-clear register to 1, which sets a bit of the row count while valid stays
+low, and the banks read the count only under valid, so we take it to be
+equivalent. An equivalence run of the whole register file was stopped after
+30 minutes without an answer, so it is not proved (see the RTL mutants
+document under Results). Row 31 is waived, because its change cannot be seen
+at the core's ports, and the same document gives the argument. Row 29 is
+proved equivalent in every run of make mutants.
 
-The unit tests that killed the last two survivors reach their faults only in
+The unit tests that killed the earlier survivors reach their faults only in
 directed cases, so the random traffic around them still leaves gaps:
 
 * The issue testbench's random run leaves the slice schedulers' ordered
-  counts at zero, so only its directed cases run with a full share. The
-  ordered-limit case holds one slice for 50 cycles, shorter than the
-  64-cycle starvation claim. The performance-event case keeps two shares
-  full for longer, so a gang of two claims there, but no unit test checks
-  what a gang's claim does to the lone heads of its member slices.
+  counts at zero, so only its directed cases run with a full share. Those
+  cases cover a gang's claim beside the lone heads of its member slices,
+  the turns of lone warps, pairs and gangs of four, a stalled slice and a
+  killed claimant, each with one fixed arrangement of warps.
 * The collector's busy output feeds the core's idle bit, STATUS.quiesced
   and the local reset's wait for idle. The collector testbench checks it
   through the held and rewrite cycles of every scrub. quiesce_scrub_reset
@@ -150,26 +158,28 @@ Design weaknesses
   credit reserved in each claimed slice. No such case is known.
 * A collector of a dead CTA is freed once its reads in flight have returned,
   up to six cycles after the dead bit rises, not in the same cycle.
+* The LSU input's shared-memory range test is formed from the operands
+  (one three-input sum of the low 17 bits and a carry-free zero test of the
+  upper 15 bits), not from the address sum. The unit and top-level tests
+  only issue shared accesses whose operand and offset stay far below 2^17,
+  so no test runs the upper-bit test or a sum that wraps past 2^32. The
+  function was compared with the add-and-compare by a SAT proof of a miter,
+  which is not part of make formal.
+* The collectors' and decode's registered dead bits rely on gsc_cta raising
+  a dead bit in the cycle of its kill, and a CTA slot being placed again only
+  once nothing of it is left in the slice. Assertions in both units check
+  this in every simulation. The collector testbench modelled the dead bit a
+  cycle after the kill and now raises it with the kill, as gsc_cta does.
 * A gang instruction held in the issue stages of its member slices waits
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice
   is starved of collectors for 400 cycles).
-* The exec's FMA stage 1 and INT stage 2 are negative on the path report of
-  make synth, which times the operand flops' fan-out without buffers. The
-  layout estimate meets every register path of the exec. Synthesized alone
-  (make synth-unit UNIT=gsc_exec), the exec meets the estimate with 62 ps to
-  spare and shows -319 ps on the path report, from the FMA operand ports
-  into the stage 1 partial products, whose final adder synthesis builds as a
-  ripple chain to save area. The unit alone sees its inputs 500 ps after the
-  clock. Its worst register paths are the FMA stage 3 (-111 ps) and stage 2
-  (-92 ps).
-* The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) meets 400 MHz on
-  the layout estimate with 4 ps to spare, but its path report shows -543 ps.
-  The worst paths run in the LSU input, from the ordered-path port into the
-  dispatch register, and in the load return, from its picked slot into its
-  skip mask (-440 ps). No L1 path fails there. Shared memory's worst paths
-  run from a bank's read register through the scrub's corrected rewrite into
-  the macro write data (-149 ps) and into the macro address (-132 ps).
+* The LSU synthesized alone (make synth-unit UNIT=gsc_lsu) met 400 MHz on
+  the layout estimate with 36 ps to spare, but its path report showed
+  -477 ps, from the ordered-path port into the LSU input's fault lanes, and
+  272 failing L1 endpoints down to -118 ps, from the drain's line into the
+  target-row flops. That run came before the LSU input and L1 changes that
+  followed it, and it has not been repeated.
 * A table event of the divergence unit takes five cycles before fetch can use
   the warp again, four more than the flop tables took, and a warp no longer
   fetches another split while its branch resolves. The fifth cycle is the
@@ -194,12 +204,6 @@ Design weaknesses
   that none of them shows for two cycles would let STATUS.quiesced rise
   early. No such hand-off is known, and none has been searched for beyond
   the system tests of quiesce and local reset.
-* RAS now takes 26 record sources in one cycle (it took 15), with its rank
-  counts rewritten as parallel counts. make synth-unit UNIT=gsc_ras gives
-  -84 ps on the path report and +5 ps on the layout estimate, against -90 ps
-  and +12 ps with 15 sources, and 5,717 um2 against 3,878 um2. The worst path
-  in both runs is the error counters' add of the registered events, which
-  make synth times at -215 ps in the core.
 * If the lowest waiting warp of a CTA halts while it waits at the barrier,
   the BARRIER record names the next warp that arrives after the halt. When
   none arrives before the barrier is found stuck, the record's warp, lane and
@@ -222,6 +226,17 @@ Design weaknesses
 * A CTA whose warps do not fill its last gang forms smaller gangs for the
   rest (three warps in gangs of four give a gang of two and a lone warp), so
   those threads shuffle within 16 or 8 lanes, not 32.
+* A slice counts as stalled only after its issue stage has waited 64
+  cycles for a collector. Until then a starved gang held by the slice's
+  limit still claims its other member slices, and a starved gang of four
+  still holds the pairs, so the lone warps and pairs there can lose up to
+  about 66 cycles at the start of a long collector stall. stalled_slice of
+  the issue testbench (make unit-fe) has such a start and passes.
+* The turns of gangs of four and pairs add fan-out from the gang arbiter's
+  grant and from the starvation OR to the hold flops of decode. In make
+  synth this is the latest path of the layout estimate (-94 ps, see the
+  400 MHz entry). The starvation OR could be registered a cycle earlier,
+  which would make a gang of four hold the pairs one cycle later.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so

@@ -118,6 +118,10 @@ mutants                    602 s
 
 A test named in ``dv/known_failing.txt`` or ``dv/tests/known_failing.txt``
 still runs and is reported, and the Known issues document gives its reason.
+A line of ``dv/known_failing.txt`` can also name one case of a unit
+testbench (target, testbench and case). The testbench then reports the
+case's failed checks as known failures, and the target passes if nothing
+else fails.
 The same holds for a proof named in ``formal/known_failing.txt`` and a cover
 point named in ``dv/coverage/known_missed.txt``. make formal and make
 coverage take about 3 and 13 minutes (see below).
@@ -216,9 +220,13 @@ means the test runs and is listed in the known-issues document.
      - unit-fe, test-top
      - passes
    * - LSU-path share of four collectors per slice, for lone warps and
-       gangs
+       gangs, and the turns they take at it
      - unit fe issue test, ordered-limit case (one slice held at the limit
-       beside gangs of four and two and lone warps)
+       beside gangs of four and two and lone warps), quiesce_turns,
+       lone_claimant_killed, four_beside_pairs, stalled_slice,
+       turn_without_claim, turn_counts_as_claim, claim_counts and
+       fours_and_pairs_turns (design review cases 61, 63, 65 to 69 and 71);
+       unit fe scheduler turns test
      - unit-fe
      - passes at unit level only
    * - Branches granted without the LSU, event credits and the credit claim

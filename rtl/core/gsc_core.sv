@@ -61,6 +61,7 @@ module gsc_core
   logic l1_inv_done;
   logic inv_done;
   kill_t kill;
+  kill_t kill_next;
   slot_vec_t [MaxSlices-1:0] coll_busy_slots;
   slot_vec_t [MaxSlices-1:0] rf_busy_slots;
   kill_t bar_release;
@@ -111,6 +112,7 @@ module gsc_core
   logic [MaxSlices-1:0] sched_starve;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_starve;
   logic [MaxSlices-1:0] sched_ord_full_next;
+  logic [MaxSlices-1:0] sched_stalled;
   logic [MaxSlices-1:0] sched_ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_gang_held;
   logic [MaxSlices-1:0] sched_gang_held_here;
@@ -275,6 +277,7 @@ module gsc_core
       .kill_req_i       (kill_req),
       .kill_err_i       ({coll_err, lsu_kill_err, gang_err, diverge_err}),
       .kill_o           (kill),
+      .kill_next_o      (kill_next),
       .cta_dead_o       (cta_dead),
       .cta_freed_o      (cta_freed),
       .warp_live_i      (warp_live),
@@ -322,6 +325,7 @@ module gsc_core
       .adv_o              (fetch_adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .kill_next_i        (kill_next),
       .cta_dead_i         (cta_dead),
       .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
@@ -348,6 +352,7 @@ module gsc_core
       .sched_starve_i     (sched_starve),
       .sched_gang_starve_i(sched_gang_starve),
       .sched_ord_full_next_i(sched_ord_full_next),
+      .sched_stalled_i(sched_stalled),
       .sched_ord_claim_o  (sched_ord_claim),
       .sched_gang_held_o  (sched_gang_held),
       .sched_gang_held_here_o(sched_gang_held_here),
@@ -436,6 +441,7 @@ module gsc_core
           .coll_free_i     (coll_free[slice]),
           .ord_held_i      (ord_held),
           .ord_full_next_o (sched_ord_full_next[slice]),
+          .stalled_o       (sched_stalled[slice]),
           .ord_claim_i     (sched_ord_claim[slice]),
           .backlog_i       (lsu_backlog),
           .quiesce_i       (quiesce),
@@ -563,6 +569,7 @@ module gsc_core
       assign sched_starve[slice] = 1'b0;
       assign sched_gang_starve[slice] = '0;
       assign sched_ord_full_next[slice] = 1'b0;
+      assign sched_stalled[slice] = 1'b0;
 
       // Signals towards a slice that this build leaves out
       /* verilator lint_off UNUSEDSIGNAL */

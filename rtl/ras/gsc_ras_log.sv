@@ -123,6 +123,7 @@ module gsc_ras_log
   source_vec_t moving;
   source_vec_t keep;
   source_vec_t dropped;
+  source_vec_t drop_candidates;
 
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
@@ -136,7 +137,8 @@ module gsc_ras_log
 
   always_comb begin
     for (int i = 0; i < NumErrSources; i++) begin
-      dropped[i] = event_valid[i] && event_q[i].irq && keep[i];
+      drop_candidates[i] = event_valid[i] && event_q[i].irq && urgent_wait[i];
+      dropped[i] = drop_candidates[i] && !moving[i];
     end
   end
 
@@ -213,20 +215,27 @@ module gsc_ras_log
     end
   end
 
-  // Round-robin pointers
-  source_vec_t urgent_last;
-  source_vec_t plain_last;
+  // Round-robin pointers. The pointer after each pick is formed before the
+  // moves are decided, which then only select.
+  source_vec_t urgent_after_first;
+  source_vec_t urgent_after_second;
+  source_vec_t plain_after_first;
+  source_vec_t plain_after_second;
 
-  assign urgent_last = urgent_move_second ? urgent_second : urgent_first;
-  assign plain_last  = plain_move_second ? plain_second : plain_first;
+  assign urgent_after_first  = at_or_above(urgent_first) << 1;
+  assign urgent_after_second = at_or_above(urgent_second) << 1;
+  assign plain_after_first   = at_or_above(plain_first) << 1;
+  assign plain_after_second  = at_or_above(plain_second) << 1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       urgent_upper <= '1;
       plain_upper  <= '1;
     end else begin
-      if (urgent_move_first) urgent_upper <= at_or_above(urgent_last) << 1;
-      if (plain_move_first) plain_upper <= at_or_above(plain_last) << 1;
+      if (urgent_move_first) begin
+        urgent_upper <= urgent_move_second ? urgent_after_second : urgent_after_first;
+      end
+      if (plain_move_first) plain_upper <= plain_move_second ? plain_after_second : plain_after_first;
     end
   end
 
@@ -246,7 +255,10 @@ module gsc_ras_log
       irq_hits = irq_hits | event_irq[i];
     end
     if (dropped != '0) irq_hits[IrqOverflow] = 1'b1;
-    dropped_count = HitBits'($countones(dropped));
+    // Counted before the moves, which take off at most one source each
+    dropped_count = HitBits'($countones(drop_candidates)) -
+        HitBits'((drop_candidates & slot_select[0]) != '0) -
+        HitBits'((drop_candidates & slot_select[1]) != '0);
   end
 
   // FIFO pointers and counters
@@ -330,6 +342,8 @@ module gsc_ras_log
       moving
   ) == int'(moves) && moves <= 2'd2)
   else $error("gsc_ras_log: more than two records moved in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_ni) int'(dropped_count) == $countones(dropped))
+  else $error("gsc_ras_log: dropped count differs from the dropped records");
   assert property (@(posedge clk) disable iff (!rst_ni) (moving & ~hold_valid) == '0)
   else $error("gsc_ras_log: empty holding register moved");
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -3,7 +3,8 @@
 // A pick or a joined gang's instruction waits in the issue stage until every
 // member slice has a free collector. LSU-path heads are held while four
 // collectors of the slice hold such instructions, and starved lone heads and
-// gangs take turns at that share.
+// gangs take turns at that share. A stage that has waited 64 cycles for a
+// collector marks the slice as stalled, which keeps gangs from claiming it.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -19,6 +20,7 @@ module gsc_sched #(
     // Collectors that hold LSU-path instructions in this cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_next_o,
+    output logic                      stalled_o,
     input  logic                      ord_claim_i,
     input  logic                      backlog_i,
     input  logic                      quiesce_i,
@@ -29,7 +31,7 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
-    // Gang heads held by a full member share
+    // Gang heads held by a full share, and other held gang heads
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
     input  logic                                    gang_held_other_i,
@@ -120,6 +122,7 @@ module gsc_sched #(
   logic stage_ordered;
   logic pick_ordered;
   logic entering_ordered;
+  logic [4:0] ord_base;
   logic ord_throttle_d;
   logic gate_q;
   logic claim_q;
@@ -131,8 +134,10 @@ module gsc_sched #(
     stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
     if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
     else entering_ordered = pick_valid && pick_ordered;
-    ord_throttle_d = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed) + 5'(entering_ordered)
-                   >= 5'(OrdLimit);
+    // The count without the entering instruction is compared first, and the
+    // late entering flag only picks between two compares
+    ord_base = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed);
+    ord_throttle_d = ord_base >= 5'(OrdLimit) || (entering_ordered && ord_base == 5'(OrdLimit - 1));
   end
 
   // Lone and gang turns. The lone claim shows the share as full to decode,
@@ -344,11 +349,34 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
+  // Collector stall, counted like starvation so that a short wait for a
+  // collector does not make the gangs' claims start and stop
+  logic stage_stalled;
+  logic [StarveBits-1:0] stall_q;
+  logic stalled_q;
+
+  assign stage_stalled = stage_q.valid && !stage_leaving && !stage_killed && !coll_free_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q   <= '0;
+      stalled_q <= 1'b0;
+    end else begin
+      if (!stage_stalled) stall_q <= '0;
+      else if (stall_q != StarveLimit) stall_q <= stall_q + 1'b1;
+      stalled_q <= stage_stalled && stall_q >= StarveLimit - StarveBits'(1);
+    end
+  end
+
+  assign stalled_o = stalled_q;
+
   // Watchdog report, once until the count clears. It goes to the lowest
   // overdue slot that is not loaded now. We read the heads of the lowest two
   // without the load, so the load only chooses between them at the end.
   slot_vec_t overdue;
+  slot_vec_t overdue_below;
   slot_vec_t first_overdue;
+  logic first_loaded;
   slot_vec_t other_overdue;
   slot_t first_slot;
   slot_t second_slot;
@@ -359,7 +387,11 @@ module gsc_sched #(
 
   always_comb begin
     overdue = waiting_base & ~reported_q & at_limit_q;
-    first_overdue = overdue & (~overdue + 1'b1);
+
+    // Lowest overdue slot by a prefix OR, which keeps a carry chain off the report
+    overdue_below = overdue << 1;
+    for (int step = 1; step < MaxSlots; step *= 2) overdue_below = overdue_below | (overdue_below << step);
+    first_overdue = overdue & ~overdue_below;
     other_overdue = overdue & ~first_overdue;
 
     first_slot  = '0;
@@ -369,8 +401,9 @@ module gsc_sched #(
       if (other_overdue[i]) second_slot = slot_t'(i);
     end
 
-    report = (first_overdue != '0) && (!loaded[first_slot] || other_overdue != '0);
-    if (loaded[first_slot]) begin
+    first_loaded = (loaded & first_overdue) != '0;
+    report = (first_overdue != '0) && (!first_loaded || other_overdue != '0);
+    if (first_loaded) begin
       report_slot = second_slot;
       report_cta  = head_cta_i[second_slot];
       report_pc   = head_i[second_slot].pc;
@@ -420,13 +453,13 @@ module gsc_sched #(
     end
 
     stage_waits = stage_q.valid && !go_i && !stage_killed;
-    held_any = held != '0 || gang_held_here_i;
+    held_any = held != '0 || gang_held_here_i || gang_held_other_i;
     held_memory_only = (held & ~(load_store_head & {MaxSlots{ord_throttle}})) == '0 &&
         !gang_held_other_i;
     quiet = !stage_leaving && !stage_q.valid && lone_ready == '0 && !gang_i.valid;
 
-    stall_collector = !stage_leaving && (stage_waits ||
-        (!coll_free_i && (eligible != '0 || gang_i.valid || gang_held_here_i)));
+    stall_collector = !stage_leaving && (stage_waits || (!coll_free_i &&
+        (eligible != '0 || gang_i.valid || gang_held_here_i || gang_held_other_i)));
     memstall_event = !stall_collector && quiet && held_any && held_memory_only && backlog_i;
     stall_event = stall_collector || (quiet && held_any && !memstall_event);
     hold_event = stage_leaving && held_any;
@@ -486,6 +519,8 @@ module gsc_sched #(
   else $error("gsc_sched: gang LSU-path instruction entered under a lone claim");
   assert property (@(posedge clk) disable iff (!rst_ni) !(lone_claim_q && gang_turn_q))
   else $error("gsc_sched: lone claim during a gang's turn");
+  assert property (@(posedge clk) disable iff (!rst_ni) stalled_q |-> $past(stage_stalled))
+  else $error("gsc_sched: slice stalled without a stage waiting for a collector");
 `endif
 
 endmodule

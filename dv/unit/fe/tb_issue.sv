@@ -35,6 +35,7 @@ module tb_issue;
   fetch_adv_t adv;
   warp_init_t warp_init;
   kill_t kill;
+  kill_t kill_next;
   cta_vec_t cta_dead;
   kill_t cta_freed;
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
@@ -70,6 +71,7 @@ module tb_issue;
   err_evt_t [MaxSlices-1:0] err;
   logic [MaxSlices-1:0][3:0] ord_held = '0;
   logic [MaxSlices-1:0] ord_full;
+  logic [MaxSlices-1:0] stalled;
   logic [MaxSlices-1:0] ord_claim;
   logic [MaxSlices-1:0][MaxSlots-1:0] gang_held;
   logic [MaxSlices-1:0] gang_held_here;
@@ -87,6 +89,7 @@ module tb_issue;
       .adv_o              (adv),
       .warp_init_i        (warp_init),
       .kill_i             (kill),
+      .kill_next_i        (kill_next),
       .cta_dead_i         (cta_dead),
       .cta_freed_i        (cta_freed),
       .sb_clear_i         (sb_clear),
@@ -112,6 +115,7 @@ module tb_issue;
       .sched_stage_i      (stage),
       .sched_starve_i     (starve),
       .sched_ord_full_next_i(ord_full),
+      .sched_stalled_i    (stalled),
       .sched_ord_claim_o  (ord_claim),
       .sched_gang_held_o  (gang_held),
       .sched_gang_held_here_o(gang_held_here),
@@ -130,6 +134,7 @@ module tb_issue;
         .coll_free_i     (coll_free[s]),
         .ord_held_i      (ord_held[s]),
         .ord_full_next_o (ord_full[s]),
+        .stalled_o       (stalled[s]),
         .ord_claim_i     (ord_claim[s]),
         .backlog_i       (backlog),
         .quiesce_i       (quiesce),
@@ -166,13 +171,84 @@ module tb_issue;
   int failed = 0;
   int cycle = 0;
 
+  // A case listed in dv/known_failing.txt reports its failed checks as known
+  // failures, which do not fail the testbench
+  string case_name = "";
+  bit case_known = 0;
+  int case_failed = 0;
+  int known_failed = 0;
+  bit known_cases[string];
+  bit cases_run[string];
+
   task automatic check(string what, bit ok);
     if (ok) begin
       passed++;
+    end else if (case_known) begin
+      known_failed++;
+      case_failed++;
+      if (case_failed <= 10) $display("KNOWN FAIL cycle %0d: %s", cycle, what);
     end else begin
       failed++;
+      case_failed++;
       if (failed <= 25) $display("FAIL cycle %0d: %s", cycle, what);
     end
+  endtask
+
+  // Lines "unit-fe tb_issue CASE # reason" of the list given by +known_failing
+  task automatic read_known_failing();
+    string path;
+    string line;
+    int fd;
+    if (!$value$plusargs("known_failing=%s", path)) begin
+      check("known failure list given with +known_failing=FILE", 0);
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check($sformatf("known failure list %s opens", path), 0);
+      return;
+    end
+    forever begin
+      string words[$];
+      int start;
+      int cut;
+      if ($fgets(line, fd) == 0) break;
+      cut = line.len();
+      for (int i = line.len() - 1; i >= 0; i--) if (line[i] == "#") cut = i;
+      start = -1;
+      for (int i = 0; i <= cut; i++) begin
+        byte character;
+        character = (i < cut) ? line[i] : " ";
+        if (character inside {" ", "\t", "\n", 8'h0d}) begin
+          if (start >= 0) words.push_back(line.substr(start, i - 1));
+          start = -1;
+        end else if (start < 0) begin
+          start = i;
+        end
+      end
+      if (words.size() < 2 || words[0] != "unit-fe" || words[1] != "tb_issue") continue;
+      check($sformatf("known failure line of tb_issue names one case (%0d words)", words.size()),
+            words.size() == 3);
+      if (words.size() == 3) known_cases[words[2]] = 1;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name = name;
+    case_known = known_cases.exists(name);
+    case_failed = 0;
+    cases_run[name] = 1;
+  endtask
+
+  task automatic end_case();
+    if (case_known && case_failed > 0) begin
+      $display("KNOWN FAIL %s: %0d checks failed (dv/known_failing.txt)", case_name, case_failed);
+    end else if (case_known) begin
+      $display("%s passes but is listed in dv/known_failing.txt", case_name);
+    end
+    case_name  = "";
+    case_known = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -309,6 +385,7 @@ module tb_issue;
     bit write;
     reg_t rd;
     bit ordered;
+    bit lsu;
   } collector_t;
 
   typedef struct {
@@ -330,6 +407,21 @@ module tb_issue;
   int stall_slice = -1;
   int watchdog_records = 0;
 
+  // LSU model of the share cases. An LSU-path instruction stays in its
+  // collectors until the LSU takes its group, one group every serve_every
+  // cycles in issue order, and a load or store passes its address check two
+  // cycles after that.
+  typedef struct {
+    slot_t slot;
+    smask_t group;
+    bit mem;
+  } lsu_group_t;
+
+  bit lsu_model = 0;
+  int serve_every = 1;
+  int serve_wait = 0;
+  lsu_group_t lsu_queue[$];
+
   task automatic model_step();
     clear_t keep[$];
     pass_t keep_pass[$];
@@ -343,6 +435,7 @@ module tb_issue;
           if (coll[s][c].pending[k] && $urandom_range(0, 2) == 0) coll[s][c].pending[k] = 0;
         end
         if (!coll[s][c].pending[0] && !coll[s][c].pending[1] && !coll[s][c].pending[2]) begin
+          if (coll[s][c].lsu) continue;
           coll[s][c].busy = 0;
           if (coll[s][c].ordered) ord_leaving.push_back(wid(s, coll[s][c].slot));
           if (coll[s][c].write) begin
@@ -414,10 +507,43 @@ module tb_issue;
         coll[s][c].write = is.dec.wr_rd && !faults;
         coll[s][c].rd = is.dec.rd;
         coll[s][c].ordered = is.dec.pipe inside {PipeMem, PipeCtrl};
+        coll[s][c].lsu = lsu_model && lsu_path(is.dec.pipe, is.dec.op);
         return;
       end
     end
     check("collector available for an accepted issue", 0);
+  endtask
+
+  task automatic lsu_step();
+    lsu_group_t head;
+    int member[Slices];
+    serve_wait++;
+    if (lsu_queue.size() == 0 || serve_wait < serve_every) return;
+    head = lsu_queue[0];
+
+    // The group leaves once every member collector has its operands
+    for (int s = 0; s < Slices; s++) begin
+      member[s] = -1;
+      if (!head.group[s]) continue;
+      for (int c = 0; c < Collectors; c++) begin
+        if (coll[s][c].busy && coll[s][c].lsu && coll[s][c].slot == head.slot) member[s] = c;
+      end
+      check("LSU model: every member collector holds the group", member[s] >= 0);
+      if (member[s] < 0) begin
+        void'(lsu_queue.pop_front());
+        return;
+      end
+      for (int k = 0; k < 3; k++) if (coll[s][member[s]].pending[k]) return;
+    end
+
+    for (int s = 0; s < Slices; s++) begin
+      if (!head.group[s]) continue;
+      coll[s][member[s]].busy = 0;
+      ord_leaving.push_back(wid(s, head.slot));
+      if (head.mem) passes.push_back('{cycle + 2, wid(s, head.slot)});
+    end
+    void'(lsu_queue.pop_front());
+    serve_wait = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -506,11 +632,14 @@ module tb_issue;
         mem_blocked[w] = 1;
       end else if (is_mem(word)) begin
         mem_blocked[w] = 1;
-        passes.push_back('{cycle + $urandom_range(2, 25), w});
+        if (!lsu_model) passes.push_back('{cycle + $urandom_range(2, 25), w});
       end
 
       // Program order, checked once per group at its lowest slice
       if (s == int'(lead[6:5])) begin
+        if (lsu_model && lsu_path(issue[s].dec.pipe, issue[s].dec.op)) begin
+          lsu_queue.push_back('{slot: issue[s].slot, group: issue[s].group, mem: is_mem(word)});
+        end
         check("program order", index == next_index[lead]);
         next_index[lead] = index + 1;
         issued_count++;
@@ -590,6 +719,9 @@ module tb_issue;
       if (!ibuf_empty[w] || fetch_sent[w] || fetch_stopped[w] || halted[w]) continue;
       if (killed[w] && w != zombie_warp) continue;
       if (resume_at[w] > cycle) continue;
+
+      // A warp placed in this cycle takes no fetch yet
+      if (warp_init.valid && warp_init.warp == w) continue;
       if ($urandom_range(0, 2) == 0) continue;
       index = (ctx_pc[w] - base[w]) / 8;
       packet[sent].valid = 1'b1;
@@ -696,6 +828,7 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
       cta_freed = '0;
       lsu_fault = '0;
       if (init_queue.size() == 0) drive_fetch();
@@ -809,6 +942,7 @@ module tb_issue;
       warp_init.pc = ctx_pc[w];
     end
     kill = '0;
+    kill_next = '0;
     cta_freed = '0;
     lsu_fault = '0;
     drive_fetch();
@@ -1035,6 +1169,7 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
       cta_freed = '0;
       lsu_fault = '0;
       if (init_queue.size() == 0) drive_fetch();
@@ -1114,6 +1249,841 @@ module tb_issue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Turns at the LSU-path share
+  // ---------------------------------------------------------------------------
+
+  // Each slice's share count comes from the LSU model, or from share_forced
+  // where that is not negative. A kill of the CTA kill_cta is announced in
+  // this cycle and takes effect in the next, as gsc_cta announces it.
+  localparam int OrdLimit = 4;
+  localparam int StarveCycles = 64;
+
+  int share_forced[Slices];
+  int share_blocked = -1;
+  bit share_records_allowed = 0;
+  warp_t share_records[$];
+  int share_pending_kill = -1;
+
+  task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1);
+    @(negedge clk);
+    cycle++;
+    take_advance();
+    check("share turns: no fault", !fault.valid);
+    for (int s = 0; s < Slices; s++) begin
+      if (!err[s].valid) continue;
+      share_records.push_back(err[s].rec.warp);
+      check($sformatf("share turns: no watchdog record (warp %0d)", err[s].rec.warp),
+            share_records_allowed);
+    end
+
+    model_step();
+    warp_init = '0;
+    if (init_queue.size() > 0) begin
+      warp_t w;
+      w = init_queue.pop_front();
+      warp_init.valid = 1'b1;
+      warp_init.warp = w;
+      warp_init.cta = cta_of[w];
+      warp_init.pc = ctx_pc[w];
+    end
+    kill = '0;
+    kill_next = '0;
+    if (share_pending_kill >= 0) begin
+      kill = '{valid: 1'b1, cta: cta_t'(share_pending_kill)};
+      cta_dead[share_pending_kill] = 1'b1;
+    end
+    if (kill_cta >= 0) kill_next = '{valid: 1'b1, cta: cta_t'(kill_cta)};
+    share_pending_kill = kill_cta;
+    cta_freed = '0;
+    lsu_fault = '0;
+    if (init_queue.size() == 0) drive_fetch();
+    else begin
+      fetch = '0;
+      fetch_odd = '0;
+    end
+
+    // A collector that the LSU takes in this cycle still counts
+    for (int s = 0; s < Slices; s++) begin
+      int held;
+      int free;
+      held = 0;
+      free = 0;
+      for (int c = 0; c < Collectors; c++) begin
+        held += int'(coll[s][c].busy && coll[s][c].lsu);
+        free += int'(!coll[s][c].busy);
+      end
+      ord_held[s]  = 4'((share_forced[s] >= 0) ? share_forced[s] : held);
+      coll_free[s] = free > 0 && s != share_blocked;
+    end
+    lsu_step();
+    #1;
+    take_issues();
+  endtask
+
+  // A slot used by an earlier case starts afresh in the fetch and issue models
+  task automatic setup_share_warp(warp_t lead, gang_e gw, cta_t cta);
+    setup_claim_warp(lead, gw, cta);
+    for (int m = 0; m < member_count(gw); m++) begin
+      warp_t w = wid(int'(lead[6:5]) + m, int'(lead[4:0]));
+      fetch_sent[w] = 0;
+      fetch_stopped[w] = 0;
+      stop_active[w] = 0;
+      resume_at[w] = 0;
+      halted[w] = 0;
+      killed[w] = 0;
+      mem_blocked[w] = 0;
+      for (int r = 0; r < NumRegs; r++) pending_write[w][r] = 0;
+    end
+  endtask
+
+  function automatic logic [63:0] store_word();
+    return make(OpStg, 0, 0, 1, 2, 0, 32'h80);
+  endfunction
+
+  function automatic bit gang_store_at(int s, smask_t group);
+    return issue[s].valid && issue[s].group == group && issue[s].dec.op == OpStg;
+  endfunction
+
+  // Case 61 of the design review. Quiesce holds issue while four gangs of
+  // four and a lone warp of slice 1 reach a store at their heads, so every
+  // head has starved and the shares are empty when it ends. The lone store
+  // has starved, so at most one gang store may enter slice 1 before it.
+  localparam int QuiesceCycles = 120;
+  localparam int QuiesceSteps = 400;
+  localparam int QuiesceFetchSlack = 10;
+  localparam int QuiesceLoneWithin = 8;
+
+  task automatic directed_quiesce_turns();
+    warp_t init_queue[$];
+    warp_t four_lead[4];
+    warp_t lone;
+    int lone_fetched;
+    int lone_issue;
+    int gang_stores_before;
+    int gang_stores;
+
+    begin_case("quiesce_turns");
+    lone = wid(1, 24);
+    setup_share_warp(lone, GangOne, 4'd8);
+    code[lone][0] = store_word();
+    init_queue.push_back(lone);
+    foreach (four_lead[n]) begin
+      four_lead[n] = wid(0, 20 + n);
+      setup_share_warp(four_lead[n], GangFour, 4'd8);
+      code[four_lead[n]][0] = store_word();
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 20 + n));
+    end
+
+    lsu_model   = 1;
+    serve_every = 2;
+    serve_wait  = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    lone_fetched = -1;
+    lone_issue = -1;
+    gang_stores_before = 0;
+    gang_stores = 0;
+
+    for (int step = 0; step < QuiesceSteps; step++) begin
+      quiesce = step < QuiesceCycles;
+      share_step(init_queue);
+      if (fetch_sent[lone] && lone_fetched < 0) lone_fetched = step;
+      for (int s = 0; s < Slices; s++) begin
+        check("quiesce turns: no issue under quiesce", !issue[s].valid || !quiesce);
+      end
+
+      if (gang_store_at(1, 4'hf)) begin
+        gang_stores++;
+        if (lone_issue < 0) gang_stores_before++;
+      end
+      if (issue[1].valid && issue[1].slot == lone[4:0] && lone_issue < 0) lone_issue = step;
+    end
+    quiesce = 1'b0;
+
+    $display("quiesce turns: lone store fetched at %0d, issued at %0d after %0d gang stores",
+             lone_fetched, lone_issue, gang_stores_before);
+    check("quiesce turns: the lone store starved before the quiesce ended",
+          lone_fetched >= 0 && lone_fetched + StarveCycles + QuiesceFetchSlack <= QuiesceCycles);
+    check("quiesce turns: at most one gang store in slice 1 before the lone store",
+          gang_stores_before <= 1);
+    check("quiesce turns: the lone store issued soon after the quiesce",
+          lone_issue >= QuiesceCycles && lone_issue <= QuiesceCycles + QuiesceLoneWithin);
+    check("quiesce turns: every gang stored", gang_stores == 4);
+    check("quiesce turns: the lone warp finished", finished[lone]);
+    foreach (four_lead[n]) begin
+      check($sformatf("quiesce turns: gang %0d finished", four_lead[n]), finished[four_lead[n]]);
+    end
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 63 of the design review. Slice 1 keeps its share full while its only
+  // lone store starves and raises the lone claim, and a pair of slices 0
+  // and 1 waits with a store. The lone warp's CTA is killed, and once the
+  // share is released slice 1 must show room and let the pair's store in.
+  localparam int KilledFull = 160;
+  localparam int KilledAt = 120;
+  localparam int KilledSteps = 260;
+  localparam int KilledPairWithin = 10;
+  localparam int KilledCta = 10;
+
+  task automatic directed_lone_claimant_killed();
+    warp_t init_queue[$];
+    warp_t lone;
+    warp_t pair_lead;
+    bit claim_seen;
+    int pair_issue;
+    int full_after;
+
+    begin_case("lone_claimant_killed");
+    lone = wid(1, 25);
+    pair_lead = wid(0, 26);
+    setup_share_warp(lone, GangOne, cta_t'(KilledCta));
+    code[lone][0] = store_word();
+    setup_share_warp(pair_lead, GangTwo, 4'd11);
+    code[pair_lead][0] = store_word();
+    init_queue.push_back(lone);
+    init_queue.push_back(wid(0, 26));
+    init_queue.push_back(wid(1, 26));
+
+    lsu_model = 0;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    claim_seen = 0;
+    pair_issue = -1;
+    full_after = 0;
+
+    for (int step = 0; step < KilledSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = 0;
+      share_forced[1] = (step < KilledFull) ? OrdLimit : 0;
+      if (step == KilledAt) killed[lone] = 1;
+      share_step(init_queue, (step == KilledAt) ? KilledCta : -1);
+
+      if (step < KilledAt && g_sched[1].dut_sched.lone_claim_q) claim_seen = 1;
+      if (step >= KilledFull + 2 && ord_full[1]) full_after++;
+      if (gang_store_at(0, 4'b0011) && pair_issue < 0) pair_issue = step;
+    end
+
+    $display("lone claimant killed: pair store at %0d, slice 1 full after the release %0d",
+             pair_issue, full_after);
+    check("lone claimant killed: the lone store starved and raised the lone claim before the kill",
+          claim_seen);
+    check("lone claimant killed: slice 1 never full after the release", full_after == 0);
+    check("lone claimant killed: the pair's store entered soon after the release",
+          pair_issue >= KilledFull && pair_issue <= KilledFull + KilledPairWithin);
+    check("lone claimant killed: the pair finished", finished[pair_lead]);
+    check("lone claimant killed: the killed warp never issued", next_index[lone] == 0);
+    end_case();
+  endtask
+
+  // Case 65 of the design review. Eight pairs in each half stream stores
+  // against a share of four, so pairs starve as well. The LSU takes one
+  // group every PairServe cycles in issue order, and the two halves' shares
+  // open at different times. A gang of four with two stores is placed into
+  // the streams. Once a store of the gang has starved, at most one more pair
+  // store may enter each half before it.
+  localparam int PairsPerHalf = 8;
+  localparam int PairFirst = 12;
+  localparam int PairStores = 10;
+  localparam int PairServe = 10;
+  localparam int FourSlot = 28;
+  localparam int FourPlaceAt = 200;
+  localparam int FourMoves = 4;
+  localparam int FourSteps = 3000;
+
+  // From the head to the starvation flag, the claim and the hold flop
+  localparam int HoldSlack = 6;
+
+  // After the gang has starved, each half has at most OrdLimit + 1 pair
+  // stores queued at the LSU, and every share has room once the LSU has taken
+  // one group of each half. IssueSlack covers the cycle that a freed
+  // collector still counts, the hold flop, and the load into the issue stage.
+  localparam int IssueSlack = 6;
+  localparam int FourBound = StarveCycles + HoldSlack + 2 * (OrdLimit + 1) * PairServe + IssueSlack;
+
+  task automatic directed_four_beside_pairs();
+    warp_t init_queue[$];
+    warp_t four_lead;
+    int head_since[2];
+    int store_issue[2];
+    int pairs_after[2][2];
+    bit done;
+
+    begin_case("four_beside_pairs");
+    for (int h = 0; h < 2; h++) begin
+      for (int n = 0; n < PairsPerHalf; n++) begin
+        warp_t lead = wid(2 * h, PairFirst + n);
+        setup_share_warp(lead, GangTwo, 4'd12);
+        for (int i = 0; i < PairStores; i++) code[lead][i] = store_word();
+        init_queue.push_back(lead);
+        init_queue.push_back(wid(2 * h + 1, PairFirst + n));
+      end
+    end
+    four_lead = wid(0, FourSlot);
+    setup_share_warp(four_lead, GangFour, 4'd13);
+    code[four_lead][0] = store_word();
+    for (int i = 1; i <= FourMoves; i++) code[four_lead][i] = make(OpMovi, 0, 8 + i, 0, 0, 0, i);
+    code[four_lead][FourMoves+1] = store_word();
+
+    lsu_model = 1;
+    serve_every = PairServe;
+    serve_wait = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    foreach (head_since[k]) begin
+      head_since[k]  = -1;
+      store_issue[k] = -1;
+      pairs_after[k] = '{0, 0};
+    end
+
+    for (int step = 0; step < FourSteps; step++) begin
+      if (step == FourPlaceAt) begin
+        for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, FourSlot));
+      end
+      share_step(init_queue);
+      if (step >= FourPlaceAt && fetch_sent[four_lead] && head_since[0] < 0) head_since[0] = step;
+
+      if (issue[0].valid && issue[0].slot == FourSlot && issue[0].group == 4'hf) begin
+        int index = (issue[0].pc - base[four_lead]) / 8;
+        if (index == 0) store_issue[0] = step;
+        if (index == FourMoves) head_since[1] = step;
+        if (index == FourMoves + 1) store_issue[1] = step;
+      end
+
+      // Pair stores after a store of the gang has starved
+      for (int h = 0; h < 2; h++) begin
+        if (!gang_store_at(2 * h, smask_t'(2'b11 << (2 * h)))) continue;
+        for (int k = 0; k < 2; k++) begin
+          if (head_since[k] >= 0 && store_issue[k] < 0 &&
+              step >= head_since[k] + StarveCycles + HoldSlack) begin
+            pairs_after[k][h]++;
+          end
+        end
+      end
+
+      done = finished[four_lead];
+      for (int h = 0; h < 2; h++) begin
+        for (int n = 0; n < PairsPerHalf; n++) done &= finished[wid(2*h, PairFirst+n)];
+      end
+      if (done) break;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      $display("four beside pairs: gang store %0d at its head from %0d, issued at %0d (bound %0d)",
+               k, head_since[k], store_issue[k], FourBound);
+      $display("four beside pairs: pair stores after gang store %0d starved %0d and %0d", k,
+               pairs_after[k][0], pairs_after[k][1]);
+      check(
+          "four beside pairs: gang store within its bound of its head",
+          head_since[k] >= 0 && store_issue[k] >= 0 && store_issue[k] - head_since[k] <= FourBound);
+      for (int h = 0; h < 2; h++) begin
+        check("four beside pairs: at most one pair store in a half after the gang store starved",
+              pairs_after[k][h] <= 1);
+      end
+    end
+    check("four beside pairs: the gang and every pair finished", done);
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 66 of the design review. Slice 3 has no free collector for
+  // StallWindow steps while a lone move waits in its issue stage, and its
+  // lone store starves behind a full share and raises the lone claim. A gang
+  // of four with a store starves behind slice 3, beside a pair of slices 0
+  // and 1 and lone warps there that stream stores. Only slice 3's warps and
+  // the gang of four may reach the watchdog limit, everything in slices 0
+  // and 1 finishes inside the window, and afterwards slice 3's lone store
+  // enters before the gang's store.
+  localparam int StallFrom = 10;
+  localparam int StallWindow = 400;
+  localparam int StallSteps = 700;
+  localparam int StallPairStores = 10;
+  localparam int StallLoneStores = 12;
+  localparam int StallServe = 3;
+
+  task automatic directed_stalled_slice();
+    warp_t init_queue[$];
+    warp_t mover;
+    warp_t lone_stalled;
+    warp_t four_lead;
+    warp_t pair_lead;
+    warp_t lone[2];
+    int lone_stalled_issue;
+    int four_issue;
+    int done_at;
+
+    begin_case("stalled_slice");
+    mover = wid(3, 21);
+    lone_stalled = wid(3, 22);
+    four_lead = wid(0, 23);
+    pair_lead = wid(0, 24);
+    setup_share_warp(mover, GangOne, 4'd14);
+    for (int i = 0; i < ProgramLength - 1; i++) begin
+      code[mover][i] = make(OpMovi, 0, 8 + i % 8, 0, 0, 0, i);
+    end
+    setup_share_warp(lone_stalled, GangOne, 4'd14);
+    code[lone_stalled][0] = store_word();
+    setup_share_warp(four_lead, GangFour, 4'd14);
+    code[four_lead][0] = store_word();
+    setup_share_warp(pair_lead, GangTwo, 4'd14);
+    for (int i = 0; i < StallPairStores; i++) code[pair_lead][i] = store_word();
+    init_queue.push_back(mover);
+    init_queue.push_back(lone_stalled);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 23));
+    init_queue.push_back(wid(0, 24));
+    init_queue.push_back(wid(1, 24));
+    foreach (lone[k]) begin
+      lone[k] = wid(k, 27);
+      setup_share_warp(lone[k], GangOne, 4'd14);
+      for (int i = 0; i < StallLoneStores; i++) code[lone[k]][i] = store_word();
+      init_queue.push_back(lone[k]);
+    end
+
+    lsu_model = 1;
+    serve_every = StallServe;
+    serve_wait = 0;
+    watchdog_limit = 16'd150;
+    backlog = 1'b0;
+    share_records.delete();
+    share_records_allowed = 1;
+    lone_stalled_issue = -1;
+    four_issue = -1;
+    done_at = -1;
+
+    for (int step = 0; step < StallSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = -1;
+      share_forced[3] = (step < StallFrom + StallWindow) ? OrdLimit : -1;
+      share_blocked = (step >= StallFrom && step < StallFrom + StallWindow) ? 3 : -1;
+      share_step(init_queue);
+
+      if (issue[3].valid && issue[3].slot == lone_stalled[4:0] && lone_stalled_issue < 0) begin
+        lone_stalled_issue = step;
+      end
+      if (gang_store_at(0, 4'hf) && issue[0].slot == four_lead[4:0] && four_issue < 0) begin
+        four_issue = step;
+      end
+      if (done_at < 0 && finished[pair_lead] && finished[lone[0]] && finished[lone[1]]) begin
+        done_at = step;
+      end
+    end
+    share_blocked = -1;
+    share_records_allowed = 0;
+
+    $display("stalled slice: slices 0 and 1 done at %0d, slice 3's lone store at %0d, gang store at %0d, %0d records",
+             done_at, lone_stalled_issue, four_issue, share_records.size());
+    foreach (share_records[k]) begin
+      check($sformatf("stalled slice: no record for warp %0d of slices 0 and 1", share_records[k]),
+            share_records[k] != pair_lead && share_records[k] != wid(1, 24) &&
+            share_records[k] != lone[0] && share_records[k] != lone[1]);
+    end
+    check("stalled slice: slices 0 and 1 finished inside the window",
+          done_at >= 0 && done_at < StallFrom + StallWindow);
+    check("stalled slice: slice 3's lone store entered after the window and before the gang's store",
+          lone_stalled_issue >= StallFrom + StallWindow && four_issue > lone_stalled_issue);
+    check("stalled slice: slice 3's warps and the gang finished",
+          finished[mover] && finished[lone_stalled] && finished[four_lead]);
+    watchdog_limit = 16'd0;
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 67 of the design review. Two gangs of four and a pair of slices 0
+  // and 1 starve behind slice 1's full share, beside lone store streams in
+  // slices 2 and 3. Once the share opens, the first store of a gang of four
+  // gives the pair the turn, and that store then waits in the issue stages
+  // for TurnBlock steps because slice 1 has no free collector. No gang may
+  // claim slices 2 and 3 unless a slice showed its limit, so the gang of four
+  // held only by the turn does not. The pair's store goes before the second
+  // gang's store, and lone stores enter slices 2 and 3 as soon as their
+  // stages are free.
+  //
+  // Case 68 runs the same with a backlog, a watchdog limit of TurnLimit and
+  // a longer wait. The gang held only by the turn counts as held by a claim,
+  // so its watchdog count runs on and it gives a record, and slices 2 and 3
+  // count no memory stall while the first gang waits in their stages.
+  localparam int TurnFull = 150;
+  localparam int TurnBlock = 30;
+  localparam int TurnCountBlock = 60;
+  localparam int TurnLimit = 40;
+  localparam int TurnSteps = 600;
+  localparam int TurnLoneWithin = 4;
+  localparam int TurnLoneStores = 40;
+  localparam int TurnServe = 2;
+
+  task automatic directed_turn_without_claim(string name, int block, bit counts);
+    warp_t init_queue[$];
+    warp_t four_lead[2];
+    warp_t pair_lead;
+    warp_t lone[2];
+    logic [Slices-1:0] full_seen[$];
+    int block_from;
+    int first_store;
+    int first_slot;
+    int pair_issue;
+    int second_issue;
+    int lone_after[2];
+    int claims_without_limit;
+    int stalls;
+    int memstalls;
+    bit second_record;
+
+    begin_case(name);
+    foreach (four_lead[n]) begin
+      four_lead[n] = wid(0, 16 + n);
+      setup_share_warp(four_lead[n], GangFour, 4'd5);
+      code[four_lead[n]][0] = store_word();
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 16 + n));
+    end
+    pair_lead = wid(0, 18);
+    setup_share_warp(pair_lead, GangTwo, 4'd5);
+    code[pair_lead][0] = store_word();
+    init_queue.push_back(wid(0, 18));
+    init_queue.push_back(wid(1, 18));
+    foreach (lone[k]) begin
+      lone[k] = wid(2 + k, 29);
+      setup_share_warp(lone[k], GangOne, 4'd5);
+      for (int i = 0; i < TurnLoneStores; i++) code[lone[k]][i] = store_word();
+      init_queue.push_back(lone[k]);
+      lone_after[k] = -1;
+    end
+
+    lsu_model = 1;
+    serve_every = TurnServe;
+    serve_wait = 0;
+    watchdog_limit = counts ? 16'(TurnLimit) : 16'd0;
+    backlog = counts;
+    share_records.delete();
+    share_records_allowed = counts;
+    stalls = 0;
+    memstalls = 0;
+    block_from = -1;
+    first_store = -1;
+    first_slot = -1;
+    pair_issue = -1;
+    second_issue = -1;
+    claims_without_limit = 0;
+
+    for (int step = 0; step < TurnSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = -1;
+      share_forced[1] = (step < TurnFull) ? OrdLimit : -1;
+      share_blocked = (block_from >= 0 && step >= block_from && step < block_from + block) ? 1 : -1;
+      share_step(init_queue);
+      full_seen.push_back(ord_full);
+      if (share_blocked == 1) begin
+        for (int s = 2; s < Slices; s++) begin
+          stalls += int'(perf[s].stall);
+          memstalls += int'(perf[s].memstall);
+        end
+      end
+
+      // The first gang of four's store is handed to the stages in this step
+      if (block_from < 0 && step >= TurnFull && gang[1].valid && gang[1].group == 4'hf &&
+          gang[1].dec.op == OpStg) begin
+        block_from = step + 1;
+        first_slot = int'(gang[1].slot);
+      end
+
+      // A claim in this cycle was formed from the limits shown two steps ago
+      if (block_from >= 0 && second_issue < 0 && step >= 2 && full_seen[step-2] == '0) begin
+        claims_without_limit += int'(g_sched[2].dut_sched.claim_q) +
+            int'(g_sched[3].dut_sched.claim_q);
+      end
+
+      if (gang_store_at(0, 4'hf)) begin
+        if (int'(issue[0].slot) == first_slot && first_store < 0) first_store = step;
+        else if (int'(issue[0].slot) != first_slot && second_issue < 0) second_issue = step;
+      end
+      if (gang_store_at(0, 4'b0011) && pair_issue < 0) pair_issue = step;
+      foreach (lone[k]) begin
+        if (first_store >= 0 && lone_after[k] < 0 && issue[2+k].valid &&
+            issue[2+k].slot == lone[k][4:0] && step > first_store) begin
+          lone_after[k] = step;
+        end
+      end
+    end
+    share_blocked = -1;
+    share_records_allowed = 0;
+    second_record = 0;
+    foreach (share_records[k]) begin
+      foreach (four_lead[n]) begin
+        if (share_records[k] == four_lead[n] && int'(four_lead[n][4:0]) != first_slot) begin
+          second_record = 1;
+        end
+      end
+    end
+
+    $display("%s: block from %0d, first gang store %0d, pair store %0d, second gang store %0d, lone stores %0d %0d, %0d claims without a limit, %0d stalls and %0d memory stalls in slices 2 and 3, %0d records",
+             name, block_from, first_store, pair_issue, second_issue, lone_after[0], lone_after[1],
+             claims_without_limit, stalls, memstalls, share_records.size());
+    check("turn without claim: a gang of four's store waited in the stages",
+          block_from >= TurnFull && first_store >= block_from + block);
+    check("turn without claim: no claim of slices 2 and 3 without a limit shown",
+          claims_without_limit == 0);
+    check("turn without claim: the pair's store went before the second gang's store",
+          pair_issue >= 0 && second_issue > pair_issue);
+    foreach (lone[k]) begin
+      check($sformatf("turn without claim: a lone store entered slice %0d at once", 2 + k),
+            lone_after[k] > first_store && lone_after[k] <= first_store + TurnLoneWithin);
+    end
+    check("turn without claim: every warp finished",
+          finished[four_lead[0]] && finished[four_lead[1]] && finished[pair_lead] &&
+          finished[lone[0]] && finished[lone[1]]);
+    if (counts) begin
+      check("turn counts as claim: the gang held only by the turn gave a record", second_record);
+      check("turn counts as claim: slices 2 and 3 counted stalls and no memory stall",
+            stalls > 0 && memstalls == 0);
+    end
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 71 of the design review. Three gangs of four and four pairs in each
+  // half stream stores beside a lone warp of slice 1 that stores too. The LSU
+  // model takes one group every FpServe cycles, so every gang starves. The
+  // CTA of a pair of slices 0 and 1 is killed right after a store of a gang
+  // of four, which gives that half the turn. A gang has starved once its
+  // leader slot has shown gang ready for StarveCycles cycles in a row, and
+  // every gang LSU-path instruction handed to the stages after that is
+  // checked against the counts of the rule. Under a backlog no watchdog
+  // record may come.
+  localparam int FpFours = 3;
+  localparam int FpPairs = 4;
+  localparam int FpGangs = FpFours + 2 * FpPairs;
+  localparam int FpStores = 12;
+  localparam int FpLoneStores = 4;
+  localparam int FpServe = 10;
+  localparam int FpKillAfter = 150;
+  localparam int FpKillCta = 15;
+  localparam int FpSteps = 4000;
+
+  typedef struct {
+    int step;
+    int gang;
+    int since;
+  } fp_issue_t;
+
+  // Gangs of four come first, then the pairs of each half
+  function automatic int fp_half(int g);
+    return (g < FpFours) ? -1 : (g - FpFours) / FpPairs;
+  endfunction
+
+  task automatic directed_fours_and_pairs_turns();
+    warp_t init_queue[$];
+    warp_t lead[FpGangs];
+    warp_t lone;
+    int ready_since[FpGangs];
+    fp_issue_t entered[$];
+    int kill_gang;
+    int kill_at;
+    int late;
+    int over;
+    logic [FpFours-1:0] fours_starved;
+    bit done;
+
+    begin_case("fours_and_pairs_turns");
+    for (int g = 0; g < FpGangs; g++) begin
+      int h = fp_half(g);
+      gang_e gw = (h < 0) ? GangFour : GangTwo;
+      lead[g] = (h < 0) ? wid(0, 12 + g) : wid(2 * h, 15 + (g - FpFours) % FpPairs);
+      setup_share_warp(lead[g], gw, cta_t'((g == FpFours) ? FpKillCta : 9));
+      for (int i = 0; i < FpStores; i++) code[lead[g]][i] = store_word();
+      for (int m = 0; m < member_count(gw); m++) begin
+        init_queue.push_back(wid(int'(lead[g][6:5]) + m, int'(lead[g][4:0])));
+      end
+      ready_since[g] = -1;
+    end
+    lone = wid(1, 30);
+    setup_share_warp(lone, GangOne, 4'd9);
+    for (int i = 0; i < FpLoneStores; i++) code[lone][i] = store_word();
+    init_queue.push_back(lone);
+
+    lsu_model = 1;
+    serve_every = FpServe;
+    serve_wait = 0;
+    foreach (share_forced[s]) share_forced[s] = -1;
+    watchdog_limit = 16'd4096;
+    backlog = 1'b1;
+    kill_gang = FpFours;
+    kill_at = -1;
+
+    for (int step = 0; step < FpSteps; step++) begin
+      int kill_cta = -1;
+      if (kill_at < 0 && entered.size() > 0 && entered[$].step == step - 1 &&
+          entered[$].gang < FpFours && step >= FpKillAfter && !finished[lead[kill_gang]]) begin
+        kill_at = step;
+        kill_cta = FpKillCta;
+        killed[lead[kill_gang]] = 1;
+        killed[wid(1, int'(lead[kill_gang][4:0]))] = 1;
+      end
+      share_step(init_queue, kill_cta);
+
+      // Gangs handed to the stages, and the ready runs of the rest
+      for (int g = 0; g < FpGangs; g++) begin
+        int s = int'(lead[g][6:5]);
+        bit loaded = gang[s].valid && gang[s].slot == lead[g][4:0] &&
+            gang[s].group == ((fp_half(g) < 0) ? 4'hf : smask_t'(2'b11 << s));
+        if (loaded && lsu_path(gang[s].dec.pipe, gang[s].dec.op)) begin
+          entered.push_back('{step: step, gang: g, since: ready_since[g]});
+        end
+        if (loaded || !gang_ready[s][lead[g][4:0]]) ready_since[g] = -1;
+        else if (ready_since[g] < 0) ready_since[g] = step;
+      end
+
+      done = finished[lone];
+      for (int g = 0; g < FpGangs; g++) done &= finished[lead[g]] || g == kill_gang;
+      if (done) break;
+    end
+
+    // Gang instructions that went ahead of each one after its gang starved
+    late = 0;
+    over = 0;
+    fours_starved = '0;
+    foreach (entered[e]) begin
+      int starved_at = entered[e].since + StarveCycles + HoldSlack;
+      int fours = 0;
+      int pairs[2] = '{0, 0};
+      int h = fp_half(entered[e].gang);
+      if (entered[e].since < 0 || entered[e].step <= starved_at) continue;
+      late++;
+      if (h < 0) fours_starved[entered[e].gang] = 1'b1;
+      for (int f = 0; f < e; f++) begin
+        if (entered[f].step <= starved_at) continue;
+        if (fp_half(entered[f].gang) < 0) fours++;
+        else pairs[fp_half(entered[f].gang)]++;
+      end
+      if (h < 0) begin
+        if (fours > FpFours - 1 || pairs[0] > fours + 1 || pairs[1] > fours + 1) begin
+          over++;
+          if (over <= 5) begin
+            $display("fours and pairs: gang %0d at %0d after %0d fours and %0d and %0d pairs",
+                     entered[e].gang, entered[e].step, fours, pairs[0], pairs[1]);
+          end
+        end
+      end else if (fours > FpPairs) begin
+        over++;
+        if (over <= 5) begin
+          $display("fours and pairs: pair %0d at %0d after %0d fours", entered[e].gang,
+                   entered[e].step, fours);
+        end
+      end
+    end
+
+    $display("fours and pairs: %0d gang LSU-path instructions, %0d after their gang starved, %0d over a count, kill at %0d",
+             entered.size(), late, over, kill_at);
+    check("fours and pairs: every gang of four starved", fours_starved == '1);
+    check("fours and pairs: every gang instruction within the counts of the rule", over == 0);
+    check("fours and pairs: the pair's CTA was killed", kill_at >= 0);
+    check("fours and pairs: every gang and the lone warp finished", done);
+    check("fours and pairs: the killed pair stopped",
+          !finished[lead[kill_gang]] && next_index[lead[kill_gang]] < FpStores);
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // Case 69 of the design review. Slice 1 keeps its share full while its lone
+  // warp's store starves and raises the lone claim, and a gang of four with a
+  // store starves after it, so the gang begins to claim while the lone claim
+  // stands. Once the share opens, slice 1 may take k + 1 lone stores before
+  // the gang's store, where k is 0 here. In the second run slice 2 has no free
+  // collector in the cycle after the lone store is picked, while a lone move
+  // waits in its stage, so the gang's turn can lapse. During a lapse
+  // the lone stores enter freely until the share is full, and the count of
+  // k + 1 starts again. The move warp is set up and placed shortly before the
+  // share opens, so it still issues then and the fetch model does not fetch
+  // for its slot before the placement.
+  localparam int CountFull = 150;
+  localparam int CountSteps = 400;
+  localparam int CountLoneStores = 16;
+  localparam int CountMoverLead = 20;
+
+  task automatic directed_claim_counts();
+    warp_t init_queue[$];
+    warp_t lone;
+    warp_t four_lead;
+    warp_t mover;
+    int lone_before;
+    int four_issue;
+    int lone_issue;
+    int lone_pick;
+    int blocked_at;
+
+    begin_case("claim_counts");
+    lone = wid(1, 29);
+    four_lead = wid(0, 31);
+    mover = wid(2, 30);
+    for (int run = 0; run < 2; run++) begin
+      setup_share_warp(lone, GangOne, 4'd6);
+      for (int i = 0; i < CountLoneStores; i++) code[lone][i] = store_word();
+      setup_share_warp(four_lead, GangFour, 4'd6);
+      code[four_lead][0] = store_word();
+      init_queue.push_back(lone);
+      for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, 31));
+
+      lsu_model = 1;
+      serve_every = 2;
+      serve_wait = 0;
+      watchdog_limit = 16'd0;
+      backlog = 1'b0;
+      lone_before = 0;
+      four_issue = -1;
+      lone_issue = -1;
+      lone_pick = -1;
+      blocked_at = -1;
+
+      for (int step = 0; step < CountSteps; step++) begin
+        foreach (share_forced[s]) share_forced[s] = -1;
+        share_forced[1] = (step < CountFull) ? OrdLimit : -1;
+        if (step == CountFull - CountMoverLead) begin
+          setup_share_warp(mover, GangOne, 4'd6);
+          for (int i = 0; i < ProgramLength - 1; i++) begin
+            code[mover][i] = make(OpMovi, 0, 8 + i % 8, 0, 0, 0, i);
+          end
+          init_queue.push_back(mover);
+        end
+        share_blocked = (run == 1 && lone_pick >= 0 && step == lone_pick + 1) ? 2 : -1;
+        if (share_blocked == 2) blocked_at = step;
+        share_step(init_queue);
+
+        if (pick_valid[1] && pick_slot[1] == lone[4:0] && lone_pick < 0 && step >= CountFull) begin
+          lone_pick = step;
+        end
+        if (issue[1].valid && issue[1].slot == lone[4:0] && issue[1].group == 4'b0010) begin
+          if (lone_issue < 0) lone_issue = step;
+          if (four_issue < 0) lone_before++;
+        end
+        if (gang_store_at(0, 4'hf) && issue[0].slot == four_lead[4:0] && four_issue < 0) begin
+          four_issue = step;
+        end
+      end
+
+      $display("claim counts, run %0d: first lone store at %0d, slice 2 blocked at %0d, gang store at %0d after %0d lone stores",
+               run, lone_issue, blocked_at, four_issue, lone_before);
+      check($sformatf("claim counts, run %0d: the share opened before any store", run),
+            lone_issue >= CountFull && four_issue >= CountFull);
+      if (run == 0) begin
+        check("claim counts: at most k + 1 lone stores before the gang's store", lone_before <= 1);
+      end else begin
+        check("claim counts: after a lapse, at most a full share and k + 1 more",
+              lone_before <= 1 + OrdLimit + 1);
+      end
+      check($sformatf("claim counts, run %0d: the lone warp finished (%0d of %0d)", run,
+                      next_index[lone], CountLoneStores + 1), finished[lone]);
+      check($sformatf("claim counts, run %0d: the gang finished", run), finished[four_lead]);
+      check($sformatf("claim counts, run %0d: the move warp finished (%0d of %0d)", run,
+                      next_index[mover], ProgramLength), finished[mover]);
+    end
+    share_blocked = -1;
+    lsu_model = 0;
+    end_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1124,10 +2094,12 @@ module tb_issue;
   initial begin
     warp_t init_list[$];
     void'($urandom(32'd777));
+    read_known_failing();
     fetch = '0;
     fetch_odd = '0;
     warp_init = '0;
     kill = '0;
+    kill_next = '0;
     cta_dead = '0;
     cta_freed = '0;
     sb_clear = '0;
@@ -1298,6 +2270,10 @@ module tb_issue;
         warp_init.pc = ctx_pc[w];
       end
       kill = '0;
+      kill_next = '0;
+      // Decode sees each kill a cycle ahead, as gsc_cta announces it
+      if (cycle + 1 == KillCycle) kill_next = '{valid: 1'b1, cta: 4'd2};
+      if (cycle + 1 == SecondKillCycle) kill_next = '{valid: 1'b1, cta: 4'd3};
       if (cycle == KillCycle) begin
         kill = '{valid: 1'b1, cta: 4'd2};
         killed[kill_warp] = 1;
@@ -1409,9 +2385,20 @@ module tb_issue;
     directed_ordered_limit();
     directed_perf_events();
     directed_gang_claim();
+    directed_quiesce_turns();
+    directed_lone_claimant_killed();
+    directed_four_beside_pairs();
+    directed_stalled_slice();
+    directed_turn_without_claim("turn_without_claim", TurnBlock, 0);
+    directed_turn_without_claim("turn_counts_as_claim", TurnCountBlock, 1);
+    directed_fours_and_pairs_turns();
+    directed_claim_counts();
+    foreach (known_cases[name]) begin
+      check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
+    end
     $display("issued %0d gang issues %0d watchdog records %0d", issued_count, gang_issues,
              watchdog_records);
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed, %0d known failures", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "issue test failed");
     $finish(0);
   end
