@@ -155,7 +155,35 @@ module gsc_decode_issue #(
     end
   end
 
-  // Turns of gangs of four and pairs
+  // Starved gangs, one flop per leader slot
+  slot_vec_t four_starving;
+  slot_vec_t [1:0] pair_starving;
+  slot_vec_t four_starving_q;
+  slot_vec_t [1:0] pair_starving_q;
+
+  always_comb begin
+    four_starving = four_ready & lsu_head_i[MaxSlots-1:0] & gang_starve_i[0];
+    for (int p = 0; p < 2; p++) begin
+      pair_starving[p] = pair_ready[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots] & gang_starve_i[2*p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      four_starving_q <= '0;
+      pair_starving_q <= '0;
+    end else begin
+      four_starving_q <= four_starving;
+      pair_starving_q <= pair_starving;
+    end
+  end
+
+  // Turns of gangs of four and pairs. The turns see a gang as starved one
+  // cycle after its flag rises, because we OR the registered terms (masked
+  // by kills and last cycle's picks) to keep the heads off the hold flops.
+  // A head dropped by an LSU halt stays in the OR for that one cycle.
+  slot_vec_t four_seen;
+  slot_vec_t [1:0] pair_seen;
   logic four_starved_d;
   logic four_starved_q;
   logic [1:0] pair_starved;
@@ -165,11 +193,19 @@ module gsc_decode_issue #(
   logic [1:0] pair_turn_q;
 
   always_comb begin
-    four_starved_d = (four_ready & lsu_head_i[MaxSlots-1:0] & gang_starve_i[0]) != '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_seen[t] = four_starving_q[t] && !killing_i[t] && !picked_q[t] &&
+          !picked_q[MaxSlots+t] && !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
+      for (int p = 0; p < 2; p++) begin
+        pair_seen[p][t] = pair_starving_q[p][t] && !killing_i[2*p*MaxSlots+t] &&
+            !picked_q[2*p*MaxSlots+t] && !picked_q[(2*p+1)*MaxSlots+t];
+      end
+    end
+
+    four_starved_d = four_seen != '0;
     four_entering  = (four_load & lsu_head_i[MaxSlots-1:0]) != '0;
     for (int p = 0; p < 2; p++) begin
-      pair_starved[p] = (pair_ready[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots] &
-                         gang_starve_i[2*p]) != '0;
+      pair_starved[p]  = pair_seen[p] != '0;
       pair_entering[p] = (pair_load[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots]) != '0;
       if (pair_turn_q[p]) pair_turn_d[p] = !pair_entering[p] && pair_starved[p];
       else pair_turn_d[p] = four_entering && pair_starved[p];
@@ -335,6 +371,26 @@ module gsc_decode_issue #(
     assert property (@(posedge clk) disable iff (!rst_ni)
                      ord_claim_o[s] |-> ord_full_q != '0 && stalled_q[s] == 1'b0)
     else $error("gsc_decode_issue: slice %0d claimed without a limit or while stalled", s);
+  end
+
+  // The registered starved terms against the present ones. They differ only
+  // in the first cycle of a flag, or where a head was dropped.
+  for (genvar t = 0; t < MaxSlots; t++) begin : g_starved_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_seen[t] && head_valid_i[t] |-> four_starving[t])
+    else $error("gsc_decode_issue: registered starvation of the gang of four at slot %0d stale", t);
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_starving[t] && !four_starving_q[t] |-> !$past(gang_starve_i[0][t]))
+    else $error("gsc_decode_issue: starvation of the gang of four at slot %0d registered late", t);
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_seen[p][t] && head_valid_i[2*p*MaxSlots+t] |-> pair_starving[p][t])
+      else $error("gsc_decode_issue: registered starvation of pair %0d at slot %0d stale", p, t);
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_starving[p][t] && !pair_starving_q[p][t] |->
+                       !$past(gang_starve_i[2*p][t]))
+      else $error("gsc_decode_issue: starvation of pair %0d at slot %0d registered late", p, t);
+    end
   end
 
   // The pairs' turn needs gangs of four
