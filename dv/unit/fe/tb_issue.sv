@@ -422,6 +422,12 @@ module tb_issue;
   int serve_wait = 0;
   lsu_group_t lsu_queue[$];
 
+  // With group_grants set, the ordered grant of a group the LSU takes names
+  // every member slice at once, as the LSU's own grant does, so a pair can
+  // issue its next ordered instruction as soon as a lone warp could
+  bit group_grants = 0;
+  lsu_group_t grant_queue[$];
+
   task automatic model_step();
     clear_t keep[$];
     pass_t keep_pass[$];
@@ -451,6 +457,10 @@ module tb_issue;
       warp_t leaving;
       leaving = ord_leaving.pop_front();
       ord_gnt = '{valid: 1'b1, credit: 1'b0, slot: leaving[4:0], group: smask_t'(1 << leaving[6:5])};
+    end else if (grant_queue.size() > 0) begin
+      lsu_group_t granted;
+      granted = grant_queue.pop_front();
+      ord_gnt = '{valid: 1'b1, credit: 1'b0, slot: granted.slot, group: granted.group};
     end
 
     // Scoreboard clears, one per bank and slice
@@ -539,9 +549,10 @@ module tb_issue;
     for (int s = 0; s < Slices; s++) begin
       if (!head.group[s]) continue;
       coll[s][member[s]].busy = 0;
-      ord_leaving.push_back(wid(s, head.slot));
+      if (!group_grants) ord_leaving.push_back(wid(s, head.slot));
       if (head.mem) passes.push_back('{cycle + 2, wid(s, head.slot)});
     end
+    if (group_grants) grant_queue.push_back(head);
     void'(lsu_queue.pop_front());
     serve_wait = 0;
   endtask
@@ -2083,6 +2094,173 @@ module tb_issue;
     end_case();
   endtask
 
+  // Cases 72 and 73 of the design review. The turns see a gang as starved
+  // one cycle after its flag rises. In the first arrangement a gang of four
+  // starves behind slice 3's full share while pairs of slices 0 and 1 stream
+  // stores. From the cycle of the gang's flag until its store, at most two
+  // pair stores may enter that half. In the second, two gangs of four wait
+  // behind slice 3 and hold a pair of slices 0 and 1 until it starves too.
+  // From the cycle of the pair's flag until its store, at most two stores of
+  // gangs of four may enter. Each arrangement runs at several offsets, and
+  // one of the runs must reach the edge that the late view allows.
+  localparam int EdgeRuns = 8;
+  localparam int EdgeOpenRuns = 5;
+  localparam int EdgeSteps = 900;
+  localparam int EdgePairs = 6;
+  localparam int EdgePairFirst = 12;
+  localparam int EdgePairStores = 40;
+  localparam int EdgeFourSlot = 20;
+  localparam int EdgeFourAt = 10;
+  localparam int EdgeRelease = 200;
+  localparam int EdgeFourStores = 4;
+  localparam int EdgeHeldAt = 120;
+  localparam int EdgeLeadSlot = 21;
+  localparam int EdgeHeldSlot = 23;
+  localparam cta_t EdgeCta = 4'd4;
+
+  function automatic bit pair_lsu_entry(int half, int slot = -1);
+    return gang[2*half].valid && gang[2*half].group == smask_t'(2'b11 << (2 * half)) &&
+        lsu_path(gang[2*half].dec.pipe, gang[2*half].dec.op) &&
+        (slot < 0 || int'(gang[2*half].slot) == slot);
+  endfunction
+
+  function automatic bit four_lsu_entry(int slot = -1);
+    return gang[0].valid && gang[0].group == 4'hf && lsu_path(gang[0].dec.pipe, gang[0].dec.op) &&
+        (slot < 0 || int'(gang[0].slot) == slot);
+  endfunction
+
+  task automatic directed_turns_after_the_flag();
+    warp_t init_queue[$];
+    bit pair_edge;
+    bit four_edge;
+    bit done;
+
+    begin_case("turns_after_the_flag");
+    lsu_model = 1;
+    group_grants = 1;
+    serve_every = 1;
+    serve_wait = 0;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    pair_edge = 0;
+    four_edge = 0;
+
+    // A gang of four starves beside streaming pairs
+    for (int run = 0; run < EdgeRuns; run++) begin
+      warp_t four_lead = wid(0, EdgeFourSlot);
+      int flag_at = -1;
+      int four_at = -1;
+      int pairs_after = 0;
+      bit at_flag = 0;
+      bit after_flag = 0;
+
+      // The gang of four is set up at its placement
+      finished[four_lead] = 0;
+
+      for (int n = 0; n < EdgePairs; n++) begin
+        warp_t lead = wid(0, EdgePairFirst + n);
+        setup_share_warp(lead, GangTwo, EdgeCta);
+        for (int i = 0; i < EdgePairStores; i++) code[lead][i] = store_word();
+        init_queue.push_back(lead);
+        init_queue.push_back(wid(1, EdgePairFirst + n));
+      end
+
+      for (int step = 0; step < EdgeSteps; step++) begin
+        if (step == EdgeFourAt + run) begin
+          setup_share_warp(four_lead, GangFour, EdgeCta);
+          code[four_lead][0] = store_word();
+          for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, EdgeFourSlot));
+        end
+        foreach (share_forced[s]) share_forced[s] = 0;
+        share_forced[3] = (step < EdgeRelease) ? OrdLimit : 0;
+        share_step(init_queue);
+
+        if (flag_at < 0 && gang_starve[0][EdgeFourSlot]) flag_at = step;
+        if (four_at < 0 && four_lsu_entry(EdgeFourSlot)) four_at = step;
+        if (flag_at >= 0 && four_at < 0 && pair_lsu_entry(0)) begin
+          pairs_after++;
+          if (step == flag_at) at_flag = 1;
+          if (step == flag_at + 1) after_flag = 1;
+        end
+
+        done = finished[four_lead];
+        for (int n = 0; n < EdgePairs; n++) done &= finished[wid(0, EdgePairFirst + n)];
+        if (done) break;
+      end
+
+      $display("turns after the flag, run %0d: gang of four flagged at %0d, store at %0d, %0d pair stores between",
+               run, flag_at, four_at, pairs_after);
+      check("turns after the flag: the gang of four starved before the release",
+            flag_at >= 0 && flag_at < EdgeRelease && four_at >= EdgeRelease);
+      check("turns after the flag: at most two pair stores in the half after the gang's flag",
+            pairs_after <= 2);
+      check("turns after the flag: the gang of four and every pair finished", done);
+      if (at_flag && after_flag) pair_edge = 1;
+    end
+    check("turns after the flag: pair stores entered in the cycle of the gang's flag and the next",
+          pair_edge);
+
+    // A pair starves behind two gangs of four
+    for (int run = 0; run < EdgeOpenRuns; run++) begin
+      warp_t four_lead[2];
+      warp_t pair_lead = wid(0, EdgeHeldSlot);
+      int ready_since = -1;
+      int release_at = -1;
+      int flag_at = -1;
+      int pair_at = -1;
+      int fours_after = 0;
+
+      // The pair is set up at its placement
+      finished[pair_lead] = 0;
+
+      foreach (four_lead[k]) begin
+        four_lead[k] = wid(0, EdgeLeadSlot + k);
+        setup_share_warp(four_lead[k], GangFour, EdgeCta);
+        for (int i = 0; i < EdgeFourStores; i++) code[four_lead[k]][i] = store_word();
+        for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, EdgeLeadSlot + k));
+      end
+
+      for (int step = 0; step < EdgeSteps; step++) begin
+        if (step == EdgeHeldAt) begin
+          setup_share_warp(pair_lead, GangTwo, EdgeCta);
+          code[pair_lead][0] = store_word();
+          init_queue.push_back(wid(0, EdgeHeldSlot));
+          init_queue.push_back(wid(1, EdgeHeldSlot));
+        end
+        foreach (share_forced[s]) share_forced[s] = 0;
+        share_forced[3] = (release_at < 0 || step < release_at) ? OrdLimit : 0;
+        share_step(init_queue);
+
+        // Slice 3 opens a little before the pair's flag, at an offset per run
+        if (ready_since < 0 && gang_ready[0][EdgeHeldSlot]) begin
+          ready_since = step;
+          release_at  = step + StarveCycles - run;
+        end
+        if (flag_at < 0 && gang_starve[0][EdgeHeldSlot]) flag_at = step;
+        if (pair_at < 0 && pair_lsu_entry(0, EdgeHeldSlot)) pair_at = step;
+        if (flag_at >= 0 && pair_at < 0 && four_lsu_entry()) begin
+          fours_after++;
+          if (step == flag_at) four_edge = 1;
+        end
+
+        done = finished[pair_lead] && finished[four_lead[0]] && finished[four_lead[1]];
+        if (done) break;
+      end
+
+      $display("turns after the flag, run %0d: pair flagged at %0d, slice 3 open at %0d, pair store at %0d after %0d stores of gangs of four",
+               run, flag_at, release_at, pair_at, fours_after);
+      check("turns after the flag: the pair starved", flag_at >= 0 && pair_at >= flag_at);
+      check("turns after the flag: at most two stores of gangs of four after the pair's flag",
+            fours_after <= 2);
+      check("turns after the flag: both gangs of four and the pair finished", done);
+    end
+    check("turns after the flag: a store of a gang of four entered in the cycle of the pair's flag",
+          four_edge);
+    lsu_model = 0;
+    group_grants = 0;
+    end_case();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2393,6 +2571,7 @@ module tb_issue;
     directed_turn_without_claim("turn_counts_as_claim", TurnCountBlock, 1);
     directed_fours_and_pairs_turns();
     directed_claim_counts();
+    directed_turns_after_the_flag();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end
