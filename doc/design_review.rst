@@ -19,7 +19,9 @@ quiesce added cases 57 to 60. The review of the turns that lone warps and
 gangs take at the LSU-path share added cases 61 to 65. That review read the
 rule after its first RTL had been written, and the fixes of cases 61, 63 and
 64 came after it. The turns of gangs of four and pairs, written to fix case
-65, were reviewed before their RTL and added cases 66 to 71. Each fix below
+65, were reviewed before their RTL and added cases 66 to 71, and the
+registered starvation terms of those turns added cases 72 and 73 in the
+same way. Each fix below
 is part of the specification. The last column names the test or run that covers the case,
 or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -653,3 +655,23 @@ fail today.
      - low
      - none needed in the specification
      - unit-fe (fours_and_pairs_turns of the issue testbench)
+   * - 72
+     - with the starvation of each gang registered for the turns, a gang of
+       four starves in cycle n while pairs of slices 0 and 1 stream stores,
+       and a pair store enters in n and another in n + 1, so two pair stores
+       go ahead of the hold where the rule allows one
+     - low
+     - for the turns a gang counts as starved from the cycle after its
+       scheduler's flag rises, the counts of the turns start in that cycle,
+       and the specification states that counted from the flag each can be
+       one higher
+     - unit-fe (turns_after_the_flag of the issue testbench)
+   * - 73
+     - two gangs of four have starved, a pair of slices 0 and 1 starves in
+       the cycle in which the first is handed a store, the pair is not seen
+       yet so its half gets no turn, and the second is handed a store in
+       the next cycle, so two gang of four stores go ahead of the pair where
+       the rule allows one
+     - low
+     - as in case 72
+     - unit-fe (turns_after_the_flag of the issue testbench)

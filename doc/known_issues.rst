@@ -48,15 +48,19 @@ Missed targets
   not been run on this revision.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
   estimate and missed by the full build, after two attempts in this round.
-  On this revision make synth gives a worst setup slack of -484 ps on the
-  path report and -94 ps on the tool's layout estimate (2,310,049 cells),
-  and make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start
-  of the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
-  estimate's latest path in the full build runs from decode's buffer heads
+  On the revision before the starvation ORs of the turns were registered,
+  make synth gave a worst setup slack of -484 ps on the path report and
+  -94 ps on the tool's layout estimate (2,310,049 cells), and make
+  synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start of the
+  round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
+  estimate's latest path in the full build ran from decode's buffer heads
   into the hold flops of the turns of gangs of four and pairs
   (u_issue.pair_full_q), through the starvation OR of the gangs of four,
   and in the two-slice build from a scheduler's issue stage into its
-  watchdog counts. The worst groups of the path report are the I-cache tag
+  watchdog counts. The starvation ORs now read registered terms of every
+  gang, which cuts the path from the buffer heads through them, but neither
+  full-core synthesis has been run since, so the new slack and latest path
+  of the full build are not known. The worst groups of the path report are the I-cache tag
   write from the registered fill way into the 128 tag entries (-484 ps, and
   -588 ps in the two-slice build, a fan-out that the estimate buffers), and,
   on the revision before the turns of gangs of four and pairs were merged,
@@ -233,10 +237,14 @@ Design weaknesses
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
 * The turns of gangs of four and pairs add fan-out from the gang arbiter's
-  grant and from the starvation OR to the hold flops of decode. In make
-  synth this is the latest path of the layout estimate (-94 ps, see the
-  400 MHz entry). The starvation OR could be registered a cycle earlier,
-  which would make a gang of four hold the pairs one cycle later.
+  grant to the hold flops of decode. The starvation ORs of the turns used to
+  add more, and the path through the OR of the gangs of four was the latest
+  of make synth's layout estimate (see the 400 MHz entry). They now read a
+  registered starvation term of every gang, so the turns see a gang as
+  starved one cycle after its scheduler's flag rises, which lets one more
+  pair or gang of four instruction go ahead of a starved gang (the
+  microarchitecture's Pipeline section gives the counts). The grant still
+  reaches the hold flops, as it does through the lone claim.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so

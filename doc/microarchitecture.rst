@@ -245,7 +245,11 @@ four shares in the same cycle, and a pair only in its own two. Without a
 rule, pairs that stream stores in both halves refill each half's share in
 the cycle it opens, and a gang of four waits until both streams end. We say
 that a gang has starved when its head takes the LSU path, is ready and has
-waited 64 cycles. While a gang of four has starved and no slice is stalled,
+waited 64 cycles. Decode sees that one cycle late for these turns, because
+it registers the starvation of each gang before it combines them (see the
+hold flops below), so for the turns a gang counts as starved from the cycle
+after its scheduler's flag rises. Claims and the urgent round robin use the
+flag at once. While a gang of four has starved and no slice is stalled,
 decode holds the LSU-path heads of every pair, just as the gang's claim
 holds the lone heads of its slices. The shares then drain until all four
 have room, and the gang goes in.
@@ -276,6 +280,17 @@ scattered stores in slices 0 and 1 and in slices 2 and 3 beside a gang of
 four whose store has starved, at most one more pair store enters each half,
 all four shares drain until they have room, and the gang's store enters.
 Each half then takes one pair store before the next store of a gang of four.
+
+These counts start in the cycle in which decode sees the waiting gang
+starved. Counted from the scheduler's flag, the pair instructions ahead of
+a gang of four and the gang of four instructions ahead of a pair can each
+be one more. A half can take two pair LSU-path instructions before the hold of a starved
+gang of four takes effect, one in the cycle of the gang's flag and one in
+the next. A starved pair can also wait for a gang of four instruction handed
+in during the first cycle of its own flag, which does not give its half the
+turn. For example, when a pair starves in the cycle in which a starved gang
+of four is handed a store, a second starved gang of four can be handed a
+store in the next cycle, and only that one gives the pair's half the turn.
 
 These holds only keep instructions back, so the share gate and its count
 are unchanged and the share is never exceeded. In the performance events
@@ -331,37 +346,58 @@ the issue stage while its slice's share is full.
 
 The holds between gangs go through the same flops, so the gang pick still
 reads one flop per gang. A pair's flop is set from its head and the next
-cycle's limit of its two slices, or from a gang of four that has starved in
-this cycle while the pair's half has no turn in the next and no slice is
-stalled. A gang of four's flop is set from its head and the next cycle's
-limit of any slice, or from a turn of either half in the next cycle. The
-stall flags are flops of the schedulers (stalled_o), and decode registers
-them once more (stalled_q), so they reach the hold flops in step with the
-limits. Decode finds the starved gangs of
-four from the masked readiness that the gang pick uses, the leaders'
-LSU-path flags and the schedulers' starvation flags (gang_starve_o), which
-are flops behind a few gates and one OR over the 32 leader slots. The next
-turn comes from this cycle's grant of the gang arbiter. That grant already
-reaches the hold flops through the lone claim in ord_full_next_o, so no new
-kind of path is added. A gang of four that starves holds the pairs from the
-next cycle on, and its hold ends one cycle after it is handed in. The turn
-holds the gangs of four from the cycle after the grant, so no second gang of
-four can follow the first while a pair of the half has starved. A gang's
-claim reads its hold flop, the registered limits of its member slices
-(ord_full_q) and stalled_q, all of them flops. The next turn drives the 96
-hold flops and the OR over the starved gangs of four drives the 64 pair
-flops. Decode synthesized alone (make synth-unit UNIT=gsc_decode) has 11
-more flops and 313,294 cells against 312,191 before the turns, and none of
-its failing endpoints is a hold, turn or stall flop. Its worst paths start
-at kill_i in both runs.
+cycle's limit of its two slices, or from a gang of four that decode sees
+starved in this cycle while the pair's half has no turn in the next and no
+slice is stalled. A gang of four's flop is set from its head and the next
+cycle's limit of any slice, or from a turn of either half in the next
+cycle. The stall flags are flops of the schedulers (stalled_o), and decode
+registers them once more (stalled_q), so they reach the hold flops in step
+with the limits.
+
+Decode registers, for every leader slot, whether its gang has starved
+(four_starving_q for the gangs of four, pair_starving_q for the pairs of
+each half). A gang has starved there when it is ready in the masked
+readiness that the gang pick uses, its head takes the LSU path and the
+scheduler shows its starvation flag (gang_starve_o). The OR over the
+starved gangs of four and the OR over the starved pairs of each half read
+these flops, masked with the kills of this cycle and the picks of the last
+cycle, which are flops as well. The buffer heads and the round trip through
+the schedulers' flags therefore stay off the hold flops. Before, the ORs
+read the same terms unregistered, and the path from the buffer heads
+(ent_valid_q) through the starvation OR of the gangs of four into the pair
+hold flops (pair_full_q) was the latest path of the layout estimate in make
+synth. A head dropped by an LSU halt is not masked, so its gang stays in
+the OR for that cycle. That can only hold the other gangs one cycle longer.
+
+The next turn comes from this cycle's grant of the gang arbiter and the OR
+over the starved pairs of the half. The grant already reaches the hold
+flops through the lone claim in ord_full_next_o, so no new kind of path is
+added. A gang of four holds the pairs from the second cycle after its flag
+rises. Its hold ends one cycle after it is handed in, because its
+registered term is masked by its pick in the cycle after the grant. The
+turn holds the gangs of four from the cycle after the grant, so no second
+gang of four can follow the first while decode sees a pair of the half
+starved. A gang's claim reads its hold flop, the registered limits of its
+member slices (ord_full_q) and stalled_q, all of them flops. The next turn
+and the OR over the starved gangs of four drive only the three limit flops
+of the hold (four_full_q, pair_full_q), which the leaders' LSU-path flags
+meet after the flops. The registered starvation terms add 96 flops. When
+the turns were first added, decode synthesized alone (make synth-unit
+UNIT=gsc_decode) had 11 more flops and 313,294 cells against 312,191
+without them, none of its failing endpoints was a hold, turn or stall flop,
+and its worst paths started at kill_i in both runs.
 
 gsc_decode_issue asserts the hold flops of every ready gang against the
 registered values of the same cycle. A gang of four is held exactly when its
 head takes the LSU path and some slice shows its limit or a half has the
 turn (ord_full_q or pair_turn_q not zero). A pair is held exactly when its
 head takes the LSU path and one of its two slices shows its limit, or when a
-gang of four has starved (four_starved_q, a registered OR over the starved
-gangs of four) while the pair's half has no turn and no slice is stalled.
+gang of four has starved (four_starved_q, the registered OR over the gangs
+of four that decode sees starved) while the pair's half has no turn and no
+slice is stalled. It also asserts every registered starvation term against
+the present one. A registered term that is not masked matches the present
+one unless the head was dropped, and a present term lacks its registered
+copy only in the first cycle of its flag.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
