@@ -74,7 +74,7 @@ module gsc_decode #(
 
   typedef logic [NumRegs-1:0] reg_vec_t;
 
-  // Decoded write of one fetched pair
+  // Decoded pair write
   typedef struct packed {
     logic  valid;
     warp_t warp;
@@ -124,19 +124,16 @@ module gsc_decode #(
 
   warp_vec_t warp_used;
 
-  // Warps of a CTA being killed or dead. An init can land in the kill cycle,
-  // so we check in every cycle. Both flops are set a cycle ahead at the
-  // warp's next CTA, the kill match from the CTA unit's kill of the next
-  // cycle, to keep the CTA compare off the issue path. The kill match covers
-  // the cycle in which the dead bit rises. That bit falls only when the CTA
-  // slot is placed again, and by then no live warp names that slot.
+  // Both flops are set a cycle ahead, from the next cycle's kill and the
+  // warp's next CTA, to keep the CTA compare off the issue path. They are
+  // checked in every cycle because an init can land in the kill cycle.
   warp_vec_t killing;
   warp_vec_t kill_hit_q;
   warp_vec_t dead_q;
 
   assign killing = kill_hit_q | dead_q;
 
-  // LSU halts, kills, frees and placements
+  // Halts, kills, frees and placements
   warp_vec_t lsu_halt;
   warp_vec_t killed;
   warp_vec_t placed;
@@ -229,8 +226,8 @@ module gsc_decode #(
   dec_t effective[MaxWarps];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A halted member of a joined gang counts as free, like one whose threads
-  // have exited, and its slice issues the gang's instructions with no lanes
+  // A halted member counts as free, and its slice issues the gang's
+  // instructions with no lanes
   warp_vec_t gang_free;
 
   always_comb begin
@@ -364,14 +361,14 @@ module gsc_decode #(
     end
   end
 
-  // Every member's collector must be free in the same cycle
+  // Stage release
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
       sched_go_o[s] = ((sched_coll_free_i | ~sched_stage_i[s].group) == '1);
     end
   end
 
-  // Warps with an instruction in an issue stage or a collector
+  // Busy warps
   warp_vec_t stage_holds;
   warp_vec_t collector_holds;
 
@@ -423,7 +420,7 @@ module gsc_decode #(
   );
 
   // ---------------------------------------------------------------------------
-  // Advance events to the divergence unit
+  // Advance events
   // ---------------------------------------------------------------------------
 
   warp_vec_t adv_pending;
@@ -455,11 +452,9 @@ module gsc_decode #(
     endcase
   endfunction
 
-  // Issue, per warp. The instruction each warp would issue is selected
-  // before the picks arrive, the gang head at the leader and the lone head at
-  // the warp itself, so the picks only decide which warps issue. A buffer
-  // entry pops where its owner issues, which is the warp itself for a lone
-  // pick and the leader's slice for a gang.
+  // Each warp's next instruction is selected before the picks arrive, so the
+  // picks only decide which warps issue. An entry pops at its owner, the warp
+  // itself for a lone pick and the leader for a gang.
   dec_t      [MaxSlices-1:0] gang_dec;
   dec_t      [ MaxWarps-1:0] issue_dec;
   warp_vec_t                 issue_here;
@@ -590,7 +585,7 @@ module gsc_decode #(
       end
     end
 
-    // Kill, and warps initialized into a dead CTA
+    // Kills, also of dead CTAs
     for (int w = 0; w < MaxWarps; w++) begin
       if (killed[w]) begin
         live_d[w] = 1'b0;
@@ -686,14 +681,14 @@ module gsc_decode #(
         ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !adv_pending_next[w] && live_d[w] &&
             (!halted_d[w] || leader_q[w]);
         // A halted warp's scoreboard can hold the destination of a faulted load
-        // that no writeback will clear (precise mode off), so it is left out.
-        // Its work still in flight shows in the pipes' and the LSU's busy.
+        // that no writeback clears (precise mode off), so it is left out
         warp_busy_o[w]  <= (pending_next[w] && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
             collector_holds[w];
       end
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < 2; lane++) begin : g_pair_check
     assert property (@(posedge clk) disable iff (!rst_ni)

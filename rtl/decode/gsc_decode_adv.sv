@@ -125,6 +125,7 @@ module gsc_decode_adv (
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
   else $error("gsc_decode_adv: park advance marked as a control stop");

@@ -68,6 +68,7 @@ module gsc_decode_fault (
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) fault_o.valid |-> fault_o.group != '0)
   else $error("gsc_decode_fault: fault without a group");

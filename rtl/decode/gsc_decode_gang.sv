@@ -1,8 +1,7 @@
-// Gang issue arbitration over disjoint slice sets.
-// A gang of four takes every slice, and gangs of two take slices 0-1 and 2-3,
-// so either one gang of four or up to two pairs issue in a cycle. When both
-// kinds wait they take turns, and a gang that has starved for 64 cycles goes
-// first. A slice whose lone warp is starving is left to that warp.
+// Gang issue arbitration over disjoint slice sets. A gang of four takes every
+// slice and a pair takes slices 0 and 1 or 2 and 3, so one gang of four or up
+// to two pairs issue in a cycle. When both kinds wait they take turns, and a
+// starved gang goes first unless a lone warp of a member slice starves.
 module gsc_decode_gang (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -41,7 +40,7 @@ module gsc_decode_gang (
   logic take_pairs;
   logic prefer_four_q;
 
-  // Candidates with every member slice open
+  // Candidates with open slices
   always_comb begin
     four_urgent = four_ready_i & gang_starve_i[0];
     four_ok = four_ready_i & {MaxSlots{can_take_i == 4'hf}};
@@ -137,6 +136,7 @@ module gsc_decode_gang (
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) (load_o & ~can_take_i) == '0)
   else $error("gsc_decode_gang: gang loaded into a slice that cannot take it");

@@ -1,10 +1,8 @@
-// Issue readiness of the buffer heads and the gang pick.
-// We register which heads are free of hazards, mask that copy with the picks,
-// kills and dropped entries of the current cycle, and hand the lone warps to
-// the slice schedulers. Joined gangs go through the gang arbiter, which skips
-// a gang whose ordered-path head meets a full share in a member slice. Gangs
-// of four and pairs also hold each other at the share, so that a starved gang
-// of four and the starved pairs of each half take turns.
+// Issue readiness of the buffer heads and the gang pick. We register which
+// heads are free of hazards, mask that copy with this cycle's picks and kills,
+// and hand the lone warps to the slice schedulers. Joined gangs go through the
+// gang arbiter, which skips a gang whose LSU-path head meets a full share in a
+// member slice, and starved gangs of four and pairs take turns at the share.
 module gsc_decode_issue #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -57,10 +55,9 @@ module gsc_decode_issue #(
   // Ready heads
   // ---------------------------------------------------------------------------
 
-  // Readiness is registered to cut the path from the scoreboard to the
-  // issue stage. A warp picked in the previous cycle has a new head that the
-  // registered copy has not seen yet, so it sits out one cycle. Every other
-  // change to a head or its hazards only makes the copy too cautious.
+  // Readiness is registered to keep the scoreboard off the issue path. A warp
+  // picked in the last cycle sits out one cycle, because the copy has not seen
+  // its new head yet.
   warp_vec_t lone_next;
   slot_vec_t four_next;
   slot_vec_t [1:0] pair_next;
@@ -105,8 +102,8 @@ module gsc_decode_issue #(
     end
   end
 
-  // The copy predates kills and halts that dropped entries, so it is masked
-  // again here. Members of a gang share the leader's CTA.
+  // We mask the copy again, because it predates this cycle's kills and
+  // dropped entries
   always_comb begin
     lone_ready = lone_ready_q & ~picked_q & ~killing_i & head_valid_i;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -131,9 +128,7 @@ module gsc_decode_issue #(
   // Gang arbitration
   // ---------------------------------------------------------------------------
 
-  // A ganged ordered-path head waits while any member slice has its ordered
-  // share full. Once it has starved it claims the share in every member
-  // slice, which then holds its own lone ordered heads while the limit lasts.
+  // Gang hold
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
   slot_vec_t four_open;
@@ -141,7 +136,7 @@ module gsc_decode_issue #(
   slot_vec_t four_load;
   slot_vec_t [1:0] pair_load;
 
-  // Registered limits and stalls of the slices
+  // Slice limits and stalls
   logic [MaxSlices-1:0] ord_full_q;
   logic [MaxSlices-1:0] stalled_q;
 
@@ -155,7 +150,7 @@ module gsc_decode_issue #(
     end
   end
 
-  // Starved gangs, one flop per leader slot
+  // Starved gangs
   slot_vec_t four_starving;
   slot_vec_t [1:0] pair_starving;
   slot_vec_t four_starving_q;
@@ -178,10 +173,7 @@ module gsc_decode_issue #(
     end
   end
 
-  // Turns of gangs of four and pairs. The turns see a gang as starved one
-  // cycle after its flag rises, because we OR the registered terms (masked
-  // by kills and last cycle's picks) to keep the heads off the hold flops.
-  // A head dropped by an LSU halt stays in the OR for that one cycle.
+  // Turns of gangs of four and pairs
   slot_vec_t four_seen;
   slot_vec_t [1:0] pair_seen;
   logic four_starved_d;
@@ -192,6 +184,9 @@ module gsc_decode_issue #(
   logic [1:0] pair_turn_d;
   logic [1:0] pair_turn_q;
 
+  // The ORs read registered terms to keep the heads off the hold flops, so the
+  // turns see a gang as starved a cycle after its flag. A head dropped by an
+  // LSU halt stays in for that cycle.
   always_comb begin
     for (int t = 0; t < MaxSlots; t++) begin
       four_seen[t] = four_starving_q[t] && !killing_i[t] && !picked_q[t] &&
@@ -222,13 +217,10 @@ module gsc_decode_issue #(
     end
   end
 
-  // We register the hold from this cycle's head and the next cycle's limits,
-  // stalls and turns, to keep them off the gang pick. A head that changes in
-  // between belongs to a gang that is not ready in the next cycle (picked,
-  // emptied or killed), so the flop always matches the hold of its cycle.
-  // The leaders' LSU-path flags and the limits are registered apart and
-  // ANDed after the flops, so the late limits and turns go into three flops
-  // rather than a flop per gang.
+  // We register the hold from this cycle's heads and the next cycle's limits,
+  // stalls and turns, to keep them off the gang pick. The limits get flops of
+  // their own and meet the leaders' flags after them, so the late nets load
+  // three flops rather than one per gang.
   slot_vec_t [1:0] lead_lsu_q;
   logic            four_full_q;
   logic      [1:0] pair_full_q;
@@ -253,9 +245,8 @@ module gsc_decode_issue #(
     for (int p = 0; p < 2; p++) pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p]}};
   end
 
-  // A gang claims only while a limit of a member slice holds it, and never
-  // with a stalled member. A stalled slice cannot drain, so a claim there
-  // would keep the lone heads of the other members out for the whole stall.
+  // No claim with a stalled member, because a stalled slice cannot drain and
+  // the claim would keep the other members' lone heads out for the whole stall
   logic four_limit;
   logic [1:0] pair_limit;
 
@@ -278,9 +269,7 @@ module gsc_decode_issue #(
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
   end
 
-  // Held gang heads for the schedulers' performance events and watchdog. A
-  // head counts as held by a full share while the limit of a member slice
-  // that is not stalled holds it, or a gang of four that is held that way.
+  // Held heads for the events and the watchdog
   logic [MaxSlices-1:0] live_limit;
   logic four_full;
   logic [1:0] pair_full;
@@ -341,6 +330,7 @@ module gsc_decode_issue #(
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MaxSlices; s++) begin : g_slice_check
     assert property (@(posedge clk) disable iff (!rst_ni) gang_load_o[s] |-> !pick_valid_i[s])
@@ -350,7 +340,7 @@ module gsc_decode_issue #(
     else $error("gsc_decode_issue: lone pick of a warp that is not ready");
   end
 
-  // Hold flops against the registered limits, turns and stalls
+  // Registered holds
   for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      four_ready[t] |->
@@ -366,15 +356,14 @@ module gsc_decode_issue #(
     end
   end
 
-  // Claims come only from a limit of an unstalled member slice
+  // Claims
   for (genvar s = 0; s < MaxSlices; s++) begin : g_claim_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      ord_claim_o[s] |-> ord_full_q != '0 && stalled_q[s] == 1'b0)
     else $error("gsc_decode_issue: slice %0d claimed without a limit or while stalled", s);
   end
 
-  // The registered starved terms against the present ones. They differ only
-  // in the first cycle of a flag, or where a head was dropped.
+  // Registered starvation terms
   for (genvar t = 0; t < MaxSlots; t++) begin : g_starved_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      four_seen[t] && head_valid_i[t] |-> four_starving[t])
@@ -393,7 +382,7 @@ module gsc_decode_issue #(
     end
   end
 
-  // The pairs' turn needs gangs of four
+  // Pairs' turn
   if (Slices < 4) begin : g_no_four_check
     assert property (@(posedge clk) disable iff (!rst_ni) pair_turn_q == '0)
     else $error("gsc_decode_issue: pairs' turn in a build without gangs of four");

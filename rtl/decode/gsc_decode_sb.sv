@@ -5,7 +5,7 @@ module gsc_decode_sb (
 
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
 
-    // Issue per warp, with the instruction it would issue
+    // Issues per warp
     input gsc_pkg::warp_vec_t                        issue_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the destination fields matter here
@@ -13,7 +13,7 @@ module gsc_decode_sb (
     /* verilator lint_on UNUSEDSIGNAL */
     input gsc_pkg::warp_vec_t                        issue_mem_i,
 
-    // LSU halts, and kills, frees and placements
+    // Halts, kills, frees and placements
     input gsc_pkg::warp_vec_t mem_drop_i,
     input gsc_pkg::warp_vec_t clear_i,
 
@@ -62,10 +62,8 @@ module gsc_decode_sb (
       end
     end
 
-    // We keep the destination of each warp's last memory instruction and
-    // clear it on an LSU fault. The faulting instruction is the warp's last
-    // one, except for an AXI error with precise mode off, and no writeback
-    // comes for it.
+    // The destination of each warp's last memory instruction is cleared on an
+    // LSU fault, because no writeback comes for the faulting instruction
     for (int w = 0; w < MaxWarps; w++) begin
       if (mem_drop_i[w]) begin
         if (mem_wr_q[w]) sb_d[w][mem_rd_q[w]] = 1'b0;
@@ -78,9 +76,9 @@ module gsc_decode_sb (
     end
   end
 
-  // Next-cycle pending flag, without the issued destination in its reduction.
-  // The bits that stay are reduced in parallel with the pick, and the issued
-  // write adds one term, so the flag does not wait for the register decode.
+  // The bits that stay are reduced in parallel with the pick and the issued
+  // write adds one term, so the pending flag does not wait for the register
+  // decode
   reg_vec_t sb_kept[MaxWarps];
   warp_vec_t issue_write;
   warp_vec_t issue_dropped;
@@ -124,6 +122,7 @@ module gsc_decode_sb (
     for (int w = 0; w < MaxWarps; w++) mem_rd_q[w] <= mem_rd_d[w];
   end
 
+  // Checks
 `ifndef SYNTHESIS
   for (genvar w = 0; w < MaxWarps; w++) begin : g_pending_check
     assert property (@(posedge clk) disable iff (!rst_ni) pending_next_o[w] == (sb_d[w] != '0))

@@ -1,10 +1,8 @@
 // Slice scheduler. We pick greedy-then-oldest over the slice's warp slots,
-// and warps that have been ready but unissued for 64 cycles take turns first.
-// A pick or a joined gang's instruction waits in the issue stage until every
-// member slice has a free collector. LSU-path heads are held while four
-// collectors of the slice hold such instructions, and starved lone heads and
-// gangs take turns at that share. A stage that has waited 64 cycles for a
-// collector marks the slice as stalled, which keeps gangs from claiming it.
+// and warps that have waited 64 cycles take turns first. A lone pick or a
+// gang's instruction waits in the issue stage until every member slice has a
+// free collector. LSU-path heads are held while four collectors hold such
+// instructions, and starved lone heads and gangs take turns at that share.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -17,7 +15,6 @@ module gsc_sched #(
 
     output gsc_pkg::issue_t           issue_o,
     input  logic                      coll_free_i,
-    // Collectors that hold LSU-path instructions in this cycle
     input  logic               [ 3:0] ord_held_i,
     output logic                      ord_full_next_o,
     output logic                      stalled_o,
@@ -31,7 +28,6 @@ module gsc_sched #(
     // Decoder side
     input  logic            [gsc_pkg::MaxSlots-1:0] ready_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_ready_i,
-    // Gang heads held by a full share, and other held gang heads
     input  logic            [gsc_pkg::MaxSlots-1:0] gang_held_i,
     input  logic                                    gang_held_here_i,
     input  logic                                    gang_held_other_i,
@@ -116,9 +112,8 @@ module gsc_sched #(
   slot_vec_t held;
 
   // The next count starts from the collectors' present count, so a release
-  // opens the gate a cycle late. This keeps the collectors' dispatch off the
-  // gate. Decode's claim also reaches the gate a cycle late, which keeps the
-  // claim logic off the pick.
+  // opens the gate a cycle late, to keep the collectors' dispatch off the
+  // gate. Decode's claim also arrives a cycle late, to keep it off the pick.
   logic stage_ordered;
   logic pick_ordered;
   logic entering_ordered;
@@ -140,8 +135,7 @@ module gsc_sched #(
     ord_throttle_d = ord_base >= 5'(OrdLimit) || (entering_ordered && ord_base == 5'(OrdLimit - 1));
   end
 
-  // Lone and gang turns. The lone claim shows the share as full to decode,
-  // because decode's gang hold reads only ord_full_next_o.
+  // Lone and gang turns
   slot_vec_t lone_claimants;
   logic lone_entering;
   logic gang_entering;
@@ -187,6 +181,8 @@ module gsc_sched #(
   // A held head stays eligible for the events and the starvation claim
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
+  // The lone claim shows the share as full, because decode's gang hold reads
+  // only this flag
   assign ord_full_next_o = ord_throttle_d || lone_claim_d;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
@@ -199,9 +195,8 @@ module gsc_sched #(
     end
   end
 
-  // Round robin over starving warps. Oldest first would pass over a newly
-  // placed warp for as long as older warps keep starving, which they do when
-  // the collectors are full of memory instructions.
+  // Round robin over starving warps, because oldest first would pass over a
+  // newly placed warp while older warps starve behind memory instructions
   gsc_rr_arb #(
       .N(MaxSlots)
   ) u_starve_arb (
@@ -213,9 +208,7 @@ module gsc_sched #(
       .valid_o  (starve_any)
   );
 
-  // Lone pick: starving first, then greedy, then oldest. Decode holds a
-  // picked warp back for a cycle, so greedy goes back to the warp picked two
-  // cycles ago.
+  // Lone pick
   always_comb begin
     pick_valid = 1'b0;
     pick_slot  = '0;
@@ -226,6 +219,8 @@ module gsc_sched #(
           if (starve_turn[i]) pick_slot = slot_t'(i);
         end
       end else if (prior_valid_q && lone_ready[prior_slot_q]) begin
+        // Greedy goes back to the warp picked two cycles ago, because decode
+        // holds a picked warp back for a cycle
         pick_slot = prior_slot_q;
       end else begin
         for (int i = MaxSlots - 1; i >= 0; i--) begin
@@ -245,6 +240,7 @@ module gsc_sched #(
   assign pick_valid_o = pick_valid;
   assign pick_slot_o  = pick_slot;
 
+  // Stage load
   always_comb begin
     stage_d = stage_q;
     if (stage_leaving || stage_killed) stage_d.valid = 1'b0;
@@ -275,7 +271,7 @@ module gsc_sched #(
     end
   end
 
-  // Age order: a placed warp is younger than every other
+  // Age order
   slot_vec_t older_d[MaxSlots];
 
   always_comb begin
@@ -294,9 +290,7 @@ module gsc_sched #(
     end
   end
 
-  // Starvation and watchdog counts. The thresholds are compared a cycle
-  // ahead, against the count before its increment, so starving and
-  // at_limit_q are flops that match a compare of the counts.
+  // Starvation and watchdog counts
   slot_vec_t waiting_base;
   slot_vec_t lone_full;
   slot_vec_t wait_clear;
@@ -320,6 +314,9 @@ module gsc_sched #(
   end
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
+
+  // The thresholds are compared a cycle ahead, against the count before its
+  // increment, so starving and at_limit_q are flops
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,8 +367,7 @@ module gsc_sched #(
 
   assign stalled_o = stalled_q;
 
-  // Watchdog report, once until the count clears. It goes to the lowest
-  // overdue slot that is not loaded now. We read the heads of the lowest two
+  // Watchdog report. We read the heads of the lowest two overdue slots
   // without the load, so the load only chooses between them at the end.
   slot_vec_t overdue;
   slot_vec_t overdue_below;
@@ -480,6 +476,7 @@ module gsc_sched #(
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) issue_o.valid |-> coll_free_i)
   else $error("gsc_sched: issue without a free collector");
