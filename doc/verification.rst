@@ -224,9 +224,9 @@ means the test runs and is listed in the known-issues document.
      - unit fe issue test, ordered-limit case (one slice held at the limit
        beside gangs of four and two and lone warps), quiesce_turns,
        lone_claimant_killed, four_beside_pairs, stalled_slice,
-       turn_without_claim, turn_counts_as_claim, claim_counts and
-       fours_and_pairs_turns (design review cases 61, 63, 65 to 69 and 71);
-       unit fe scheduler turns test
+       turn_without_claim, turn_counts_as_claim, claim_counts,
+       fours_and_pairs_turns and turns_after_the_flag (design review cases
+       61, 63, 65 to 69 and 71 to 73); unit fe scheduler turns test
      - unit-fe
      - passes at unit level only
    * - Branches granted without the LSU, event credits and the credit claim
