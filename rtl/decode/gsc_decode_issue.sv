@@ -217,32 +217,36 @@ module gsc_decode_issue #(
     end
   end
 
-  // We register the hold from this cycle's heads and the next cycle's limits,
-  // stalls and turns, to keep them off the gang pick. The limits get flops of
-  // their own and meet the leaders' flags after them, so the late nets load
-  // three flops rather than one per gang.
+  // We register the hold from this cycle's heads and the next cycle's limits
+  // and stalls, to keep them off the gang pick. The limits get flops of their
+  // own and meet the leaders' flags and the turns after them, so the late
+  // limits load three flops and the arbiter's grant reaches only the turns.
   slot_vec_t [1:0] lead_lsu_q;
   logic            four_full_q;
   logic      [1:0] pair_full_q;
+  logic            four_hold_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_lsu_q  <= '0;
       four_full_q <= 1'b0;
       pair_full_q <= '0;
+      four_hold_q <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++) begin
         lead_lsu_q[p]  <= lsu_head_i[2*p*MaxSlots+:MaxSlots];
-        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00 ||
-            (four_starved_d && !pair_turn_d[p] && stalled_i == '0);
+        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00;
       end
-      four_full_q <= ord_full_next_i != '0 || pair_turn_d != '0;
+      four_full_q <= ord_full_next_i != '0;
+      four_hold_q <= four_starved_d && stalled_i == '0;
     end
   end
 
   always_comb begin
-    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q}};
-    for (int p = 0; p < 2; p++) pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p]}};
+    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q || pair_turn_q != '0}};
+    for (int p = 0; p < 2; p++) begin
+      pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p] || (four_hold_q && !pair_turn_q[p])}};
+    end
   end
 
   // No claim with a stalled member, because a stalled slice cannot drain and
