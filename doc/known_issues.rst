@@ -236,15 +236,16 @@ Design weaknesses
   still holds the pairs, so the lone warps and pairs there can lose up to
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
-* The turns of gangs of four and pairs add fan-out from the gang arbiter's
-  grant to the hold flops of decode. The starvation ORs of the turns used to
-  add more, and the path through the OR of the gangs of four was the latest
-  of make synth's layout estimate (see the 400 MHz entry). They now read a
-  registered starvation term of every gang, so the turns see a gang as
-  starved one cycle after its scheduler's flag rises, which lets one more
-  pair or gang of four instruction go ahead of a starved gang (the
-  microarchitecture's Pipeline section gives the counts). The grant still
-  reaches the hold flops, as it does through the lone claim.
+* The turns of gangs of four and pairs see a gang as starved one cycle
+  after its scheduler's flag rises, which lets one more pair or gang of four
+  instruction go ahead of a starved gang (the microarchitecture's Pipeline
+  section gives the counts). We accepted that to keep the buffer heads off
+  decode's hold flops. The starvation ORs of the turns read a registered
+  term of every gang, and the turns join the hold after its flops, because
+  the paths through the OR and then through the arbiter's grant into those
+  flops were in turn the latest of make synth's layout estimate (see the
+  400 MHz entry). The grant still reaches the hold flops through the lone
+  claim, which the share needs.
 * A queued scrub has a proved bound only while the bank's write queue is at
   most half full. Above that, urgent writes go ahead of an aged scrub, and a
   stream of partial writes can take every cycle that starved reads leave, so

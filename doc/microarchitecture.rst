@@ -344,15 +344,15 @@ hold and the gang pick into decode's warp_busy_o and pc_q missed 400 MHz by
 384 ps (make synth). gsc_sched asserts that no LSU-path instruction enters
 the issue stage while its slice's share is full.
 
-The holds between gangs go through the same flops, so the gang pick still
-reads one flop per gang. A pair's flop is set from its head and the next
-cycle's limit of its two slices, or from a gang of four that decode sees
-starved in this cycle while the pair's half has no turn in the next and no
-slice is stalled. A gang of four's flop is set from its head and the next
-cycle's limit of any slice, or from a turn of either half in the next
-cycle. The stall flags are flops of the schedulers (stalled_o), and decode
-registers them once more (stalled_q), so they reach the hold flops in step
-with the limits.
+The holds between gangs join the limit flops after them, so the gang pick
+reads a few flops per gang through one more gate. One more flop
+(four_hold_q) is set when decode sees a gang of four starved in this cycle
+and no slice will be stalled in the next. A gang of four is held by its
+head's LSU-path flag with the limit flop of the gang of four or the turn of
+either half (pair_turn_q). A pair is held by its head's flag with the limit
+flop of its half, or with four_hold_q while its half has no turn. The stall
+flags are flops of the schedulers (stalled_o), and decode registers them
+once more (stalled_q), so they reach the hold in step with the limits.
 
 Decode registers, for every leader slot, whether its gang has starved
 (four_starving_q for the gangs of four, pair_starving_q for the pairs of
@@ -370,24 +370,27 @@ synth. A head dropped by an LSU halt is not masked, so its gang stays in
 the OR for that cycle. That can only hold the other gangs one cycle longer.
 
 The next turn comes from this cycle's grant of the gang arbiter and the OR
-over the starved pairs of the half. The grant already reaches the hold
-flops through the lone claim in ord_full_next_o, so no new kind of path is
-added. A gang of four holds the pairs from the second cycle after its flag
+over the starved pairs of the half, and goes only into pair_turn_q, which
+the hold reads after the flops. With the turns still in the limit flops,
+make synth named the path from the buffer heads through the grant and the
+next turn into four_full_q as the latest of its layout estimate. The grant
+still reaches the limit flops through the lone claim in ord_full_next_o,
+which the share needs. A gang of four holds the pairs from the second cycle after its flag
 rises. Its hold ends one cycle after it is handed in, because its
 registered term is masked by its pick in the cycle after the grant. The
 turn holds the gangs of four from the cycle after the grant, so no second
 gang of four can follow the first while decode sees a pair of the half
 starved. A gang's claim reads its hold flop, the registered limits of its
-member slices (ord_full_q) and stalled_q, all of them flops. The next turn
-and the OR over the starved gangs of four drive only the three limit flops
-of the hold (four_full_q, pair_full_q), which the leaders' LSU-path flags
-meet after the flops. The registered starvation terms add 96 flops. When
+member slices (ord_full_q) and stalled_q, all of them flops. The three
+limit flops of the hold (four_full_q, pair_full_q) see only the next
+cycle's limits. The registered starvation terms and four_hold_q add 97
+flops. When
 the turns were first added, decode synthesized alone (make synth-unit
 UNIT=gsc_decode) had 11 more flops and 313,294 cells against 312,191
 without them, none of its failing endpoints was a hold, turn or stall flop,
 and its worst paths started at kill_i in both runs.
 
-gsc_decode_issue asserts the hold flops of every ready gang against the
+gsc_decode_issue asserts the hold of every ready gang against the
 registered values of the same cycle. A gang of four is held exactly when its
 head takes the LSU path and some slice shows its limit or a half has the
 turn (ord_full_q or pair_turn_q not zero). A pair is held exactly when its
