@@ -48,26 +48,32 @@ Missed targets
   not been run on this revision.
 * 400 MHz at the slow corner, met by the two-slice build on the layout
   estimate and missed by the full build, after two attempts in this round.
-  On the revision before the starvation ORs of the turns were registered,
-  make synth gave a worst setup slack of -484 ps on the path report and
-  -94 ps on the tool's layout estimate (2,310,049 cells), and make
-  synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start of the
-  round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
-  estimate's latest path in the full build ran from decode's buffer heads
-  into the hold flops of the turns of gangs of four and pairs
-  (u_issue.pair_full_q), through the starvation OR of the gangs of four,
-  and in the two-slice build from a scheduler's issue stage into its
-  watchdog counts. The starvation ORs now read registered terms of every
-  gang, which cuts the path from the buffer heads through them, but neither
-  full-core synthesis has been run since, so the new slack and latest path
-  of the full build are not known. The worst groups of the path report are the I-cache tag
-  write from the registered fill way into the 128 tag entries (-484 ps, and
-  -588 ps in the two-slice build, a fan-out that the estimate buffers), and,
-  on the revision before the turns of gangs of four and pairs were merged,
-  the gang table into fetch's in-flight flags (-362 ps), the L1's decision
-  into the load return's pending counts (-356 ps) and target row flops
-  (-313 ps), a scheduler's watchdog record (-333 ps) and decode's buffer
-  heads into warp_busy_o (-248 ps) and the scoreboard (-207 ps).
+  On this revision make synth gives a worst setup slack of -461 ps on the
+  path report and -139 ps on the tool's layout estimate (2,315,411 cells).
+  The estimate's latest path runs from decode's buffer heads (ent_valid_q)
+  into the scoreboard's memory-write flags (u_sb.mem_wr_q). On the revision
+  before the starvation terms of the turns of gangs of four and pairs were
+  registered, make synth gave -484 ps and -94 ps (2,310,049 cells), with the
+  latest path from the buffer heads through the starvation OR of the gangs
+  of four into the turns' hold flops (u_issue.pair_full_q). With the terms
+  registered but the turns still in the hold flops, it gave -449 ps and
+  -116 ps, with the latest path through the gang arbiter's grant into
+  u_issue.four_full_q. The hold flops now start their worst paths at a
+  scheduler's share gate (-247 ps on the path report), so the change took
+  them off the latest path, but it did not improve the estimate, which
+  moves by tens of picoseconds between runs of a changed text. make
+  synth-reduced has not been run on this revision. It gave -588 ps and
+  +7 ps (1,145,729 cells) before, with the latest path from a scheduler's
+  issue stage into its watchdog counts. At the start of the round the two
+  builds gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The worst
+  groups of the path report are the I-cache tag write from the registered
+  fill way into the 128 tag entries (-461 ps, and -588 ps in the two-slice
+  build, a fan-out that the estimate buffers), and, on the revision before
+  the turns of gangs of four and pairs were merged, the gang table into
+  fetch's in-flight flags (-362 ps), the L1's decision into the load
+  return's pending counts (-356 ps) and target row flops (-313 ps), a
+  scheduler's watchdog record (-333 ps) and decode's buffer heads into
+  warp_busy_o (-248 ps) and the scoreboard (-207 ps).
 * The performance and coverage figures of the README were not measured
   again on this revision. On the revision before this round's second set of
   timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
