@@ -80,7 +80,10 @@ Missed targets
   31.19 and sys_collector 4.15% collector stalls (make test-top), and with
   the turns of gangs of four and pairs but without those timing changes
   sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
-  their targets, but none was measured on the merged revision.
+  their targets. On this revision only the lane-issue rates were measured,
+  with make build-top and the runner of make test-top on those cases alone,
+  giving 30.17 for sys_fma_simd (0.943 of peak), 31.19 for perf_fma and
+  31.21 for perf_fma@lsplit=0.
 * CI on two cores takes longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
