@@ -74,7 +74,7 @@ Missed targets
   return's pending counts (-356 ps) and target row flops (-313 ps), a
   scheduler's watchdog record (-333 ps) and decode's buffer heads into
   warp_busy_o (-248 ps) and the scoreboard (-207 ps).
-* The performance and coverage figures of the README were not measured
+* Most performance and coverage figures of the README were not measured
   again on this revision. On the revision before this round's second set of
   timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
   31.19 and sys_collector 4.15% collector stalls (make test-top), and with
