@@ -36,40 +36,38 @@ Missed targets
   the holding registers through the move picks into the FIFO entries. make
   gls has not been run on this revision.
 * 400 MHz at the slow corner, missed by both builds on the layout estimate
-  in the last runs. On the revision before the I-cache tag write was built a
-  cycle ahead, make synth gave a worst setup slack of -484 ps on the path
-  report and -94 ps on the tool's layout estimate (2,310,049 cells), and
-  make synth-reduced -588 ps and +7 ps (1,145,729 cells). At the start of
-  the round they gave -1,099 ps and -276 ps, and -964 ps and -44 ps. The
-  worst groups of the path report on that revision were the I-cache tag
-  write from the registered fill way into the 128 tag entries (-484 ps, and
-  -588 ps in the two-slice build, a fan-out that the estimate buffers).
-  With the tag write built ahead, make synth gives -509 ps and -177 ps
-  (2,310,377 cells) and make synth-reduced -288 ps and -43 ps (1,142,746
-  cells), and no failing path of either run ends in a tag entry. make
-  synth-unit UNIT=gsc_ifetch gives -225 ps and +13 ps, against -552 ps and
-  +7 ps before. The worst group of the full build's path report is now
-  decode's hold flops of the turns of gangs of four and pairs
-  (u_issue.pair_full_q into four_full_q, -509 ps), and that of the two-slice
-  build the I-cache miss allocation (s2_q into fill_q, -288 ps). The
-  estimate's latest path runs in the full build from decode's buffer heads
-  into u_issue.four_full_q, and in the two-slice build from a scheduler's
-  issue stage into decode's warp_busy_o. The change touches neither path,
-  and synthesis moves an unchanged path by about 80 ps between runs, but we
-  did not run either build again to tell that spread from an effect of the
-  change. On the revision before the turns of gangs of four and pairs were
-  merged, the next groups were the gang table into fetch's in-flight flags
-  (-362 ps), the L1's decision into the load return's pending counts
-  (-356 ps) and target row flops (-313 ps), a scheduler's watchdog record
-  (-333 ps) and decode's buffer heads into warp_busy_o (-248 ps) and the
-  scoreboard (-207 ps).
-* The performance and coverage figures of the README were not measured
+  after two attempts in this round. At the start of the round make synth
+  gave -1,099 ps on the path report and -276 ps on the tool's layout
+  estimate, and make synth-reduced -964 ps and -44 ps. Before the last two
+  changes they gave -484 ps and -94 ps (2,310,049 cells), and -588 ps and
+  +7 ps (1,145,729 cells). Each of the last two changes was then
+  synthesized on a revision without the other. With the I-cache tag write
+  built a cycle ahead, make synth gave -509 ps and -177 ps and make
+  synth-reduced -288 ps and -43 ps, and no failing path ended in a tag
+  entry any more (the group had been the worst of both path reports, -484 ps
+  and -588 ps). With decode's registered turns, make synth gave -461 ps and
+  -139 ps, and the turns' hold flops left the latest path. The latest path
+  of the full build's estimate now runs from decode's buffer heads
+  (ent_valid_q) into the scoreboard's memory-write flags (u_sb.mem_wr_q),
+  and that of the two-slice build from a scheduler's issue stage into
+  decode's warp_busy_o. Synthesis moves an unchanged path by about 80 ps
+  between runs of a changed text, so neither estimate change can be told
+  from that spread. On the revision before the turns of gangs of four and
+  pairs were merged, the next groups of the path report were the gang table
+  into fetch's in-flight flags (-362 ps), the L1's decision into the load
+  return's pending counts (-356 ps) and target row flops (-313 ps), a
+  scheduler's watchdog record (-333 ps) and decode's buffer heads into
+  warp_busy_o (-248 ps) and the scoreboard (-207 ps).
+* Most performance and coverage figures of the README were not measured
   again on this revision. On the revision before this round's second set of
   timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
   31.19 and sys_collector 4.15% collector stalls (make test-top), and with
   the turns of gangs of four and pairs but without those timing changes
   sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
-  their targets, but none was measured on the merged revision.
+  their targets. On this revision only the lane-issue rates were measured,
+  with make build-top and the runner of make test-top on those cases alone,
+  giving 30.17 for sys_fma_simd (0.943 of peak), 31.19 for perf_fma and
+  31.21 for perf_fma@lsplit=0.
 * CI on two cores takes longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
@@ -259,11 +257,16 @@ Design weaknesses
   still holds the pairs, so the lone warps and pairs there can lose up to
   about 66 cycles at the start of a long collector stall. stalled_slice of
   the issue testbench (make unit-fe) has such a start and passes.
-* The turns of gangs of four and pairs add fan-out from the gang arbiter's
-  grant and from the starvation OR to the hold flops of decode. In make
-  synth this is the latest path of the layout estimate (-94 ps, see the
-  400 MHz entry). The starvation OR could be registered a cycle earlier,
-  which would make a gang of four hold the pairs one cycle later.
+* The turns of gangs of four and pairs see a gang as starved one cycle
+  after its scheduler's flag rises, which lets one more pair or gang of four
+  instruction go ahead of a starved gang (the microarchitecture's Pipeline
+  section gives the counts). We accepted that to keep the buffer heads off
+  decode's hold flops. The starvation ORs of the turns read a registered
+  term of every gang, and the turns join the hold after its flops, because
+  the paths through the OR and then through the arbiter's grant into those
+  flops were in turn the latest of make synth's layout estimate (see the
+  400 MHz entry). The grant still reaches the hold flops through the lone
+  claim, which the share needs.
 * table_pair stops on the two-slice build (gsc_sim --reduced --test
   table_pair --seed 1, run by hand) at cycle 1351, where gsc_diverge asserts
   that a ganged branch holds lanes of a warp outside a gang, in slot 7 of

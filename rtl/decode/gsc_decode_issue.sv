@@ -1,10 +1,8 @@
-// Issue readiness of the buffer heads and the gang pick.
-// We register which heads are free of hazards, mask that copy with the picks,
-// kills and dropped entries of the current cycle, and hand the lone warps to
-// the slice schedulers. Joined gangs go through the gang arbiter, which skips
-// a gang whose ordered-path head meets a full share in a member slice. Gangs
-// of four and pairs also hold each other at the share, so that a starved gang
-// of four and the starved pairs of each half take turns.
+// Issue readiness of the buffer heads and the gang pick. We register which
+// heads are free of hazards, mask that copy with this cycle's picks and kills,
+// and hand the lone warps to the slice schedulers. Joined gangs go through the
+// gang arbiter, which skips a gang whose LSU-path head meets a full share in a
+// member slice, and starved gangs of four and pairs take turns at the share.
 module gsc_decode_issue #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -57,10 +55,9 @@ module gsc_decode_issue #(
   // Ready heads
   // ---------------------------------------------------------------------------
 
-  // Readiness is registered to cut the path from the scoreboard to the
-  // issue stage. A warp picked in the previous cycle has a new head that the
-  // registered copy has not seen yet, so it sits out one cycle. Every other
-  // change to a head or its hazards only makes the copy too cautious.
+  // Readiness is registered to keep the scoreboard off the issue path. A warp
+  // picked in the last cycle sits out one cycle, because the copy has not seen
+  // its new head yet.
   warp_vec_t lone_next;
   slot_vec_t four_next;
   slot_vec_t [1:0] pair_next;
@@ -105,8 +102,8 @@ module gsc_decode_issue #(
     end
   end
 
-  // The copy predates kills and halts that dropped entries, so it is masked
-  // again here. Members of a gang share the leader's CTA.
+  // We mask the copy again, because it predates this cycle's kills and
+  // dropped entries
   always_comb begin
     lone_ready = lone_ready_q & ~picked_q & ~killing_i & head_valid_i;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -131,9 +128,7 @@ module gsc_decode_issue #(
   // Gang arbitration
   // ---------------------------------------------------------------------------
 
-  // A ganged ordered-path head waits while any member slice has its ordered
-  // share full. Once it has starved it claims the share in every member
-  // slice, which then holds its own lone ordered heads while the limit lasts.
+  // Gang hold
   slot_vec_t four_held;
   slot_vec_t [1:0] pair_held;
   slot_vec_t four_open;
@@ -141,7 +136,7 @@ module gsc_decode_issue #(
   slot_vec_t four_load;
   slot_vec_t [1:0] pair_load;
 
-  // Registered limits and stalls of the slices
+  // Slice limits and stalls
   logic [MaxSlices-1:0] ord_full_q;
   logic [MaxSlices-1:0] stalled_q;
 
@@ -155,7 +150,32 @@ module gsc_decode_issue #(
     end
   end
 
+  // Starved gangs
+  slot_vec_t four_starving;
+  slot_vec_t [1:0] pair_starving;
+  slot_vec_t four_starving_q;
+  slot_vec_t [1:0] pair_starving_q;
+
+  always_comb begin
+    four_starving = four_ready & lsu_head_i[MaxSlots-1:0] & gang_starve_i[0];
+    for (int p = 0; p < 2; p++) begin
+      pair_starving[p] = pair_ready[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots] & gang_starve_i[2*p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      four_starving_q <= '0;
+      pair_starving_q <= '0;
+    end else begin
+      four_starving_q <= four_starving;
+      pair_starving_q <= pair_starving;
+    end
+  end
+
   // Turns of gangs of four and pairs
+  slot_vec_t four_seen;
+  slot_vec_t [1:0] pair_seen;
   logic four_starved_d;
   logic four_starved_q;
   logic [1:0] pair_starved;
@@ -164,12 +184,23 @@ module gsc_decode_issue #(
   logic [1:0] pair_turn_d;
   logic [1:0] pair_turn_q;
 
+  // The ORs read registered terms to keep the heads off the hold flops, so the
+  // turns see a gang as starved a cycle after its flag. A head dropped by an
+  // LSU halt stays in for that cycle.
   always_comb begin
-    four_starved_d = (four_ready & lsu_head_i[MaxSlots-1:0] & gang_starve_i[0]) != '0;
+    for (int t = 0; t < MaxSlots; t++) begin
+      four_seen[t] = four_starving_q[t] && !killing_i[t] && !picked_q[t] &&
+          !picked_q[MaxSlots+t] && !picked_q[2*MaxSlots+t] && !picked_q[3*MaxSlots+t];
+      for (int p = 0; p < 2; p++) begin
+        pair_seen[p][t] = pair_starving_q[p][t] && !killing_i[2*p*MaxSlots+t] &&
+            !picked_q[2*p*MaxSlots+t] && !picked_q[(2*p+1)*MaxSlots+t];
+      end
+    end
+
+    four_starved_d = four_seen != '0;
     four_entering  = (four_load & lsu_head_i[MaxSlots-1:0]) != '0;
     for (int p = 0; p < 2; p++) begin
-      pair_starved[p] = (pair_ready[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots] &
-                         gang_starve_i[2*p]) != '0;
+      pair_starved[p]  = pair_seen[p] != '0;
       pair_entering[p] = (pair_load[p] & lsu_head_i[2*p*MaxSlots+:MaxSlots]) != '0;
       if (pair_turn_q[p]) pair_turn_d[p] = !pair_entering[p] && pair_starved[p];
       else pair_turn_d[p] = four_entering && pair_starved[p];
@@ -186,40 +217,40 @@ module gsc_decode_issue #(
     end
   end
 
-  // We register the hold from this cycle's head and the next cycle's limits,
-  // stalls and turns, to keep them off the gang pick. A head that changes in
-  // between belongs to a gang that is not ready in the next cycle (picked,
-  // emptied or killed), so the flop always matches the hold of its cycle.
-  // The leaders' LSU-path flags and the limits are registered apart and
-  // ANDed after the flops, so the late limits and turns go into three flops
-  // rather than a flop per gang.
+  // We register the hold from this cycle's heads and the next cycle's limits
+  // and stalls, to keep them off the gang pick. The limits get flops of their
+  // own and meet the leaders' flags and the turns after them, so the late
+  // limits load three flops and the arbiter's grant reaches only the turns.
   slot_vec_t [1:0] lead_lsu_q;
   logic            four_full_q;
   logic      [1:0] pair_full_q;
+  logic            four_hold_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_lsu_q  <= '0;
       four_full_q <= 1'b0;
       pair_full_q <= '0;
+      four_hold_q <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++) begin
         lead_lsu_q[p]  <= lsu_head_i[2*p*MaxSlots+:MaxSlots];
-        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00 ||
-            (four_starved_d && !pair_turn_d[p] && stalled_i == '0);
+        pair_full_q[p] <= ord_full_next_i[2*p+:2] != 2'b00;
       end
-      four_full_q <= ord_full_next_i != '0 || pair_turn_d != '0;
+      four_full_q <= ord_full_next_i != '0;
+      four_hold_q <= four_starved_d && stalled_i == '0;
     end
   end
 
   always_comb begin
-    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q}};
-    for (int p = 0; p < 2; p++) pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p]}};
+    four_held = lead_lsu_q[0] & {MaxSlots{four_full_q || pair_turn_q != '0}};
+    for (int p = 0; p < 2; p++) begin
+      pair_held[p] = lead_lsu_q[p] & {MaxSlots{pair_full_q[p] || (four_hold_q && !pair_turn_q[p])}};
+    end
   end
 
-  // A gang claims only while a limit of a member slice holds it, and never
-  // with a stalled member. A stalled slice cannot drain, so a claim there
-  // would keep the lone heads of the other members out for the whole stall.
+  // No claim with a stalled member, because a stalled slice cannot drain and
+  // the claim would keep the other members' lone heads out for the whole stall
   logic four_limit;
   logic [1:0] pair_limit;
 
@@ -242,9 +273,7 @@ module gsc_decode_issue #(
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
   end
 
-  // Held gang heads for the schedulers' performance events and watchdog. A
-  // head counts as held by a full share while the limit of a member slice
-  // that is not stalled holds it, or a gang of four that is held that way.
+  // Held heads for the events and the watchdog
   logic [MaxSlices-1:0] live_limit;
   logic four_full;
   logic [1:0] pair_full;
@@ -305,6 +334,7 @@ module gsc_decode_issue #(
     end
   end
 
+  // Checks
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MaxSlices; s++) begin : g_slice_check
     assert property (@(posedge clk) disable iff (!rst_ni) gang_load_o[s] |-> !pick_valid_i[s])
@@ -314,7 +344,7 @@ module gsc_decode_issue #(
     else $error("gsc_decode_issue: lone pick of a warp that is not ready");
   end
 
-  // Hold flops against the registered limits, turns and stalls
+  // Registered holds
   for (genvar t = 0; t < MaxSlots; t++) begin : g_hold_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      four_ready[t] |->
@@ -330,14 +360,33 @@ module gsc_decode_issue #(
     end
   end
 
-  // Claims come only from a limit of an unstalled member slice
+  // Claims
   for (genvar s = 0; s < MaxSlices; s++) begin : g_claim_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      ord_claim_o[s] |-> ord_full_q != '0 && stalled_q[s] == 1'b0)
     else $error("gsc_decode_issue: slice %0d claimed without a limit or while stalled", s);
   end
 
-  // The pairs' turn needs gangs of four
+  // Registered starvation terms
+  for (genvar t = 0; t < MaxSlots; t++) begin : g_starved_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_seen[t] && head_valid_i[t] |-> four_starving[t])
+    else $error("gsc_decode_issue: registered starvation of the gang of four at slot %0d stale", t);
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     four_starving[t] && !four_starving_q[t] |-> !$past(gang_starve_i[0][t]))
+    else $error("gsc_decode_issue: starvation of the gang of four at slot %0d registered late", t);
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_seen[p][t] && head_valid_i[2*p*MaxSlots+t] |-> pair_starving[p][t])
+      else $error("gsc_decode_issue: registered starvation of pair %0d at slot %0d stale", p, t);
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       pair_starving[p][t] && !pair_starving_q[p][t] |->
+                       !$past(gang_starve_i[2*p][t]))
+      else $error("gsc_decode_issue: starvation of pair %0d at slot %0d registered late", p, t);
+    end
+  end
+
+  // Pairs' turn
   if (Slices < 4) begin : g_no_four_check
     assert property (@(posedge clk) disable iff (!rst_ni) pair_turn_q == '0)
     else $error("gsc_decode_issue: pairs' turn in a build without gangs of four");
