@@ -20,10 +20,12 @@ gangs take at the LSU-path share added cases 61 to 65. That review read the
 rule after its first RTL had been written, and the fixes of cases 61, 63 and
 64 came after it. The turns of gangs of four and pairs, written to fix case
 65, were reviewed before their RTL and added cases 66 to 71, and the
-registered starvation terms of those turns added cases 72 and 73 in the
-same way. Each fix below
-is part of the specification. The last column names the test or run that covers the case,
-or says that none does yet. doc/known_issues.rst says which of these tests
+registered starvation terms of those turns added cases 72 to 74 in the
+same way. The review of one record source per register-file bank added
+cases 75 to 77, and that of the I-cache tag write built a cycle ahead
+added cases 78 and 79, both before their RTL. Each fix below is part of
+the specification. The last column names the test or run that covers the
+case, or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
 
 .. list-table::
@@ -675,3 +677,56 @@ fail today.
      - low
      - as in case 72
      - unit-fe (turns_after_the_flag of the issue testbench)
+   * - 74
+     - the registered starvation terms of the turns come out of a random
+       initial state set for a gang that is not placed, and hold the pairs
+       for a cycle after reset
+     - low
+     - the registered terms are control state on the core reset, rst_ni
+       and the local reset
+     - top-level runs from a random start (case:sys_mixed@rand) with the
+       assertions of the turns on
+   * - 75
+     - with one record source per register-file bank, the unit layout of
+       gsc_ras still gets the old source count as a parameter, so the
+       layout and its equivalence check cover a RAS that is not the one in
+       the core
+     - medium
+     - the layout's source count is the expression of gsc_core, and the
+       defaults of gsc_ras and its log carry it too
+     - make pnr (gsc_ras laid out with 41 sources)
+   * - 76
+     - an FFMA of one lone warp reads two double-bit errors, in banks 1
+       and 2, in one cycle, so both banks kill the same CTA and the
+       specification does not say which record becomes its first error
+     - low
+     - every read gives its record, and the first error is the record of
+       the lowest slice, then of the lowest bank
+     - make test-top (dbe_two_banks, dbe_two_slices_gang4)
+   * - 77
+     - the microarchitecture's list of error sources, the verification
+       table and the known issues still describe one record path per
+       collector
+     - low
+     - the documents name one source per bank of each slice
+     - none needed
+   * - 78
+     - an I-cache fill has SLVERR on beat 0 and DECERR on beat 2, and its
+       last beat comes right behind beat 2, so a tag write formed a cycle
+       ahead could record a different response than the fill slot holds
+     - low
+     - one function forms the slot's response for both, keeping the first
+       error of the line, and the interface states which response an
+       AXI_FILL record carries
+     - unit-fe (the I-cache test's mixed error lines, with an assertion
+       that the entry equals the slot)
+   * - 79
+     - the tag array's write timing, the winner of an invalidate or a
+       parity drop beside the last beat, and the victim rule for a way
+       held by a fill are written nowhere, and a cancelled fill's write
+       changes
+     - low
+     - the microarchitecture's fetch section states the four outcomes and
+       that a cancelled fill writes nothing, and an assertion checks that
+       no two valid fill slots hold one way of a set
+     - unit-fe (assertion)
