@@ -34,13 +34,18 @@ lint-slang:
 
 # Unit tests run side by side; a test named in dv/known_failing.txt is
 # reported but does not fail the target, and neither does a case of a
-# testbench named there, whose summary line is shown under its test
+# testbench named there, whose summary line is shown under its test. With
+# UNIT_TEST_COVERAGE=1 the units of COV_UNITS run on their coverage builds
+# (see dv/coverage.mk).
 test: test-unit test-top
 
 test-unit:
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(if $(UNIT_COVERAGE_TESTS),$(COV_BUILD)/unit)
 	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/results/{}.log 2>&1; echo $$? > $(BUILD)/results/{}.rc'
+	  'case " $(UNIT_COVERAGE_TESTS) " in \
+	     *" {} "*) $(call cov_unit_run,{}) && touch $(COV_DIR)/unit/{}.passed ;; \
+	     *) $(MAKE) --no-print-directory {} ;; \
+	   esac > $(BUILD)/results/{}.log 2>&1; echo $$? > $(BUILD)/results/{}.rc'
 	@pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS); do \
 	  if [ "$$(cat $(BUILD)/results/$$t.rc)" = 0 ]; then pass=$$((pass+1)); echo "PASS $$t"; \

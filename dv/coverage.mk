@@ -17,9 +17,22 @@ $(COV_BUILD)/top/gsc_sim: $(COV_SOURCES)
 
 .PHONY: coverage coverage-build coverage-top coverage-top-test coverage-unit coverage-report
 
+# With UNIT_TEST_COVERAGE=1 make test-unit runs the testbenches of COV_UNITS
+# on their coverage builds and leaves their counts, and make coverage takes
+# the counts of every unit that passed there and whose sources have not
+# changed since. It builds and runs any other unit itself. The checks of a
+# testbench are the same in both builds.
+UNIT_TEST_COVERAGE ?=
+UNIT_COVERAGE_TESTS = $(if $(UNIT_TEST_COVERAGE),$(COV_UNITS))
+COV_UNIT_INPUTS = $(RTL) dv/unit dv/common dv/coverage dv/known_failing.txt $(MAKEFILE_LIST)
+
+# One unit testbench on its coverage build, with its counts in a folder of its own
+cov_unit_run = rm -rf $(COV_DIR)/data/$(1) $(COV_DIR)/unit/$(1).passed; mkdir -p $(COV_DIR)/data/$(1); \
+  GSC_COV_DIR=$(COV_DIR)/data/$(1) $(MAKE) --no-print-directory $(1) BUILD=$(COV_DIR)/unit VERILATOR="$(COV_VERILATOR)"
+
 # The report runs even after a failed test, and the target fails all the same
 coverage: coverage-build
-	@rm -rf $(COV_BUILD)/unit $(addprefix $(COV_BUILD)/data/,$(COV_UNITS))
+	@$(if $(UNIT_TEST_COVERAGE),,rm -rf $(COV_BUILD)/unit $(addprefix $(COV_BUILD)/data/,$(COV_UNITS)))
 	@$(if $(TOP_TEST_COVERAGE),,rm -rf $(COV_BUILD)/data/top)
 	@mkdir -p $(COV_BUILD)/data
 	@status=0; \
@@ -50,17 +63,22 @@ coverage-top-test:
 	  echo "PASS system tests: counts of the CI list from make test"; \
 	else $(MAKE) --no-print-directory coverage-top; fi
 
-# Each unit testbench with its own make rule, built again with coverage
+# Each unit testbench with its own make rule, built again with coverage, or
+# the counts that make test left
 coverage-unit:
 	@mkdir -p $(COV_BUILD)/unit
 	@printf '%s\n' $(COV_UNITS) | xargs -P $(COV_UNIT_JOBS) -I{} sh -c \
-	  'mkdir -p $(COV_DIR)/data/{}; GSC_COV_DIR=$(COV_DIR)/data/{} $(MAKE) --no-print-directory {} BUILD=$(COV_DIR)/unit \
-	   VERILATOR="$(COV_VERILATOR)" > $(COV_BUILD)/unit/{}.log 2>&1; echo $$? > $(COV_BUILD)/unit/{}.rc'
+	  'rm -f $(COV_DIR)/unit/{}.shared; \
+	   if $(if $(UNIT_TEST_COVERAGE),[ -e $(COV_DIR)/unit/{}.passed ] && \
+	     [ -z "$$(find $(COV_UNIT_INPUTS) -newer $(COV_DIR)/unit/{}.passed | head -n 1)" ],false); then \
+	     touch $(COV_DIR)/unit/{}.shared; echo 0 > $(COV_BUILD)/unit/{}.rc; \
+	   else $(call cov_unit_run,{}) > $(COV_BUILD)/unit/{}.log 2>&1; echo $$? > $(COV_BUILD)/unit/{}.rc; fi'
 	@fail=0; for t in $(COV_UNITS); do \
 	  if [ "$$(cat $(COV_BUILD)/unit/$$t.rc 2>/dev/null)" != 0 ]; then \
 	    fail=1; echo "FAIL $$t"; tail -n 20 $(COV_BUILD)/unit/$$t.log; \
 	  elif ! ls $(COV_BUILD)/data/$$t/*.dat > /dev/null 2>&1; then \
 	    fail=1; echo "FAIL $$t wrote no coverage data"; \
+	  elif [ -e $(COV_BUILD)/unit/$$t.shared ]; then echo "PASS $$t: counts from make test"; \
 	  else echo "PASS $$t"; fi; \
 	done; test $$fail -eq 0
 
