@@ -2,6 +2,7 @@
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_REFERENCE := $(BUILD)/mutants-reference
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_LIMIT ?= 2400
 MUTANT_RUN_LIMIT ?= 1200
@@ -11,13 +12,17 @@ comma := ,
 
 .PHONY: mutants mutants-run mutants-record
 
-# The unmutated unit builds, which make test leaves, seed every mutant's build
+# Every mutant builds its test without inlining, so each module keeps C++
+# files of its own. The unmutated builds are made with the same command, so
+# they seed every mutant's build folder and fill the compiler cache with the
+# objects of every module the mutant leaves alone.
 mutants:
 	@rm -rf $(MUTANT_BUILD)
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) \
-	  $(addprefix $(BUILD)/,$(shell $(MUTANT_SCRIPT) binaries)) > $(BUILD)/mutants-reference.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/mutants-reference.log; exit 1; }
+	@mkdir -p $(MUTANT_REFERENCE)
+	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) BUILD=$(abspath $(MUTANT_REFERENCE)) \
+	  VERILATOR="$(VERILATOR) -fno-inline" \
+	  $(addprefix $(abspath $(MUTANT_REFERENCE))/,$(shell $(MUTANT_SCRIPT) binaries)) \
+	  > $(BUILD)/mutants-reference.log 2>&1 || { tail -n 40 $(BUILD)/mutants-reference.log; exit 1; }
 	@$(MAKE) --no-print-directory mutants-run
 	@$(MUTANT_SCRIPT) report --build $(MUTANT_BUILD)
 
@@ -25,7 +30,7 @@ mutants:
 mutants-run:
 	@mkdir -p $(MUTANT_BUILD)
 	@printf '%s\n' $(subst $(comma), ,$(MUTANT_IDS)) | xargs -P $(MUTANT_JOBS) -I{} \
-	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --reference $(abspath $(BUILD)) \
+	  $(MUTANT_SCRIPT) run {} --build $(MUTANT_BUILD) --reference $(abspath $(MUTANT_REFERENCE)) \
 	  --build-limit $(MUTANT_BUILD_LIMIT) --run-limit $(MUTANT_RUN_LIMIT) --verilator "$(VERILATOR)"
 
 # Writes the outcomes of the last run into the result column
