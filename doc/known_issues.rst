@@ -71,16 +71,49 @@ Missed targets
   the turns of gangs of four and pairs but without those timing changes
   sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
   their targets, but none was measured on the merged revision.
-* CI on two cores takes longer than its 100-minute target. One run of
+* CI on two cores took longer than its 100-minute target. One run of
   .ci/run from a clean clone with an empty HOME, held to two cores by
   processor affinity while other jobs used the other six, took 7,117 s
   (119 minutes) from start to end. It ran every step (lint, elab, the unit
   tests and 175 top-level runs, 30 mutants two at a time, formal and
   coverage) and failed only at the end, because the coverage build of the
   exec testbench stopped on a circular-logic warning of the adder trees,
-  which has been waived since. The steps that take the most processor time are
-  the simulator builds with coverage, the top-level CI list and the mutant
-  builds. Nothing was cut to fit the target.
+  which has been waived since. Nothing was cut to fit the target. Since
+  that run, CI passes UNIT_TEST_COVERAGE=1, so make test runs the unit
+  testbenches of the coverage report on their coverage builds and make
+  coverage takes their counts, and make mutants makes its unmutated builds
+  with the mutants' own Verilator command. The wall time of .ci/run on two
+  and on eight cores has not been measured since these changes. The table
+  gives the processor time (user and system) of each step before and after
+  them, measured on the shared machine with at most three jobs and an empty
+  compiler cache at the start. A step that these changes leave alone was
+  measured once. The after column passes UNIT_TEST_COVERAGE=1 to make
+  test-unit and make coverage, as CI does. make test-top ran 21 of the 193
+  runs of its two lists, and make mutants ran rows 01, 02, 04, 17, 21 and
+  31 (the tests unit-lsu, unit-fe and unit-gang).
+
+  ================================================ ========== ===========
+  Step                                             Before     After
+  ================================================ ========== ===========
+  make lint                                        187 s      not changed
+  make elab                                        9 s        not changed
+  make coverage-build                              898 s      not changed
+  make build-top-reduced                           327 s      not changed
+  make test-unit                                   1,322 s    1,780 s
+  make test-top TOP_TEST_COVERAGE=1, 21 runs       329 s      not changed
+  make mutants, six rows                           1,062 s    1,346 s
+  make formal                                      655 s      not changed
+  make coverage TOP_TEST_COVERAGE=1                1,653 s    2 s
+  ================================================ ========== ===========
+
+  In proportion, the 193 runs of make test-top take about 3,000 s. The
+  after column of make mutants includes the unmutated builds of its three
+  tests, which make test used to leave. Made alone without the compiler
+  cache they took 549 s, so the six mutants themselves took about 797 s
+  against 1,062 s before. The coverage report of make coverage was the
+  same in both columns, and in both it missed three cover points because
+  its top-level counts came from the 21 runs. The steps that take the most
+  processor time are the top-level lists and the mutant builds.
 * Verilator counts no hit on an arm whose statement is a return, so make
   coverage leaves such arms out and cannot see a real miss among them.
 
