@@ -887,8 +887,11 @@ CI runs the CI list only once. With ``TOP_TEST_COVERAGE=1`` make test runs it
 on the coverage build of the full-size simulator and keeps the counts in
 ``build/cov/data/top``, and make coverage takes them instead of running the
 list again. It does so only when that run passed and is newer than the
-coverage simulator, and otherwise runs the list itself. The checks of a test
-are the same in both builds.
+coverage simulator, and otherwise runs the list itself. In the same way,
+with ``UNIT_TEST_COVERAGE=1`` make test runs the unit testbenches of the
+coverage report on their coverage builds, and make coverage takes a unit's
+counts when that unit passed there and none of its sources has changed
+since. The checks of a test are the same in both builds.
 
 With two compiler jobs and two simulation
 jobs, one run took 13 minutes on the shared eight-core machine: 3 for the
