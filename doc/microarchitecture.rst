@@ -799,7 +799,11 @@ member parks as soon as decode has fetched past its last instruction, which
 may still wait in decode for a source, and the gang's next instruction must
 not issue ahead of it. A member whose threads
 have all exited or halted leaves the gang. Its slice still takes part in the
-gang's ordered groups, with no lanes, and a branch there leaves it alone. The
+gang's ordered groups, with no lanes, and a branch there leaves it alone.
+gsc_diverge asserts that a ganged branch holds no lanes of a warp outside a
+gang. Dead warps are exempt, because a group presented in its CTA's kill
+cycle reaches res_q a cycle later, when the kill has already cleared the
+gang entry, and the table drops that resolution. The
 policy bits (merge enable, load-split enable, precise memory faults) are
 sampled per CTA at dispatch.
 With merge disabled, splits never merge and branch-split gangs never re-join.

@@ -458,9 +458,12 @@ module gsc_diverge
                          |-> (adv_i.split == ctx_split_w[s][t]))
         else $error("gsc_diverge: advance of a split that is not presented");
 
+        // A group presented in its CTA's kill cycle reaches res_q after the
+        // kill has cleared the gang entry, so dead warps are left out here.
+        // The table drops their resolution.
         assert property (@(posedge clk) disable iff (!rst_ni)
                          (res_q[s].bra && res_q[s].ganged && res_hit && !gang_joined_i[Warp] &&
-                          !init && !kill) |-> (res_q[s].active == '0))
+                          !init && !kill && !dead_w[s][t]) |-> (res_q[s].active == '0))
         else $error("gsc_diverge: ganged branch with lanes of a warp outside a gang");
 
         assert property (@(posedge clk) disable iff (!rst_ni)

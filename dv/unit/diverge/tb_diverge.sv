@@ -1405,6 +1405,89 @@ module tb_diverge;
     gang_width  = '0;
   endtask
 
+  // A joined pair in slot 3 presents a ganged branch in its CTA's kill cycle.
+  // The gang manager clears the entry at that kill, so the branch reaches
+  // res_q on dead warps that are no longer in a gang, and it must end there.
+  localparam int KillSlot = 3;
+  localparam int KillCta = 13;
+
+  task automatic gang_kill_phase();
+    warp_t leader = warp_id(slice_t'(0), slot_t'(KillSlot));
+    warp_t member = warp_id(slice_t'(1), slot_t'(KillSlot));
+    fetch_ctx_t c;
+
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = cta_t'(KillCta);
+      warp_init.pc = BasePc;
+      warp_init.live = 8'hff;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = 1'b1;
+      tick();
+    end
+    gang_hold = '0;
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc, gmask_t'(16'hffff), GangTwo), "gang kill: pair not presented");
+
+    // Branch and kill in one cycle
+    c = ctx_u[leader];
+    split_adv(leader, c.split, BasePc + 8, 1'b1);
+    tick();
+    ord_valid = 1'b1;
+    ord_slot  = slot_t'(KillSlot);
+    ord_grp   = 4'b0011;
+    for (int m = 0; m < 2; m++) begin
+      lane_u[m].valid   = 1'b1;
+      lane_u[m].slot    = slot_t'(KillSlot);
+      lane_u[m].split   = c.split;
+      lane_u[m].cta     = cta_t'(KillCta);
+      lane_u[m].pc      = BasePc;
+      lane_u[m].mask    = 8'hff;
+      lane_u[m].dec.op  = OpBra;
+      lane_u[m].dec.rb  = reg_t'(int'(CondNonzero) << 4);
+      lane_u[m].dec.imm = {16'd3, 16'd4};
+      for (int l = 0; l < 8; l++) lane_u[m].a[l] = l[0] ? 32'd5 : 32'd0;
+    end
+    kill.valid = 1'b1;
+    kill.cta   = cta_t'(KillCta);
+    tick();
+
+    // Entry cleared by the kill
+    gang_joined = '0;
+    gang_width  = '0;
+    tick();
+    wait_idle();
+    check(!ctx_u[leader].valid && !ctx_u[member].valid, "gang kill: killed pair still presented");
+    check(!warp_live[leader] && !warp_live[member], "gang kill: killed pair still live");
+
+    // The slot takes a lone warp of a new CTA
+    warp_init.valid = 1'b1;
+    warp_init.warp = leader;
+    warp_init.cta = cta_t'(KillCta + 1);
+    warp_init.pc = BasePc;
+    warp_init.live = 8'hff;
+    warp_init.gang = GangOne;
+    warp_init.policy.merge_en = 1'b1;
+    tick();
+    tick();
+    wait_idle();
+    check(ctx_is(leader, BasePc, gmask_t'(8'hff), GangOne),
+          "gang kill: new warp of the slot not presented");
+    kill.valid = 1'b1;
+    kill.cta   = cta_t'(KillCta + 1);
+    tick();
+    tick();
+    wait_idle();
+  endtask
+
   // Flip stored bits of a warp's row through the RAM model's hook. Word 0 of
   // the row holds split 0, whose mask sits at row bits 12 to 5.
   localparam int EccWarp = 2;
@@ -2443,6 +2526,7 @@ module tb_diverge;
     gang_split_phase(1'b1);
     gang_split_phase(1'b0);
     gang_left_phase();
+    gang_kill_phase();
     ecc_phase();
     ecc_gang_phase();
     drop_phase(1'b0);
