@@ -254,12 +254,6 @@ Design weaknesses
   synth this is the latest path of the layout estimate (-94 ps, see the
   400 MHz entry). The starvation OR could be registered a cycle earlier,
   which would make a gang of four hold the pairs one cycle later.
-* table_pair stops on the two-slice build (gsc_sim --reduced --test
-  table_pair --seed 1, run by hand) at cycle 1351, where gsc_diverge asserts
-  that a ganged branch holds lanes of a warp outside a gang, in slot 7 of
-  both slices. The revision before the per-bank record sources stops in the
-  same cycle, so the cause lies outside them. The test is not in the
-  two-slice list, passes on the full build and has not been looked into.
 * A burst of corrected register-file reads fills the banks' scrub queues,
   and a scrub that finds its queue full is dropped, so its row keeps the
   upset until the next read finds it again. In the bank burst of the

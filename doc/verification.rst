@@ -195,7 +195,8 @@ means the test runs and is listed in the known-issues document.
      - unit-fe
      - passes
    * - Gang formation, split on divergence and re-join
-     - unit gang formation; unit diverge gang phase; case:sys_gang_split,
+     - unit gang formation; unit diverge gang phase and gang kill phase (a
+       ganged branch presented in its CTA's kill cycle); case:sys_gang_split,
        case:gang_member_exit, case:sys_divergence@gang=2
      - unit-gang, unit-diverge, test-top
      - passes
@@ -210,8 +211,8 @@ means the test runs and is listed in the known-issues document.
      - unit-lsu, unit-diverge, unit-fe, test-top
      - passes
    * - Gang and split table parity
-     - unit diverge parity phase; table_sbe, table_dbe, table_pair,
-       gang_table_parity
+     - unit diverge parity phase; table_sbe, table_dbe, table_pair (also on
+       the two-slice build), gang_table_parity
      - unit-diverge, test-top
      - passes
    * - Slice schedulers, greedy-then-oldest, ganged issue only with all
