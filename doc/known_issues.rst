@@ -300,6 +300,12 @@ Design weaknesses
   flops were in turn the latest of make synth's layout estimate (see the
   400 MHz entry). The grant still reaches the hold flops through the lone
   claim, which the share needs.
+* The divergence unit's assertion that a ganged branch holds no lanes of a
+  warp outside a gang leaves dead warps out, because a group presented in
+  its CTA's kill cycle reaches the check after the kill has cleared the
+  gang entry. It therefore cannot see a ganged branch of a dead CTA
+  presented later than that, which rests on the gang arbiter never granting
+  a dead CTA.
 * A burst of corrected register-file reads fills the banks' scrub queues,
   and a scrub that finds its queue full is dropped, so its row keeps the
   upset until the next read finds it again. In the bank burst of the
