@@ -1,8 +1,7 @@
 // Slice scheduler. We pick greedy-then-oldest over the slice's warp slots,
-// and warps that have waited 64 cycles take turns first. A lone pick or a
-// gang's instruction waits in the issue stage until every member slice has a
-// free collector. LSU-path heads are held while four collectors hold such
-// instructions, and starved lone heads and gangs take turns at that share.
+// and warps that have waited 64 cycles take turns first. A pick waits in the
+// issue stage until every member slice has a free collector, and LSU-path
+// heads are held while four collectors hold such instructions.
 module gsc_sched #(
     parameter gsc_pkg::gsc_cfg_t Cfg   = gsc_pkg::GscFullCfg,
     parameter int unsigned       Slice = 0
@@ -129,8 +128,7 @@ module gsc_sched #(
     stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
     if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
     else entering_ordered = pick_valid && pick_ordered;
-    // The count without the entering instruction is compared first, and the
-    // late entering flag only picks between two compares
+    // Early limit compare
     ord_base = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed);
     ord_throttle_d = ord_base >= 5'(OrdLimit) || (entering_ordered && ord_base == 5'(OrdLimit - 1));
   end
@@ -149,8 +147,8 @@ module gsc_sched #(
     lone_entering  = pick_valid && pick_ordered;
     gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
 
-    // A lone claim raised as the gang's turn ends closes the share to gangs
-    // in the next cycle, so a second gang cannot follow the first.
+    // We close the share to gangs for a cycle when a lone claim comes up as
+    // the gang's turn ends, so a second gang cannot follow the first.
     if (lone_claim_q) begin
       lone_claim_d = !lone_entering && lone_claimants != '0;
     end else begin
@@ -162,6 +160,7 @@ module gsc_sched #(
     else gang_turn_d = lone_entering && ord_claim_i;
   end
 
+  // Gate and turn flops
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ord_throttle <= 1'b0;
@@ -178,25 +177,23 @@ module gsc_sched #(
     end
   end
 
-  // A held head stays eligible for the events and the starvation claim
+  // Eligible and held heads
   assign eligible = ready_i & slot_used;
   assign held = eligible & ordered_head & {MaxSlots{gate_q}};
   // The lone claim shows the share as full, because decode's gang hold reads
-  // only this flag
+  // only this flag.
   assign ord_full_next_o = ord_throttle_d || lone_claim_d;
   assign lone_ready = eligible & ~held;
   assign starving_ready = lone_ready & starving;
 
-  // The oldest pick serves only when no warp starves, so it looks at the
-  // ready warps alone and keeps the starvation state off its path.
+  // Oldest ready warp
   always_comb begin
     for (int i = 0; i < MaxSlots; i++) begin
       oldest[i] = lone_ready[i] && ((lone_ready & older_q[i]) == '0);
     end
   end
 
-  // Round robin over starving warps, because oldest first would pass over a
-  // newly placed warp while older warps starve behind memory instructions
+  // Starving warp round robin
   gsc_rr_arb #(
       .N(MaxSlots)
   ) u_starve_arb (
@@ -220,7 +217,7 @@ module gsc_sched #(
         end
       end else if (prior_valid_q && lone_ready[prior_slot_q]) begin
         // Greedy goes back to the warp picked two cycles ago, because decode
-        // holds a picked warp back for a cycle
+        // holds a picked warp back for a cycle.
         pick_slot = prior_slot_q;
       end else begin
         for (int i = MaxSlots - 1; i >= 0; i--) begin
@@ -230,7 +227,8 @@ module gsc_sched #(
     end
   end
 
-  // The same choice over one-hot vectors, to keep the slot encoder off the gate
+  // We repeat the choice over one-hot vectors to keep the slot encoder off
+  // the gate.
   always_comb begin
     if (starve_any) pick_ordered = (starve_turn & ordered_head) != '0;
     else if (prior_valid_q && lone_ready[prior_slot_q]) pick_ordered = ordered_head[prior_slot_q];
@@ -253,6 +251,7 @@ module gsc_sched #(
     end
   end
 
+  // Stage and pick history
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
@@ -303,8 +302,8 @@ module gsc_sched #(
     waiting_base = (ready_i | gang_ready_i) & slot_used & ~kill_slots_i;
     waiting = waiting_base & ~loaded;
 
-    // A lone head held by the claim of a gang that is itself held by a
-    // full share waits on memory like the gang
+    // A lone head held by the claim of a gang that a full share holds waits
+    // on memory like the gang.
     lone_full = ready_i & ordered_head & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
     memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
 
@@ -315,8 +314,8 @@ module gsc_sched #(
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
 
-  // The thresholds are compared a cycle ahead, against the count before its
-  // increment, so starving and at_limit_q are flops
+  // We compare the thresholds a cycle ahead, against the count before its
+  // increment, so starving and at_limit_q can be flops.
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,8 +345,7 @@ module gsc_sched #(
   assign starve_o = (starving_ready != '0);
   assign gang_starve_o = starving & gang_ready_i;
 
-  // Collector stall, counted like starvation so that a short wait for a
-  // collector does not make the gangs' claims start and stop
+  // Collector stall count
   logic stage_stalled;
   logic [StarveBits-1:0] stall_q;
   logic stalled_q;
@@ -367,8 +365,7 @@ module gsc_sched #(
 
   assign stalled_o = stalled_q;
 
-  // Watchdog report. We read the heads of the lowest two overdue slots
-  // without the load, so the load only chooses between them at the end.
+  // Watchdog report
   slot_vec_t overdue;
   slot_vec_t overdue_below;
   slot_vec_t first_overdue;
@@ -384,7 +381,7 @@ module gsc_sched #(
   always_comb begin
     overdue = waiting_base & ~reported_q & at_limit_q;
 
-    // Lowest overdue slot by a prefix OR, which keeps a carry chain off the report
+    // Lowest overdue by prefix OR
     overdue_below = overdue << 1;
     for (int step = 1; step < MaxSlots; step *= 2) overdue_below = overdue_below | (overdue_below << step);
     first_overdue = overdue & ~overdue_below;
