@@ -1,8 +1,7 @@
-// Decode stage with the instruction buffer of every narrow warp.
-// Each fetched pair goes into two buffer entries, and a joined gang's pair
-// sits in its leader's entries. Every cycle we check each head for register,
-// memory and ordered-path hazards, and the issue block hands the ready gangs
-// to their member slices before the slice schedulers pick lone warps.
+// Decode stage with the instruction buffer of every narrow warp. Each fetched
+// pair fills two buffer entries, and a joined gang's pair sits in its leader's
+// entries. Every cycle we check each head for register, memory and
+// ordered-path hazards, and ready gangs go to their slices ahead of lone warps.
 module gsc_decode #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -21,7 +20,7 @@ module gsc_decode #(
     // Only the warp, its CTA and the load-split policy matter here
     input gsc_pkg::warp_init_t warp_init_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The kill of this cycle is only checked against the registered match
+    // This cycle's kill is only checked against the registered match.
     input gsc_pkg::kill_t      kill_i,
     input gsc_pkg::kill_t      kill_next_i,
     input gsc_pkg::cta_vec_t   cta_dead_i,
@@ -124,9 +123,9 @@ module gsc_decode #(
 
   warp_vec_t warp_used;
 
-  // Both flops are set a cycle ahead, from the next cycle's kill and the
-  // warp's next CTA, to keep the CTA compare off the issue path. They are
-  // checked in every cycle because an init can land in the kill cycle.
+  // We set both flops a cycle ahead from the next kill and the warp's next
+  // CTA, to keep the CTA compare off the issue path. They are checked every
+  // cycle because an init can land in the kill cycle.
   warp_vec_t killing;
   warp_vec_t kill_hit_q;
   warp_vec_t dead_q;
@@ -159,10 +158,7 @@ module gsc_decode #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Fetched pairs
-  // ---------------------------------------------------------------------------
-
   fetch_pkt_t  packet    [2];
   pair_write_t pair_write[2];
 
@@ -190,10 +186,7 @@ module gsc_decode #(
     assign pair_write[lane].pc   = packet[lane].pc;
   end
 
-  // ---------------------------------------------------------------------------
   // Buffer heads and hazards
-  // ---------------------------------------------------------------------------
-
   warp_vec_t head_valid;
   warp_vec_t head_fault;
   logic head_index[MaxWarps];
@@ -220,14 +213,14 @@ module gsc_decode #(
   reg_vec_t [MaxWarps-1:0] sb_q;
   warp_vec_t pending_next;
 
-  // A gang member checks its own registers against its leader's head
+  // Member heads against the leader
   /* verilator lint_off UNUSEDSIGNAL */
   // Hazards look at the register fields only
   dec_t effective[MaxWarps];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A halted member counts as free, and its slice issues the gang's
-  // instructions with no lanes
+  // instructions with no lanes.
   warp_vec_t gang_free;
 
   always_comb begin
@@ -277,18 +270,15 @@ module gsc_decode #(
         end
       end
 
-      // One ordered instruction per warp in the collectors, because another
-      // split of the warp may reach a branch or memory access meanwhile
+      // We allow one ordered instruction per warp in the collectors, because
+      // another split of the warp may reach a branch or memory access meanwhile.
       gang_free[w] = warp_used[w] && live_q[w] && !memwait_q[w] && !raw && !war &&
           !(ordwait_q[w] && is_ordered(effective[w].pipe)) && !killing[w];
       hazard_free[w] = gang_free[w] && !halted_q[w];
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Issue
-  // ---------------------------------------------------------------------------
-
   warp_vec_t lone_ready;
 
   logic  [MaxSlices-1:0] gang_load;
@@ -385,12 +375,10 @@ module gsc_decode #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Faults at the buffer head
-  // ---------------------------------------------------------------------------
 
   // A fault waits until the instruction ahead of it has left the issue stage
-  // and an earlier memory instruction has passed, which may fault first
+  // and an earlier memory instruction has passed, which may fault first.
   warp_vec_t fault_request;
   warp_vec_t fill_fault;
   warp_t fault_warp;
@@ -419,10 +407,7 @@ module gsc_decode #(
       .fault_o     (fault_o)
   );
 
-  // ---------------------------------------------------------------------------
   // Advance events
-  // ---------------------------------------------------------------------------
-
   warp_vec_t adv_pending;
   warp_vec_t adv_pending_next;
 
@@ -441,10 +426,7 @@ module gsc_decode #(
       .pending_next_o (adv_pending_next)
   );
 
-  // ---------------------------------------------------------------------------
   // Next state
-  // ---------------------------------------------------------------------------
-
   function automatic logic is_mem_wait(op_e op);
     unique case (op)
       OpLdg, OpStg, OpLds, OpSts, OpShfIdx, OpShfUp, OpShfDn, OpShfXor: return 1'b1;
@@ -453,8 +435,7 @@ module gsc_decode #(
   endfunction
 
   // Each warp's next instruction is selected before the picks arrive, so the
-  // picks only decide which warps issue. An entry pops at its owner, the warp
-  // itself for a lone pick and the leader for a gang.
+  // picks only decide which warps issue.
   dec_t      [MaxSlices-1:0] gang_dec;
   dec_t      [ MaxWarps-1:0] issue_dec;
   warp_vec_t                 issue_here;
@@ -490,7 +471,7 @@ module gsc_decode #(
   );
 
   // A leader keeps its gang's pair through an LSU fault while another member
-  // with lanes in that pair runs on
+  // with lanes in that pair runs on.
   logic [MaxSlices-1:0] lsu_keep;
 
   always_comb begin
@@ -595,7 +576,7 @@ module gsc_decode #(
       end
     end
 
-    // A freed CTA leaves nothing pending, whatever its halted warps still showed
+    // Memory waits of freed CTAs
     memwait_d = memwait_d & ~freed;
 
     // Warp placement
@@ -659,7 +640,7 @@ module gsc_decode #(
     end
   end
 
-  // Entry payload, read only while its valid bit is set
+  // Entry payload without reset
   always_ff @(posedge clk) begin
     for (int w = 0; w < MaxWarps; w++) begin
       ent_fault_q[w] <= ent_fault_d[w];
@@ -680,8 +661,8 @@ module gsc_decode #(
       for (int w = 0; w < MaxWarps; w++) begin
         ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !adv_pending_next[w] && live_d[w] &&
             (!halted_d[w] || leader_q[w]);
-        // A halted warp's scoreboard can hold the destination of a faulted load
-        // that no writeback clears (precise mode off), so it is left out
+        // We leave out a halted warp's scoreboard, because it can hold the
+        // destination of a faulted load that no writeback clears.
         warp_busy_o[w]  <= (pending_next[w] && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
             collector_holds[w];
       end

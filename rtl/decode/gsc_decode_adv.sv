@@ -1,4 +1,4 @@
-// Advance events to the divergence unit, one per written pair
+// Advance events, one per pair
 module gsc_decode_adv (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -52,8 +52,7 @@ module gsc_decode_adv (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // The grant is one-hot, so the payload is an AND-OR on it rather than a
-  // select by the encoded warp
+  // AND-OR payload on the grant
   always_comb begin
     warp = '0;
     grant_split = '0;
@@ -114,7 +113,7 @@ module gsc_decode_adv (
     end
   end
 
-  // Advance payload, read only while the warp's advance is queued
+  // Advance payload without reset
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (write_valid_i[lane]) begin

@@ -1,4 +1,4 @@
-// Fault reports of failed fills and invalid words at the buffer heads
+// Buffer head fault reports
 module gsc_decode_fault (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */

@@ -56,7 +56,7 @@ module gsc_decode_gang (
     end
   end
 
-  // Gangs of four and pairs alternate
+  // Four and pair alternation
   always_comb begin
     logic any_four;
     logic any_pair;

@@ -16,7 +16,7 @@ module gsc_decode_instr (
 
   assign word = instr_t'(instr_i);
 
-  // Operand form and pipe per opcode
+  // Operand form and pipe
   always_comb begin
     form_ab  = 1'b0;
     form_abc = 1'b0;
@@ -98,13 +98,13 @@ module gsc_decode_instr (
       dec_o.imm_b  = (form_ab | form_abc) & word.imm_b;
       dec_o.use_rb = (form_ab | form_abc) & ~word.imm_b;
 
-      // Stores read their data from rb and take the offset from imm
+      // Store data and offset
       if (word.opcode == OpStg || word.opcode == OpSts) begin
         dec_o.use_ra = 1'b1;
         dec_o.use_rb = 1'b1;
       end
 
-      // MOVI takes its value from imm through the B operand
+      // MOVI immediate on B
       if (word.opcode == OpMovi) dec_o.imm_b = 1'b1;
 
       if (word.opcode == OpBra) dec_o.use_ra = (cond_e'(word.rb[5:4]) != CondAlways);

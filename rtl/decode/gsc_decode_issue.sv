@@ -1,8 +1,7 @@
 // Issue readiness of the buffer heads and the gang pick. We register which
 // heads are free of hazards, mask that copy with this cycle's picks and kills,
 // and hand the lone warps to the slice schedulers. Joined gangs go through the
-// gang arbiter, which skips a gang whose LSU-path head meets a full share in a
-// member slice, and starved gangs of four and pairs take turns at the share.
+// gang arbiter, which skips a gang whose LSU-path head meets a full share.
 module gsc_decode_issue #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -51,13 +50,11 @@ module gsc_decode_issue #(
 
   typedef logic [MaxSlots-1:0] slot_vec_t;
 
-  // ---------------------------------------------------------------------------
   // Ready heads
-  // ---------------------------------------------------------------------------
 
-  // Readiness is registered to keep the scoreboard off the issue path. A warp
-  // picked in the last cycle sits out one cycle, because the copy has not seen
-  // its new head yet.
+  // Readiness is registered to keep the scoreboard off the issue path, so a
+  // warp picked in the last cycle sits out one cycle until the copy sees its
+  // new head.
   warp_vec_t lone_next;
   slot_vec_t four_next;
   slot_vec_t [1:0] pair_next;
@@ -103,7 +100,7 @@ module gsc_decode_issue #(
   end
 
   // We mask the copy again, because it predates this cycle's kills and
-  // dropped entries
+  // dropped entries.
   always_comb begin
     lone_ready = lone_ready_q & ~picked_q & ~killing_i & head_valid_i;
     for (int t = 0; t < MaxSlots; t++) begin
@@ -124,9 +121,7 @@ module gsc_decode_issue #(
     gang_ready_o[2] = pair_ready[1];
   end
 
-  // ---------------------------------------------------------------------------
   // Gang arbitration
-  // ---------------------------------------------------------------------------
 
   // Gang hold
   slot_vec_t four_held;
@@ -173,7 +168,7 @@ module gsc_decode_issue #(
     end
   end
 
-  // Turns of gangs of four and pairs
+  // Four and pair turns
   slot_vec_t four_seen;
   slot_vec_t [1:0] pair_seen;
   logic four_starved_d;
@@ -219,8 +214,8 @@ module gsc_decode_issue #(
 
   // We register the hold from this cycle's heads and the next cycle's limits
   // and stalls, to keep them off the gang pick. The limits get flops of their
-  // own and meet the leaders' flags and the turns after them, so the late
-  // limits load three flops and the arbiter's grant reaches only the turns.
+  // own, so the late limits load three flops and the grant reaches only the
+  // turns.
   slot_vec_t [1:0] lead_lsu_q;
   logic            four_full_q;
   logic      [1:0] pair_full_q;
@@ -249,8 +244,8 @@ module gsc_decode_issue #(
     end
   end
 
-  // No claim with a stalled member, because a stalled slice cannot drain and
-  // the claim would keep the other members' lone heads out for the whole stall
+  // We raise no claim with a stalled member, because a stalled slice cannot
+  // drain and the claim would keep the other members' lone heads out.
   logic four_limit;
   logic [1:0] pair_limit;
 
@@ -273,7 +268,7 @@ module gsc_decode_issue #(
     for (int p = 0; p < 2; p++) pair_open[p] = pair_ready[p] & ~pair_held[p];
   end
 
-  // Held heads for the events and the watchdog
+  // Held heads, events and watchdog
   logic [MaxSlices-1:0] live_limit;
   logic four_full;
   logic [1:0] pair_full;

@@ -1,7 +1,6 @@
-// Decode of one fetched pair into the warp's two buffer entries.
-// The pair is cut after a control instruction, a split-check load or an
-// invalid word, and before the split's stop PC. A load-split member writes
-// only up to its first ordered-path or invalid instruction and parks there.
+// Decode of one fetched pair into the warp's two buffer entries. The pair is
+// cut after a control instruction, a split-check load or an invalid word, and
+// before the split's stop PC.
 module gsc_decode_pair (
     /* verilator lint_off UNUSEDSIGNAL */
     // The warp, split and fill response go straight into the buffer
@@ -32,12 +31,12 @@ module gsc_decode_pair (
   endfunction
 
   // A load-split member parks for the re-join in front of anything that can
-  // fault or pass data between members, so it runs INT, FMA and SFU work only
+  // fault or pass data between members, so it runs INT, FMA and SFU work only.
   function automatic logic is_rejoin(pipe_e pipe, logic invalid);
     return pipe == PipeMem || pipe == PipeCtrl || invalid;
   endfunction
 
-  // A load is checked for a split only when two members or more have lanes in it
+  // Loads shared by two members
   function automatic logic shared_load(gmask_t mask);
     int unsigned members;
     members = 0;
@@ -67,7 +66,7 @@ module gsc_decode_pair (
   assign stop0 = packet_i.stop_valid && packet_i.pc == packet_i.stop_pc;
   assign stop1 = packet_i.stop_valid && pc1 == packet_i.stop_pc;
 
-  // A ganged global load is checked for a load split, so the pair ends after it
+  // Split-check load
   assign check0 = packet_i.width != GangOne && lsplit_en_i && shared_load(packet_i.mask) &&
       dec0.op == OpLdg;
   assign check1 = packet_i.width != GangOne && lsplit_en_i && shared_load(packet_i.mask) &&
@@ -91,7 +90,7 @@ module gsc_decode_pair (
       next_pc_o = packet_i.pc;
       park_o = 1'b1;
     end else if (packet_i.fault) begin
-      // The faulted entry waits at the head for its record, and fetch waits too
+      // The faulted entry waits at the head for its record, and fetch waits too.
       write0_o = 1'b1;
       fault_o = 1'b1;
       next_pc_o = packet_i.pc;

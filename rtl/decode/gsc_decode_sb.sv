@@ -1,4 +1,4 @@
-// Pending-write bits of every narrow warp's registers
+// Per-warp register scoreboard
 module gsc_decode_sb (
     input logic clk,
     input logic rst_ni,
@@ -62,8 +62,8 @@ module gsc_decode_sb (
       end
     end
 
-    // The destination of each warp's last memory instruction is cleared on an
-    // LSU fault, because no writeback comes for the faulting instruction
+    // We clear the destination of the warp's last memory instruction on an LSU
+    // fault, because no writeback comes for the faulting instruction.
     for (int w = 0; w < MaxWarps; w++) begin
       if (mem_drop_i[w]) begin
         if (mem_wr_q[w]) sb_d[w][mem_rd_q[w]] = 1'b0;
@@ -76,9 +76,8 @@ module gsc_decode_sb (
     end
   end
 
-  // The bits that stay are reduced in parallel with the pick and the issued
-  // write adds one term, so the pending flag does not wait for the register
-  // decode
+  // The kept bits are reduced in parallel with the pick and the issued write
+  // adds one term, so the pending flag does not wait for the register decode.
   reg_vec_t sb_kept[MaxWarps];
   warp_vec_t issue_write;
   warp_vec_t issue_dropped;
@@ -117,7 +116,7 @@ module gsc_decode_sb (
     end
   end
 
-  // The memory destination is read only while mem_wr_q is set
+  // Memory destination without reset
   always_ff @(posedge clk) begin
     for (int w = 0; w < MaxWarps; w++) mem_rd_q[w] <= mem_rd_d[w];
   end
