@@ -1,8 +1,7 @@
 // Bank arbiter of one slice. Every cycle each bank grants one access: the
 // oldest collector's pending read, the head of its write queue or a queued
-// scrub. A nearly full write queue goes first, and a scrub waits behind reads
-// until it has aged, but a read that has waited ReadAgeLimit cycles beats
-// both. The grant is registered and the bank executes it in the next cycle.
+// scrub. A nearly full write queue goes first and a scrub waits behind reads
+// until it has aged, but a read that has waited ReadAgeLimit cycles beats both.
 module gsc_coll_arb
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -37,13 +36,13 @@ module gsc_coll_arb
   logic [NumBanks-1:0] scrub_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // A scrub that finds its queue full is dropped. The next read of the row
-  // finds the error again and queues it then.
+  // We drop a scrub that finds its queue full, because the next read of the
+  // row finds the error again.
   logic [NumBanks-1:0] scrub_ready;
   logic [NumBanks-1:0][$clog2(ScrubDepth+1)-1:0] scrub_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Source codes run from 0 to 2, and 3 never occurs
+  // Source codes run from 0 to 2, and 3 never occurs.
   function automatic row_t source_row(row_t [2:0] rows, logic [1:0] src);
     case (src)
       2'd1: return rows[1];
@@ -134,10 +133,8 @@ module gsc_coll_arb
 
     assign scrub_aged = (scrub_age_q == AgeBits'(ScrubAgeLimit));
 
-    // Write eligibility
-    //
-    // A write is never granted twice in a row, because the queue head and
-    // count move only when the bank executes the first one.
+    // We never grant a write twice in a row, because the queue head and count
+    // move only when the bank executes the first one.
     assign write_ok = (wq_count_i[bank] != '0) && (cmd_q[bank].op != RfWrite);
     assign write_urgent = (wq_count_i[bank] > WqCountBits'(WqUrgent))
                         || (write_age_q >= AgeBits'(WriteAgeLimit));
@@ -153,11 +150,8 @@ module gsc_coll_arb
       end
     end
 
-    // Read aging
-    //
-    // The oldest read ages while the bank grants something else. Without it a
-    // stream of partial writes above half full would hold the bank for as long
-    // as the queue stays that full.
+    // The oldest read ages while the bank grants something else, because a
+    // stream of partial writes above half full would otherwise hold the bank.
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         read_age_q <= '0;
@@ -187,9 +181,7 @@ module gsc_coll_arb
     assign gnt_coll_o[bank] = read_coll;
     assign gnt_src_o[bank] = read_src;
 
-    // Registered command
-    //
-    // A partial write holds the port for one more cycle and a scrub for two.
+    // Registered command and hold
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cmd_q[bank]     <= '0;
@@ -208,8 +200,7 @@ module gsc_coll_arb
         else if (block_q[bank] != '0) block_q[bank] <= block_q[bank] - 1'b1;
 
         // The bank rewrites a scrubbed row after the port is free again, so
-        // busy must cover that cycle. Only a scrub's last held cycle has a
-        // block count of one and no command.
+        // busy must cover that cycle.
         rewrite_q[bank] <= (block_q[bank] == 2'd1) && (cmd_q[bank].op == RfIdle);
       end
     end

@@ -1,8 +1,7 @@
 // ECC events of the collector reads. Each returning read gives at most one
 // record, picked in the order consumed double-bit lane, corrected lane,
-// unconsumed double-bit lane, and the reads of every bank are a record source
-// of their own in RAS. A consumed double-bit lane also requests the kill of
-// its CTA.
+// unconsumed double-bit lane. A consumed double-bit lane also requests the
+// kill of its CTA.
 module gsc_coll_err
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -89,8 +88,6 @@ module gsc_coll_err
     end
   end
 
-  // Record registers
-  //
   // The second register only delays, which keeps a kill's record one cycle
   // behind its request at the CTA unit.
   collector_err_t record_q;

@@ -1,8 +1,6 @@
 // Read return path of one slice's collectors. A granted read's tag follows
 // the access through the bank and the SECDED decoders, and the returning
-// words fill every operand slot that names the register. Each returning read
-// also goes to the ECC event unit, which flags uncorrectable lanes that the
-// instruction consumes.
+// words fill every operand slot that names the register.
 module gsc_coll_read
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -64,7 +62,7 @@ module gsc_coll_read
   logic [NumBanks-1:0][NumSrcs-1:0] result_dest_q;
   lmask_t [NumBanks-1:0] result_mask_q;
 
-  // Source codes run from 0 to 2, and 3 never occurs
+  // Source codes run from 0 to 2, and 3 never occurs.
   function automatic row_t source_row(row_t [NumSrcs-1:0] rows, logic [1:0] src);
     case (src)
       2'd1: return rows[1];
@@ -73,11 +71,9 @@ module gsc_coll_read
     endcase
   endfunction
 
-  // Read pipeline
-  //
-  // The returning read's collector, operand slots and lane mask are looked up
-  // one stage early. This is safe because a collector with a read in flight
-  // keeps its instruction.
+  // We look up the returning read's collector, slots and lane mask one stage
+  // early, which is safe because a collector with a read in flight keeps its
+  // instruction.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
     lanes_t decode_data;
     lmask_t decode_single;
@@ -183,10 +179,7 @@ module gsc_coll_read
       .busy_o      (err_busy)
   );
 
-  // Operand return
-  //
-  // At most one read returns for an operand slot, so the operands are an
-  // AND-OR of the banks.
+  // Operand return as bank AND-OR
   logic [Colls-1:0][NumSrcs-1:0][NumBanks-1:0] hit;
 
   always_comb begin

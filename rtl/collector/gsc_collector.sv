@@ -1,8 +1,7 @@
 // Operand collectors of one slice. An issued instruction takes a free
 // collector, which reads each distinct source register once through the bank
-// arbiter, checks ECC on every lane and latches the operands. A complete
-// collector dispatches to its pipe after reserving a write-queue entry, or
-// waits for the ordered path when it holds a memory or control instruction.
+// arbiter and latches the checked operands. A complete collector dispatches to
+// its pipe after reserving a write-queue entry, or waits for the ordered path.
 module gsc_collector
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -78,7 +77,7 @@ module gsc_collector
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_q;
   logic coll_free_q;
 
-  // Per-slot tables, loaded by warp init
+  // Per-slot tables
   cta_t [MaxSlots-1:0] slot_cta_q;
   tid_t [MaxSlots-1:0] slot_tid_q;
   row_t [MaxSlots-1:0] slot_row_q;
@@ -188,10 +187,7 @@ module gsc_collector
       .busy_o           (arb_busy)
   );
 
-  // Returning reads
-  //
-  // A collector can dispatch in the cycle its last operand is latched, taking
-  // that operand from the returning read.
+  // Returning reads and bypass
   logic [NumBanks-1:0] result_valid;
   coll_idx_t [NumBanks-1:0] result_coll;
   logic [NumBanks-1:0][1:0] result_src;
@@ -298,9 +294,8 @@ module gsc_collector
     return index;
   endfunction
 
-  // The dead bit of each collector's CTA is looked up a cycle ahead, at the
-  // CTA it will hold, and the kill covers the cycle in which the bit rises.
-  // A CTA slot is placed again only once no collector holds it.
+  // We look up the dead bit of each collector's CTA a cycle ahead, at the CTA
+  // it will hold, and the kill covers the cycle in which the bit rises.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dead_q <= '0;
@@ -328,11 +323,8 @@ module gsc_collector
     end
   end
 
-  // Pipe picks and credits
-  //
-  // The INT pipe reserves first. The FMA and SFU checks compare one-hot bank
-  // vectors with credit flags rather than wait for the earlier picks to be
-  // encoded and looked up, which keeps the encoder off the dispatch path.
+  // The FMA and SFU credit checks compare one-hot bank vectors with credit
+  // flags, which keeps the pick encoder off the dispatch path.
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
       write_bank[coll] = dec_q[coll].wr_rd ? bank_vec_t'(1) << wbank_q[coll] : '0;
@@ -367,7 +359,7 @@ module gsc_collector
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The pipes take only the opcode, destination and immediate of the decode
+  // Pipe request fields
   function automatic ex_req_t pipe_request(slot_t slot, cta_t cta, dec_t dec, lmask_t mask,
                                            lanes_t [NumSrcs-1:0] operand);
     ex_req_t request;
@@ -491,8 +483,6 @@ module gsc_collector
   logic [Colls-1:0] busy_next;
   logic [Colls-1:0] granted_now;
 
-  // Release
-  //
   // A collector of a dead CTA waits while a read of it is in flight or
   // granted now, because the read's return must still find it.
   always_comb begin
@@ -536,9 +526,9 @@ module gsc_collector
       end
       waiting_q <= waiting_q & ~arrived;
 
-      // An uncorrectable error poisons the instruction. The collector keeps
-      // it, so that the warp cannot present a later ordered instruction to a
-      // gang whose other members still hold this one, and the kill frees it.
+      // An uncorrectable error poisons the instruction, and the collector
+      // keeps it until the kill frees it. Otherwise the warp could present a
+      // later ordered instruction to a gang whose members still hold this one.
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (result_fatal[bank]) begin
           poison_q[result_coll[bank]]  <= 1'b1;
@@ -556,7 +546,7 @@ module gsc_collector
         end
       end
 
-      // Allocation, younger than every busy collector
+      // Allocation as the youngest
       if (issue_take) begin
         drop_q[alloc] <= 1'b0;
         poison_q[alloc] <= 1'b0;
@@ -587,7 +577,7 @@ module gsc_collector
       wbank_q[alloc] <= bank_of(issue_i.slot, issue_i.dec.rd);
     end
 
-    // Operand latch, unused operands zeroed at issue
+    // Operand latch
     operand_q <= operand_now;
     if (issue_take) begin
       operand_q[alloc][0] <= (issue_i.dec.op == OpS2r) ? special_value : '0;
@@ -601,9 +591,8 @@ module gsc_collector
 
   assign coll_free_o = coll_free_q;
 
-  // LSU-path flags for the issue share, branches left out. The scheduler
-  // reads the count of the registered flags, because the next state behind
-  // them is too deep for its share gate.
+  // The scheduler counts the registered LSU-path flags, because the next
+  // state behind them is too deep for its share gate.
   logic [Colls-1:0] ord_flag_d;
   logic [Colls-1:0] ord_flag_q;
 
@@ -624,7 +613,7 @@ module gsc_collector
 
   assign ord_held_o = 4'($countones(ord_flag_q));
 
-  // Slot presence, the dispatch registers included
+  // Slot presence, dispatch included
   slot_vec_t busy_slots_d;
   slot_vec_t busy_slots_q;
 
@@ -680,7 +669,7 @@ module gsc_collector
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(ord_take))
   else $error("gsc_collector: slice %0d two ordered instructions of one warp", Slice);
   // A kill can drop a collector while its request is still visible, also in
-  // the grant cycle itself
+  // the grant cycle itself.
   assert property (@(posedge clk) disable iff (!rst_ni) ord_gnt_i.valid && ord_gnt_i.group[Slice]
                    && !kill_i.valid && !$past(
       kill_i.valid
