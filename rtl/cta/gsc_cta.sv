@@ -70,7 +70,7 @@ module gsc_cta
     BadFit = 4
   } launch_reason_e;
 
-  // Warps that fit in 256 rows
+  // Warps per 256 rows
   function automatic logic [8:0] rows_fit(logic [5:0] row_count);
     unique case (row_count)
       6'd1: return 9'd256;
@@ -309,11 +309,9 @@ module gsc_cta
     end
   end
 
-  // Kill, record and report arbitration
-  //
   // A kill is taken in every phase until the CTA is freed and holds back the
-  // report and the release. A late kill then still ends in a KILLED report, or
-  // at least in a dead slot.
+  // report and the release, so a late kill still ends in a KILLED report or at
+  // least in a dead slot.
   logic [MaxCtas-1:0] killable;
   logic kill_any;
   cta_t kill_pick;
@@ -388,7 +386,7 @@ module gsc_cta
     end
   end
 
-  // Decode gets the kill a cycle early, because it registers its kill match
+  // Decode gets the kill a cycle early, because it registers its kill match.
   assign kill_next_o = '{valid: kill_any, cta: kill_pick};
 
   // Dead and freed slots
@@ -517,8 +515,6 @@ module gsc_cta
         end
       end
 
-      // Records of kill requests
-      //
       // A record can trail its kill request by a few cycles, so we take it
       // apart from the request.
       for (int k = KillErrSources - 1; k >= 0; k--) begin
@@ -531,7 +527,7 @@ module gsc_cta
         end
       end
 
-      // Drained CTAs, confirmed over two cycles
+      // Drained CTAs, two samples
       for (int c = 0; c < MaxCtas; c++) begin
         if (drained[c] && drained_q[c]) phase[c] <= CtaReport;
       end

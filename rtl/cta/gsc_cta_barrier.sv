@@ -1,8 +1,7 @@
 // Barrier counters of the CTA unit, one per CTA slot. Arrivals add the
-// threads of the arriving group, exits and halts lower the live count, and a
-// halting warp takes back the threads it had parked at the barrier. We release
-// one barrier per cycle, when arrivals reach the live count, and keep the
-// lowest waiting thread of each CTA for the record of a stuck barrier.
+// threads of the arriving group, and exits and halts lower the live count. We
+// release one barrier per cycle when arrivals reach the live count, and keep
+// the lowest waiting thread of each CTA for the record of a stuck barrier.
 module gsc_cta_barrier
   import gsc_pkg::*;
   import gsc_cta_pkg::first8;
@@ -32,10 +31,8 @@ module gsc_cta_barrier
   tcount_t [MaxCtas-1:0] live;
   logic [MaxWarps-1:0][3:0] warp_arrived;
 
-  // Arrivals per member warp
-  //
-  // Arrivals of a halted warp are dropped, because one can still come out of
-  // the LSU after another split of the warp has halted.
+  // We drop arrivals of a halted warp, because one can still come out of the
+  // LSU after another split of the warp has halted.
   logic [MaxSlices-1:0][3:0] arrive_count;
   logic [5:0] arrive_total;
   logic [MaxWarps-1:0] halted_q;
@@ -69,9 +66,7 @@ module gsc_cta_barrier
     end
   end
 
-  // Counts per CTA
-  //
-  // Late exits, halts and arrivals of a killed CTA are ignored, because its
+  // We ignore late exits, halts and arrivals of a killed CTA, because its
   // threads no longer count.
   tcount_t [MaxCtas-1:0] add;
   tcount_t [MaxCtas-1:0] take;
@@ -110,7 +105,7 @@ module gsc_cta_barrier
 
   assign complete_o = complete;
 
-  // Lowest waiting thread of each CTA
+  // Lowest waiting thread per CTA
   logic [MaxWarps-1:0][6:0] warp_index;
   logic [MaxCtas-1:0] waiter_valid;
   logic [MaxCtas-1:0][6:0] waiter_index;
@@ -200,7 +195,7 @@ module gsc_cta_barrier
     end
   end
 
-  // The warp index is not reset, because it is read only while the warp is placed
+  // Warp index without reset
   always_ff @(posedge clk) begin
     if (init_valid_i) warp_index[init_warp_i] <= init_index_i;
   end
@@ -219,7 +214,7 @@ module gsc_cta_barrier
           if (halt_now[s] && exit_i[s].warp == waiter_warp[c]) held = 1'b0;
         end
 
-        // A later split of the same warp counts when it brings a lower lane
+        // A later split of the same warp counts when it brings a lower lane.
         if (arrive_any && bar_arrive_i.cta == cta_t'(c) && (!held || arrive_index < waiter_index[c] ||
             (arrive_index == waiter_index[c] && arrive_lane < waiter_lane[c]))) begin
           held = 1'b1;

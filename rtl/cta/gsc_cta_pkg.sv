@@ -1,4 +1,4 @@
-// Lowest-set-bit encoders of the CTA unit
+// Lowest-set-bit encoders for the CTA unit
 package gsc_cta_pkg;
 
   import gsc_pkg::slot_t;
@@ -25,7 +25,7 @@ package gsc_cta_pkg;
     return index;
   endfunction
 
-  // Wider encoders work in two levels to keep the depth down
+  // Two-level wide encoders
   function automatic slot_t first32(logic [31:0] vec);
     logic [1:0] group;
     logic [3:0] group_any;

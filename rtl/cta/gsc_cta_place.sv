@@ -1,8 +1,7 @@
 // Placement engine of the CTA unit. We place a CTA as a sequence of units (a
 // gang of four, a gang of two or a lone warp), one unit per three-cycle search
-// round, and turn the claims into allocations only when every unit found room.
-// Then we zero the rows and granules, invalidate the caches if asked, and
-// initialize the warps one per cycle.
+// round, and commit the claims only when every unit found room. Then we zero
+// the rows and granules and initialize the warps one per cycle.
 module gsc_cta_place
   import gsc_pkg::*;
   import gsc_cta_pkg::*;
@@ -83,7 +82,7 @@ module gsc_cta_place
     return ones << base;
   endfunction
 
-  // Slots and granules of this build
+  // Slots and granules present
   logic [MaxSlices-1:0][MaxSlots-1:0] slot_exists;
   logic [63:0] granule_exists;
 
@@ -213,7 +212,7 @@ module gsc_cta_place
   assign init_warp = list_warp[init_index];
   assign init_last = (next_warp + 8'd1 == warps);
 
-  // Free walk, one warp per slice per cycle
+  // Free walk per slice
   logic [MaxSlices-1:0][MaxSlots-1:0] walk_member;
   logic [MaxSlices-1:0] walk_hit;
   slot_t [MaxSlices-1:0] walk_slot;
@@ -243,7 +242,7 @@ module gsc_cta_place
         granule_span(free_smem_base_i, free_granules_i) : '0;
   end
 
-  // Per-slice register clears, one outstanding at a time
+  // Per-slice register clears
   logic  [MaxSlices-1:0] clear_issue;
   slot_t [MaxSlices-1:0] clear_slot;
 
@@ -303,14 +302,14 @@ module gsc_cta_place
       warp_init_o.valid <= 1'b0;
       for (int s = 0; s < MaxSlices; s++) rf_clear_o[s].valid <= 1'b0;
 
-      // Seen-live flags for the completion check
+      // Seen-live flags
       for (int s = 0; s < MaxSlices; s++) begin
         for (int t = 0; t < MaxSlots; t++) begin
           if (warp_live_i[s*MaxSlots+t]) warp_seen[s][t] <= 1'b1;
         end
       end
 
-      // Free maps take releases and the commit of a new CTA in the same cycle
+      // Free maps
       for (int s = 0; s < MaxSlices; s++) begin
         row_free[s] <= (row_free[s] | row_release[s]) & ~(commit ? row_claim[s] : '0);
       end
@@ -475,7 +474,7 @@ module gsc_cta_place
       // Kill during prep
       if (kill_hit && state == PlacePrep) stopped <= 1'b1;
 
-      // A local reset drops the CTA in progress because the core reset follows
+      // A local reset drops the CTA in progress, because the core reset follows.
       if (abort_i) begin
         state <= PlaceIdle;
         warp_claim <= '0;
@@ -490,7 +489,7 @@ module gsc_cta_place
     end
   end
 
-  // Row bases and the warp list are datapath, valid only with their slot
+  // Datapath without reset
   always_ff @(posedge clk) begin
     if (state == PlaceSearch && round_phase == 2'd2 && round_ok) begin
       for (int s = 0; s < MaxSlices; s++) begin

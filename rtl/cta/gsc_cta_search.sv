@@ -1,8 +1,6 @@
 // Slot and row search for one placement unit, in two stages. Stage 1 marks
-// every row where a run of free rows starts (an AND over at most 16 rows) and
-// does the same for granules. Stage 2 priority-encodes the runs and the free
-// slots and picks the slices for a gang of four, a gang of two (the less
-// loaded pair) or a lone warp (the least loaded slice with room).
+// every row where a run of free rows starts, and the same for granules. Stage
+// 2 priority-encodes the runs and the free slots and picks the unit's slices.
 module gsc_cta_search
   import gsc_pkg::*;
   import gsc_cta_pkg::*;
@@ -98,7 +96,7 @@ module gsc_cta_search
     end
   end
 
-  // Least loaded slice with room, the lowest on a tie
+  // Least loaded slice with room
   logic [1:0] lone_best;
   logic lone_any;
 
