@@ -1,9 +1,8 @@
 // Top level of the Greta-SC shader core. CTA dispatch, fetch, decode and the
 // slice schedulers issue into the collectors, register files and pipes of each
 // slice. Memory, shuffle, barrier, branch and exit instructions leave the
-// collectors one group per cycle on the ordered path to the LSU and the
-// divergence unit. Everything but RAS is held by the local reset, which RAS
-// sequences after draining AXI.
+// collectors on the ordered path to the LSU and the divergence unit. RAS holds
+// everything else in the local reset, which it sequences after draining AXI.
 module gsc_core
   import gsc_pkg::*;
 #(
@@ -165,10 +164,7 @@ module gsc_core
   logic [MaxCtas-1:0] diverge_kill_req;
   logic [MaxCtas-1:0] gang_kill_req;
 
-  // ---------------------------------------------------------------------------
   // RAS and the local reset
-  // ---------------------------------------------------------------------------
-
   gsc_rst_sync u_ras_rst_sync (
       .clk,
       .rst_ni(rst_ni),
@@ -199,8 +195,8 @@ module gsc_core
       .resident_i      (resident)
   );
 
-  // The request is synchronous to clk, but the sync keeps release glitch-free
-  // and lets rst_ni assert the core reset asynchronously
+  // The request is synchronous to clk, but we still pass it through a reset
+  // sync, which keeps release glitch-free and lets rst_ni assert it at once.
   gsc_rst_sync u_core_rst_sync (
       .clk,
       .rst_ni(rst_ni & core_rst_request_n),
@@ -211,16 +207,14 @@ module gsc_core
   assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0) & (slot_busy == '0)
       & (event_busy == '0);
 
-  // ---------------------------------------------------------------------------
   // CTA dispatch and barriers
-  // ---------------------------------------------------------------------------
 
   // Kill requests
   assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
       | coll_kill_req[2] | coll_kill_req[3] | lsu_kill_req;
 
   // Each cache may answer at its own time, so we hold each answer until the
-  // request drops
+  // request drops.
   logic icache_inv_seen;
   logic l1_inv_seen;
 
@@ -240,8 +234,8 @@ module gsc_core
   assign inv_done   = inv_req & (icache_inv_seen | icache_inv_done) & (l1_inv_seen | l1_inv_done);
 
   // Every source of slot presence is registered in its unit, so a hand-off
-  // between two units can leave one cycle uncovered. The two-sample drain rule
-  // of gsc_cta spans that cycle.
+  // between two units can leave one cycle uncovered. The CTA unit's two-sample
+  // drain rule spans that cycle.
   always_comb begin
     for (int slice = 0; slice < MaxSlices; slice++) begin
       slot_busy[slice*MaxSlots+:MaxSlots] = coll_busy_slots[slice] | rf_busy_slots[slice]
@@ -291,10 +285,7 @@ module gsc_core
       .resident_o       (resident)
   );
 
-  // ---------------------------------------------------------------------------
   // Fetch, decode and divergence
-  // ---------------------------------------------------------------------------
-
   gsc_ifetch #(
       .Cfg(Cfg)
   ) u_ifetch (
@@ -412,10 +403,7 @@ module gsc_core
       .gang_width_o (gang_width)
   );
 
-  // ---------------------------------------------------------------------------
   // Slice instances
-  // ---------------------------------------------------------------------------
-
   for (genvar slice = 0; slice < MaxSlices; slice++) begin : g_slice
     if (slice < NumSlices) begin : g_built
       ex_req_t int_req;
@@ -599,11 +587,9 @@ module gsc_core
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Ordered path and load-store unit
-  // ---------------------------------------------------------------------------
 
-  // Member collectors present their lanes in the cycle after the grant
+  // Member collectors present their lanes in the cycle after the grant.
   ord_gnt_t ord_gnt_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
