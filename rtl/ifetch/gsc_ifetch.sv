@@ -1,8 +1,7 @@
 // Instruction fetch with a 4-way I-cache, parity and four line-fill slots.
-// Two lookups run per cycle, one per data bank (bank = pc[4]). A lookup
-// selects a ready context, checks the flop tags in the next stage, reads the
-// data bank in the stage after and checks parity before the pair goes to
-// decode. A missing warp parks until a fill completes while other warps go on.
+// Two lookups run per cycle, one per data bank (bank = pc[4]), each checking
+// the flop tags a stage after the select and the data parity a stage later.
+// A missing warp parks until a fill completes while other warps go on.
 module gsc_ifetch #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg
 ) (
@@ -85,7 +84,7 @@ module gsc_ifetch #(
   } fill_slot_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Address helpers take a whole PC and keep their own field
+  // Address helpers
   function automatic set_t set_of(pc_t pc);
     return pc[OffsetBits+:SetBits];
   endfunction
@@ -269,12 +268,9 @@ module gsc_ifetch #(
     rsp_way_q  <= beat_slot.way;
   end
 
-  // Tag write a cycle ahead
-  //
   // We decode the set and way and build the tag entry from the last beat at
-  // fill_rsp_i, and write the entry a cycle later with rsp_q, at the same
-  // edge as the last bank write. Done at the write, the decode and the parity
-  // sat in front of all 128 entries and missed the clock.
+  // fill_rsp_i, and write it a cycle later with rsp_q. At the write, the decode
+  // and the parity would sit in front of all 128 entries and miss the clock.
   logic [1:0] slot_resp;
   logic [1:0] entry_resp;
   tag_t entry_tag;
@@ -293,7 +289,7 @@ module gsc_ifetch #(
     tag_entry_d = '{tag: entry_tag, resp: entry_resp, parity: tag_parity(entry_tag, entry_resp)};
   end
 
-  // A fill cancelled by now or by this cycle's invalidate installs nothing
+  // A fill cancelled by now or by this cycle's invalidate installs nothing.
   always_comb begin
     for (int set = 0; set < Sets; set++) begin
       for (int way = 0; way < Ways; way++) begin
@@ -437,7 +433,7 @@ module gsc_ifetch #(
     // Wake on a finished fill
     if (fill_finished) waiting_d = '0;
 
-    // A warp placed again must not inherit the wait of the slot's last owner
+    // Placement clears the wait
     if (warp_init_i.valid) waiting_d[warp_init_i.warp] = 1'b0;
 
     if (inv_req_i) begin
@@ -587,10 +583,7 @@ module gsc_ifetch #(
     for (int f = 0; f < Fills; f++) busy_o |= fill_q[f].valid;
   end
 
-  // Parity records and invalidate handshake
-  //
-  // Each lookup has its own tag and data record, so a tag error and a data
-  // error of one cycle both reach RAS.
+  // Parity records, invalidate handshake
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
