@@ -114,11 +114,9 @@ module gsc_ras
     end
   end
 
-  // Counter words
-  //
-  // The low word carries into the upper word one cycle late to keep a 64-bit
-  // add out of the counter loop. A read of the low word adds the pending carry
-  // when it latches the high word.
+  // The low word carries into the high word a cycle late, to keep a 64-bit add
+  // out of the counter loop. A low-word read adds the pending carry when it
+  // latches the high word.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_step_q <= '0;
@@ -163,7 +161,7 @@ module gsc_ras
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
 
-  // A setup phase that fell in reset is caught up in the access phase, at the
+  // We catch up a setup phase that fell in reset in the access phase, at the
   // cost of one wait state.
   assign capture = setup || (access && !apb_rsp_o.pready);
   assign addr = apb_req_i.paddr;
@@ -292,8 +290,6 @@ module gsc_ras
   assign policy_o = policy;
   assign watchdog_limit_o = watchdog;
 
-  // Quiesce and local reset
-  //
   // Idle must hold for two cycles, because a hand-off between two units can
   // leave one cycle in which neither shows the work as busy.
   always_ff @(posedge clk or negedge rst_ni) begin

@@ -1,8 +1,7 @@
 // The error log keeps the class counters, a holding register for each source
-// and the 16-entry record FIFO. A source writes only its own holding register,
-// and at most two records a cycle move from there into the FIFO, interrupting
-// ones first and round robin within each kind. Counters and interrupt bits move
-// when the event arrives, not when its record moves.
+// and the 16-entry record FIFO. At most two records a cycle move from the
+// holding registers into the FIFO, interrupting ones first and round robin
+// within each kind. Counters and interrupt bits move when the event arrives.
 module gsc_ras_log
   import gsc_pkg::*;
 #(
@@ -79,10 +78,7 @@ module gsc_ras_log
     return spread;
   endfunction
 
-  // First requester from the pointer
-  //
-  // We isolate the lowest set bit with a prefix OR, because x & -x puts a
-  // carry chain on the move decision.
+  // First requester by prefix OR
   function automatic source_vec_t first_from(source_vec_t request, source_vec_t upper);
     source_vec_t above;
     source_vec_t pick;
@@ -159,7 +155,7 @@ module gsc_ras_log
     end
   end
 
-  // Round-robin picks, two of each kind
+  // Round-robin picks per kind
   source_vec_t urgent_upper;
   source_vec_t plain_upper;
   source_vec_t urgent_first;
@@ -172,10 +168,8 @@ module gsc_ras_log
   assign plain_first   = first_from(plain_wait, plain_upper);
   assign plain_second  = first_from(plain_wait & ~plain_first, plain_upper);
 
-  // Moves
-  //
-  // The room checks use the count before this cycle's pop, so that they come
-  // straight from flops.
+  // The room checks for the moves use the count before this cycle's pop, so
+  // that they come straight from flops.
   logic [4:0] count;
   logic urgent_move_first;
   logic urgent_move_second;
@@ -217,9 +211,6 @@ module gsc_ras_log
   end
 
   // Round-robin pointers
-  //
-  // The pointer after each pick is formed before the moves are decided, so
-  // the moves only select.
   source_vec_t urgent_after_first;
   source_vec_t urgent_after_second;
   source_vec_t plain_after_first;
@@ -258,16 +249,15 @@ module gsc_ras_log
       irq_hits = irq_hits | event_irq[i];
     end
     if (dropped != '0) irq_hits[IrqOverflow] = 1'b1;
-    // Counted before the moves, which take off at most one source each
+    // We count the drops before the moves, which take off at most one source
+    // each.
     dropped_count = HitBits'($countones(drop_candidates)) -
         HitBits'((drop_candidates & slot_select[0]) != '0) -
         HitBits'((drop_candidates & slot_select[1]) != '0);
   end
 
-  // FIFO pointers and counters
-  //
-  // The dropped count is added a cycle late to keep its adder off the move
-  // decision.
+  // The FIFO count adds the dropped count a cycle late, to keep its adder off
+  // the move decision.
   logic [3:0] write_ptr;
   logic [3:0] read_ptr;
   logic pop;
