@@ -273,6 +273,7 @@ module gsc_collector
   ex_req_t fma_q;
   ex_req_t sfu_q;
 
+  // Oldest candidate
   function automatic logic [Colls-1:0] oldest(logic [Colls-1:0] cand,
                                               logic [Colls-1:0][Colls-1:0] older);
     logic [Colls-1:0] winners;
@@ -285,6 +286,7 @@ module gsc_collector
     return winners;
   endfunction
 
+  // One-hot to index
   function automatic coll_idx_t index_of(logic [Colls-1:0] onehot);
     coll_idx_t index;
     index = '0;
@@ -406,6 +408,7 @@ module gsc_collector
     end
   end
 
+  // Pipe request registers
   always_ff @(posedge clk) begin
     if (int_go) int_q <= int_request;
     if (fma_go) fma_q <= fma_request;
@@ -457,6 +460,7 @@ module gsc_collector
     end
   end
 
+  // Ordered lane registers
   always_ff @(posedge clk) begin
     if (ord_go) begin
       ord_lane_q.valid <= 1'b1;
@@ -561,6 +565,7 @@ module gsc_collector
     end
   end
 
+  // Instruction registers
   always_ff @(posedge clk) begin
     if (issue_take) begin
       slot_q[alloc] <= issue_i.slot;
