@@ -2,6 +2,11 @@
 
 GATESYN ?= gatesyn
 SYNTH_THREADS ?= $(shell nproc)
+# The two core builds search harder (synthesize -effort high, about five
+# times the time), which took the two-slice build from a 0.5% miss of the
+# clock on the estimate to a pass. Unit runs and the unit layouts keep the
+# script's default, medium, at which the layouts were made.
+SYNTH_EFFORT ?= high
 CORE_F ?= $(RTL)/gsc_core.f
 REDUCED_TOP ?= $(RTL)/core/gsc_core_reduced.sv
 
@@ -50,14 +55,14 @@ synth-list:
 
 synth: synth-list
 	@mkdir -p $(SYNTH_DIR)/gsc_core
-	$(SYNTH_RUN) top gsc_core keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_syn.f out $(SYNTH_DIR)/gsc_core \
+	$(SYNTH_RUN) effort $(SYNTH_EFFORT) top gsc_core keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_syn.f out $(SYNTH_DIR)/gsc_core \
 	  > $(SYNTH_DIR)/gsc_core/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/gsc_core/synth.log; exit 1; }
 	$(SYNTH_SUMMARY) $(SYNTH_DIR)/gsc_core
 
 synth-reduced: synth-list
 	@mkdir -p $(SYNTH_DIR)/gsc_core_reduced
 	@{ cat $(SYNTH_DIR)/gsc_core_syn.f; echo $(REDUCED_TOP); } > $(SYNTH_DIR)/gsc_core_reduced_syn.f
-	$(SYNTH_RUN) top gsc_core_reduced keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_reduced_syn.f \
+	$(SYNTH_RUN) effort $(SYNTH_EFFORT) top gsc_core_reduced keep "$(SYNTH_UNITS)" files $(SYNTH_DIR)/gsc_core_reduced_syn.f \
 	  out $(SYNTH_DIR)/gsc_core_reduced \
 	  > $(SYNTH_DIR)/gsc_core_reduced/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/gsc_core_reduced/synth.log; exit 1; }
 	$(SYNTH_SUMMARY) $(SYNTH_DIR)/gsc_core_reduced

@@ -1,7 +1,7 @@
 # Synthesis of one Greta-SC build at the ASAP7 slow corner, run from synth.mk
 
 # Settings as key and value pairs
-array set option {threads 4 dont_use {} keep {} parameters {} stages {}}
+array set option {threads 4 dont_use {} keep {} parameters {} stages {} effort medium}
 foreach {key value} $argv {
   set option($key) $value
 }
@@ -48,9 +48,9 @@ read_sdc $option(sdc)
 
 # The inner stages guide the equivalence check
 if {$option(stages) ne ""} {
-  synthesize -stages $option(stages)
+  synthesize -effort $option(effort) -stages $option(stages)
 } else {
-  synthesize
+  synthesize -effort $option(effort)
 }
 
 # Results
