@@ -5,13 +5,17 @@ DIVERGE_SRCS := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/diverg
   $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv $(RTL)/common/gsc_secded_enc.sv \
   $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_warp.sv $(RTL)/diverge/gsc_diverge_select.sv \
   $(RTL)/diverge/gsc_diverge_table.sv $(RTL)/diverge/gsc_diverge_resolve.sv \
-  $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv dv/unit/diverge/tb_diverge_dpi.cpp
+  $(RTL)/diverge/gsc_diverge.sv dv/unit/diverge/tb_diverge.sv
 
 .PHONY: unit-diverge
-$(DIVERGE_BUILD)/obj/Vtb_diverge: $(DIVERGE_SRCS)
+# The C++ file goes in by its absolute path, so that a build folder copied to
+# another depth, as each mutant's is, still finds it
+DIVERGE_DPI := dv/unit/diverge/tb_diverge_dpi.cpp
+
+$(DIVERGE_BUILD)/obj/Vtb_diverge: $(DIVERGE_SRCS) $(DIVERGE_DPI)
 	@mkdir -p $(DIVERGE_BUILD)
 	$(VERILATOR) --binary --timing --assert --unroll-count 4 --build-jobs 2 +define+GSC_FAULT_INJECT -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_diverge -Mdir $(DIVERGE_BUILD)/obj $(DIVERGE_SRCS) > $(DIVERGE_BUILD)/build.log 2>&1 \
+	  --top-module tb_diverge -Mdir $(DIVERGE_BUILD)/obj $(DIVERGE_SRCS) $(abspath $(DIVERGE_DPI)) > $(DIVERGE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DIVERGE_BUILD)/build.log; exit 1; }
 
 unit-diverge: $(DIVERGE_BUILD)/obj/Vtb_diverge
