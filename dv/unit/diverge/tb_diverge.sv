@@ -973,6 +973,32 @@ module tb_diverge;
     end
   end
 
+  // Pair placement
+  task automatic init_pair(warp_t leader, warp_t member, cta_t cta, logic [7:0] member_live = 8'hff,
+                           bit merge_en = 1'b1, bit loadsplit_en = 1'b0);
+    gang_hold[leader] = 1'b1;
+    gang_hold[member] = 1'b1;
+    for (int m = 0; m < 2; m++) begin
+      warp_init.valid = 1'b1;
+      warp_init.warp = (m == 0) ? leader : member;
+      warp_init.cta = cta;
+      warp_init.pc = BasePc;
+      warp_init.live = (m == 0) ? 8'hff : member_live;
+      warp_init.gang = GangTwo;
+      warp_init.policy.merge_en = merge_en;
+      warp_init.policy.loadsplit_en = loadsplit_en;
+      tick();
+    end
+    gang_hold = '0;
+  endtask
+
+  task automatic join_pair(warp_t leader, warp_t member);
+    gang_joined[leader] = 1'b1;
+    gang_joined[member] = 1'b1;
+    gang_width[leader] = GangTwo;
+    gang_width[member] = GangTwo;
+  endtask
+
   // A presented context changes only on an advance, a kill or a halt of its warp
   fetch_ctx_t ctx_before[NumWarps];
 
@@ -1239,23 +1265,8 @@ module tb_diverge;
     fetch_ctx_t       c;
     string            tag = merge_en ? "gang split" : "gang split, merge disabled";
 
-    gang_hold[leader] = 1'b1;
-    gang_hold[member] = 1'b1;
-    for (int m = 0; m < 2; m++) begin
-      warp_init.valid = 1'b1;
-      warp_init.warp = (m == 0) ? leader : member;
-      warp_init.cta = 4'd7;
-      warp_init.pc = BasePc;
-      warp_init.live = (m == 0) ? 8'hff : member_live;
-      warp_init.gang = GangTwo;
-      warp_init.policy.merge_en = merge_en;
-      tick();
-    end
-    gang_hold = '0;
-    gang_joined[leader] = 1'b1;
-    gang_joined[member] = 1'b1;
-    gang_width[leader] = GangTwo;
-    gang_width[member] = GangTwo;
+    init_pair(leader, member, 4'd7, member_live, merge_en);
+    join_pair(leader, member);
     tick();
 
     // Joined at the branch, leader takes it and the member falls through
@@ -1366,19 +1377,7 @@ module tb_diverge;
     warp_t member = warp_id(slice_t'(1), slot_t'(SplitSlot));
     fetch_ctx_t c;
 
-    gang_hold[leader] = 1'b1;
-    gang_hold[member] = 1'b1;
-    for (int m = 0; m < 2; m++) begin
-      warp_init.valid = 1'b1;
-      warp_init.warp = (m == 0) ? leader : member;
-      warp_init.cta = 4'd7;
-      warp_init.pc = BasePc;
-      warp_init.live = (m == 0) ? 8'hff : 8'h00;
-      warp_init.gang = GangTwo;
-      warp_init.policy.merge_en = 1'b1;
-      tick();
-    end
-    gang_hold = '0;
+    init_pair(leader, member, 4'd7, 8'h00);
     gang_joined[leader] = 1'b1;
     gang_width[leader] = GangTwo;
     tick();
@@ -1416,23 +1415,8 @@ module tb_diverge;
     warp_t member = warp_id(slice_t'(1), slot_t'(KillSlot));
     fetch_ctx_t c;
 
-    gang_hold[leader] = 1'b1;
-    gang_hold[member] = 1'b1;
-    for (int m = 0; m < 2; m++) begin
-      warp_init.valid = 1'b1;
-      warp_init.warp = (m == 0) ? leader : member;
-      warp_init.cta = cta_t'(KillCta);
-      warp_init.pc = BasePc;
-      warp_init.live = 8'hff;
-      warp_init.gang = GangTwo;
-      warp_init.policy.merge_en = 1'b1;
-      tick();
-    end
-    gang_hold = '0;
-    gang_joined[leader] = 1'b1;
-    gang_joined[member] = 1'b1;
-    gang_width[leader] = GangTwo;
-    gang_width[member] = GangTwo;
+    init_pair(leader, member, cta_t'(KillCta));
+    join_pair(leader, member);
     tick();
     wait_idle();
     check(ctx_is(leader, BasePc, gmask_t'(16'hffff), GangTwo), "gang kill: pair not presented");
@@ -1609,6 +1593,7 @@ module tb_diverge;
 
     ecc_expected = 1'b1;
     exits_expected.delete();
+    // The member is placed first here
     gang_hold[leader] = 1'b1;
     gang_hold[member] = 1'b1;
     foreach (got[m]) begin
@@ -1622,10 +1607,7 @@ module tb_diverge;
       tick();
     end
     gang_hold = '0;
-    gang_joined[leader] = 1'b1;
-    gang_joined[member] = 1'b1;
-    gang_width[leader] = GangTwo;
-    gang_width[member] = GangTwo;
+    join_pair(leader, member);
     repeat (6) tick();
     c = ctx_u[leader];
     check(c.valid && c.width == GangTwo, "gang for the two-slice ECC test not presented");
@@ -2214,24 +2196,8 @@ module tb_diverge;
   task automatic lsplit_start(bit merge_en, lmask_t member_live);
     warp_t leader = warp_id(slice_t'(0), slot_t'(LsplitSlot));
     warp_t member = warp_id(slice_t'(1), slot_t'(LsplitSlot));
-    gang_hold[leader] = 1'b1;
-    gang_hold[member] = 1'b1;
-    for (int m = 0; m < 2; m++) begin
-      warp_init.valid = 1'b1;
-      warp_init.warp = (m == 0) ? leader : member;
-      warp_init.cta = LsplitCta;
-      warp_init.pc = BasePc;
-      warp_init.live = (m == 0) ? 8'hff : member_live;
-      warp_init.gang = GangTwo;
-      warp_init.policy.merge_en = merge_en;
-      warp_init.policy.loadsplit_en = 1'b1;
-      tick();
-    end
-    gang_hold = '0;
-    gang_joined[leader] = 1'b1;
-    gang_joined[member] = 1'b1;
-    gang_width[leader] = GangTwo;
-    gang_width[member] = GangTwo;
+    init_pair(leader, member, LsplitCta, member_live, merge_en, 1'b1);
+    join_pair(leader, member);
     tick();
     wait_idle();
   endtask
