@@ -2,7 +2,9 @@
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
-MUTANT_REFERENCE := $(BUILD)/mutants-reference
+# The unmutated builds sit where make test puts its own, so that the relative
+# paths in their objects hold in every mutant's copy
+MUTANT_REFERENCE := $(BUILD)
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_LIMIT ?= 2400
 MUTANT_RUN_LIMIT ?= 1200
@@ -13,12 +15,12 @@ comma := ,
 .PHONY: mutants mutants-run mutants-record
 
 # Every mutant builds its test without inlining, so each module keeps C++
-# files of its own. The unmutated builds are made with the same command, so
-# they seed every mutant's build folder and fill the compiler cache with the
-# objects of every module the mutant leaves alone.
+# files of its own. The unmutated builds that make test has not left are made
+# with the same command, so they seed every mutant's build folder and fill
+# the compiler cache with the objects of every module the mutant leaves alone.
 mutants:
 	@rm -rf $(MUTANT_BUILD)
-	@mkdir -p $(MUTANT_REFERENCE)
+	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) BUILD=$(abspath $(MUTANT_REFERENCE)) \
 	  VERILATOR="$(VERILATOR) -fno-inline" \
 	  $(addprefix $(abspath $(MUTANT_REFERENCE))/,$(shell $(MUTANT_SCRIPT) binaries)) \
