@@ -9,85 +9,64 @@ tests).
 
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
-list free of missing features, data corruption and hangs. Today the layouts
-ran on an earlier revision and gsc_decode's did not finish, and both builds
-miss 400 MHz on the layout estimate.
+list free of missing features, data corruption and hangs. Every unit and
+LSU sub-unit of the two-slice build now lays out clean and equal (the
+README's table), but the full build misses 400 MHz on the layout estimate,
+CI misses its time targets, and the section Features not built below is
+not empty.
 
 Missed targets
 --------------
 
-* The unit layouts (make pnr) have not been run on this revision. The last
-  round laid out every unit and LSU sub-unit with this revision's layout
-  settings on the RTL before the timing changes, the L1 parity record and
-  the turns of gangs of four and pairs were merged. All but gsc_decode
-  routed with no fault, met both corners and were proved equal to their RTL
-  (the README's table). The gsc_decode layout had not finished when the
-  round ended, so it has no figures. gsc_ifetch, which left 2,260 router
-  faults at its fakeregfile_128x64 macros before, now routes clean on
-  fakeregfile_64x64 macros, and the LSU, whose one attempt as a whole was
-  stopped in global routing, now routes as seven sub-units. gsc_ras alone
-  was laid out again after it grew to 41 error sources, one per
-  register-file bank of each slice among them (make pnr-gsc_ras). It routed
-  with no fault, met both corners (setup +397 ps at WC and +1,423 ps at BC,
-  hold +23 ps and +9 ps) and was proved equal to its RTL, with 54,170 cells
-  and 7,958 um2. Its synthesis (make pnr-synth-gsc_ras) gave 12,123
-  registers, against 9,446 when the same target was given 29 sources, and
-  met 400 MHz on the layout estimate with only 1 ps to spare, on a path from
-  the holding registers through the move picks into the FIFO entries. make
-  gls has not been run on this revision.
-* 400 MHz at the slow corner, missed by both builds on the layout estimate
-  after two attempts in this round. At the start of the round make synth
-  gave -1,099 ps on the path report and -276 ps on the tool's layout
-  estimate, and make synth-reduced -964 ps and -44 ps. Before the last two
-  changes they gave -484 ps and -94 ps (2,310,049 cells), and -588 ps and
-  +7 ps (1,145,729 cells). Each of the last two changes was then
-  synthesized on a revision without the other. With the I-cache tag write
-  built a cycle ahead, make synth gave -509 ps and -177 ps and make
-  synth-reduced -288 ps and -43 ps, and no failing path ended in a tag
-  entry any more (the group had been the worst of both path reports, -484 ps
-  and -588 ps). With decode's registered turns, make synth gave -461 ps and
-  -139 ps, and the turns' hold flops left the latest path. The latest path
-  of the full build's estimate now runs from decode's buffer heads
-  (ent_valid_q) into the scoreboard's memory-write flags (u_sb.mem_wr_q),
-  and that of the two-slice build from a scheduler's issue stage into
-  decode's warp_busy_o. Synthesis moves an unchanged path by about 80 ps
-  between runs of a changed text, so neither estimate change can be told
-  from that spread. On the revision before the turns of gangs of four and
-  pairs were merged, the next groups of the path report were the gang table
-  into fetch's in-flight flags (-362 ps), the L1's decision into the load
-  return's pending counts (-356 ps) and target row flops (-313 ps), a
-  scheduler's watchdog record (-333 ps) and decode's buffer heads into
-  warp_busy_o (-248 ps) and the scoreboard (-207 ps).
-* Most performance and coverage figures of the README were not measured
-  again on this revision. On the revision before this round's second set of
-  timing changes, sys_fma_simd gave 30.17 lane issues per cycle, perf_fma
-  31.19 and sys_collector 4.15% collector stalls (make test-top), and with
-  the turns of gangs of four and pairs but without those timing changes
-  sys_fma_simd gave 0.943 of peak and perf_fma 0.975. All of these meet
-  their targets. On this revision only the lane-issue rates were measured,
-  with make build-top and the runner of make test-top on those cases alone,
-  giving 30.17 for sys_fma_simd (0.943 of peak), 31.19 for perf_fma and
-  31.21 for perf_fma@lsplit=0.
-* CI on two cores took longer than its 100-minute target. One run of
-  .ci/run from a clean clone with an empty HOME, held to two cores by
-  processor affinity while other jobs used the other six, took 7,117 s
-  (119 minutes) from start to end. It ran every step (lint, elab, the unit
-  tests and 175 top-level runs, 30 mutants two at a time, formal and
-  coverage) and failed only at the end, because the coverage build of the
-  exec testbench stopped on a circular-logic warning of the adder trees,
-  which has been waived since. Nothing was cut to fit the target. Since
-  that run, CI passes UNIT_TEST_COVERAGE=1, so make test runs the unit
-  testbenches of the coverage report on their coverage builds and make
-  coverage takes their counts, and make mutants makes its unmutated builds
-  with the mutants' own Verilator command. The wall time of .ci/run on two
-  and on eight cores has not been measured since these changes. The table
-  gives the processor time (user and system) of each step before and after
-  them, measured on the shared machine with at most three jobs and an empty
-  compiler cache at the start. A step that these changes leave alone was
-  measured once. The after column passes UNIT_TEST_COVERAGE=1 to make
-  test-unit and make coverage, as CI does. make test-top ran 21 of the 193
-  runs of its two lists, and make mutants ran rows 01, 02, 04, 17, 21 and
-  31 (the tests unit-lsu, unit-fe and unit-gang).
+* 400 MHz at the slow corner is missed by the full build on the layout
+  estimate, after three attempts in this round. make synth gives a worst
+  setup slack of -509 ps on the path report and -87 ps on the tool's layout
+  estimate (2,230,922 cells), with the latest path from a scheduler's issue
+  stage in slice 1 into decode's warp_busy_o. At the default effort the
+  same revision gave -976 ps and -68 ps, with the latest path from decode's
+  buffer heads into the hold flops of the turns (u_issue.four_full_q). make
+  synth-reduced meets the clock on the estimate (+67 ps, path report
+  -1,322 ps). At the start of the round the two builds gave -1,099 ps and
+  -276 ps, and -964 ps and -44 ps. The round registered the kill match,
+  the collectors' dispatch, the per-warp issue updates of decode, the
+  starvation terms and turns of gangs (which took the turns' hold flops off
+  the latest path) and the I-cache tag write (whose fan-out had been the
+  worst group of both path reports), and it moved both core builds to the
+  higher synthesis effort. Synthesis moves an unchanged path by about 80 ps
+  between runs of a changed text, so the last steps of the estimate cannot
+  be told from that spread. The worst groups of the path report are now
+  fan-outs of registered signals that the estimate buffers: the AXI write
+  response and W beat into the L1 write table's flags, and the LSU's
+  delivery register into the load return's pending counts.
+* CI misses its time targets. One run of .ci/run from a clean clone with
+  an empty HOME, held to two cores by processor affinity while other jobs
+  used the other six, took 7,117 s (119 minutes) before this round's
+  sharing of builds. Since then make test runs the unit testbenches of the
+  coverage report on their coverage builds and make coverage takes their
+  counts (UNIT_TEST_COVERAGE=1), and make mutants makes the unmutated
+  builds that make test does not leave with the mutants' own simulator
+  options. The last run of .ci/run from a clean clone with an empty HOME,
+  on eight cores, stopped after 2,470 s (41 minutes) at the end of make
+  mutants, on a fault of the mutants' build folders that has been fixed
+  since, so make formal and make coverage did not run in it. Up to there it
+  took 9,293 s of processor time (user and system), while unit layouts ran
+  beside it for its first 20 minutes. make mutants, make formal and make
+  coverage then ran again on the same clone with the fix and passed, in
+  1,117 s of wall time and 3,361 s of processor time, with the compiler
+  cache filled by the first run. With formal and coverage the
+  eight-core run therefore takes about 50 minutes, against a target of 30,
+  and at about 165 minutes of processor time two cores need well over 80
+  minutes even if both stay busy throughout. The two-core run was not
+  repeated. Nothing was cut to fit the targets.
+
+  The table below gives the processor time (user and system) of each step
+  before and after the sharing, measured on the shared machine with at most
+  three jobs and an empty compiler cache at the start. A step that these
+  changes leave alone was measured once. The after column passes
+  UNIT_TEST_COVERAGE=1 to make test-unit and make coverage, as CI does. make
+  test-top ran 21 of the 193 runs of its two lists, and make mutants ran
+  rows 01, 02, 04, 17, 21 and 31 (the tests unit-lsu, unit-fe and
+  unit-gang).
 
   ================================================ ========== ===========
   Step                                             Before     After
@@ -306,6 +285,15 @@ Design weaknesses
   gang entry. It therefore cannot see a ganged branch of a dead CTA
   presented later than that, which rests on the gang arbiter never granting
   a dead CTA.
+* The unit layouts time every port against one clock (clk_ports) whose
+  latency follows the unit's clock tree at the slow corner only, so ports
+  read worse than they are at the fast corner and hold repair adds buffers
+  at nearly every port of a unit whose ports are one flop from the pin. In
+  gsc_decode (make pnr-gsc_decode) 129,877 of the routed 423,032 cells are
+  such hold buffers, the die needs 40% utilization to route, detailed
+  routing takes about 5.4 GB, and setup at the slow corner is met by only
+  +34 ps. A port clock per corner would probably remove most of them, and
+  has not been tried.
 * A burst of corrected register-file reads fills the banks' scrub queues,
   and a scrub that finds its queue full is dropped, so its row keeps the
   upset until the next read finds it again. In the bank burst of the

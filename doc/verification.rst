@@ -915,16 +915,15 @@ reached no line, branch or cover point that the CI list misses.
 =================================== ===================== ============
 Figure                              Result                Make target
 =================================== ===================== ============
-lines of ``rtl/``                   5,118 of 5,135, 99.7% coverage
-branches of ``rtl/``                1,916 of 1,934, 99.1% coverage
+lines of ``rtl/``                   5,629 of 5,650, 99.6% coverage
+branches of ``rtl/``                2,121 of 2,137, 99.3% coverage
 cover points                        42 of 42 hit          coverage
 =================================== ===================== ============
 
 The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
-branches, because no test invalidates the caches), ``gsc_lsu.sv`` (97% and
-94%, a second L1 error held behind the first) and ``gsc_ras_log.sv`` (98%
-and 93%). The annotated sources show
-every missed line.
+branches, because no test invalidates the caches), ``gsc_lsu_return_count.sv``
+(94% and 92%) and ``gsc_ras_log.sv`` (97% and 95%). The annotated sources
+show every missed line.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
 and the report counts the points each one removes.
