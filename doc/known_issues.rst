@@ -130,8 +130,8 @@ directed cases, so the random traffic around them still leaves gaps:
   harness saw anything open, and every correction was counted. The test
   keeps its flips to bank 0 of each slice.
 
-Features not built
-------------------
+Verification gaps
+-----------------
 
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
@@ -149,14 +149,20 @@ Features not built
   the whole two-slice build or of the full build has been run, so the paths
   between units are timed only by synthesis, against the 500 ps port delays
   of the unit constraints.
-* Corrected-error scrubbing of the I-cache and L1 recovers by invalidating
-  the line.
 * No system test raises an I-cache tag and data error in one cycle, which
   the I-cache testbench covers.
+
+Features not built
+------------------
+
+Every feature of the requirements is built.
 
 Design weaknesses
 -----------------
 
+* The I-cache and the L1 carry parity, not a correcting code, so an error
+  there is recovered by invalidating the line and fetching it again, never
+  by correcting it in place.
 * While four collectors of a slice hold ordered instructions, the other four
   cannot keep up with one three-source FMA per cycle. In the collector
   testbench's spread-register stream with four stores held in collectors,
