@@ -5,7 +5,10 @@ rtl/cta/gsc_cta_pkg.sv
 rtl/lsu/gsc_lsu_pkg.sv
 rtl/regfile/gsc_rf_pkg.sv
 rtl/diverge/gsc_diverge_pkg.sv
+rtl/common/gsc_carry_save_array.sv
+rtl/common/gsc_carry_select_adder.sv
 rtl/common/gsc_fifo.sv
+rtl/common/gsc_leading_zeros.sv
 rtl/common/gsc_ram_1r1w.sv
 rtl/common/gsc_ram_sp.sv
 rtl/common/gsc_rr_arb.sv

@@ -1,7 +1,9 @@
 # Execution pipes against host arithmetic
 EXEC_UNIT_DIR := dv/unit/exec
 EXEC_BUILD := $(BUILD)/unit/exec
-EXEC_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(wildcard $(RTL)/exec/*.sv) $(EXEC_UNIT_DIR)/tb_exec.sv
+EXEC_SOURCES := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_carry_save_array.sv \
+  $(RTL)/common/gsc_carry_select_adder.sv $(RTL)/common/gsc_leading_zeros.sv \
+  $(wildcard $(RTL)/exec/*.sv) $(EXEC_UNIT_DIR)/tb_exec.sv
 EXEC_MODEL := $(EXEC_UNIT_DIR)/exec_model.cpp
 
 UNIT_TESTS += unit-exec
