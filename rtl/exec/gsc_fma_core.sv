@@ -47,28 +47,6 @@ module gsc_fma_core #(
   typedef logic [Window:0] window_t;
   typedef logic [NormBits-1:0] norm_t;
 
-  // Leading-zero count
-  localparam int CountSize = 2 ** ShiftBits;
-
-  function automatic logic [ShiftBits-1:0] count_leading_zeros(window_t value);
-    logic [CountSize-1:0] zero;
-    logic [CountSize-1:0][ShiftBits-1:0] count;
-    // The pad has a one below the LSB, so an empty window counts Window + 1
-    zero  = ~{value, 1'b1, {(CountSize - Window - 2) {1'b0}}};
-    count = '0;
-    for (int level = 0; level < ShiftBits; level++) begin
-      for (int node = 0; node < (CountSize >> (level + 1)); node++) begin
-        if (zero[2*node+1]) begin
-          count[node] = count[2*node] | ShiftBits'(1 << level);
-        end else begin
-          count[node] = count[2*node+1];
-        end
-        zero[node] = zero[2*node+1] && zero[2*node];
-      end
-    end
-    return count[0];
-  endfunction
-
   localparam int WideBits = Window + 2;
 
   typedef logic [WideBits-1:0] wide_t;
@@ -155,41 +133,34 @@ module gsc_fma_core #(
   assign addend_exp  = exp_z - sexp_t'(Q + ProdShift);
 
   // Carry-save multiplier, no final add
-  localparam int TreeRows = 3 * M - 4;
-
   typedef logic [2*M-1:0] row_t;
 
-  // Each adder row reads only earlier rows of the array, which the simulator
-  // cannot see when it orders the array as one signal
-  /* verilator lint_off UNOPTFLAT */
-  row_t tree[TreeRows];
-  /* verilator lint_on UNOPTFLAT */
+  row_t [M-1:0] partial;
+  row_t array_sum;
+  row_t array_carry;
   row_t product_sum;
   row_t product_carry;
 
   // Partial product rows
   for (genvar row = 0; row < M; row++) begin : g_partial
-    assign tree[row] = mult_i[1][row] ? (row_t'(mult_i[0]) << row) : '0;
+    assign partial[row] = mult_i[1][row] ? (row_t'(mult_i[0]) << row) : '0;
   end
 
-  // Carry-save reduction
-  for (genvar adder = 0; adder < M - 2; adder++) begin : g_csa
-    row_t in_a;
-    row_t in_b;
-    row_t in_c;
-    assign in_a = tree[3*adder];
-    assign in_b = tree[3*adder+1];
-    assign in_c = tree[3*adder+2];
-    assign tree[M+2*adder] = in_a ^ in_b ^ in_c;
-    assign tree[M+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
-  end
+  gsc_carry_save_array #(
+      .Rows(M),
+      .Bits(2 * M)
+  ) u_multiplier (
+      .rows_i (partial),
+      .sum_o  (array_sum),
+      .carry_o(array_carry)
+  );
 
   // The array reads the raw mantissas of mult_i. For a unit y (unit_y_i) we
   // take the product from the selected x after it, which keeps the operand
   // select out of the array's path.
   always_comb begin
-    product_sum   = tree[TreeRows-2];
-    product_carry = tree[TreeRows-1];
+    product_sum   = array_sum;
+    product_carry = array_carry;
     if (unit_y_i) begin
       product_sum   = row_t'(mant_i[0]) << (M - 1);
       product_carry = '0;
@@ -266,36 +237,35 @@ module gsc_fma_core #(
   assign addend_term = {s1_sub, addend_window ^ {Window{s1_sub}}, s1_addend_sticky};
 
   // Product carry-save row
-  logic [MidBits-1:0] mid_addend;
-  logic [MidBits-1:0] mid_product_sum;
-  logic [MidBits-1:0] mid_product_carry;
+  logic [2:0][MidBits-1:0] mid_rows;
   logic [MidBits-1:0] mid_sum;
   logic [MidBits-1:0] mid_carry;
 
-  assign mid_addend = addend_term[MidBase+:MidBits];
-  assign mid_product_sum = MidBits'(s1_product_sum);
-  assign mid_product_carry = MidBits'(s1_product_carry);
+  assign mid_rows[0] = MidBits'(s1_product_sum);
+  assign mid_rows[1] = MidBits'(s1_product_carry);
+  assign mid_rows[2] = addend_term[MidBase+:MidBits];
 
-  assign mid_sum = mid_product_sum ^ mid_product_carry ^ mid_addend;
-  assign mid_carry = {
-    (mid_product_sum & mid_product_carry) |
-    (mid_product_sum & mid_addend) |
-    (mid_product_carry & mid_addend)
-  } << 1;
+  gsc_carry_save_array #(
+      .Rows(3),
+      .Bits(MidBits)
+  ) u_mid_row (
+      .rows_i (mid_rows),
+      .sum_o  (mid_sum),
+      .carry_o(mid_carry)
+  );
 
   // Carry-select adders
 
   // The middle adds in blocks formed for both carries. Synthesis sizes one
   // long sum to just meet its own estimate, which misses the clock once wired.
   localparam int Blocks = 4;
-  localparam int BlockBits = MidBits / Blocks;
 
   logic                low_carry;
   logic [ LowBits-1:0] low_first;
-  logic [    Blocks:0] carry_total;
-  logic [    Blocks:0] carry_first;
   logic [ MidBits-1:0] mid_total;
   logic [ MidBits-1:0] mid_first;
+  logic                carry_total;
+  logic                carry_first;
   logic [HighBits-1:0] high_plain;
   logic [HighBits-1:0] high_next;
 
@@ -304,23 +274,17 @@ module gsc_fma_core #(
   assign low_carry = s1_sub && (&addend_term[LowBits-1:0]);
   assign low_first = addend_term[LowBits-1:0] + LowBits'(s1_sub);
 
-  assign carry_total[0] = 1'b0;
-  assign carry_first[0] = low_carry;
-
-  for (genvar block = 0; block < Blocks; block++) begin : g_block
-    localparam int Base = block * BlockBits;
-    localparam int Width = (block == Blocks - 1) ? MidBits - Base : BlockBits;
-
-    logic [Width:0] plain;
-    logic [Width:0] next;
-
-    assign plain = {1'b0, mid_sum[Base+:Width]} + {1'b0, mid_carry[Base+:Width]};
-    assign next = {1'b0, mid_sum[Base+:Width]} + {1'b0, mid_carry[Base+:Width]} + (Width + 1)'(1);
-    assign mid_total[Base+:Width] = carry_total[block] ? next[Width-1:0] : plain[Width-1:0];
-    assign mid_first[Base+:Width] = carry_first[block] ? next[Width-1:0] : plain[Width-1:0];
-    assign carry_total[block+1] = carry_total[block] ? next[Width] : plain[Width];
-    assign carry_first[block+1] = carry_first[block] ? next[Width] : plain[Width];
-  end
+  gsc_carry_select_adder #(
+      .Width  (MidBits),
+      .Blocks (Blocks),
+      .Carries(2)
+  ) u_mid_add (
+      .a_i    (mid_sum),
+      .b_i    (mid_carry),
+      .carry_i({low_carry, 1'b0}),
+      .sum_o  ({mid_first, mid_total}),
+      .carry_o({carry_first, carry_total})
+  );
 
   // High part, plain and incremented
   assign high_plain = addend_term[HighBase+:HighBits];
@@ -336,7 +300,7 @@ module gsc_fma_core #(
 
   assign first_low = {mid_first, low_first};
   assign total_low = {mid_total, addend_term[LowBits-1:0]};
-  assign first_borrow = carry_first[Blocks] ? high_next[HighBits-1] : high_plain[HighBits-1];
+  assign first_borrow = carry_first ? high_next[HighBits-1] : high_plain[HighBits-1];
 
   // Product below the addend
   localparam int MantBase = Window - M - 1;
@@ -396,8 +360,8 @@ module gsc_fma_core #(
     s2_shift_limit  <= base_exp + sexp_t'(LimitOffset);
     s2_clamp_count  <= base_exp + sexp_t'(LimitOffset - Pad);
     s2_top_exp      <= base_exp + sexp_t'(ExpOffset - Pad);
-    s2_first_carry  <= carry_first[Blocks];
-    s2_second_carry <= carry_total[Blocks];
+    s2_first_carry  <= carry_first;
+    s2_second_carry <= carry_total;
     if (s1_product_below) begin
       s2_first_low    <= below_first[LowWindowBits-1:0];
       s2_second_low   <= below_second[LowWindowBits-1:0];
@@ -440,8 +404,21 @@ module gsc_fma_core #(
   assign underflow = s2_shift_limit < 0;
 
   // Count per candidate
-  assign leading_zeros[0] = count_leading_zeros(first_value);
-  assign leading_zeros[1] = count_leading_zeros(second_value);
+  gsc_leading_zeros #(
+      .Width    (Window + 1),
+      .CountBits(ShiftBits)
+  ) u_first_zeros (
+      .value_i(first_value),
+      .count_o(leading_zeros[0])
+  );
+
+  gsc_leading_zeros #(
+      .Width    (Window + 1),
+      .CountBits(ShiftBits)
+  ) u_second_zeros (
+      .value_i(second_value),
+      .count_o(leading_zeros[1])
+  );
 
   // Clamp at smallest normal
   always_comb begin
