@@ -35,43 +35,6 @@ module gsc_sfu_lane (
 
   typedef logic signed [ExpBits-1:0] sexp_t;
 
-  // Leading-zero counts
-  function automatic logic [4:0] count_leading_zeros(logic [23:0] value);
-    logic [31:0] zero;
-    logic [31:0][4:0] count;
-    zero  = ~{value, 1'b1, 7'b0};
-    count = '0;
-    for (int level = 0; level < 5; level++) begin
-      for (int node = 0; node < (32 >> (level + 1)); node++) begin
-        if (zero[2*node+1]) begin
-          count[node] = count[2*node] | 5'(1 << level);
-        end else begin
-          count[node] = count[2*node+1];
-        end
-        zero[node] = zero[2*node+1] && zero[2*node];
-      end
-    end
-    return count[0];
-  endfunction
-
-  function automatic logic [5:0] count_leading_zeros_log(logic [LogBits-2:0] value);
-    logic [63:0] zero;
-    logic [63:0][5:0] count;
-    zero  = ~{value, 1'b1, {(64 - LogBits) {1'b0}}};
-    count = '0;
-    for (int level = 0; level < 6; level++) begin
-      for (int node = 0; node < (64 >> (level + 1)); node++) begin
-        if (zero[2*node+1]) begin
-          count[node] = count[2*node] | 6'(1 << level);
-        end else begin
-          count[node] = count[2*node+1];
-        end
-        zero[node] = zero[2*node+1] && zero[2*node];
-      end
-    end
-    return count[0];
-  endfunction
-
   // Stage 1 argument reduction
 
   logic        sign;
@@ -91,7 +54,14 @@ module gsc_sfu_lane (
   assign is_inf = (field == '1) && (a_i[22:0] == '0);
   assign is_zero = (a_i[30:0] == '0);
   assign mant = {field != '0, a_i[22:0]};
-  assign leading_zeros = count_leading_zeros(mant);
+
+  gsc_leading_zeros #(
+      .Width(24)
+  ) u_zeros (
+      .value_i(mant),
+      .count_o(leading_zeros)
+  );
+
   assign norm_fraction = 23'(mant << leading_zeros);
   assign effective_field = (field == '0) ? 8'd1 : field;
   assign unbiased_odd = !(effective_field[0] ^ leading_zeros[0]);
@@ -299,7 +269,6 @@ module gsc_sfu_lane (
   localparam int LinearRows = 23;
   localparam int QuadraticRows = 16;
   localparam int Rows = LinearRows + QuadraticRows + 2;
-  localparam int TreeRows = 3 * Rows - 4;
 
   typedef logic [SumBits-1:0] row_t;
 
@@ -309,37 +278,37 @@ module gsc_sfu_lane (
   localparam row_t SignWeight = (row_t'(1) << 53) + (row_t'(1) << 46) + (row_t'(1) << 39) -
       (row_t'(1) << 24);
 
-  row_t tree[TreeRows];
+  row_t [Rows-1:0] rows;
+  row_t sum_row;
+  row_t carry_row;
 
   // Linear term rows
   for (genvar row = 0; row < LinearRows; row++) begin : g_linear
     logic [23:0] term;
     assign term = {~(s2_offset[row] && s2_c1[23]), s2_offset[row] ? s2_c1[22:0] : 23'b0};
-    assign tree[row] = row_t'(term) << row;
+    assign rows[row] = row_t'(term) << row;
   end
 
   // Quadratic term rows
   for (genvar row = 0; row < QuadraticRows; row++) begin : g_quadratic
     logic [15:0] term;
     assign term = {~(s2_square[row] && s2_c2[15]), s2_square[row] ? s2_c2[14:0] : 15'b0};
-    assign tree[LinearRows+row] = row_t'(term) << (row + 8);
+    assign rows[LinearRows+row] = row_t'(term) << (row + 8);
   end
 
   // Constant and sign weight rows
-  assign tree[Rows-2] = row_t'({~s2_c0[29], s2_c0[28:0]}) << 24;
-  assign tree[Rows-1] = row_t'(0) - SignWeight;
+  assign rows[Rows-2] = row_t'({~s2_c0[29], s2_c0[28:0]}) << 24;
+  assign rows[Rows-1] = row_t'(0) - SignWeight;
 
   // Carry-save reduction
-  for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
-    row_t in_a;
-    row_t in_b;
-    row_t in_c;
-    assign in_a = tree[3*adder];
-    assign in_b = tree[3*adder+1];
-    assign in_c = tree[3*adder+2];
-    assign tree[Rows+2*adder] = in_a ^ in_b ^ in_c;
-    assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
-  end
+  gsc_carry_save_array #(
+      .Rows(Rows),
+      .Bits(SumBits)
+  ) u_terms (
+      .rows_i (rows),
+      .sum_o  (sum_row),
+      .carry_o(carry_row)
+  );
 
   // Stage 3 register
   logic  s3_log;
@@ -358,19 +327,16 @@ module gsc_sfu_lane (
     s3_special       <= s2_special;
     s3_special_value <= s2_special_value;
     s3_exp_base      <= s2_exp_base;
-    s3_sum_row       <= tree[TreeRows-2];
-    s3_carry_row     <= tree[TreeRows-1];
+    s3_sum_row       <= sum_row;
+    s3_carry_row     <= carry_row;
   end
 
   // Stage 4 sum at 2^-28
 
   // Carry-select sum, four blocks
-  localparam int Blocks = 4;
-  localparam int BlockBits = SumBits / Blocks;
-
   /* verilator lint_off UNUSEDSIGNAL */
   // The carry out of the top block is dropped modulo 2^56
-  logic [Blocks:0] carry;
+  logic carry_out;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // The bits below 2^-28 only pass their carry up
@@ -378,19 +344,16 @@ module gsc_sfu_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [YBits-1:0] value;
 
-  assign carry[0] = 1'b0;
-
-  for (genvar block = 0; block < Blocks; block++) begin : g_block
-    logic [BlockBits:0] plain;
-    logic [BlockBits:0] next;
-    assign plain = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
-        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]};
-    assign next = {1'b0, s3_sum_row[BlockBits*block+:BlockBits]} +
-        {1'b0, s3_carry_row[BlockBits*block+:BlockBits]} + (BlockBits + 1)'(1);
-    assign total[BlockBits*block+:BlockBits] = carry[block] ? next[BlockBits-1:0] :
-        plain[BlockBits-1:0];
-    assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
-  end
+  gsc_carry_select_adder #(
+      .Width (SumBits),
+      .Blocks(4)
+  ) u_sum (
+      .a_i    (s3_sum_row),
+      .b_i    (s3_carry_row),
+      .carry_i(1'b0),
+      .sum_o  (total),
+      .carry_o(carry_out)
+  );
 
   // Exact at the range start
   always_comb begin
@@ -435,7 +398,13 @@ module gsc_sfu_lane (
 
   assign log_magnitude = log_sum[LogBits-1] ? (log_sum[LogBits-2:0] ^ log_lower_set) :
       log_sum[LogBits-2:0];
-  assign log_zeros = count_leading_zeros_log(log_magnitude);
+
+  gsc_leading_zeros #(
+      .Width(LogBits - 1)
+  ) u_log_zeros (
+      .value_i(log_magnitude),
+      .count_o(log_zeros)
+  );
 
   // The table generator checks that y stays below 2
   always_comb begin
