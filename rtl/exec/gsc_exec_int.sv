@@ -127,43 +127,37 @@ module gsc_exec_int (
     // Carry-save multiplier
     localparam int ProductBits = 2 * WordBits;
     localparam int Rows = WordBits + 3;
-    localparam int TreeRows = 3 * Rows - 4;
 
     typedef logic [ProductBits-1:0] row_t;
 
     word_t fix_multiplier;
     word_t fix_multiplicand;
-    // Each adder row reads only earlier rows of the array, which the simulator
-    // cannot see when it orders the array as one signal
-    /* verilator lint_off UNOPTFLAT */
-    row_t tree[TreeRows];
-    /* verilator lint_on UNOPTFLAT */
+    row_t [Rows-1:0] rows;
+    row_t array_sum;
+    row_t array_carry;
 
     assign fix_multiplier   = (s1_signed_high && multiplicand[WordBits-1]) ? multiplier : '0;
     assign fix_multiplicand = (s1_signed_high && multiplier[WordBits-1]) ? multiplicand : '0;
 
     // Partial product rows
     for (genvar row = 0; row < WordBits; row++) begin : g_partial
-      assign tree[row] = multiplier[row] ? (row_t'(multiplicand) << row) : '0;
+      assign rows[row] = multiplier[row] ? (row_t'(multiplicand) << row) : '0;
     end
 
     // Two inverted rows and a constant take the signed correction of MULHI off
     // the upper half, so the array itself stays unsigned
-    assign tree[WordBits]   = {~fix_multiplier, {WordBits{1'b0}}};
-    assign tree[WordBits+1] = {~fix_multiplicand, {WordBits{1'b0}}};
-    assign tree[WordBits+2] = row_t'(2) << WordBits;
+    assign rows[WordBits]   = {~fix_multiplier, {WordBits{1'b0}}};
+    assign rows[WordBits+1] = {~fix_multiplicand, {WordBits{1'b0}}};
+    assign rows[WordBits+2] = row_t'(2) << WordBits;
 
-    // Carry-save reduction
-    for (genvar adder = 0; adder < Rows - 2; adder++) begin : g_csa
-      row_t in_a;
-      row_t in_b;
-      row_t in_c;
-      assign in_a = tree[3*adder];
-      assign in_b = tree[3*adder+1];
-      assign in_c = tree[3*adder+2];
-      assign tree[Rows+2*adder] = in_a ^ in_b ^ in_c;
-      assign tree[Rows+2*adder+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) << 1;
-    end
+    gsc_carry_save_array #(
+        .Rows(Rows),
+        .Bits(ProductBits)
+    ) u_multiplier (
+        .rows_i (rows),
+        .sum_o  (array_sum),
+        .carry_o(array_carry)
+    );
 
     // SAD byte differences
     logic [3:0][7:0] byte_diff;
@@ -189,8 +183,8 @@ module gsc_exec_int (
     always_ff @(posedge clk) begin
       s2_direct        <= direct;
       s2_c             <= c;
-      s2_product_sum   <= tree[TreeRows-2];
-      s2_product_carry <= tree[TreeRows-1];
+      s2_product_sum   <= array_sum;
+      s2_product_carry <= array_carry;
       s2_diff_sum      <= diff_sum;
     end
 
@@ -199,29 +193,23 @@ module gsc_exec_int (
     // We add the product in 8-bit blocks formed for both carries. Synthesis
     // sizes one long sum to just meet its own estimate, which misses the clock
     // once wired.
-    localparam int Blocks = 8;
-    localparam int BlockBits = ProductBits / Blocks;
-
     /* verilator lint_off UNUSEDSIGNAL */
     // The carry out of the top block is dropped modulo 2^64
-    logic [Blocks:0] carry;
+    logic carry_out;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ProductBits-1:0] product;
     word_t sad;
 
-    assign carry[0] = 1'b0;
-
-    for (genvar block = 0; block < Blocks; block++) begin : g_block
-      logic [BlockBits:0] plain;
-      logic [BlockBits:0] next;
-      assign plain = {1'b0, s2_product_sum[BlockBits*block+:BlockBits]} +
-          {1'b0, s2_product_carry[BlockBits*block+:BlockBits]};
-      assign next = {1'b0, s2_product_sum[BlockBits*block+:BlockBits]} +
-          {1'b0, s2_product_carry[BlockBits*block+:BlockBits]} + (BlockBits + 1)'(1);
-      assign product[BlockBits*block+:BlockBits] = carry[block] ? next[BlockBits-1:0] :
-          plain[BlockBits-1:0];
-      assign carry[block+1] = carry[block] ? next[BlockBits] : plain[BlockBits];
-    end
+    gsc_carry_select_adder #(
+        .Width (ProductBits),
+        .Blocks(8)
+    ) u_product (
+        .a_i    (s2_product_sum),
+        .b_i    (s2_product_carry),
+        .carry_i(1'b0),
+        .sum_o  (product),
+        .carry_o(carry_out)
+    );
 
     assign sad = s2_c + 32'(s2_diff_sum);
 
