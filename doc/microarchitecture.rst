@@ -548,6 +548,14 @@ The SFU reduces the argument in stage 1 and reads its tables in stage 2. Stage
 3 reduces the polynomial terms to a sum and a carry row and stage 4 adds them.
 Stages 5 and 6 normalize, round and pack.
 
+The three pipes share their arithmetic blocks, which sit in rtl/common. The
+INT and FMA multipliers, the FMA's window row and the SFU's polynomial terms
+are reduced by gsc_carry_save_array. The INT product, the middle of the FMA
+window and the SFU sum are added by gsc_carry_select_adder. The FMA
+normalization and the SFU's argument reduction and LG2 result count leading
+zeros with gsc_leading_zeros. In simulation each block checks its result
+against a plain reference.
+
 Each slice's pipes report which warp slots have work in them, in a registered
 vector (busy_slots_o of gsc_exec). A slot's bit is set from the cycle after its
 request reaches a pipe input until the cycle after its writeback leaves the
