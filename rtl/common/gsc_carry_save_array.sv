@@ -53,10 +53,8 @@ module gsc_carry_save_array #(
     for (int row = 0; row < Rows; row++) begin
       expected += rows_i[row];
     end
-    if (!$isunknown(rows_i)) begin
-      assert final (row_t'(sum_o + carry_o) == expected)
-      else $error("gsc_carry_save_array: rows reduce to a wrong sum");
-    end
+    assert final ($isunknown(rows_i) || row_t'(sum_o + carry_o) == expected)
+    else $error("gsc_carry_save_array: rows reduce to a wrong sum");
   end
 `endif
 

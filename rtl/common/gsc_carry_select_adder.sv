@@ -45,11 +45,10 @@ module gsc_carry_select_adder #(
   // Sum check against a plain add
   always_comb begin
     for (int pick = 0; pick < Carries; pick++) begin
-      if (!$isunknown({a_i, b_i, carry_i})) begin
-        assert final ({carry_o[pick], sum_o[pick]} ==
-                      {1'b0, a_i} + {1'b0, b_i} + (Width + 1)'(carry_i[pick]))
-        else $error("gsc_carry_select_adder: wrong sum for carry-in %0d", pick);
-      end
+      logic [Width:0] expected;
+      expected = {1'b0, a_i} + {1'b0, b_i} + (Width + 1)'(carry_i[pick]);
+      assert final ($isunknown({a_i, b_i, carry_i}) || {carry_o[pick], sum_o[pick]} == expected)
+      else $error("gsc_carry_select_adder: wrong sum for carry-in %0d", pick);
     end
   end
 `endif

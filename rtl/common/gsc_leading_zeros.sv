@@ -42,10 +42,8 @@ module gsc_leading_zeros #(
     for (int position = 0; position < Width; position++) begin
       if (value_i[position]) expected = Width - 1 - position;
     end
-    if (!$isunknown(value_i)) begin
-      assert final (count_o == CountBits'(expected))
-      else $error("gsc_leading_zeros: count %0d, expected %0d", count_o, expected);
-    end
+    assert final ($isunknown(value_i) || count_o == CountBits'(expected))
+    else $error("gsc_leading_zeros: count %0d, expected %0d", count_o, expected);
   end
 `endif
 
