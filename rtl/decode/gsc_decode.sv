@@ -211,7 +211,6 @@ module gsc_decode #(
   endfunction
 
   reg_vec_t [MaxWarps-1:0] sb_q;
-  warp_vec_t pending_next;
 
   // Member heads against the leader
   /* verilator lint_off UNUSEDSIGNAL */
@@ -466,8 +465,7 @@ module gsc_decode #(
       .issue_mem_i   (issue_mem),
       .mem_drop_i    (lsu_halt),
       .clear_i       (killed | freed | placed),
-      .pending_o     (sb_q),
-      .pending_next_o(pending_next)
+      .pending_o     (sb_q)
   );
 
   // A leader keeps its gang's pair through an LSU fault while another member
@@ -652,22 +650,39 @@ module gsc_decode #(
     end
   end
 
-  // Outputs to fetch and dispatch
+  // Outputs to fetch
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ibuf_empty_o <= '0;
-      warp_busy_o  <= '0;
     end else begin
       for (int w = 0; w < MaxWarps; w++) begin
         ibuf_empty_o[w] <= (ent_valid_d[w] == 2'b00) && !adv_pending_next[w] && live_d[w] &&
             (!halted_d[w] || leader_q[w]);
-        // We leave out a halted warp's scoreboard, because it can hold the
-        // destination of a faulted load that no writeback clears.
-        warp_busy_o[w]  <= (pending_next[w] && !halted_d[w]) || memwait_d[w] || stage_holds[w] ||
+      end
+    end
+  end
+
+  // Busy warps out
+  //
+  // We register the busy flag from the present scoreboard and waits only, so
+  // the picks stay off it. A warp picked in the last cycle is then missing
+  // from the flop for one cycle, and the scheduler's stage shows it instead.
+  // A halted warp's scoreboard is left out, because it can hold the
+  // destination of a faulted load that no writeback clears.
+  warp_vec_t busy_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      for (int w = 0; w < MaxWarps; w++) begin
+        busy_q[w] <= (sb_q[w] != '0 && !halted_q[w]) || memwait_q[w] || stage_holds[w] ||
             collector_holds[w];
       end
     end
   end
+
+  assign warp_busy_o = busy_q | stage_holds;
 
   // Checks
 `ifndef SYNTHESIS

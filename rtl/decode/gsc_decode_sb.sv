@@ -17,8 +17,7 @@ module gsc_decode_sb (
     input gsc_pkg::warp_vec_t mem_drop_i,
     input gsc_pkg::warp_vec_t clear_i,
 
-    output logic               [gsc_pkg::MaxWarps-1:0][gsc_pkg::NumRegs-1:0] pending_o,
-    output gsc_pkg::warp_vec_t                                               pending_next_o
+    output logic [gsc_pkg::MaxWarps-1:0][gsc_pkg::NumRegs-1:0] pending_o
 );
 
   import gsc_pkg::*;
@@ -76,34 +75,8 @@ module gsc_decode_sb (
     end
   end
 
-  // The kept bits are reduced in parallel with the pick and the issued write
-  // adds one term, so the pending flag does not wait for the register decode.
-  reg_vec_t sb_kept[MaxWarps];
-  warp_vec_t issue_write;
-  warp_vec_t issue_dropped;
-
   always_comb begin
-    for (int w = 0; w < MaxWarps; w++) sb_kept[w] = sb_q[w];
-    for (int s = 0; s < MaxSlices; s++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (sb_clear_i[s][b].valid) begin
-          sb_kept[warp_id(slice_t'(s), sb_clear_i[s][b].slot)][sb_clear_i[s][b].rd] = 1'b0;
-        end
-      end
-    end
-    for (int w = 0; w < MaxWarps; w++) begin
-      automatic logic dropping = mem_drop_i[w] && mem_wr_q[w];
-      if (dropping) sb_kept[w][mem_rd_q[w]] = 1'b0;
-      issue_write[w] = issue_i[w] && issue_dec_i[w].wr_rd;
-      issue_dropped[w] = dropping && mem_rd_q[w] == issue_dec_i[w].rd;
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < MaxWarps; w++) begin
-      pending_o[w] = sb_q[w];
-      pending_next_o[w] = !clear_i[w] && ((sb_kept[w] != '0) || (issue_write[w] && !issue_dropped[w]));
-    end
+    for (int w = 0; w < MaxWarps; w++) pending_o[w] = sb_q[w];
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -123,9 +96,10 @@ module gsc_decode_sb (
 
   // Checks
 `ifndef SYNTHESIS
-  for (genvar w = 0; w < MaxWarps; w++) begin : g_pending_check
-    assert property (@(posedge clk) disable iff (!rst_ni) pending_next_o[w] == (sb_d[w] != '0))
-    else $error("gsc_decode_sb: next pending flag of warp %0d differs from the next scoreboard", w);
+  for (genvar w = 0; w < MaxWarps; w++) begin : g_waw_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     issue_i[w] && issue_dec_i[w].wr_rd |-> !sb_q[w][issue_dec_i[w].rd])
+    else $error("gsc_decode_sb: warp %0d issued a write to a pending register", w);
   end
 `endif
 
