@@ -210,8 +210,10 @@ module gsc_core
   // CTA dispatch and barriers
 
   // Kill requests
-  assign kill_req = diverge_kill_req | gang_kill_req | coll_kill_req[0] | coll_kill_req[1]
-      | coll_kill_req[2] | coll_kill_req[3] | lsu_kill_req;
+  always_comb begin
+    kill_req = diverge_kill_req | gang_kill_req | lsu_kill_req;
+    for (int slice = 0; slice < NumSlices; slice++) kill_req = kill_req | coll_kill_req[slice];
+  end
 
   // Each cache may answer at its own time, so we hold each answer until the
   // request drops.
