@@ -204,8 +204,23 @@ module gsc_core
   );
 
   // Core idle
-  assign core_idle = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0) & (slot_busy == '0)
-      & (event_busy == '0);
+  //
+  // Decode's busy flags are registered from its scoreboard and waits, so they
+  // show a change a cycle after the other units' outputs. We therefore ask for
+  // idle in two cycles here, and RAS asks for this bit in two cycles again, so
+  // a hand-off that no busy output shows for two cycles cannot end a quiesce.
+  logic idle_now;
+  logic idle_q;
+
+  assign idle_now = lsu_idle & ~ifetch_busy & ~(|coll_busy) & (warp_busy == '0) &
+      (slot_busy == '0) & (event_busy == '0);
+
+  always_ff @(posedge clk or negedge ras_rst_n) begin
+    if (!ras_rst_n) idle_q <= 1'b0;
+    else idle_q <= idle_now;
+  end
+
+  assign core_idle = idle_now & idle_q;
 
   // CTA dispatch and barriers
 
@@ -691,6 +706,37 @@ module gsc_core
                      core_idle |-> u_gang.u_arb.event_credit_q[slice] == 3'd4)
     else $error("gsc_core: idle with event credits of slice %0d out", slice);
   end
+
+  // Nothing in flight when idle
+  //
+  // An instruction is in flight from its pick until it is written back or
+  // retired: in a scheduler's stage, a collector or a pipe, with a pending
+  // write or memory wait of a warp that has not halted, on the ordered path, in
+  // a write queue, in the LSU, or as a table event.
+  logic [MaxSlices-1:0] stage_full;
+  logic [MaxSlices-1:0] collector_full;
+  warp_vec_t warp_pending;
+  logic in_flight;
+
+  always_comb begin
+    for (int slice = 0; slice < MaxSlices; slice++) begin
+      stage_full[slice] = sched_stage[slice].valid;
+      collector_full[slice] = 1'b0;
+      for (int coll = 0; coll < 8; coll++) begin
+        if (coll_src[slice][coll].busy) collector_full[slice] = 1'b1;
+      end
+    end
+    for (int warp = 0; warp < MaxWarps; warp++) begin
+      warp_pending[warp] = !u_decode.halted_q[warp] &&
+          (u_decode.sb_q[warp] != '0 || u_decode.memwait_q[warp]);
+    end
+    in_flight = stage_full != '0 || collector_full != '0 || warp_pending != '0 ||
+        exec_busy_slots != '0 || rf_busy_slots != '0 || coll_busy_slots != '0 ||
+        ord_gnt.valid || ord_gnt_q.valid || lsu_cta_busy != '0 || event_busy != '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!core_rst_n) core_idle |-> !in_flight)
+  else $error("gsc_core: idle reported with an instruction in flight");
 
   // AXI quiet in local reset
   assert property (@(posedge clk) disable iff (!rst_ni)
