@@ -156,10 +156,13 @@ updates are formed per warp. The instruction that each warp would issue
 (its own head, or the leader's head while a gang of its slice is loaded) is
 selected before the picks arrive, and a pick only compares its slot with the
 warp's, so the scoreboard, the memory and ordered-path waits and the pops
-all follow the pick through one compare. The scoreboard's next busy flag
-reduces the bits that stay and adds the issued destination as one term,
-rather than reducing the next scoreboard. The rest of the unit sits in these
-submodules:
+all follow the pick through one compare. The busy flag of each warp
+(warp_busy_o, read by the divergence unit for a re-join and by the core's
+idle bit) is registered from the present scoreboard, memory wait, issue
+stage and collectors, so no pick reaches it. A warp picked in the last
+cycle is missing from that flop for one cycle, and decode ORs in the
+schedulers' issue stages after the flop to cover it. The rest of the unit
+sits in these submodules:
 
 ================ ==========================================================
 Module           Job
@@ -1433,11 +1436,23 @@ need not be that last one, and its own bit then stays set until the CTA is
 freed. Decode therefore leaves the scoreboard of a halted warp out of its
 busy output, so STATUS.quiesced and the idle bit can rise while the CTA runs
 on or waits under quiesce. Whatever the halted warp still has in flight shows
-in the collectors', pipes', write queues' and LSU's busy outputs. RAS asks
-for the idle bit in two consecutive cycles before it reports quiesced or
-starts the abort of a local reset, which covers a hand-off (a load result
+in the collectors', pipes', write queues' and LSU's busy outputs.
+
+The core's idle bit (bit 2 of STATUS) is low while any of these shows work:
+the LSU, fetch, the collectors, decode's busy flags, the slot presence of
+the collectors, pipes and write queues, and the table events. Decode's flags
+show the scoreboard and the memory waits a cycle after they change, so
+gsc_core asks for that AND in two consecutive cycles before it raises the
+idle bit. RAS then asks for the idle bit in two consecutive cycles before
+it reports quiesced or starts the abort of a local reset. Quiesced therefore
+needs three idle cycles in a row, which covers a hand-off (a load result
 passing from the LSU to a write queue, say) that no busy output shows for
-one cycle.
+up to two cycles. gsc_core asserts in every simulation that the idle bit is
+never high while an instruction is in flight, that is, while a scheduler's
+issue stage or a collector holds one, a warp that has not halted has a
+pending write or memory wait, a group is granted or presented on the
+ordered path, a pipe or write queue holds a slot, the LSU reports a CTA
+busy, or a table event is queued.
 
 Every unit that can find several errors in one cycle has a record output for
 each of them, and RAS (gsc_ras_log) keeps a one-record holding register for
