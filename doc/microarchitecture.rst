@@ -1158,10 +1158,18 @@ once every older read of its line has returned. Each entry keeps a registered
 flag that its read set is empty, so picking the head is one bit of a 64-entry
 mux rather than a reduction of the head's whole read set. Sending is a
 two-stage pipeline. The head's line data and strobes are read from the table
-RAM while the entry before it sits on the request port, and the AXI master
-takes the next write in the cycle that the last beat of the current one
-leaves. Stores that each touch a line of their own therefore keep the W
-channel busy in every cycle.
+RAM in the cycle after the entry before it has left the request port, while
+the AXI master sends that entry's beats, and the master takes the next write
+in the cycle that the last beat of the current one leaves. We wait for the
+port to empty rather than read in the cycle of its handshake because WREADY
+then reached the table's read enable, pointers and counts, which was the
+LSU's worst path in synthesis (-611 ps on the path report of make
+synth-unit UNIT=gsc_lsu). The wait costs no W beat. A write taken in cycle T
+sends its beats in T+1 to T+4 at the earliest, while the next head is read
+in T+1, checked in T+2 and offered from T+3. Stores that each touch a line of
+their own therefore keep the W channel busy in every cycle. Only after a
+piece is dropped on the port does the next one leave a cycle later than it
+would with a read in the handshake cycle.
 
 The fill line buffers, the MSHR target rows and the write table's data are
 not copies of the L2, so they are SECDED-protected like the register file,
@@ -1294,7 +1302,7 @@ Measure                                Result
 Shuffles, groups per cycle             0.995
 L1-hit loads, groups per cycle         0.995
 Split-check L1-hit loads, gangs of two 0.995
-Stores, groups per cycle               0.292
+Stores, groups per cycle               0.291
 W beats per cycle                      1.000
 ====================================== ================
 

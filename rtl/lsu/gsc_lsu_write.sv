@@ -14,29 +14,29 @@ module gsc_lsu_write
     localparam type wmask_t = logic [WriteEntries-1:0],
     localparam type mmask_t = logic [MshrCount-1:0]
 ) (
-    input  logic                      clk,
-    input  logic                      rst_ni,
-    input  logic                      enqueue_i,
+    input  logic                       clk,
+    input  logic                       rst_ni,
+    input  logic                       enqueue_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Every piece in the table is a store
-    input  piece_t                    piece_i,
+    input  piece_t                     piece_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mmask_t                    read_wait_i,
-    output logic                      full_o,
-    input  line_t                     lookup_line_i,
-    output wmask_t                    line_writes_o,
-    output wmask_t                    done_now_o,
-    input  mmask_t                    fill_done_i,
-    output logic                      write_req_valid_o,
-    input  logic                      write_req_ready_i,
-    output write_req_t                write_req_o,
-    input  logic                      b_valid_i,
-    input  logic        [        1:0] b_resp_i,
-    output logic                      b_ready_o,
-    output store_done_t               store_done_o,
-    input  logic        [MaxCtas-1:0] killed_i,
-    output wdata_check_t              wdata_check_o,
-    output logic                      empty_o
+    input  mmask_t                     read_wait_i,
+    output logic                       full_o,
+    input  line_t                      lookup_line_i,
+    output wmask_t                     line_writes_o,
+    output wmask_t                     done_now_o,
+    input  mmask_t                     fill_done_i,
+    output logic                       write_req_valid_o,
+    input  logic                       write_req_ready_i,
+    output write_req_t                 write_req_o,
+    input  logic                       b_valid_i,
+    input  logic         [        1:0] b_resp_i,
+    output logic                       b_ready_o,
+    output store_done_t                store_done_o,
+    input  logic         [MaxCtas-1:0] killed_i,
+    output wdata_check_t               wdata_check_o,
+    output logic                       empty_o
 );
 
   localparam int unsigned WriteBits = $clog2(WriteEntries);
@@ -46,24 +46,24 @@ module gsc_lsu_write
   typedef logic [WriteBits-1:0] wentry_t;
 
   // Entries
-  logic   [WriteEntries-1:0]      write_valid;
-  line_t  [WriteEntries-1:0]      write_line;
-  islot_t [WriteEntries-1:0]      write_islot;
-  cta_t   [WriteEntries-1:0]      write_cta;
-  lane_t  [WriteEntries-1:0]      write_lane;
-  logic   [WriteEntries-1:0][4:0] write_offset;
-  logic   [WriteEntries-1:0]      write_issued;
-  logic   [WriteEntries-1:0]      write_skipped;
-  mmask_t [WriteEntries-1:0]      write_read_wait;
-  wmask_t                         write_clear;
-  wentry_t                        write_alloc_ptr;
-  wentry_t                        write_issue_ptr;
-  wentry_t                        write_done_ptr;
-  logic   [     WriteBits:0]      write_count;
-  logic   [     WriteBits:0]      write_unissued;
-  logic   [     WriteBits:0]      write_outstanding;
-  logic                           write_complete;
-  logic                           write_complete_skipped;
+  logic    [WriteEntries-1:0]      write_valid;
+  line_t   [WriteEntries-1:0]      write_line;
+  islot_t  [WriteEntries-1:0]      write_islot;
+  cta_t    [WriteEntries-1:0]      write_cta;
+  lane_t   [WriteEntries-1:0]      write_lane;
+  logic    [WriteEntries-1:0][4:0] write_offset;
+  logic    [WriteEntries-1:0]      write_issued;
+  logic    [WriteEntries-1:0]      write_skipped;
+  mmask_t  [WriteEntries-1:0]      write_read_wait;
+  wmask_t                          write_clear;
+  wentry_t                         write_alloc_ptr;
+  wentry_t                         write_issue_ptr;
+  wentry_t                         write_done_ptr;
+  logic    [     WriteBits:0]      write_count;
+  logic    [     WriteBits:0]      write_unissued;
+  logic    [     WriteBits:0]      write_outstanding;
+  logic                            write_complete;
+  logic                            write_complete_skipped;
 
   function automatic wentry_t next_entry(wentry_t entry);
     return (entry == wentry_t'(WriteEntries - 1)) ? '0 : entry + 1'b1;
@@ -83,45 +83,46 @@ module gsc_lsu_write
 
   // Issue
   //
-  // The head's data is read while the entry before it is on the request port,
-  // so back-to-back writes leave one per cycle. The head's flags (older reads
-  // all returned, CTA killed) are registered a cycle ahead for both the
-  // current and the next entry, so no cycle selects among the entries after
-  // deciding to advance.
-  logic                             head_ready;
-  logic                             head_killed;
-  logic                             head_skip;
-  logic                             head_read;
-  logic                             head_advance;
-  wentry_t                          head_next;
-  logic                             head_clear_q;
-  logic                             head_killed_q;
-  logic                             send_valid;
-  wentry_t                          send_entry;
-  cta_t                             send_cta;
-  logic                             send_killed;
-  logic                             send_drop;
-  logic                             write_sent;
-  logic [LineBits+LineStrbBits-1:0] write_rdata;
-  logic [     WriteBits:0]          write_committed;
-  logic [WriteWords-1:0][WordBits-1:0] write_wwords;
-  logic [WriteWords-1:0][CodeBits-1:0] write_wcode;
-  logic [WriteWords-1:0][CodeBits-1:0] write_rcode;
-  logic                                write_single;
-  logic                                write_double;
-  logic                                send_checked;
-  logic                                send_uncorrected;
-  logic [   WriteWordBits-1:0]         write_word;
-  logic [                 6:0]         write_syndrome;
+  // The head's data is read in the cycle after the request port empties, so
+  // the handshake (W ready from the bus) never reaches the read enable, the
+  // pointers or the counts. The AXI master holds a write for at least four W
+  // beats, and the next piece is read and checked within three cycles of the
+  // handshake, so this costs no W beat. The head's flags (older reads all
+  // returned, CTA killed) are registered a cycle ahead for both the current
+  // and the next entry, so no cycle selects among the entries after deciding
+  // to advance.
+  logic                                              head_ready;
+  logic                                              head_killed;
+  logic                                              head_skip;
+  logic                                              head_read;
+  logic                                              head_advance;
+  wentry_t                                           head_next;
+  logic                                              head_clear_q;
+  logic                                              head_killed_q;
+  logic                                              send_valid;
+  wentry_t                                           send_entry;
+  cta_t                                              send_cta;
+  logic                                              send_killed;
+  logic                                              send_drop;
+  logic                                              write_sent;
+  logic    [LineBits+LineStrbBits-1:0]               write_rdata;
+  logic    [           WriteWords-1:0][WordBits-1:0] write_wwords;
+  logic    [           WriteWords-1:0][CodeBits-1:0] write_wcode;
+  logic    [           WriteWords-1:0][CodeBits-1:0] write_rcode;
+  logic                                              write_single;
+  logic                                              write_double;
+  logic                                              send_checked;
+  logic                                              send_uncorrected;
+  logic    [        WriteWordBits-1:0]               write_word;
+  logic    [                      6:0]               write_syndrome;
 
   assign head_killed = write_unissued != '0 && head_killed_q;
   assign head_ready = write_unissued != '0 && head_clear_q;
-  assign write_committed = write_outstanding + (WriteBits + 1)'(send_valid);
 
   // Head skip or read
   assign head_skip = head_killed;
-  assign head_read = head_ready && !head_killed && (!send_valid || write_sent || send_drop) &&
-      write_committed < (WriteBits + 1)'(Cfg.max_writes);
+  assign head_read = head_ready && !head_killed && !send_valid &&
+      write_outstanding < (WriteBits + 1)'(Cfg.max_writes);
   assign head_advance = head_skip || head_read;
   assign head_next = head_advance ? next_entry(write_issue_ptr) : write_issue_ptr;
 
@@ -366,7 +367,9 @@ module gsc_lsu_write
       end
 
       write_count <= write_count + (WriteBits + 1)'(enqueue_i) - (WriteBits + 1)'(write_complete);
-      unique case ({enqueue_i, head_advance})
+      unique case ({
+        enqueue_i, head_advance
+      })
         2'b10:   write_unissued <= unissued_up;
         2'b01:   write_unissued <= unissued_down;
         default: write_unissued <= write_unissued;
