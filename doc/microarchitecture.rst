@@ -1079,6 +1079,13 @@ piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
 (row = slot), each word with its own SECDED code. A piece writes only the
 lanes it serves, and every write is a whole row of one lane RAM.
 
+The L1's deliveries, first lookups and write completions reach the load
+return a cycle later through one register, which also holds the slot of each
+decoded one-hot. Each slot's piece counts therefore read flops of their own.
+Decoded behind the register, the slot number fanned out to all 32 counters
+and was the load return's worst path (-267 ps on the path report of make
+synth-unit UNIT=gsc_lsu).
+
 Finished slots go through three stages, so that one load completes per cycle.
 
 * Pick. A priority encoder chooses the lowest slot that is ready to finish,

@@ -177,32 +177,32 @@ module gsc_lsu
   );
 
   // L1 and write table
-  delivery_t                 l1_delivery;
-  lookup_t                   l1_lookup;
-  lookup_t                   lookup;
-  store_done_t               l1_store_done;
-  delivery_t                 delivery;
-  store_done_t               store_done;
-  logic                      read_req_valid;
-  logic                      read_req_ready;
-  read_req_t                 read_req;
-  read_beat_t                read_beat;
-  logic                      write_req_valid;
-  logic                      write_req_ready;
-  write_req_t                write_req;
-  logic                      b_valid;
-  logic        [        1:0] b_resp;
-  logic                      b_ready;
-  err_evt_t                  l1_err;
-  islot_t                    parity_islot;
-  warp_t                     parity_warp;
-  pc_t                       parity_pc;
-  smask_t                    parity_group;
-  logic        [MaxCtas-1:0] target_kill;
-  wdata_check_t              wdata_check;
-  logic                      l1_empty;
-  logic                      l1_idle;
-  logic        [MaxCtas-1:0] l1_busy;
+  delivery_t                  l1_delivery;
+  lookup_t                    l1_lookup;
+  lookup_t                    lookup;
+  store_done_t                l1_store_done;
+  delivery_t                  delivery;
+  store_done_t                store_done;
+  logic                       read_req_valid;
+  logic                       read_req_ready;
+  read_req_t                  read_req;
+  read_beat_t                 read_beat;
+  logic                       write_req_valid;
+  logic                       write_req_ready;
+  write_req_t                 write_req;
+  logic                       b_valid;
+  logic         [        1:0] b_resp;
+  logic                       b_ready;
+  err_evt_t                   l1_err;
+  islot_t                     parity_islot;
+  warp_t                      parity_warp;
+  pc_t                        parity_pc;
+  smask_t                     parity_group;
+  logic         [MaxCtas-1:0] target_kill;
+  wdata_check_t               wdata_check;
+  logic                       l1_empty;
+  logic                       l1_idle;
+  logic         [MaxCtas-1:0] l1_busy;
 
   gsc_lsu_l1 #(
       .Cfg(Cfg)
@@ -244,21 +244,32 @@ module gsc_lsu
 
   // Return register
   //
-  // A hit's lookup and delivery reach the load return in the same cycle.
+  // A hit's lookup and delivery reach the load return in the same cycle. The
+  // slot of each is also registered one-hot, so the 32 slot counters each read
+  // a flop of their own instead of one slot number that fans out to all.
   logic        delivery_valid;
   logic        store_done_valid;
   delivery_t   delivery_q;
   store_done_t store_done_q;
+  islot_mask_t delivery_slots;
+  islot_mask_t lookup_slots;
+  islot_mask_t store_done_slots;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       delivery_valid   <= 1'b0;
       store_done_valid <= 1'b0;
       lookup           <= '0;
+      delivery_slots   <= '0;
+      lookup_slots     <= '0;
+      store_done_slots <= '0;
     end else begin
       delivery_valid   <= l1_delivery.valid;
       store_done_valid <= l1_store_done.valid;
       lookup           <= l1_lookup;
+      delivery_slots   <= islot_select(l1_delivery.valid, l1_delivery.islot);
+      lookup_slots     <= islot_select(l1_lookup.valid, l1_lookup.islot);
+      store_done_slots <= islot_select(l1_store_done.valid, l1_store_done.islot);
     end
   end
 
@@ -324,40 +335,43 @@ module gsc_lsu
   pc_t                     wdata_pc;
 
   gsc_lsu_return u_return (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .alloc_i      (global_valid && global_ready),
-      .alloc_ready_o(alloc_ready),
-      .alloc_islot_o(alloc_islot),
-      .instr_i      (instr),
-      .issue_i      (issue),
-      .issue_islot_i(issue_islot),
-      .issue_last_i (issue_last),
-      .lookup_i     (lookup),
-      .delivery_i   (delivery),
-      .store_done_i (store_done),
-      .killed_i     (killed),
-      .wb_valid_o   (return_wb_valid),
-      .wb_ready_i   (return_wb_ready),
-      .wb_o         (return_wb),
-      .wb_drop_o    (return_wb_drop),
-      .mem_pass_o   (return_pass),
-      .lsplit_o     (lsplit_o),
-      .fault_valid_o(return_fault_valid),
-      .fault_ready_i(return_fault_ready),
-      .fault_o      (return_fault),
-      .err_o        (return_err),
-      .err_ready_i  (return_err_ready),
-      .kill_req_o   (return_kill_req),
-      .info_islot_i (wdata_check.islot),
-      .info_warp_o  (wdata_warp),
-      .info_pc_o    (wdata_pc),
-      .l1_islot_i   (parity_islot),
-      .l1_warp_o    (parity_warp),
-      .l1_pc_o      (parity_pc),
-      .l1_group_o   (parity_group),
-      .idle_o       (return_idle),
-      .cta_busy_o   (return_busy)
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .alloc_i           (global_valid && global_ready),
+      .alloc_ready_o     (alloc_ready),
+      .alloc_islot_o     (alloc_islot),
+      .instr_i           (instr),
+      .issue_i           (issue),
+      .issue_islot_i     (issue_islot),
+      .issue_last_i      (issue_last),
+      .lookup_i          (lookup),
+      .delivery_i        (delivery),
+      .store_done_i      (store_done),
+      .lookup_slots_i    (lookup_slots),
+      .delivery_slots_i  (delivery_slots),
+      .store_done_slots_i(store_done_slots),
+      .killed_i          (killed),
+      .wb_valid_o        (return_wb_valid),
+      .wb_ready_i        (return_wb_ready),
+      .wb_o              (return_wb),
+      .wb_drop_o         (return_wb_drop),
+      .mem_pass_o        (return_pass),
+      .lsplit_o          (lsplit_o),
+      .fault_valid_o     (return_fault_valid),
+      .fault_ready_i     (return_fault_ready),
+      .fault_o           (return_fault),
+      .err_o             (return_err),
+      .err_ready_i       (return_err_ready),
+      .kill_req_o        (return_kill_req),
+      .info_islot_i      (wdata_check.islot),
+      .info_warp_o       (wdata_warp),
+      .info_pc_o         (wdata_pc),
+      .l1_islot_i        (parity_islot),
+      .l1_warp_o         (parity_warp),
+      .l1_pc_o           (parity_pc),
+      .l1_group_o        (parity_group),
+      .idle_o            (return_idle),
+      .cta_busy_o        (return_busy)
   );
 
   // Barrier clear

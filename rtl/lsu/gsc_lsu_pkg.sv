@@ -17,6 +17,7 @@ package gsc_lsu_pkg;
 
   // Index and data types
   typedef logic [$clog2(InstrSlots)-1:0] islot_t;
+  typedef logic [InstrSlots-1:0] islot_mask_t;
   typedef logic [$clog2(MshrCount)-1:0] mshr_t;
   typedef logic [LineAddrBits-1:0] line_t;
   typedef logic [GroupLanes-1:0][4:0] offsets_t;
@@ -163,6 +164,15 @@ package gsc_lsu_pkg;
     return index;
   endfunction
 
+  // One-hot instruction slot, empty when not valid
+  function automatic islot_mask_t islot_select(logic valid, islot_t islot);
+    islot_mask_t slots;
+    for (int index = 0; index < InstrSlots; index++) begin
+      slots[index] = valid && islot == islot_t'(index);
+    end
+    return slots;
+  endfunction
+
   // Gang leader slice
   /* verilator lint_off UNUSEDSIGNAL */
   // A group whose lower three slices are clear can only be the top slice
@@ -174,14 +184,16 @@ package gsc_lsu_pkg;
   // Members owning any lane
   function automatic smask_t lane_members(gmask_t lanes);
     smask_t members;
-    for (int slice = 0; slice < MaxSlices; slice++) members[slice] = lanes[slice*Lanes+:Lanes] != '0;
+    for (int slice = 0; slice < MaxSlices; slice++)
+    members[slice] = lanes[slice*Lanes+:Lanes] != '0;
     return members;
   endfunction
 
   // Lanes of member slices
   function automatic gmask_t member_lanes(smask_t members);
     gmask_t lanes;
-    for (int slice = 0; slice < MaxSlices; slice++) lanes[slice*Lanes+:Lanes] = {Lanes{members[slice]}};
+    for (int slice = 0; slice < MaxSlices; slice++)
+    lanes[slice*Lanes+:Lanes] = {Lanes{members[slice]}};
     return lanes;
   endfunction
 

@@ -24,6 +24,9 @@ module gsc_lsu_return
     input  lookup_t                   lookup_i,
     input  delivery_t                 delivery_i,
     input  store_done_t               store_done_i,
+    input  islot_mask_t               lookup_slots_i,
+    input  islot_mask_t               delivery_slots_i,
+    input  islot_mask_t               store_done_slots_i,
     input  logic        [MaxCtas-1:0] killed_i,
     output logic                      wb_valid_o,
     input  logic                      wb_ready_i,
@@ -128,17 +131,19 @@ module gsc_lsu_return
   assign lookup_members = lane_members(lookup_i.lanes);
 
   gsc_lsu_return_count u_count (
-      .clk           (clk),
-      .rst_ni        (rst_ni),
-      .issue_i       (issue_i),
-      .issue_islot_i (issue_islot_i),
-      .lookup_i      (lookup_i),
-      .delivery_i    (delivery_i),
-      .store_done_i  (store_done_i),
-      .alloc_i       (alloc_i),
-      .alloc_islot_i (alloc_islot_o),
-      .slot_pending_o(slot_pending),
-      .member_clear_o(member_clear)
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .issue_i           (issue_i),
+      .issue_islot_i     (issue_islot_i),
+      .lookup_i          (lookup_i),
+      .delivery_i        (delivery_i),
+      .lookup_slots_i    (lookup_slots_i),
+      .delivery_slots_i  (delivery_slots_i),
+      .store_done_slots_i(store_done_slots_i),
+      .alloc_i           (alloc_i),
+      .alloc_islot_i     (alloc_islot_o),
+      .slot_pending_o    (slot_pending),
+      .member_clear_o    (member_clear)
   );
 
   // Load-split decision
@@ -349,14 +354,15 @@ module gsc_lsu_return
       for (int index = 0; index < InstrSlots; index++) begin
         if (issue_i && issue_last_i && issue_islot_i == islot_t'(index)) slot_issued[index] <= 1'b1;
       end
-      if (lookup_decide) slot_owed[lookup_i.islot] <= 1'b0;
-      if (delivery_i.valid && delivery_i.lost) slot_lost[delivery_i.islot] <= 1'b1;
-      if (delivery_error) begin
-        slot_error[delivery_i.islot]  <= 1'b1;
-        slot_failed[delivery_i.islot] <= slot_failed[delivery_i.islot] | delivery_members;
-      end
-      if (store_done_i.valid && axi_error(store_done_i.resp)) begin
-        slot_error[store_done_i.islot] <= 1'b1;
+      // Returned pieces, by the one-hot slots
+      for (int index = 0; index < InstrSlots; index++) begin
+        if (lookup_slots_i[index] && lookup_i.last) slot_owed[index] <= 1'b0;
+        if (delivery_slots_i[index] && delivery_i.lost) slot_lost[index] <= 1'b1;
+        if (delivery_slots_i[index] && delivery_i.error) begin
+          slot_error[index]  <= 1'b1;
+          slot_failed[index] <= slot_failed[index] | delivery_members;
+        end
+        if (store_done_slots_i[index] && axi_error(store_done_i.resp)) slot_error[index] <= 1'b1;
       end
       if (wb_done) slot_finished[finish_slot] <= slot_finished[finish_slot] | finish_members;
       if (read_release) slot_valid[done_slot] <= 1'b0;

@@ -10,11 +10,13 @@ module gsc_lsu_return_count
     input  logic                                          issue_i,
     input  islot_t                                        issue_islot_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the slot and lanes of a piece are counted
+    // Only the lanes of a piece are counted, by the one-hot slots
     input  lookup_t                                       lookup_i,
     input  delivery_t                                     delivery_i,
-    input  store_done_t                                   store_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  islot_mask_t                                   lookup_slots_i,
+    input  islot_mask_t                                   delivery_slots_i,
+    input  islot_mask_t                                   store_done_slots_i,
     input  logic                                          alloc_i,
     input  islot_t                                        alloc_islot_i,
     output logic        [InstrSlots-1:0][PendingBits-1:0] slot_pending_o,
@@ -34,19 +36,18 @@ module gsc_lsu_return_count
   logic [InstrSlots-1:0][PendingBits-1:0] slot_pending;
   logic [InstrSlots-1:0][PendingBits-1:0] pending_next;
 
-  // The delivery's valid bit comes late from the L1's hit test, so the count
-  // without it and one less are formed first and the delivery only selects
-  logic [InstrSlots-1:0][PendingBits-1:0] pending_kept;
-  logic [InstrSlots-1:0][PendingBits-1:0] pending_delivered;
+  // The coalescer's issue comes late from its line compare, so the count
+  // with and without it are formed first and the issue only selects
+  logic [InstrSlots-1:0][PendingBits-1:0] pending_returned;
+  logic [InstrSlots-1:0][PendingBits-1:0] pending_issued;
 
   always_comb begin
     for (int index = 0; index < InstrSlots; index++) begin
-      pending_kept[index] = slot_pending[index];
-      if (issue_i && issue_islot_i == islot_t'(index)) pending_kept[index] += 1'b1;
-      if (store_done_i.valid && store_done_i.islot == islot_t'(index)) pending_kept[index] -= 1'b1;
-      pending_delivered[index] = pending_kept[index] - 1'b1;
-      pending_next[index] = (delivery_i.valid && delivery_i.islot == islot_t'(index)) ?
-          pending_delivered[index] : pending_kept[index];
+      pending_returned[index] = slot_pending[index] -
+          PendingBits'(delivery_slots_i[index]) - PendingBits'(store_done_slots_i[index]);
+      pending_issued[index] = pending_returned[index] + 1'b1;
+      pending_next[index] = (issue_i && issue_islot_i == islot_t'(index)) ?
+          pending_issued[index] : pending_returned[index];
     end
   end
 
@@ -70,10 +71,8 @@ module gsc_lsu_return_count
       for (int index = 0; index < InstrSlots; index++) begin
         for (int slice = 0; slice < MaxSlices; slice++) begin
           member_pending[index][slice] <= member_pending[index][slice] +
-              MemberBits'(lookup_i.valid && lookup_i.islot == islot_t'(index) &&
-                          lookup_members[slice]) -
-              MemberBits'(delivery_i.valid && delivery_i.islot == islot_t'(index) &&
-                          delivery_members[slice]);
+              MemberBits'(lookup_slots_i[index] && lookup_members[slice]) -
+              MemberBits'(delivery_slots_i[index] && delivery_members[slice]);
         end
       end
     end
