@@ -2,8 +2,9 @@
 //
 // One instruction is held at a time. Each cycle a bank serves the row of its
 // lowest pending lane and all pending lanes on that row, and the other lanes
-// replay later. A single-bit error queues a locked read-correct-write scrub,
-// which runs between instructions as clearing does.
+// replay later. A load marks every lane that read a single-bit error, and
+// after its last access pass it scrubs the marked words in read-correct-write
+// passes under the same conflict rule, before it writes back.
 module gsc_lsu_smem
   import gsc_pkg::*;
   import gsc_lsu_pkg::*;
@@ -28,25 +29,15 @@ module gsc_lsu_smem
 );
 
   localparam int unsigned Rows = Cfg.smem_bytes / (SmemBanks * 4);
-  localparam int unsigned ScrubDepth = 4;
   localparam int unsigned ClearDepth = 2;
 
-  typedef struct packed {
-    bank_t bank;
-    srow_t row;
-  } scrub_t;
-
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StateIdle,
     StateAccess,
-    StateWriteback
+    StateWriteback,
+    StateScrubRead,
+    StateScrubWrite
   } state_e;
-
-  typedef enum logic [1:0] {
-    ScrubIdle,
-    ScrubRead,
-    ScrubCheck
-  } scrub_state_e;
 
   // Instruction state
   state_e                            state;
@@ -58,6 +49,10 @@ module gsc_lsu_smem
   gmask_t                            pending;
   logic       [GroupLanes-1:0][13:0] word;
   gmask_t                            served;
+  gmask_t                            scrub_marks;
+  gmask_t                            scrub_lanes;
+  gmask_t                            new_marks;
+  logic                              scrubbing;
   gmask_t                            read_lanes;
   logic                              read_active;
   logic                              uncorrected;
@@ -98,33 +93,7 @@ module gsc_lsu_smem
     );
   end
 
-  // Scrub and clear queues
-  logic         scrub_push;
-  scrub_t       scrub_push_data;
-  logic         scrub_pending;
-  logic         scrub_pop;
-  scrub_t       scrub_head;
-  scrub_t       scrub_entry;
-  scrub_state_e scrub_state;
-
-  // A scrub found with the queue full is dropped. The next read finds it again.
-  /* verilator lint_off PINCONNECTEMPTY */
-  gsc_fifo #(
-      .T    (scrub_t),
-      .Depth(ScrubDepth)
-  ) u_scrub_queue (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(scrub_push),
-      .push_ready_o(),
-      .push_data_i (scrub_push_data),
-      .pop_valid_o (scrub_pending),
-      .pop_ready_i (scrub_pop),
-      .pop_data_o  (scrub_head),
-      .count_o     ()
-  );
-
+  // Clear queue
   logic        clear_pending;
   logic        clear_pop;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,6 +105,7 @@ module gsc_lsu_smem
   srow_t       clear_last;
   logic        clear_ready;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   gsc_fifo #(
       .T    (smem_clear_t),
       .Depth(ClearDepth)
@@ -156,16 +126,10 @@ module gsc_lsu_smem
 
   // Start of work
   logic start_clear;
-  logic start_scrub;
 
-  assign instr_ready_o = state == StateIdle && !clear_active && !clear_pending &&
-      scrub_state == ScrubIdle && !scrub_pending;
-  assign start_clear = state == StateIdle && !clear_active && clear_pending &&
-      scrub_state == ScrubIdle;
-  assign start_scrub = state == StateIdle && !clear_active && !clear_pending &&
-      scrub_state == ScrubIdle && scrub_pending;
+  assign instr_ready_o = state == StateIdle && !clear_active && !clear_pending;
+  assign start_clear = state == StateIdle && !clear_active && clear_pending;
   assign clear_pop = start_clear;
-  assign scrub_pop = start_scrub;
 
   // Lane word addresses
   logic [GroupLanes-1:0][13:0] accept_word;
@@ -182,6 +146,15 @@ module gsc_lsu_smem
   assign instr_killed = killed_i[instr.cta];
 
   // Conflict resolution
+  //
+  // Access passes and scrub passes share the rule over the pending lanes,
+  // which hold the marked lanes once the scrub passes start. We reload the
+  // pending mask rather than select the marks here, because a select in
+  // front of the conflict search put the state's fan-out on the bank write
+  // data. A scrub pass reads in one cycle and rewrites in the next with the
+  // same pending lanes, so both cycles pick the same rows.
+  assign scrubbing = state == StateScrubRead || state == StateScrubWrite;
+
   always_comb begin
     for (int lane = 0; lane < GroupLanes; lane++) begin
       logic conflict;
@@ -193,21 +166,26 @@ module gsc_lsu_smem
         end
       end
       served[lane] = pending[lane] && !conflict && state == StateAccess && !instr_killed;
+      scrub_lanes[lane] = pending[lane] && !conflict && scrubbing;
     end
   end
 
   // Bank requests
+  gmask_t pass_lanes;
+
+  assign pass_lanes = served | scrub_lanes;
+
   always_comb begin
     bank_req = '0;
     bank_we = '0;
     bank_row = '0;
     bank_wdata = '0;
-    // Served lanes
+    // Served or scrubbed lanes
     for (int bank = 0; bank < SmemBanks; bank++) begin
       code_t store_code;
       store_code = '0;
       for (int lane = GroupLanes - 1; lane >= 0; lane--) begin
-        if (served[lane] && word[lane][4:0] == bank_t'(bank)) begin
+        if (pass_lanes[lane] && word[lane][4:0] == bank_t'(bank)) begin
           bank_req[bank] = 1'b1;
           bank_row[bank] = word[lane][13:5];
         end
@@ -217,6 +195,15 @@ module gsc_lsu_smem
       end
       bank_we[bank] = store;
       bank_wdata[bank] = store_code;
+
+      // Scrub rewrite, only of a word that still shows a single-bit error
+      if (state == StateScrubRead) begin
+        bank_we[bank] = 1'b0;
+      end else if (state == StateScrubWrite) begin
+        bank_req[bank] = bank_req[bank] && bank_single[bank];
+        bank_we[bank] = 1'b1;
+        bank_wdata[bank] = {gsc_secded_check(bank_data[bank]), bank_data[bank]};
+      end
     end
 
     // Granule clear
@@ -225,20 +212,6 @@ module gsc_lsu_smem
       bank_we = '1;
       bank_row = {SmemBanks{clear_row}};
       bank_wdata = '0;
-    end
-
-    // Scrub read and rewrite
-    if (scrub_state == ScrubRead) begin
-      bank_req[scrub_entry.bank] = 1'b1;
-      bank_we[scrub_entry.bank]  = 1'b0;
-      bank_row[scrub_entry.bank] = scrub_entry.row;
-    end else if (scrub_state == ScrubCheck && bank_single[scrub_entry.bank]) begin
-      bank_req[scrub_entry.bank] = 1'b1;
-      bank_we[scrub_entry.bank] = 1'b1;
-      bank_row[scrub_entry.bank] = scrub_entry.row;
-      bank_wdata[scrub_entry.bank] = {
-        gsc_secded_check(bank_data[scrub_entry.bank]), bank_data[scrub_entry.bank]
-      };
     end
   end
 
@@ -253,10 +226,10 @@ module gsc_lsu_smem
   endfunction
 
   // Read check
-  logic [SmemBanks-1:0] read_banks;
-  logic                 read_double;
-  logic                 read_single;
-  bank_t                error_bank;
+  logic  [SmemBanks-1:0] read_banks;
+  logic                  read_double;
+  logic                  read_single;
+  bank_t                 error_bank;
 
   always_comb begin
     read_banks = '0;
@@ -265,7 +238,11 @@ module gsc_lsu_smem
     end
     read_double = read_active && (read_banks & bank_double) != '0;
     read_single = read_active && (read_banks & bank_single) != '0;
-    error_bank  = '0;
+    // Every lane that shares a corrected word is marked
+    for (int lane = 0; lane < GroupLanes; lane++) begin
+      new_marks[lane] = read_active && read_lanes[lane] && bank_single[word[lane][4:0]];
+    end
+    error_bank = '0;
     for (int bank = SmemBanks - 1; bank >= 0; bank--) begin
       if (read_banks[bank] && (read_double ? bank_double[bank] : bank_single[bank])) begin
         error_bank = bank_t'(bank);
@@ -276,13 +253,13 @@ module gsc_lsu_smem
   // The record's lane is searched a cycle later from the registered bank,
   // because the bank search and the lane search do not both fit behind the
   // array read. The instruction and its words are still held in that cycle.
-  logic          check_valid;
-  logic          check_double;
-  bank_t         check_bank;
-  logic    [6:0] check_syndrome;
-  gmask_t        check_lanes;
-  lane_t         error_lane;
-  err_evt_t      error_event;
+  logic           check_valid;
+  logic           check_double;
+  bank_t          check_bank;
+  logic     [6:0] check_syndrome;
+  gmask_t         check_lanes;
+  lane_t          error_lane;
+  err_evt_t       error_event;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) check_valid <= 1'b0;
@@ -313,9 +290,6 @@ module gsc_lsu_smem
     error_event.rec.addr = {16'd0, word[error_lane], 2'b00};
   end
 
-  assign scrub_push = check_valid && !check_double;
-  assign scrub_push_data = '{bank: check_bank, row: word[error_lane][13:5]};
-
   // Error record
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) err_o <= '0;
@@ -323,6 +297,17 @@ module gsc_lsu_smem
   end
 
   // Instruction sequencing
+  //
+  // The check of the last access pass runs in the cycle after it, so the
+  // scrub passes start a cycle later still. The decision to scrub takes the
+  // bank-level flag of that check rather than the new lane marks, to keep
+  // the lane select off the state.
+  logic scrub_next;
+  logic scrub_done;
+
+  assign scrub_next = scrub_marks != '0 || read_single;
+  assign scrub_done = (pending & ~scrub_lanes) == '0;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state <= StateIdle;
@@ -346,16 +331,38 @@ module gsc_lsu_smem
           pending <= pending & ~served;
           read_active <= !store && served != '0;
           read_lanes <= store ? '0 : served;
-          if ((pending & ~served) == '0 || instr_killed) state <= StateWriteback;
+          // A kill ends the access passes but not the scrubs
+          if (instr_killed && scrub_next) begin
+            state   <= StateScrubRead;
+            pending <= scrub_marks | new_marks;
+          end else if (instr_killed || (pending & ~served) == '0) begin
+            state <= StateWriteback;
+          end
         end
-        default: begin
-          if (!read_active && (store || uncorrected || read_double || instr_killed || wb_ready_i))
-          begin
+        StateWriteback: begin
+          if (read_active) begin
+            if (scrub_next) begin
+              state   <= StateScrubRead;
+              pending <= scrub_marks | new_marks;
+            end
+          end else if (store || uncorrected || instr_killed || wb_ready_i) begin
             state <= StateIdle;
           end
         end
+        StateScrubRead: state <= StateScrubWrite;
+        default: begin
+          pending <= pending & ~scrub_lanes;
+          state   <= scrub_done ? StateWriteback : StateScrubRead;
+        end
       endcase
     end
+  end
+
+  // Scrub marks
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) scrub_marks <= '0;
+    else if (state == StateScrubWrite) scrub_marks <= scrub_marks & ~scrub_lanes;
+    else scrub_marks <= scrub_marks | new_marks;
   end
 
   // Instruction payload and load data
@@ -385,24 +392,6 @@ module gsc_lsu_smem
           mask: instr.mask,
           data: result
       };
-
-  // Scrub sequencing
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_state <= ScrubIdle;
-    end else begin
-      unique case (scrub_state)
-        ScrubIdle: if (start_scrub) scrub_state <= ScrubRead;
-        ScrubRead: scrub_state <= ScrubCheck;
-        default:   scrub_state <= ScrubIdle;
-      endcase
-    end
-  end
-
-  // Scrub entry
-  always_ff @(posedge clk) begin
-    if (start_scrub) scrub_entry <= scrub_head;
-  end
 
   // Granule clearing
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -456,6 +445,75 @@ module gsc_lsu_smem
       wb_o
   ) || instr_killed)
   else $error("gsc_lsu_smem: writeback withdrawn");
+
+  // Scrub checks
+  //
+  // A corrected lane is marked in the cycle after its check and loses its
+  // mark only in the rewrite cycle of a pass that serves it. That pass reads
+  // the lane's row, then rewrites it if the word still shows a single-bit
+  // error, and the last rewrite comes within 65 cycles of the load's last
+  // access pass. Nothing leaves the block with a mark still set.
+  localparam int unsigned ScrubBound = 65;
+
+  logic [6:0] scrub_age;
+  logic       scrub_read_missed;
+  logic       scrub_write_missed;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) scrub_age <= '0;
+    else if (state == StateAccess && served != '0 && !store) scrub_age <= 7'd1;
+    else if (scrub_age != '1) scrub_age <= scrub_age + 7'd1;
+  end
+
+  always_comb begin
+    scrub_read_missed  = 1'b0;
+    scrub_write_missed = 1'b0;
+    for (int lane = 0; lane < GroupLanes; lane++) begin
+      if (state == StateScrubRead && scrub_lanes[lane] &&
+          !(bank_req[word[lane][4:0]] && !bank_we[word[lane][4:0]] &&
+            bank_row[word[lane][4:0]] == word[lane][13:5])) begin
+        scrub_read_missed = 1'b1;
+      end
+      if (state == StateScrubWrite && scrub_lanes[lane] && bank_single[word[lane][4:0]] &&
+          !(bank_req[word[lane][4:0]] && bank_we[word[lane][4:0]] &&
+            bank_row[word[lane][4:0]] == word[lane][13:5])) begin
+        scrub_write_missed = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) read_active |=> (scrub_marks & $past(
+      new_marks
+  )) == $past(
+      new_marks
+  ))
+  else $error("gsc_lsu_smem: corrected lane not marked for its scrub");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      state != StateScrubWrite |=> (scrub_marks & $past(
+      scrub_marks
+  )) == $past(
+      scrub_marks
+  ))
+  else $error("gsc_lsu_smem: scrub mark cleared outside a rewrite");
+  assert property (@(posedge clk) disable iff (!rst_ni) !scrub_read_missed)
+  else $error("gsc_lsu_smem: scrub pass did not read a marked word");
+  assert property (@(posedge clk) disable iff (!rst_ni) !scrub_write_missed)
+  else $error("gsc_lsu_smem: corrected word left unscrubbed");
+  assert property (@(posedge clk) disable iff (!rst_ni) scrubbing |-> pending == scrub_marks)
+  else $error("gsc_lsu_smem: scrub pass lanes out of step with the marks");
+  assert property (@(posedge clk) disable iff (!rst_ni) scrubbing |-> !read_active)
+  else $error("gsc_lsu_smem: scrub pass during an access check");
+  assert property (@(posedge clk) disable iff (!rst_ni) state == StateIdle |-> scrub_marks == '0)
+  else $error("gsc_lsu_smem: instruction left with a scrub outstanding");
+  assert property (@(posedge clk) disable iff (!rst_ni) wb_valid_o |-> scrub_marks == '0)
+  else $error("gsc_lsu_smem: writeback ahead of its scrubs");
+  assert property (@(posedge clk) disable iff (!rst_ni) state == StateScrubRead && $past(
+      state
+  ) != StateScrubWrite |-> scrub_age == 7'd2)
+  else $error("gsc_lsu_smem: first scrub pass not two cycles after the last access pass");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      state == StateScrubWrite |-> scrub_age <= 7'(ScrubBound))
+  else $error("gsc_lsu_smem: scrub rewrite later than its bound");
 `endif
 
 endmodule
