@@ -226,10 +226,10 @@ module gsc_lsu_smem
   endfunction
 
   // Read check
-  logic  [SmemBanks-1:0] read_banks;
-  logic                  read_double;
-  logic                  read_single;
-  bank_t                 error_bank;
+  logic   [SmemBanks-1:0] read_banks;
+  logic                   read_double;
+  logic                   read_single;
+  gmask_t                 double_lanes;
 
   always_comb begin
     read_banks = '0;
@@ -241,25 +241,21 @@ module gsc_lsu_smem
     // Every lane that shares a corrected word is marked
     for (int lane = 0; lane < GroupLanes; lane++) begin
       new_marks[lane] = read_active && read_lanes[lane] && bank_single[word[lane][4:0]];
-    end
-    error_bank = '0;
-    for (int bank = SmemBanks - 1; bank >= 0; bank--) begin
-      if (read_banks[bank] && (read_double ? bank_double[bank] : bank_single[bank])) begin
-        error_bank = bank_t'(bank);
-      end
+      double_lanes[lane] = read_lanes[lane] && bank_double[word[lane][4:0]];
     end
   end
 
-  // The record's lane is searched a cycle later from the registered bank,
-  // because the bank search and the lane search do not both fit behind the
-  // array read. The instruction and its words are still held in that cycle.
-  logic           check_valid;
-  logic           check_double;
-  bank_t          check_bank;
-  logic     [6:0] check_syndrome;
-  gmask_t         check_lanes;
-  lane_t          error_lane;
-  err_evt_t       error_event;
+  // The record names the lowest lane of its class. We register the lanes of
+  // both classes and every bank's syndrome, and search a cycle later, because
+  // the lane search and the syndrome select do not fit behind the array read.
+  // The instruction and its words are still held in that cycle.
+  logic                          check_valid;
+  logic                          check_double;
+  gmask_t                        check_single_lanes;
+  gmask_t                        check_double_lanes;
+  logic     [SmemBanks-1:0][6:0] check_syndromes;
+  lane_t                         error_lane;
+  err_evt_t                      error_event;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) check_valid <= 1'b0;
@@ -267,17 +263,14 @@ module gsc_lsu_smem
   end
 
   always_ff @(posedge clk) begin
-    check_double   <= read_double;
-    check_bank     <= error_bank;
-    check_syndrome <= bank_syndrome[error_bank];
-    check_lanes    <= read_lanes;
+    check_double       <= read_double;
+    check_single_lanes <= new_marks;
+    check_double_lanes <= double_lanes;
+    check_syndromes    <= bank_syndrome;
   end
 
   always_comb begin
-    error_lane = '0;
-    for (int lane = GroupLanes - 1; lane >= 0; lane--) begin
-      if (check_lanes[lane] && word[lane][4:0] == check_bank) error_lane = lane_t'(lane);
-    end
+    error_lane = first_lane(check_double ? check_double_lanes : check_single_lanes);
     error_event = '0;
     error_event.valid = check_valid;
     error_event.irq = check_double;
@@ -285,7 +278,7 @@ module gsc_lsu_smem
     error_event.rec.warp = warp_id(error_lane[4:3], instr.slot);
     error_event.rec.cta = instr.cta;
     error_event.rec.lane = group_lane(instr.group, error_lane);
-    error_event.rec.syndrome = check_syndrome;
+    error_event.rec.syndrome = check_syndromes[word[error_lane][4:0]];
     error_event.rec.pc = instr.pc;
     error_event.rec.addr = {16'd0, word[error_lane], 2'b00};
   end
