@@ -153,6 +153,8 @@ module gsc_lsu_smem
   // front of the conflict search put the state's fan-out on the bank write
   // data. A scrub pass reads in one cycle and rewrites in the next with the
   // same pending lanes, so both cycles pick the same rows.
+  gmask_t access_lanes;
+
   assign scrubbing = state == StateScrubRead || state == StateScrubWrite;
 
   always_comb begin
@@ -165,15 +167,19 @@ module gsc_lsu_smem
           conflict = 1'b1;
         end
       end
-      served[lane] = pending[lane] && !conflict && state == StateAccess && !instr_killed;
+      access_lanes[lane] = pending[lane] && !conflict && state == StateAccess;
+      served[lane] = access_lanes[lane] && !instr_killed;
       scrub_lanes[lane] = pending[lane] && !conflict && scrubbing;
     end
   end
 
   // Bank requests
+  //
+  // The kill gates the bank requests rather than the lanes, which keeps the
+  // CTA's kill select off the store data select.
   gmask_t pass_lanes;
 
-  assign pass_lanes = served | scrub_lanes;
+  assign pass_lanes = access_lanes | scrub_lanes;
 
   always_comb begin
     bank_req = '0;
@@ -191,13 +197,15 @@ module gsc_lsu_smem
         end
       end
       for (int lane = 0; lane < GroupLanes; lane++) begin
-        if (served[lane] && word[lane][4:0] == bank_t'(bank)) store_code = store_codes[lane];
+        if (access_lanes[lane] && word[lane][4:0] == bank_t'(bank)) store_code = store_codes[lane];
       end
       bank_we[bank] = store;
       bank_wdata[bank] = store_code;
 
-      // Scrub rewrite, only of a word that still shows a single-bit error
-      if (state == StateScrubRead) begin
+      // Kill gate, scrub read and rewrite of a word still showing one flip
+      if (state == StateAccess) begin
+        bank_req[bank] = bank_req[bank] && !instr_killed;
+      end else if (state == StateScrubRead) begin
         bank_we[bank] = 1'b0;
       end else if (state == StateScrubWrite) begin
         bank_req[bank] = bank_req[bank] && bank_single[bank];
