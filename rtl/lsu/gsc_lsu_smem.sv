@@ -456,9 +456,10 @@ module gsc_lsu_smem
   // access pass. Nothing leaves the block with a mark still set.
   localparam int unsigned ScrubBound = 65;
 
-  logic [6:0] scrub_age;
-  logic       scrub_read_missed;
-  logic       scrub_write_missed;
+  logic   [6:0] scrub_age;
+  gmask_t       corrected_lanes;
+  logic         scrub_read_missed;
+  logic         scrub_write_missed;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) scrub_age <= '0;
@@ -470,6 +471,7 @@ module gsc_lsu_smem
     scrub_read_missed  = 1'b0;
     scrub_write_missed = 1'b0;
     for (int lane = 0; lane < GroupLanes; lane++) begin
+      corrected_lanes[lane] = read_active && read_lanes[lane] && bank_single[word[lane][4:0]];
       if (state == StateScrubRead && scrub_lanes[lane] &&
           !(bank_req[word[lane][4:0]] && !bank_we[word[lane][4:0]] &&
             bank_row[word[lane][4:0]] == word[lane][13:5])) begin
@@ -484,9 +486,9 @@ module gsc_lsu_smem
   end
 
   assert property (@(posedge clk) disable iff (!rst_ni) read_active |=> (scrub_marks & $past(
-      new_marks
+      corrected_lanes
   )) == $past(
-      new_marks
+      corrected_lanes
   ))
   else $error("gsc_lsu_smem: corrected lane not marked for its scrub");
   assert property (@(posedge clk) disable iff (!rst_ni)
