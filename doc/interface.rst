@@ -390,6 +390,86 @@ syndrome,
 resp, pc
 ============ ===============================================================
 
+Scrubbing
+---------
+
+Every single-bit error that a read corrects in the register file or in
+shared memory is also written back corrected into its RAM (scrubbed), and no
+scrub is ever dropped. The read that found the error gives the RF_CORRECTED
+or SMEM_CORRECTED record and count. The scrub itself gives no record and
+moves no counter. A scrub reads the word again and rewrites only codewords
+that still show a single-bit error, so a word written since the read keeps
+its new value, and a word that has taken a second flip since keeps its
+double-bit error for the next read to report. No RAM is swept for errors
+that no read has found.
+
+A register-file bank queues up to four scrubs. When a read is corrected while
+its bank's queue cannot take the scrub, the instruction's collector keeps the
+corrected operand and holds the instruction until the scrub is queued. It
+never reads the register again, so the instruction gets the value it read
+even if a later instruction writes the register meanwhile. Shared memory
+scrubs the words that a load corrected before the load writes back, and it
+takes no other access until then.
+
+The waits are bounded as follows. A cycle count starts in the cycle named
+and ends in the cycle given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Wait
+     - Bound
+     - Reason
+   * - Register file, from the bank's read command of a corrected read to
+       the scrub command of that row, when the scrub was queued at once
+     - 83 cycles
+     - The read returns two cycles after its command and queues the scrub.
+       A queue holds at most four scrubs. A queue's head is granted at most
+       20 cycles after it became the head (16 to age, then at most a partial
+       write with its lock cycle and an aged read), and the command follows
+       the grant by a cycle: 2 + 4 × 20 + 1.
+   * - Register file, from the read command of a corrected read to the
+       first cycle in which its collector may dispatch, when the scrub was
+       held
+     - 484 cycles
+     - At most 23 other held scrubs of the bank enter the queue first (three
+       sources in each of eight collectors, oldest collector first). Each
+       enters in the cycle after a scrub leaves the queue, and one leaves at
+       least once in 20 cycles while the queue is not empty. The collector's
+       own scrub enters at most 24 × 20 + 1 cycles after the read returned,
+       and the collector is free a cycle later: 2 + 481 + 1.
+   * - Register file, from the read command of a corrected read to the
+       scrub command of that row, when the scrub was held
+     - 564 cycles
+     - The held scrub enters the queue within 483 cycles of the read command
+       and is then granted within 80 cycles, as above, with one cycle to
+       the command.
+   * - Register file, from a scrub command to the rewrite of the row
+     - 2 cycles
+     - The bank reads the row, checks it and writes it back as one locked
+       sequence. A row with no codeword left to correct is not written.
+   * - Shared memory, from a load's last access pass to the rewrite of the
+       last word it corrected
+     - 65 cycles
+     - The load scrubs in passes of two cycles, one row per bank in each,
+       starting two cycles after its last access pass. It needs no more
+       passes than it had access passes, so at most 32: 1 + 2 × 32.
+
+A fault-free run never holds a collector or runs a scrub. Scrubs and held
+collectors are otherwise visible only in timing:
+
+* A held collector is busy, so a slice whose collectors are all busy counts
+  collector stalls (PERF_STALLS) while some of them are held.
+* A load with corrected words writes back up to 64 cycles later than it
+  would have without them.
+* The core's idle bit and STATUS.quiesced rise only after every scrub has
+  been written, and the completion report of a killed CTA waits until its
+  held collectors have queued their scrubs.
+* Once the core is idle, every word that a read found with a single-bit
+  error holds a clean codeword, unless it has been written or freed since or
+  has taken another flip.
+
 AXI4 master
 -----------
 
@@ -536,4 +616,11 @@ free FIFO entries                            always finds room
 consumed double-bit errors of one CTA, read  every read gives its record, and first_error takes the
                                              one of the lowest slice, then of the lowest bank
 in several register-file banks in one cycle
+a corrected register read and a later        the reading instruction gets the corrected old value,
+instruction's write of that register         the register ends with the written value, and the
+                                             scrub never overwrites it
+a register scrub and a partial write of one  the order is free, and the row ends with the written
+row                                          lanes and its other lanes corrected
+a corrected shared load and a later store to the load gets the corrected old value, and the scrub
+the word                                     is done before the store reaches the word
 ============================================ ========================================================

@@ -430,32 +430,52 @@ Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
 codewords and serves one access per cycle. The bank arbiter grants one
 pending read (any collector, oldest first), the head of the bank's write
-queue, or a scrub. Writes win when their queue is more than half full, and
-scrubs go last with aging. A collector reads each distinct source register
-once, so a three-source FMA costs three reads and one write of the four bank
-accesses per cycle. Inside gsc_collector the bank arbiter is gsc_coll_arb,
-and the return of the reads (tag pipeline, SECDED decode, operand fill and
-ECC events) is gsc_coll_read.
+queue, or the head of the bank's scrub queue. A collector reads each
+distinct source register once, so a three-source FMA costs three reads and
+one write of the four bank accesses per cycle. Inside gsc_collector the bank
+arbiter is gsc_coll_arb, and the return of the reads (tag pipeline, SECDED
+decode, operand fill and ECC events) is gsc_coll_read.
 
-Reads age too. Each bank counts the cycles in which its oldest read waits
-while the bank grants something else, and once that count reaches
-ReadAgeLimit (8) the read takes the next grant that no locked sequence
-holds, ahead of urgent writes and aged scrubs. Every read grant restarts
-the count. Without this rule a stream of partial writes could hold a bank
-that is more than half full for as long as the pipes keep it there, because
-each read-merge-write holds the port for two cycles. With it, the bank's
-oldest read is granted within 10 cycles (8, plus the two held cycles of a
-scrub granted just before), and the third of three same-bank sources of the
+All three kinds of request age, and one that has waited its limit goes ahead
+of everything that has not. In a cycle in which no locked sequence holds the
+bank, the grant goes to the first of these:
+
+#. the oldest read, once a read of the bank has waited ReadAgeLimit (8)
+   cycles,
+#. the write queue's head, once it has waited WriteAgeLimit (16) cycles,
+#. the scrub queue's head, once it has waited ScrubAgeLimit (16) cycles,
+#. the write queue's head, while the queue holds more than half of its eight
+   entries,
+#. the oldest read,
+#. the write queue's head,
+#. the scrub queue's head.
+
+A write is never granted in the cycle after another write, because the
+queue's head and count move only when the bank executes the first one. Each
+bank counts the cycles in which its oldest read waits while the bank grants
+something else, and every read grant restarts the count. The write and scrub
+counts run while their queue's head waits and restart when it is granted, so
+after an aged grant the next head of that queue starts again from zero. Aged
+requests therefore come at most once per limit, and no kind can starve the
+others.
+
+Without read aging a stream of partial writes could hold a bank that is more
+than half full for as long as the pipes keep it there, because each
+read-merge-write holds the port for two cycles. With it, the bank's oldest
+read is granted within 10 cycles (8, plus the two held cycles of a scrub
+granted just before), and the third of three same-bank sources of the
 oldest collector within 32. For example, a bank that serves partial writes
 back to back grants a waiting read in its ninth cycle, then four more writes,
-then the next read.
+then the next read. The scrub's limit and the bounds that follow from it are
+explained under Scrubs below.
 
-The rule does not change how full a write queue can get. The pipes reserve
+Aging does not change how full a write queue can get. The pipes reserve
 a queue slot at dispatch from six credits per bank, which come back when the
 bank pops the entry, and the LSU writes only into its own two entries, so a
 queue never holds more than its eight entries whatever the arbiter grants.
-A starved read only slows the drain, and a bank that serves partial writes
-still pops at least four in every nine cycles.
+An aged read or scrub only slows the drain. A bank that serves partial writes
+still pops at least four in every nine cycles, less one write for each aged
+scrub, which comes at most once in 20 cycles.
 
 A collector with all operands dispatches to its pipe after reserving a slot
 in the destination bank's write queue, because the pipes never stall. Each
@@ -566,12 +586,65 @@ raw, and skips the write when none is left. A scrub queued on stale data can
 therefore never overwrite a newer value or give an uncorrectable lane valid
 check bits. The scoreboard bit clears when the row is written.
 
-The arbiter's busy output covers every scrub from the cycle it is queued to
-the cycle in which the bank rewrites the row, two cycles after the scrub
-command. The last of those cycles has no command and no held port, so the
-arbiter keeps a flag per bank for it. The collectors' busy output, and with
-it the core's idle bit, STATUS.quiesced and the local reset's wait for idle,
-therefore never runs ahead of a scrub's write.
+Scrubs
+~~~~~~
+
+A read that returns with a single-bit error in any of its eight lanes,
+consumed or not, asks for a scrub of its row in the cycle it returns, two
+cycles after its read command. Each bank has a scrub queue of four rows
+(ScrubDepth) in the arbiter. No scrub is ever dropped. We build no overflow
+sweep, because a sweep is only needed where scrubs can be lost.
+
+The scrub enters the queue at once when the queue has room and no earlier
+scrub of the bank is held outside it. Otherwise the collector that made the
+read holds it: the collector sets a held bit for that source, keeps the
+corrected operand that it has just latched, and dispatches nothing until all
+of its held bits have cleared. The row to scrub is the source's row, which
+the collector keeps with its instruction anyway. The collector never reads
+the register again. Its read has been granted, so the WAR hold on the
+register is gone, and a later instruction may already have written it. A
+second read would hand that newer value to the older instruction, with no
+error reported.
+
+In every cycle in which a bank's queue has room, the arbiter moves one held
+scrub of that bank into it, from the oldest collector that holds one and,
+within that collector, from its lowest source, and tells the collector which
+held bit to clear. A held scrub goes ahead of a scrub that a read asks for in
+the same cycle, and that one is held in turn. Held scrubs therefore enter in
+the collectors' age order, and a younger collector never passes an older one.
+A collector of a killed CTA is freed only once its held bits are clear, so a
+kill loses no scrub either.
+
+In the cycle in which a corrected read returns, its collector does not
+dispatch, whether or not the scrub was queued. This keeps the queue's state
+out of the dispatch path and costs one cycle per corrected read. A held
+collector is busy like any other, so it shows in the slot presence and in the
+collector stalls.
+
+For example, bank 2's scrub queue is full during a burst of upsets when
+collector 5 reads r9 of warp 3 and finds lane 4 corrected. The RF_CORRECTED
+record goes out as usual, collector 5 sets its held bit for that source and
+keeps the corrected r9. When the bank grants the head of its scrub queue, the
+oldest held scrub of bank 2 enters the queue in the next cycle. If that is
+collector 5's, collector 5 can dispatch in the cycle after.
+
+The bounds in the Interface document (Scrubbing) follow from the grant
+order. A scrub queue's head waits ScrubAgeLimit cycles to age and is then
+granted within three more, because at most one partial write with its lock
+cycle and one aged read can still go first. The next head starts from zero in
+the cycle after the grant, so while the queue is not empty a scrub leaves it
+at least once in every 20 cycles. We chose a limit of 16 to keep a held
+collector's wait far below the WATCHDOG limit (with 64 it would be 1,634
+cycles). The cost is the three bank cycles of an aged scrub, at most once in
+20 cycles and only after an upset has been found.
+
+The arbiter's busy output covers every queued scrub from the cycle it is
+queued to the cycle in which the bank rewrites the row, two cycles after the
+scrub command. The last of those cycles has no command and no held port, so
+the arbiter keeps a flag per bank for it. A held scrub sits in a busy
+collector. The collectors' busy output, and with it the core's idle bit,
+STATUS.quiesced and the local reset's wait for idle, therefore never runs
+ahead of a scrub's write.
 
 Ordered path
 ~~~~~~~~~~~~
@@ -1066,8 +1139,9 @@ accesses are coalesced into 128-byte line pieces, one piece per cycle into
 the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
 per cycle, with a broadcast for equal addresses, and conflicting lanes replay
 in later cycles. The read check picks the failing bank in the cycle after
-the read, and the lane, record and scrub request follow a cycle later, while
-the instruction is still held. Shuffle uses the shared-memory crossbar
+the read, and the lane and record follow a cycle later, while the
+instruction is still held. Scrubs of shared memory are described below.
+Shuffle uses the shared-memory crossbar
 without an array access. Global load data is collected in the load return and written to the
 destination register only after the pieces that hold it have returned
 without error, so a faulting load leaves its registers untouched. An
@@ -1317,6 +1391,42 @@ on AXI and are answered. cta_busy_o stays high for the CTA until none of its
 requests, slots, held writes, AXI transactions, writebacks or load-split
 decisions remain.
 
+Shared-memory scrubs
+~~~~~~~~~~~~~~~~~~~~
+
+Shared memory scrubs a word inside the load that corrected it, so there is no
+scrub queue and nothing to drop. The shared-memory block holds one
+instruction at a time, and it runs the load's scrubs as extra passes, the way
+it replays conflicting lanes, before it takes anything else.
+
+An access pass reads its banks in cycle t, and in cycle t+1 the check sees
+their words. In that cycle the load marks every lane that the pass read from
+a bank whose word shows a single-bit error, in a lane mask kept beside the
+pending mask. Lanes that share the word (a broadcast) are all marked. When
+the last access pass (cycle L) has been checked, a load with any lane marked
+runs scrub passes, the first in cycle L+2. A scrub pass takes two cycles and
+uses the conflict rule of the access passes: each bank takes the row of its
+lowest marked lane, and every marked lane on that row is served. In the
+first cycle each of those banks reads its row. In the second it writes the
+word back corrected if it still shows a single-bit error, and otherwise
+leaves it as it is. The served lanes' marks then clear, and passes follow
+back to back until none is left, so pass k reads in cycle L+2k and rewrites
+in cycle L+2k+1. A bank never has more marked rows than the load had access
+passes, so a load runs at most 32 scrub passes.
+
+A scrub pass gives no record and moves no counter. A word that has taken a
+second flip since its read shows a double-bit error and is left raw, so the
+next read reports it. The load's writeback, or its drop after an
+uncorrectable lane, waits until the scrub passes are done, and the block
+takes no instruction and no granule clear before then. A load of a killed
+CTA still runs its scrub passes. Stores read nothing and never scrub.
+
+For example, a load whose 32 lanes fall in 16 banks, two lanes per bank in
+rows 3 and 7, takes two access passes. If lane 0 (bank 5, row 3) and lane 21
+(bank 5, row 7) read single-bit errors, two scrub passes follow, row 3 of
+bank 5 in cycles L+2 and L+3 and row 7 in cycles L+4 and L+5, and the
+writeback is offered from cycle L+6.
+
 Split-check loads
 ~~~~~~~~~~~~~~~~~
 
@@ -1364,7 +1474,7 @@ Errors and recovery
 ======================================== ============================================= ==================
 Event                                    Action                                        Report
 ======================================== ============================================= ==================
-single-bit error in registers or shared  corrected for the consumer, scrub queued      counter, record
+single-bit error in registers or shared  corrected for the consumer and scrubbed       counter, record
 memory
 I-cache or L1 parity error               line invalidated, refetched, replayed with    counter, record
                                          no architectural effect
