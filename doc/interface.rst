@@ -395,18 +395,26 @@ Scrubbing
 
 Every single-bit error that a read corrects in the register file or in
 shared memory is also written back corrected into its RAM (scrubbed), and no
-scrub is ever dropped. The read that found the error gives the RF_CORRECTED
-or SMEM_CORRECTED record and count. The scrub itself gives no record and
-moves no counter. A scrub reads the word again and rewrites only codewords
-that still show a single-bit error, so a word written since the read keeps
-its new value, and a word that has taken a second flip since keeps its
-double-bit error for the next read to report. No RAM is swept for errors
-that no read has found.
+scrub is ever dropped. A read gives one record (and one count in its class),
+of the first of these classes that it finds: a double-bit error in a lane it
+consumes (RF_UNCORRECTED, SMEM_UNCORRECTED), a corrected lane (RF_CORRECTED,
+SMEM_CORRECTED), a double-bit error in a lane it does not consume
+(RF_UNCONSUMED). Its corrected lanes are scrubbed whatever the record. For
+example, a read of r3 with a single-bit error in lane 1 and a consumed
+double-bit error in lane 6 gives one RF_UNCORRECTED record, moves only the
+RF uncorrected counter, and still scrubs lane 1. The scrub itself gives no
+record and moves no counter. A scrub reads the word again and rewrites only
+codewords that still show a single-bit error, so a word written since the
+read keeps its new value, and a word that has taken a second flip since keeps
+its double-bit error for the next read to report. A register row cleared for
+a new CTA since the read is not written either, so it still reads zero. No
+RAM is swept for errors that no read has found.
 
 A register-file bank queues up to four scrubs. When a read is corrected while
 its bank's queue cannot take the scrub, the instruction's collector keeps the
-corrected operand and holds the instruction until the scrub is queued. It
-never reads the register again, so the instruction gets the value it read
+corrected operand and holds the instruction, neither dispatching it nor
+sending it on the ordered path, until the scrub is queued. It never reads
+the register again, so the instruction gets the value it read
 even if a later instruction writes the register meanwhile. Shared memory
 scrubs the words that a load corrected before the load writes back, and it
 takes no other access until then.
@@ -469,6 +477,11 @@ collectors are otherwise visible only in timing:
 * Once the core is idle, every word that a read found with a single-bit
   error holds a clean codeword, unless it has been written or freed since or
   has taken another flip.
+
+A local reset quiesces the core first, and quiesce waits for every scrub, so
+no scrub is lost to it. rst_ni drops queued and held scrubs together with
+everything else, and every register row and shared-memory granule is
+cleared again before a CTA uses it.
 
 AXI4 master
 -----------
@@ -620,7 +633,10 @@ a corrected register read and a later        the reading instruction gets the co
 instruction's write of that register         the register ends with the written value, and the
                                              scrub never overwrites it
 a register scrub and a partial write of one  the order is free, and the row ends with the written
-row                                          lanes and its other lanes corrected
+row                                          lanes, its other single-bit lanes corrected and its
+                                             double-bit lanes left raw
+a queued register scrub and the placement of the new CTA's registers read zero until it writes
+a new CTA on the scrubbed row                them, and the scrub never writes the row
 a corrected shared load and a later store to the load gets the corrected old value, and the scrub
 the word                                     is done before the store reaches the word
 ============================================ ========================================================

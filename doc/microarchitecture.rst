@@ -474,8 +474,8 @@ a queue slot at dispatch from six credits per bank, which come back when the
 bank pops the entry, and the LSU writes only into its own two entries, so a
 queue never holds more than its eight entries whatever the arbiter grants.
 An aged read or scrub only slows the drain. A bank that serves partial writes
-still pops at least four in every nine cycles, less one write for each aged
-scrub, which comes at most once in 20 cycles.
+still pops at least four in every nine cycles, less two for each aged scrub,
+which takes three bank cycles at most once in 20 cycles.
 
 A collector with all operands dispatches to its pipe after reserving a slot
 in the destination bank's write queue, because the pipes never stall. Each
@@ -492,8 +492,9 @@ A bank drops a write (full or read-merge-write) whose CTA is dead at the cycle
 it would reach the array. It still pops the queue entry and clears the
 scoreboard bit, and a dropped read-merge-write still reads the row, so the
 bank lock keeps its usual two cycles. A collector that holds an instruction
-of a dead CTA sends nothing and is freed once no read of it is in flight,
-which is at most six cycles after the dead bit rises. An assertion in the
+of a dead CTA sends nothing and is freed once no read of it is in flight and
+it holds no scrub (see Scrubs below). Without a held scrub that is at most six
+cycles after the dead bit rises. An assertion in the
 register file checks that every row write comes from a slot of the CTA that
 owns the row (taken from warp initialization). Scrubs are exempt because they
 only rewrite codewords of the row they read.
@@ -586,6 +587,17 @@ raw, and skips the write when none is left. A scrub queued on stale data can
 therefore never overwrite a newer value or give an uncorrectable lane valid
 check bits. The scoreboard bit clears when the row is written.
 
+A row clear is newer than any scrub as well. Register rows are cleared for a
+new CTA by dropping their valid bits, so that they read as zero, and a queued
+scrub shows in no slot's presence, so its CTA can be freed and the row
+cleared while the scrub still waits. A scrub therefore writes its row back
+only if the row's valid bit is still set in the rewrite cycle and no clear
+reaches the row in that cycle, and a scrub never sets a valid bit. A scrub
+that reads a cleared row sees zero and writes nothing anyway. For example,
+when the scrub of row 40 reads the row in cycle c, the clear of a new
+placement drops the row's valid bit in cycle c+1, and the rewrite in cycle
+c+2 is skipped, so the new CTA reads zero and never the freed CTA's data.
+
 Scrubs
 ~~~~~~
 
@@ -598,8 +610,11 @@ sweep, because a sweep is only needed where scrubs can be lost.
 The scrub enters the queue at once when the queue has room and no earlier
 scrub of the bank is held outside it. Otherwise the collector that made the
 read holds it: the collector sets a held bit for that source, keeps the
-corrected operand that it has just latched, and dispatches nothing until all
-of its held bits have cleared. The row to scrub is the source's row, which
+corrected operand that it has just latched, and neither dispatches to a pipe
+nor requests the ordered path until all of its held bits have cleared. A
+member of a gang that holds a scrub therefore also keeps its group's ordered
+instruction back, because the group is granted only when every member
+requests it. The row to scrub is the source's row, which
 the collector keeps with its instruction anyway. The collector never reads
 the register again. Its read has been granted, so the WAR hold on the
 register is gone, and a later instruction may already have written it. A
@@ -610,13 +625,15 @@ In every cycle in which a bank's queue has room, the arbiter moves one held
 scrub of that bank into it, from the oldest collector that holds one and,
 within that collector, from its lowest source, and tells the collector which
 held bit to clear. A held scrub goes ahead of a scrub that a read asks for in
-the same cycle, and that one is held in turn. Held scrubs therefore enter in
-the collectors' age order, and a younger collector never passes an older one.
-A collector of a killed CTA is freed only once its held bits are clear, so a
+the same cycle, and that one is held in turn. Held scrubs therefore enter
+oldest collector first, except that a younger collector's held scrub can
+enter in the very cycle in which an older collector's corrected read returns
+and is held. A collector of a killed CTA is freed only once its held bits are clear, so a
 kill loses no scrub either.
 
-In the cycle in which a corrected read returns, its collector does not
-dispatch, whether or not the scrub was queued. This keeps the queue's state
+In the cycle in which a corrected read returns, its collector neither
+dispatches nor requests the ordered path, whether or not the scrub was
+queued. This keeps the queue's state
 out of the dispatch path and costs one cycle per corrected read. A held
 collector is busy like any other, so it shows in the slot presence and in the
 collector stalls.
@@ -634,7 +651,7 @@ granted within three more, because at most one partial write with its lock
 cycle and one aged read can still go first. The next head starts from zero in
 the cycle after the grant, so while the queue is not empty a scrub leaves it
 at least once in every 20 cycles. We chose a limit of 16 to keep a held
-collector's wait far below the WATCHDOG limit (with 64 it would be 1,634
+collector's wait far below the WATCHDOG limit (with 64 it would be 1,636
 cycles). The cost is the three bank cycles of an aged scrub, at most once in
 20 cycles and only after an upset has been found.
 
