@@ -88,7 +88,10 @@ module gsc_rf_bank
   assign scrub_start = (cmd_i.op == RfScrub);
   assign full_write = write_cmd & (&head_i.mask);
   assign partial_start = write_cmd & ~(&head_i.mask);
-  assign scrub_commit = scrub_write_q & (|scrub_fix_q);
+  // A row cleared for a new CTA since the scrub read it must keep reading
+  // zero, so the rewrite needs the row's valid bit and no clear in its cycle.
+  assign scrub_commit = scrub_write_q & (|scrub_fix_q) & row_valid[scrub_row_q[RowBits-1:0]]
+                      & ~(clear_i & clear_rows_i[scrub_row_q[RowBits-1:0]]);
   assign pop_o = write_cmd;
 
   // Writes of a killed CTA are dropped at the array. The read of a partial
@@ -227,6 +230,9 @@ module gsc_rf_bank
   else $error("gsc_rf_bank: access granted into a locked sequence");
   assert property (@(posedge clk) disable iff (!rst_ni) write_cmd |-> !$isunknown(head_i))
   else $error("gsc_rf_bank: write of an unknown queue head");
+  assert property (@(posedge clk) disable iff (!rst_ni) ram_we && scrub_write_q |->
+                   row_valid[ram_addr[RowBits-1:0]] && !(clear_i && clear_rows_i[ram_addr[RowBits-1:0]]))
+  else $error("gsc_rf_bank: scrub rewrote a cleared row");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
