@@ -1,7 +1,8 @@
 // Bank arbiter of one slice. Every cycle each bank grants one access: the
-// oldest collector's pending read, the head of its write queue or a queued
-// scrub. A nearly full write queue goes first and a scrub waits behind reads
-// until it has aged, but a read that has waited ReadAgeLimit cycles beats both.
+// oldest collector's pending read, the head of its write queue or the head of
+// its scrub queue. A request that has waited its limit goes ahead of those that
+// have not. A scrub that finds its queue full stays held in its collector, and
+// the arbiter moves held scrubs into the queue oldest collector first.
 module gsc_coll_arb
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -20,6 +21,11 @@ module gsc_coll_arb
     input  logic    [NumBanks-1:0]                  wq_head_partial_i,
     input  logic    [NumBanks-1:0]                  scrub_push_i,
     input  row_t    [NumBanks-1:0]                  scrub_row_i,
+    output logic    [NumBanks-1:0]                  scrub_refused_o,
+    input  logic    [   Colls-1:0][            2:0] held_i,
+    output logic    [NumBanks-1:0]                  held_take_o,
+    output logic    [NumBanks-1:0][   CollBits-1:0] held_coll_o,
+    output logic    [NumBanks-1:0][            1:0] held_src_o,
     output logic    [NumBanks-1:0]                  gnt_valid_o,
     output logic    [NumBanks-1:0][   CollBits-1:0] gnt_coll_o,
     output logic    [NumBanks-1:0][            1:0] gnt_src_o,
@@ -28,18 +34,19 @@ module gsc_coll_arb
 );
 
   localparam int unsigned AgeBits = $clog2(ScrubAgeLimit + 1);
+  localparam int unsigned WriteAgeBits = $clog2(WriteAgeLimit + 1);
   localparam int unsigned ReadAgeBits = $clog2(ReadAgeLimit + 1);
+  localparam int unsigned ScrubCountBits = $clog2(ScrubDepth + 1);
 
   rf_cmd_t [NumBanks-1:0] cmd_q;
   logic [NumBanks-1:0][1:0] block_q;
   logic [NumBanks-1:0] rewrite_q;
   logic [NumBanks-1:0] scrub_valid;
+  logic [NumBanks-1:0] scrub_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // We drop a scrub that finds its queue full, because the next read of the
-  // row finds the error again.
-  logic [NumBanks-1:0] scrub_ready;
-  logic [NumBanks-1:0][$clog2(ScrubDepth+1)-1:0] scrub_count;
+  // The count is read by the assertions only
+  logic [NumBanks-1:0][ScrubCountBits-1:0] scrub_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Source codes run from 0 to 2, and 3 never occurs.
@@ -51,6 +58,19 @@ module gsc_coll_arb
     endcase
   endfunction
 
+  // Oldest of the flagged collectors
+  function automatic logic [Colls-1:0] oldest(logic [Colls-1:0] flagged,
+                                              logic [Colls-1:0][Colls-1:0] older);
+    logic [Colls-1:0] winners;
+    for (int coll = 0; coll < Colls; coll++) begin
+      winners[coll] = flagged[coll];
+      for (int other = 0; other < Colls; other++) begin
+        if (other != coll && flagged[other] && older[other][coll]) winners[coll] = 1'b0;
+      end
+    end
+    return winners;
+  endfunction
+
   // Per-bank grant
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic [Colls-1:0] bank_req;
@@ -60,15 +80,25 @@ module gsc_coll_arb
     logic [CollBits-1:0] read_coll;
     logic [1:0] read_src;
 
+    logic [Colls-1:0] bank_held;
+    logic [Colls-1:0] held_winner;
+    logic [Colls-1:0][1:0] held_src;
+    logic held_valid;
+    logic [CollBits-1:0] held_coll;
+    logic [1:0] held_pick_src;
+    logic queue_push;
+    row_t queue_row;
+
     logic read_starved;
     logic [ReadAgeBits-1:0] read_age_q;
     logic write_ok;
-    logic write_urgent;
+    logic write_aged;
+    logic write_full;
     logic scrub_aged;
     logic scrub_pop;
     row_t scrub_head;
     logic [AgeBits-1:0] scrub_age_q;
-    logic [AgeBits-1:0] write_age_q;
+    logic [WriteAgeBits-1:0] write_age_q;
     rf_op_e grant_op;
 
     // Oldest reader of this bank
@@ -84,16 +114,11 @@ module gsc_coll_arb
         end
       end
 
-      for (int coll = 0; coll < Colls; coll++) begin
-        winner[coll] = bank_req[coll];
-        for (int other = 0; other < Colls; other++) begin
-          if (other != coll && bank_req[other] && older_i[other][coll]) winner[coll] = 1'b0;
-        end
-      end
+      winner = oldest(bank_req, older_i);
 
       read_valid = 1'b0;
-      read_coll  = '0;
-      read_src   = '0;
+      read_coll = '0;
+      read_src = '0;
       for (int coll = Colls - 1; coll >= 0; coll--) begin
         if (winner[coll]) begin
           read_valid = 1'b1;
@@ -103,6 +128,44 @@ module gsc_coll_arb
       end
     end
 
+    // Oldest collector holding a scrub of this bank, lowest source first
+    always_comb begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        bank_held[coll] = 1'b0;
+        held_src[coll]  = 2'd0;
+        for (int src = 2; src >= 0; src--) begin
+          if (held_i[coll][src] && req_bank_i[coll][src] == bank_t'(bank)) begin
+            bank_held[coll] = 1'b1;
+            held_src[coll]  = 2'(src);
+          end
+        end
+      end
+
+      held_winner = oldest(bank_held, older_i);
+
+      held_valid = 1'b0;
+      held_coll = '0;
+      held_pick_src = '0;
+      for (int coll = Colls - 1; coll >= 0; coll--) begin
+        if (held_winner[coll]) begin
+          held_valid = 1'b1;
+          held_coll = CollBits'(coll);
+          held_pick_src = held_src[coll];
+        end
+      end
+    end
+
+    // A held scrub takes the free entry ahead of a newly corrected read, whose
+    // scrub is then held in turn.
+    assign queue_push = held_valid | scrub_push_i[bank];
+    assign queue_row = held_valid ? source_row(
+        req_row_i[held_coll], held_pick_src
+    ) : scrub_row_i[bank];
+    assign held_take_o[bank] = held_valid & scrub_ready[bank];
+    assign held_coll_o[bank] = held_coll;
+    assign held_src_o[bank] = held_pick_src;
+    assign scrub_refused_o[bank] = scrub_push_i[bank] & (held_valid | ~scrub_ready[bank]);
+
     // Scrub queue
     gsc_fifo #(
         .T    (row_t),
@@ -111,9 +174,9 @@ module gsc_coll_arb
         .clk         (clk),
         .rst_ni      (rst_ni),
         .flush_i     (1'b0),
-        .push_valid_i(scrub_push_i[bank]),
+        .push_valid_i(queue_push),
         .push_ready_o(scrub_ready[bank]),
-        .push_data_i (scrub_row_i[bank]),
+        .push_data_i (queue_row),
         .pop_valid_o (scrub_valid[bank]),
         .pop_ready_i (scrub_pop),
         .pop_data_o  (scrub_head),
@@ -135,9 +198,9 @@ module gsc_coll_arb
 
     // We never grant a write twice in a row, because the queue head and count
     // move only when the bank executes the first one.
-    assign write_ok = (wq_count_i[bank] != '0) && (cmd_q[bank].op != RfWrite);
-    assign write_urgent = (wq_count_i[bank] > WqCountBits'(WqUrgent))
-                        || (write_age_q >= AgeBits'(WriteAgeLimit));
+    assign write_ok   = (wq_count_i[bank] != '0) && (cmd_q[bank].op != RfWrite);
+    assign write_aged = (write_age_q == WriteAgeBits'(WriteAgeLimit));
+    assign write_full = (wq_count_i[bank] > WqCountBits'(WqUrgent));
 
     // Write aging
     always_ff @(posedge clk or negedge rst_ni) begin
@@ -145,7 +208,7 @@ module gsc_coll_arb
         write_age_q <= '0;
       end else if (grant_op == RfWrite || wq_count_i[bank] == '0) begin
         write_age_q <= '0;
-      end else if (write_age_q < AgeBits'(WriteAgeLimit)) begin
+      end else if (!write_aged) begin
         write_age_q <= write_age_q + 1'b1;
       end
     end
@@ -164,13 +227,14 @@ module gsc_coll_arb
 
     assign read_starved = (read_age_q == ReadAgeBits'(ReadAgeLimit));
 
-    // Grant priority
+    // Grant priority, aged requests first
     always_comb begin
       grant_op = RfIdle;
       if (block_q[bank] != '0) grant_op = RfIdle;
       else if (read_valid && read_starved) grant_op = RfRead;
-      else if (write_ok && write_urgent) grant_op = RfWrite;
+      else if (write_ok && write_aged) grant_op = RfWrite;
       else if (scrub_valid[bank] && scrub_aged) grant_op = RfScrub;
+      else if (write_ok && write_full) grant_op = RfWrite;
       else if (read_valid) grant_op = RfRead;
       else if (write_ok) grant_op = RfWrite;
       else if (scrub_valid[bank]) grant_op = RfScrub;
@@ -219,6 +283,35 @@ module gsc_coll_arb
     assert property (@(posedge clk) disable iff (!rst_ni) read_valid |->
                      ##[0:ReadAgeLimit+2] (grant_op == RfRead || !read_valid))
     else $error("gsc_coll_arb: bank %0d left a read waiting past its bound", bank);
+
+    // Aged writes and scrubs, held scrubs
+    assert property (@(posedge clk) disable iff (!rst_ni) write_ok && write_aged &&
+                     block_q[bank] == '0 && !(read_valid && read_starved) |-> grant_op == RfWrite)
+    else $error("gsc_coll_arb: bank %0d passed over an aged write", bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) scrub_valid[bank] && scrub_aged &&
+                     block_q[bank] == '0 && !(read_valid && read_starved) && !(write_ok && write_aged)
+                     |-> grant_op == RfScrub)
+    else $error("gsc_coll_arb: bank %0d passed over an aged scrub", bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) scrub_valid[bank] |->
+                     ##[0:ScrubHeadBound] scrub_pop)
+    else $error("gsc_coll_arb: bank %0d left its scrub queue's head waiting past its bound", bank);
+    assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(held_winner))
+    else $error("gsc_coll_arb: bank %0d has two oldest held scrubs", bank);
+
+    // The queue's count follows the scrubs taken in and granted
+    logic [ScrubCountBits-1:0] scrub_expect_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scrub_expect_q <= '0;
+      end else begin
+        scrub_expect_q <= scrub_count[bank] + ScrubCountBits'(held_take_o[bank] ||
+            (scrub_push_i[bank] && !scrub_refused_o[bank])) - ScrubCountBits'(scrub_pop);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_ni) scrub_count[bank] == scrub_expect_q)
+    else $error("gsc_coll_arb: bank %0d lost a scrub on its way into the queue", bank);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end

@@ -2,6 +2,8 @@
 // collector, which reads each distinct source register once through the bank
 // arbiter and latches the checked operands. A complete collector dispatches to
 // its pipe after reserving a write-queue entry, or waits for the ordered path.
+// A corrected read whose scrub finds no room is held in its collector, which
+// keeps the operand and waits until the arbiter has queued the scrub.
 module gsc_collector
   import gsc_pkg::*;
   import gsc_rf_pkg::*;
@@ -72,6 +74,7 @@ module gsc_collector
   logic [Colls-1:0][NumSrcs-1:0] pending_q;
   logic [Colls-1:0][NumSrcs-1:0] inflight_q;
   logic [Colls-1:0][NumSrcs-1:0] waiting_q;
+  logic [Colls-1:0][NumSrcs-1:0] held_q;
   bank_t [Colls-1:0] wbank_q;
   logic [Colls-1:0][Colls-1:0] older_q;
   lanes_t [Colls-1:0][NumSrcs-1:0] operand_q;
@@ -165,6 +168,10 @@ module gsc_collector
   logic [NumBanks-1:0][1:0] gnt_src;
   logic [NumBanks-1:0] scrub_push;
   row_t [NumBanks-1:0] scrub_row;
+  logic [NumBanks-1:0] scrub_refused;
+  logic [NumBanks-1:0] held_take;
+  coll_idx_t [NumBanks-1:0] held_coll;
+  logic [NumBanks-1:0][1:0] held_src;
   logic arb_busy;
 
   gsc_coll_arb #(
@@ -180,6 +187,11 @@ module gsc_collector
       .wq_head_partial_i(wq_head_partial_i),
       .scrub_push_i     (scrub_push),
       .scrub_row_i      (scrub_row),
+      .scrub_refused_o  (scrub_refused),
+      .held_i           (held_q),
+      .held_take_o      (held_take),
+      .held_coll_o      (held_coll),
+      .held_src_o       (held_src),
       .gnt_valid_o      (gnt_valid),
       .gnt_coll_o       (gnt_coll),
       .gnt_src_o        (gnt_src),
@@ -243,6 +255,7 @@ module gsc_collector
 
   logic [Colls-1:0] kill_hit;
   logic [Colls-1:0] dead_q;
+  logic [Colls-1:0] corrected_now;
   logic [Colls-1:0] ready;
   logic [Colls-1:0] int_cand;
   logic [Colls-1:0] fma_cand;
@@ -309,10 +322,20 @@ module gsc_collector
     end
   end
 
+  // A collector whose read returns corrected waits that cycle whatever the
+  // scrub queue holds, which keeps the queue out of the dispatch path.
+  always_comb begin
+    corrected_now = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (scrub_push[bank]) corrected_now[result_coll[bank]] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int coll = 0; coll < Colls; coll++) begin
       kill_hit[coll] = (kill_i.valid & (cta_q[coll] == kill_i.cta)) | dead_q[coll];
       ready[coll] = busy_q[coll] & ~drop_q[coll] & ~poison_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
+                  & ~corrected_now[coll] & (held_q[coll] == '0)
                   & ~(|(waiting_q[coll] & ~arrived[coll]));
       int_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeInt)
                      & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0));
@@ -488,7 +511,8 @@ module gsc_collector
   logic [Colls-1:0] granted_now;
 
   // A collector of a dead CTA waits while a read of it is in flight or
-  // granted now, because the read's return must still find it.
+  // granted now, because the read's return must still find it, and while it
+  // holds a scrub.
   always_comb begin
     granted_now = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -500,7 +524,7 @@ module gsc_collector
                          || (sfu_go && sfu_pick[coll])
                          || ord_take[coll]
                          || (busy_q[coll] && (drop_q[coll] || kill_hit[coll]) && inflight_q[coll] == '0
-                             && !granted_now[coll]);
+                             && held_q[coll] == '0 && !granted_now[coll]);
     end
     busy_next = busy_q & ~release_coll;
     if (issue_take) busy_next[alloc] = 1'b1;
@@ -514,6 +538,7 @@ module gsc_collector
       pending_q <= '0;
       inflight_q <= '0;
       waiting_q <= '0;
+      held_q <= '0;
       older_q <= '0;
       coll_free_q <= 1'b0;
     end else begin
@@ -529,6 +554,12 @@ module gsc_collector
         if (result_valid[bank]) inflight_q[result_coll[bank]][result_src[bank]] <= 1'b0;
       end
       waiting_q <= waiting_q & ~arrived;
+
+      // Held scrubs
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (held_take[bank]) held_q[held_coll[bank]][held_src[bank]] <= 1'b0;
+        if (scrub_refused[bank]) held_q[result_coll[bank]][result_src[bank]] <= 1'b1;
+      end
 
       // An uncorrectable error poisons the instruction, and the collector
       // keeps it until the kill frees it. Otherwise the warp could present a
@@ -708,6 +739,70 @@ module gsc_collector
     assert property (@(posedge clk) disable iff (!rst_ni) result_valid[bank]
                      |-> busy_q[result_coll[bank]])
     else $error("gsc_collector: slice %0d read returned to a free collector", Slice);
+  end
+
+  // Held scrubs
+  localparam int unsigned HeldBound = NumSrcs * Colls * ScrubLeaveBound;
+  localparam int unsigned HeldWaitBits = $clog2(HeldBound + 2);
+
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_take |-> held_q[alloc] == '0)
+  else $error("gsc_collector: slice %0d allocated a collector that holds a scrub", Slice);
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_held_bank_check
+    logic refused_q;
+    coll_idx_t refused_coll_q;
+    logic [1:0] refused_src_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refused_q <= 1'b0;
+        refused_coll_q <= '0;
+        refused_src_q <= '0;
+      end else begin
+        refused_q <= scrub_refused[bank];
+        refused_coll_q <= result_coll[bank];
+        refused_src_q <= result_src[bank];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_ni) refused_q |-> held_q[refused_coll_q][refused_src_q])
+    else $error("gsc_collector: slice %0d bank %0d lost a refused scrub", Slice, bank);
+    for (genvar src = 0; src < NumSrcs; src++) begin : g_src
+      assert property (@(posedge clk) disable iff (!rst_ni) gnt_valid[bank] &&
+                       held_q[gnt_coll[bank]][src] |->
+                       src_q[gnt_coll[bank]][src] != src_q[gnt_coll[bank]][gnt_src[bank]])
+      else $error("gsc_collector: slice %0d read a register again while holding its scrub", Slice);
+    end
+  end
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_held_check
+    assert property (@(posedge clk) disable iff (!rst_ni) held_q[coll] != '0 |-> !release_coll[coll])
+    else $error("gsc_collector: slice %0d collector %0d left while holding a scrub", Slice, coll);
+    for (genvar src = 0; src < NumSrcs; src++) begin : g_src
+      logic taken;
+      logic [HeldWaitBits-1:0] held_wait_q;
+
+      always_comb begin
+        taken = 1'b0;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if (held_take[bank] && held_coll[bank] == coll_idx_t'(coll) && held_src[bank] == 2'(src)) begin
+            taken = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) held_wait_q <= '0;
+        else if (!held_q[coll][src]) held_wait_q <= '0;
+        else if (held_wait_q <= HeldWaitBits'(HeldBound)) held_wait_q <= held_wait_q + 1'b1;
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_ni) held_q[coll][src] && !taken |=>
+                       held_q[coll][src])
+      else $error("gsc_collector: slice %0d collector %0d dropped a held scrub", Slice, coll);
+      assert property (@(posedge clk) disable iff (!rst_ni) held_q[coll][src] |->
+                       held_wait_q <= HeldWaitBits'(HeldBound))
+      else
+        $error("gsc_collector: slice %0d collector %0d held a scrub past its bound", Slice, coll);
+    end
   end
   for (genvar coll = 0; coll < Colls; coll++) begin : g_ord_flag_check
     assert property (@(posedge clk) disable iff (!rst_ni) ord_flag_q[coll] ==

@@ -14,12 +14,21 @@ package gsc_rf_pkg;
   localparam int unsigned WqUrgent = WqDepth / 2;
   localparam int unsigned WqPorts = 4;
 
-  // Waiting limits in cycles, past which a queued write turns urgent, a scrub
-  // goes ahead of reads and the oldest read goes ahead of everything
+  // Waiting limits in cycles. A request that has waited its limit goes ahead
+  // of every request that has not, the oldest read first, then the write
+  // queue's head, then the scrub queue's head.
   localparam int unsigned WriteAgeLimit = 16;
-  localparam int unsigned ScrubAgeLimit = 64;
+  localparam int unsigned ScrubAgeLimit = 16;
   localparam int unsigned ReadAgeLimit = 8;
   localparam int unsigned ScrubDepth = 4;
+
+  // A scrub queue's head is granted within ScrubAgeLimit + 3 cycles, because
+  // an aged read and a partial write with its lock cycle can still go first.
+  // While the queue is not empty a scrub therefore leaves it at least once in
+  // ScrubLeaveBound cycles. A held scrub waits behind at most three held
+  // scrubs of every collector, one leaving the queue for each.
+  localparam int unsigned ScrubHeadBound = ScrubAgeLimit + 3;
+  localparam int unsigned ScrubLeaveBound = ScrubHeadBound + 1;
 
   /* verilator lint_on UNUSEDPARAM */
 
