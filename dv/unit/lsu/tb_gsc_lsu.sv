@@ -504,6 +504,11 @@ module tb_gsc_lsu;
   // record can name one instruction among those of its warp
   logic [31:0] pc_offset = '0;
 
+  // Shared range reference: the wrapped address against the CTA's size
+  function automatic bit smem_inside(cta_t cta, logic [31:0] addr);
+    return longint'(addr) < longint'(cta_info[cta].smem_bytes);
+  endfunction
+
   // Builds the group and the expectations, in program order
   function automatic void issue(int warp, instr_tb_t instr);
     ord_group_t group;
@@ -551,7 +556,9 @@ module tb_gsc_lsu;
       fault_lane[lane] = 0;
       if (instr.mask[lane] && instr.op inside {OpLdg, OpStg, OpLds, OpSts}) begin
         if (addr[lane][1:0] != 0) fault_lane[lane] = 1;
-        if (instr.op inside {OpLds, OpSts} && addr[lane] >= 8192) fault_lane[lane] = 1;
+        if (instr.op inside {OpLds, OpSts} && !smem_inside(warps[warp].cta, addr[lane])) begin
+          fault_lane[lane] = 1;
+        end
       end
       if (fault_lane[lane] && first_fault < 0) first_fault = lane;
     end
@@ -1271,11 +1278,23 @@ module tb_gsc_lsu;
     forget_cta(cta);
   endtask
 
-  task automatic revive_cta(int cta);
+  // Places the slot again, with a new shared-memory allocation if one is given
+  task automatic revive_cta(int cta, int smem_base = -1, int smem_bytes = -1);
     cta_info[cta].valid = 1'b0;
     @(posedge clk);
+    if (smem_base >= 0) cta_info[cta].smem_base = 7'(smem_base);
+    if (smem_bytes >= 0) cta_info[cta].smem_bytes = 17'(smem_bytes);
     cta_info[cta].valid = 1'b1;
     killed_cta = -1;
+  endtask
+
+  task automatic clear_smem(int granule_base, int granule_count);
+    smem_clear.valid <= 1'b1;
+    smem_clear.granule_base <= granule_base;
+    smem_clear.granule_count <= granule_count;
+    @(posedge clk);
+    smem_clear <= '0;
+    while (!smem_clear_done) @(posedge clk);
   endtask
 
   function automatic instr_tb_t shuffle_instr(int warp);
@@ -1405,6 +1424,98 @@ module tb_gsc_lsu;
     end
   endtask
 
+  // Shared range cases. A case gives the operand of one lane and the offset
+  // of the instruction, and the other lanes take the words from low on with
+  // the same offset, so their sums wrap whenever the offset does.
+  typedef struct {
+    logic [31:0] a;
+    logic [31:0] imm;
+  } range_case_t;
+
+  function automatic void range_cases(logic [31:0] size, ref range_case_t cases[$]);
+    logic [31:0] last;
+    last = size - 4;
+    cases.delete();
+
+    // Edges at the allocation's end
+    cases.push_back('{a: last, imm: 0});
+    cases.push_back('{a: size, imm: 0});
+    cases.push_back('{a: 0, imm: last});
+    cases.push_back('{a: 4, imm: last});
+    cases.push_back('{a: last, imm: 4});
+
+    // Sums that wrap past 2^32
+    cases.push_back('{a: 32'hffff_fffc, imm: size});
+    cases.push_back('{a: 32'hffff_fffc, imm: size + 4});
+    cases.push_back('{a: size, imm: 32'hffff_fffc});
+    cases.push_back('{a: size + 4, imm: 32'hffff_fffc});
+    cases.push_back('{a: 32'hffff_fff0, imm: 32'h0000_0020});
+    cases.push_back('{a: 32'h0001_fff8, imm: 32'hfffe_0010});
+    cases.push_back('{a: 32'hfffe_0010, imm: 32'h0002_0000});
+    cases.push_back('{a: 32'h0001_0000, imm: 32'hffff_0008});
+    cases.push_back('{a: 32'h8000_0000, imm: 32'h8000_0004});
+    cases.push_back('{a: 32'h8000_0000, imm: 32'h8000_0000 + last});
+    cases.push_back('{a: 32'h8000_0000, imm: 32'h8000_0000 + size});
+    cases.push_back('{a: 32'h1234_5678, imm: 32'hedcb_a988});
+    cases.push_back('{a: 32'h1234_5678, imm: 32'hedcb_a988 + last});
+    cases.push_back('{a: 32'h1234_5678, imm: 32'hedcb_a988 + size});
+
+    // Sums below zero, and upper bits left set
+    cases.push_back('{a: 4, imm: 32'hffff_fff8});
+    cases.push_back('{a: 0, imm: 32'hffff_fffc});
+    cases.push_back('{a: 32'hffff_fffc, imm: 0});
+    cases.push_back('{a: 32'h0001_fffc, imm: 4});
+    cases.push_back('{a: 32'hfffe_0000, imm: 32'h0001_0000});
+    cases.push_back('{a: 32'h0000_0010, imm: 32'h0100_0000});
+    for (int bit_index = 12; bit_index < 32; bit_index++) begin
+      cases.push_back('{a: (32'd1 << bit_index) | 32'h8, imm: 0});
+      cases.push_back('{a: 32'h8, imm: 32'd1 << bit_index});
+    end
+  endfunction
+
+  // Every case as a load and as a store, with all lanes active in even cases
+  // and the case's lane alone in odd ones. A load of every word that a store
+  // named inside the allocation follows it, so a store that faults is seen to
+  // write nothing.
+  task automatic range_sweep(int warp, logic [31:0] low);
+    range_case_t cases[$];
+    int lanes;
+    int landed_inside;
+    int landed_outside;
+    lanes = group_lanes(warps[warp].group);
+    range_cases(32'(cta_info[warps[warp].cta].smem_bytes), cases);
+    landed_inside  = 0;
+    landed_outside = 0;
+    foreach (cases[index]) begin
+      if (smem_inside(warps[warp].cta, cases[index].a + cases[index].imm)) landed_inside++;
+      else landed_outside++;
+      for (int store = 0; store < 2; store++) begin
+        instr_tb_t instr;
+        instr_tb_t readback;
+        int lane;
+        lane  = (index * 5 + store * 3) % lanes;
+        instr = global_instr(warp, store ? OpSts : OpLds, 0, 32'h5a00_0000 + index * 256 + store * 64,
+                             index % 2 ? 32'd1 << lane : 32'hffff_ffff >> (32 - lanes));
+        instr.imm = cases[index].imm;
+        for (int other = 0; other < 32; other++) instr.a[other] = low + 4 * other - instr.imm;
+        instr.a[lane] = cases[index].a;
+        send(warp, instr);
+        if (!store) continue;
+
+        readback = global_instr(warp, OpLds, 0, 0, '0);
+        for (int other = 0; other < lanes; other++) begin
+          readback.a[other] = instr.a[other] + instr.imm;
+          readback.mask[other] = instr.mask[other] &&
+              smem_inside(warps[warp].cta, readback.a[other]);
+        end
+        if (readback.mask != 0) send(warp, readback);
+      end
+    end
+    drain(5000);
+    $display("shared range, warp %0d in %0d bytes: %0d cases inside, %0d outside", warp,
+             cta_info[warps[warp].cta].smem_bytes, landed_inside, landed_outside);
+  endtask
+
   // Test sequence
   initial begin
     instr_tb_t instr;
@@ -1433,12 +1544,7 @@ module tb_gsc_lsu;
     wait_cycles(2);
 
     // Shared memory starts from zero after a clear of every CTA's granules
-    smem_clear.valid <= 1'b1;
-    smem_clear.granule_base <= 0;
-    smem_clear.granule_count <= 32;
-    @(posedge clk);
-    smem_clear <= '0;
-    while (!smem_clear_done) @(posedge clk);
+    clear_smem(0, 32);
     check(1, "shared memory clear done");
 
     // Store, load, store, load of one word by one thread under write backpressure
@@ -2618,6 +2724,26 @@ module tb_gsc_lsu;
       check_stalls("WREADY held low", 5'b10100, line);
       watchdog_limit = 16'd4096;
     end
+
+    // Shared range on a gang of four, a lone warp, a pair in a 5 KB
+    // allocation, a lone warp with none, and the gang with all 64 KB. The
+    // 64 KB allocation covers the other CTAs' granules, which are cleared
+    // first, so the gang's model of its words holds there.
+    range_sweep(0, 32'h400);
+    range_sweep(12, 32'h400);
+    revive_cta(1, 8, 5 * 1024);
+    range_sweep(4, 32'h400);
+    revive_cta(1, 8, 8192);
+    revive_cta(3, 24, 0);
+    range_sweep(28, 32'h400);
+    revive_cta(3, 24, 8192);
+    clear_smem(8, 56);
+    for (int cta = 1; cta < 4; cta++) model_shared.delete(cta);
+    revive_cta(0, 0, 65536);
+    range_sweep(0, 32'h8400);
+    revive_cta(0, 0, 8192);
+    clear_smem(8, 56);
+    for (int cta = 1; cta < 4; cta++) model_shared.delete(cta);
 
     // Everything answered once
     wait_cycles(20);
