@@ -154,13 +154,85 @@ module tb_collector;
   int failed = 0;
   int cycle = 0;
 
+  // A case listed in dv/known_failing.txt reports its failed checks as known
+  // failures, which do not fail the testbench
+  string case_name = "";
+  bit case_known = 0;
+  int case_failed = 0;
+  int known_failed = 0;
+  bit known_cases[string];
+  bit cases_run[string];
+
   function automatic void check(bit condition, string what);
     if (condition) passed++;
-    else begin
+    else if (case_known) begin
+      known_failed++;
+      case_failed++;
+      if (case_failed <= 10) $display("KNOWN FAIL @%0d: %s", cycle, what);
+    end else begin
       failed++;
+      case_failed++;
       if (failed < 40) $display("FAIL @%0d: %s", cycle, what);
     end
   endfunction
+
+  // Lines "unit-collector tb_collector CASE # reason" of the list given by
+  // +known_failing
+  task automatic read_known_failing();
+    string path;
+    string line;
+    int fd;
+    if (!$value$plusargs("known_failing=%s", path)) begin
+      check(0, "known failure list given with +known_failing=FILE");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check(0, $sformatf("known failure list %s opens", path));
+      return;
+    end
+    forever begin
+      string words[$];
+      int start;
+      int cut;
+      if ($fgets(line, fd) == 0) break;
+      cut = line.len();
+      for (int i = line.len() - 1; i >= 0; i--) if (line[i] == "#") cut = i;
+      start = -1;
+      for (int i = 0; i <= cut; i++) begin
+        byte character;
+        character = (i < cut) ? line[i] : " ";
+        if (character inside {" ", "\t", "\n", 8'h0d}) begin
+          if (start >= 0) words.push_back(line.substr(start, i - 1));
+          start = -1;
+        end else if (start < 0) begin
+          start = i;
+        end
+      end
+      if (words.size() < 2 || words[0] != "unit-collector" || words[1] != "tb_collector") continue;
+      check(words.size() == 3, $sformatf(
+            "known failure line of tb_collector names one case (%0d words)", words.size()));
+      if (words.size() == 3) known_cases[words[2]] = 1;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name = name;
+    case_known = known_cases.exists(name);
+    case_failed = 0;
+    cases_run[name] = 1;
+  endtask
+
+  task automatic end_case();
+    if (case_known && case_failed > 0) begin
+      $display("KNOWN FAIL %s: %0d checks failed (dv/known_failing.txt)", case_name, case_failed);
+    end else if (case_known) begin
+      $display("%s passes but is listed in dv/known_failing.txt", case_name);
+    end
+    case_name  = "";
+    case_known = 0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // SECDED reference and array access
@@ -1822,10 +1894,15 @@ module tb_collector;
     kill <= #1'0;
     drain(2000);
 
-    // A scrub that finds its bank's scrub queue full is dropped, and the next
-    // read of the row queues it again. The burst overflows those queues, so we
-    // read the rows again until every upset is gone.
+    // No scrub is dropped, so once the burst has read every row and the
+    // slice is idle, the arrays hold no upset
+    begin_case("bank_burst_one_pass");
     left = dirty_codewords();
+    check(left == 0, $sformatf(
+          "bank burst: %0d upsets left in the arrays after one read of every row", left));
+    end_case();
+
+    // Read passes until the arrays are clean, for the cases that follow
     while (passes < BurstPasses && dirty_codewords() != 0) begin
       read_sweep();
       drain(4000);
@@ -1833,6 +1910,353 @@ module tb_collector;
     end
     $display("bank burst: %0d upsets left after the burst, %0d read passes to clear them", left, passes);
     check(dirty_codewords() == 0, "bank burst: upsets left after the read passes");
+  endtask
+
+  // Bounds of the Interface document (Scrubbing) and of the bank arbiter's
+  // read aging. A bank command follows its grant by a cycle, so the read
+  // bounds, which count to the grant, get one cycle more here.
+  localparam int ScrubQueueDepth = 4;
+  localparam int ScrubQueuedBound = 83;
+  localparam int HeldDispatchBound = 484;
+  localparam int HeldScrubBound = 564;
+  localparam int OldestReadBound = 10 + 1;
+  localparam int ThirdSourceBound = 32 + 1;
+
+  // Bank commands of one watched bank, by row, and pipe dispatches by slot and
+  // destination, in cycles of this block's own count. A read waits from the
+  // first cycle in which a collector shows its source pending.
+  int watch_bank = -1;
+  int watch_clock = 0;
+  int pending_at[int];
+  int read_at[int];
+  int oldest_at[int];
+  int scrub_at[int];
+  int commit_at[int];
+  int dispatch_at[int];
+  int read_order[$];
+  int last_read_at;
+
+  task automatic watch_start(int bank);
+    pending_at.delete();
+    read_at.delete();
+    oldest_at.delete();
+    scrub_at.delete();
+    commit_at.delete();
+    dispatch_at.delete();
+    read_order.delete();
+    last_read_at = -1;
+    watch_bank = bank;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_ni && watch_bank >= 0) begin
+      for (int coll = 0; coll < 8; coll++) begin
+        if (!coll_src[coll].busy) continue;
+        for (int k = 0; k < 3; k++) begin
+          int row;
+          if (!coll_src[coll].pending[k]) continue;
+          if (bank_index(coll_src[coll].slot, coll_src[coll].src[k]) != watch_bank) continue;
+          row = row_index(coll_src[coll].slot, coll_src[coll].src[k]);
+          if (!pending_at.exists(row)) pending_at[row] = watch_clock;
+        end
+      end
+      if (rf_cmd[watch_bank].op == RfRead && !read_at.exists(rf_cmd[watch_bank].row)) begin
+        read_at[int'(rf_cmd[watch_bank].row)] = watch_clock;
+        oldest_at[int'(rf_cmd[watch_bank].row)] = last_read_at;
+        read_order.push_back(int'(rf_cmd[watch_bank].row));
+      end
+      if (rf_cmd[watch_bank].op == RfRead && pending_at.exists(rf_cmd[watch_bank].row)) begin
+        last_read_at = watch_clock;
+      end
+      if (rf_cmd[watch_bank].op == RfScrub && !scrub_at.exists(rf_cmd[watch_bank].row)) begin
+        scrub_at[int'(rf_cmd[watch_bank].row)] = watch_clock;
+      end
+      if (wr_obs[watch_bank].valid && !commit_at.exists(pipe_key(wr_obs[watch_bank].slot, wr_obs[watch_bank].rd)))
+      begin
+        commit_at[pipe_key(wr_obs[watch_bank].slot, wr_obs[watch_bank].rd)] = watch_clock;
+      end
+      if (int_req.valid && !dispatch_at.exists(pipe_key(int_req.slot, int_req.rd))) begin
+        dispatch_at[pipe_key(int_req.slot, int_req.rd)] = watch_clock;
+      end
+      if (fma_req.valid && !dispatch_at.exists(pipe_key(fma_req.slot, fma_req.rd))) begin
+        dispatch_at[pipe_key(fma_req.slot, fma_req.rd)] = watch_clock;
+      end
+    end
+    watch_clock++;
+  end
+
+  // Partial LSU writes of one warp, spread over its registers from r48 on in
+  // one bank
+  task automatic queue_partial_writes(int writer, int bank, int count, word_t data_base);
+    int targets[$];
+    for (int register_index = 48; register_index < NumRegs; register_index++) begin
+      if (bank_index(writer, register_index) == bank) targets.push_back(register_index);
+    end
+    for (int index = 0; index < count; index++) begin
+      piece_t piece;
+      int target = targets[index%targets.size()];
+      reg_pending[writer][target] = 1;
+      piece.wb = '0;
+      piece.wb.valid = 1'b1;
+      piece.wb.slot = slot_t'(writer);
+      piece.wb.cta = cta_t'(warp_cta[writer]);
+      piece.wb.rd = reg_t'(target);
+      piece.wb.mask = (index % 2 == 0) ? 8'hc3 : 8'h18;
+      piece.wb.sb_clear = 1'b1;
+      for (int lane = 0; lane < Lanes; lane++) piece.wb.data[lane] = data_base + 32'(index * 16 + lane);
+      piece.ready_cycle = 0;
+      lsu_pieces.push_back(piece);
+    end
+  endtask
+
+  // Writes the registers, then flips one bit in a random lane of each
+  task automatic plant_upsets(int slot, int registers[$], word_t data_base);
+    foreach (registers[index]) write_reg(slot, registers[index], data_base + 32'(registers[index]));
+    foreach (registers[index]) begin
+      flip_bit(bank_index(slot, registers[index]), row_index(slot, registers[index]),
+               rand_range(0, Lanes - 1) * CodeBits + rand_range(0, CodeBits - 1));
+    end
+  endtask
+
+  function automatic issue_t read_one(int slot, int source, int destination);
+    dec_t dec = base_dec(OpAdd, PipeInt);
+    {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+    dec.ra = reg_t'(source);
+    dec.rd = reg_t'(destination);
+    dec.imm = 32'd1;
+    return make_issue(slot, dec, '1);
+  endfunction
+
+  function automatic int clean_rows(int slot, int registers[$], word_t data_base);
+    int clean = 0;
+    foreach (registers[index]) begin
+      code_row_t stored = ram_row(bank_index(slot, registers[index]), row_index(slot, registers[index]));
+      bit good = 1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (stored[lane] != secded_encode(data_base + 32'(registers[index]))) good = 0;
+      end
+      clean += int'(good);
+    end
+    return clean;
+  endfunction
+
+  // Reads the registers again until their rows are clean, so that a case
+  // that fails leaves no upset behind for the checks that follow
+  task automatic reread_until_clean(int slot, int registers[$], word_t data_base, int destination);
+    for (int pass = 0; pass < 16 && clean_rows(slot, registers, data_base) != registers.size(); pass++) begin
+      foreach (registers[index]) begin
+        directed_queue.push_back(read_one(slot, registers[index], destination));
+        directed_die.push_back(0);
+      end
+      drain(4000);
+    end
+    check(clean_rows(slot, registers, data_base) == registers.size(),
+          $sformatf("upsets of warp %0d left after the read passes", slot));
+  endtask
+
+  // Bank 1 reads of warp 4 with single-bit upsets, more than its scrub queue
+  // holds, while partial LSU writes of warp 5 keep the bank busy. The last
+  // corrected read (of r9) is held for its scrub, and a later MOVI writes r9
+  // meanwhile. The held instruction must dispatch the corrected old value,
+  // and the row must end with the MOVI's value.
+  task automatic directed_held_scrub_write();
+    localparam int Slot = 4;
+    localparam int Bank = 1;
+    localparam int Register = 9;
+    localparam int Destination = 11;
+    localparam word_t Old = 32'h0900_0000;
+    localparam word_t New = 32'h0999_0009;
+    int fill[$] = '{25, 29, 33, 37, 49, 53, 57, 61, 1, 5};
+    int fill_destination[$] = '{3, 7, 19, 23, 27, 31, 35, 39, 51, 55};
+    int all[$];
+    int corrected_before;
+    int row = row_index(Slot, Register);
+    int held_key = pipe_key(Slot, Destination);
+    int write_key = pipe_key(Slot, Register);
+    dec_t dec;
+    code_row_t stored;
+
+    begin_case("held_scrub_write");
+    all = fill;
+    all.push_back(Register);
+    foreach (all[index]) check(bank_index(Slot, all[index]) == Bank, "held scrub write: register outside bank 1");
+    plant_upsets(Slot, fill, 32'h2500_0000);
+    write_reg(Slot, Register, Old);
+    flip_bit(Bank, row, 6 * CodeBits + 13);
+    corrected_before = count_corrected;
+
+    watch_start(Bank);
+    queue_partial_writes(Slot + 1, Bank, 60, 32'h5100_0000);
+    foreach (fill[index]) begin
+      directed_queue.push_back(read_one(Slot, fill[index], fill_destination[index]));
+      directed_die.push_back(0);
+    end
+    directed_queue.push_back(read_one(Slot, Register, Destination));
+    directed_die.push_back(0);
+    dec = base_dec(OpMovi, PipeInt);
+    {dec.imm_b, dec.wr_rd} = 2'b11;
+    dec.rd = reg_t'(Register);
+    dec.imm = New;
+    directed_queue.push_back(make_issue(Slot, dec, '1));
+    directed_die.push_back(0);
+    directed_queue.push_back(read_one(Slot, Register, Destination + 4));
+    directed_die.push_back(0);
+
+    for (int step = 0; step < 3000 && !dispatch_at.exists(held_key); step++) begin
+      @(posedge clk);
+      if (int_req.valid && int'(int_req.slot) == Slot && int'(int_req.rd) == Destination) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          check(int_req.a[lane] == Old, $sformatf(
+                "held scrub write: lane %0d of r9 dispatched as %h, expected the old %h",
+                lane, int_req.a[lane], Old));
+        end
+      end
+    end
+    drain(4000);
+    watch_bank = -1;
+
+    check(read_at.exists(row) && dispatch_at.exists(held_key) && commit_at.exists(write_key),
+          "held scrub write: read, dispatch or later write not seen");
+    if (read_at.exists(row) && dispatch_at.exists(held_key) && commit_at.exists(write_key)) begin
+      $display("held scrub write: r9 read at %0d, MOVI of r9 committed at %0d, reader dispatched at %0d",
+               read_at[row] - read_at[read_order[0]], commit_at[write_key] - read_at[read_order[0]],
+               dispatch_at[held_key] - read_at[read_order[0]]);
+      check(commit_at[write_key] < dispatch_at[held_key],
+            "held scrub write: the reader of r9 dispatched before the later MOVI landed");
+    end
+    check(count_corrected == corrected_before + all.size(), $sformatf(
+          "held scrub write: %0d corrected records for %0d upset rows", count_corrected - corrected_before,
+          all.size()));
+    check(clean_rows(Slot, fill, 32'h2500_0000) == fill.size(),
+          "held scrub write: upset rows not clean after the drain");
+    stored = ram_row(Bank, row);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      check(stored[lane] == secded_encode(New) && shadow[Slot][Register][lane] == New, $sformatf(
+            "held scrub write: lane %0d of r9 holds %h, expected the MOVI's value", lane, stored[lane]));
+    end
+    end_case();
+    reread_until_clean(Slot, fill, 32'h2500_0000, fill_destination[0]);
+  endtask
+
+  // Partial writes of warp 5 beside corrected reads of warp 6 that overflow the scrub
+  // queue, plain reads of warp 7, and then a three-source read of warp 7 with
+  // every source in the bank. Every wait is held to its bound.
+  task automatic directed_held_scrub_bounds();
+    localparam int Bank = 1;
+    localparam int Corrected = 6;
+    localparam int Plain = 7;
+    int upset[$] = '{3, 7, 11, 15, 19, 23, 27, 31, 35, 39};
+    int plain[$] = '{2, 6, 10, 14, 18, 22};
+    int three[3] = '{26, 30, 34};
+    int corrected_before;
+    int waited;
+    int worst_queued = 0;
+    int worst_held = 0;
+    int worst_dispatch = 0;
+    int worst_read = 0;
+    int third_wait;
+    int first_pending;
+    int last_command;
+    dec_t dec;
+
+    begin_case("held_scrub_bounds");
+    foreach (upset[index]) check(bank_index(Corrected, upset[index]) == Bank, "scrub bounds: upset row outside bank 1");
+    foreach (plain[index]) check(bank_index(Plain, plain[index]) == Bank, "scrub bounds: plain read outside bank 1");
+    foreach (three[index]) check(bank_index(Plain, three[index]) == Bank, "scrub bounds: source outside bank 1");
+    plant_upsets(Corrected, upset, 32'h3300_0000);
+    foreach (plain[index]) write_reg(Plain, plain[index], 32'h7700_0000 + 32'(plain[index]));
+    foreach (three[index]) write_reg(Plain, three[index], 32'h7700_0000 + 32'(three[index]));
+    corrected_before = count_corrected;
+
+    watch_start(Bank);
+    queue_partial_writes(5, Bank, 80, 32'h6100_0000);
+    foreach (upset[index]) begin
+      directed_queue.push_back(read_one(Corrected, upset[index], 1 + 4 * index));
+      directed_die.push_back(0);
+    end
+    foreach (plain[index]) begin
+      directed_queue.push_back(read_one(Plain, plain[index], 3 + 4 * index));
+      directed_die.push_back(0);
+    end
+    waited = 0;
+    while ((directed_queue.size() != 0 || pipe_expect.size() != 0) && waited < 2000) begin
+      bit plain_left = 0;
+      foreach (plain[index]) if (pipe_expect.exists(pipe_key(Plain, 3 + 4 * index))) plain_left = 1;
+      if (directed_queue.size() == 0 && !plain_left) break;
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 2000, "scrub bounds: plain reads did not dispatch");
+    check(coll_busy_slots[Corrected], "scrub bounds: no corrected read still held when the three-source read issues");
+
+    dec = base_dec(OpFfma, PipeFma);
+    {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+    dec.ra = reg_t'(three[0]);
+    dec.rb = reg_t'(three[1]);
+    dec.rc = reg_t'(three[2]);
+    dec.rd = 36;
+    directed_queue.push_back(make_issue(Plain, dec, '1));
+    directed_die.push_back(0);
+    drain(4000);
+    watch_bank = -1;
+
+    // Scrubs and held dispatches
+    foreach (upset[index]) begin
+      int row = row_index(Corrected, upset[index]);
+      int key = pipe_key(Corrected, 1 + 4 * index);
+      int position = -1;
+      foreach (read_order[order]) if (read_order[order] == row) position = order;
+      if (!read_at.exists(row) || !scrub_at.exists(row) || !dispatch_at.exists(key)) begin
+        check(0, $sformatf("scrub bounds: read, scrub or dispatch of r%0d not seen", upset[index]));
+        continue;
+      end
+      if (position < ScrubQueueDepth) begin
+        if (scrub_at[row] - read_at[row] > worst_queued) worst_queued = scrub_at[row] - read_at[row];
+        check(scrub_at[row] - read_at[row] <= ScrubQueuedBound, $sformatf(
+              "scrub bounds: r%0d scrubbed %0d cycles after its read, queued at once", upset[index],
+              scrub_at[row] - read_at[row]));
+      end
+      if (scrub_at[row] - read_at[row] > worst_held) worst_held = scrub_at[row] - read_at[row];
+      if (dispatch_at[key] - read_at[row] > worst_dispatch) worst_dispatch = dispatch_at[key] - read_at[row];
+      check(scrub_at[row] - read_at[row] <= HeldScrubBound, $sformatf(
+            "scrub bounds: r%0d scrubbed %0d cycles after its read", upset[index], scrub_at[row] - read_at[row]));
+      check(dispatch_at[key] - read_at[row] <= HeldDispatchBound, $sformatf(
+            "scrub bounds: r%0d dispatched %0d cycles after its read", upset[index],
+            dispatch_at[key] - read_at[row]));
+    end
+
+    // Reads, each from the cycle in which it became the bank's oldest
+    foreach (read_at[row]) begin
+      int since;
+      if (!pending_at.exists(row)) continue;
+      since = pending_at[row] > oldest_at[row] ? pending_at[row] : oldest_at[row];
+      if (read_at[row] - since > worst_read) worst_read = read_at[row] - since;
+      check(read_at[row] - since <= OldestReadBound, $sformatf(
+            "scrub bounds: read of bank row %0d waited %0d cycles as the oldest", row, read_at[row] - since));
+    end
+    first_pending = -1;
+    last_command = -1;
+    foreach (three[index]) begin
+      int row = row_index(Plain, three[index]);
+      if (!pending_at.exists(row) || !read_at.exists(row)) begin
+        check(0, $sformatf("scrub bounds: source r%0d of the three-source read not seen", three[index]));
+        continue;
+      end
+      if (first_pending < 0 || pending_at[row] < first_pending) first_pending = pending_at[row];
+      if (read_at[row] > last_command) last_command = read_at[row];
+    end
+    third_wait = last_command - first_pending;
+    check(third_wait <= ThirdSourceBound, $sformatf(
+          "scrub bounds: third same-bank source read %0d cycles after the first was pending", third_wait));
+    $display("scrub bounds: worst waits %0d (queued scrub), %0d (any scrub), %0d (held dispatch), %0d (oldest read), %0d (third source)",
+             worst_queued, worst_held, worst_dispatch, worst_read, third_wait);
+    check(count_corrected == corrected_before + upset.size(), $sformatf(
+          "scrub bounds: %0d corrected records for %0d upset rows", count_corrected - corrected_before,
+          upset.size()));
+    check(clean_rows(Corrected, upset, 32'h3300_0000) == upset.size(),
+          "scrub bounds: upset rows not clean after the drain");
+    end_case();
+    reread_until_clean(Corrected, upset, 32'h3300_0000, 1);
   endtask
 
   // Reset in mid-traffic. Everything in flight is gone, every row reads as
@@ -1916,6 +2340,7 @@ module tb_collector;
       sfu_wheel[index] = '0;
     end
     for (int bank = 0; bank < NumBanks; bank++) bank_idle[bank] = 0;
+    read_known_failing();
     wait_cycles(3);
     rst_ni = 1'b1;
 
@@ -1973,6 +2398,8 @@ module tb_collector;
     directed_kill();
     directed_idle_scrub();
     directed_bank_burst();
+    directed_held_scrub_write();
+    directed_held_scrub_bounds();
 
     // Read everything back and compare the arrays
     read_sweep();
@@ -1991,7 +2418,10 @@ module tb_collector;
     end
     check_arrays(2, 30);
 
-    $display("%0d passed, %0d failed", passed, failed);
+    foreach (known_cases[name]) begin
+      check(cases_run.exists(name), $sformatf("known failure %s is a case of tb_collector", name));
+    end
+    $display("%0d passed, %0d failed, %0d known failures", passed, failed, known_failed);
     $finish;
   end
 
@@ -2004,7 +2434,7 @@ module tb_collector;
     watchdog_cycles++;
     if (watchdog_cycles > CycleLimit) begin
       $display("watchdog: no finish after %0d cycles", CycleLimit);
-      $display("%0d passed, %0d failed", passed, failed + 1);
+      $display("%0d passed, %0d failed, %0d known failures", passed, failed + 1, known_failed);
       $fatal(1, "watchdog");
     end
   end

@@ -32,5 +32,6 @@ $(COLLECTOR_BUILD)/tb_collector: $(COLLECTOR_SOURCES)
 
 unit-collector: $(COLLECTOR_BUILD)/tb_collector
 	$(COLLECTOR_BUILD)/tb_collector +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet \
-		> $(COLLECTOR_BUILD)/run.log; status=$$?; cat $(COLLECTOR_BUILD)/run.log; \
-		test $$status -eq 0 && grep -q "^[0-9]* passed, 0 failed$$" $(COLLECTOR_BUILD)/run.log
+		+known_failing=dv/known_failing.txt > $(COLLECTOR_BUILD)/run.log; status=$$?; \
+		cat $(COLLECTOR_BUILD)/run.log; \
+		test $$status -eq 0 && grep -q "^[0-9]* passed, 0 failed, [0-9]* known failures$$" $(COLLECTOR_BUILD)/run.log
