@@ -94,14 +94,85 @@ module tb_gsc_lsu;
   int passed = 0;
   int failed = 0;
 
+  // A case listed in dv/known_failing.txt reports its failed checks as known
+  // failures, which do not fail the testbench
+  string case_name = "";
+  bit case_known = 0;
+  int case_failed = 0;
+  int known_failed = 0;
+  bit known_cases[string];
+  bit cases_run[string];
+
   function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
+    end else if (case_known) begin
+      known_failed++;
+      case_failed++;
+      if (case_failed <= 10) $display("KNOWN FAIL @%0d: %s", cycle, what);
     end else begin
       failed++;
+      case_failed++;
       if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
     end
   endfunction
+
+  // Lines "unit-lsu tb_gsc_lsu CASE # reason" of the list given by +known_failing
+  task automatic read_known_failing();
+    string path;
+    string line;
+    int fd;
+    if (!$value$plusargs("known_failing=%s", path)) begin
+      check(0, "known failure list given with +known_failing=FILE");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check(0, $sformatf("known failure list %s opens", path));
+      return;
+    end
+    forever begin
+      string words[$];
+      int start;
+      int cut;
+      if ($fgets(line, fd) == 0) break;
+      cut = line.len();
+      for (int i = line.len() - 1; i >= 0; i--) if (line[i] == "#") cut = i;
+      start = -1;
+      for (int i = 0; i <= cut; i++) begin
+        byte character;
+        character = (i < cut) ? line[i] : " ";
+        if (character inside {" ", "\t", "\n", 8'h0d}) begin
+          if (start >= 0) words.push_back(line.substr(start, i - 1));
+          start = -1;
+        end else if (start < 0) begin
+          start = i;
+        end
+      end
+      if (words.size() < 2 || words[0] != "unit-lsu" || words[1] != "tb_gsc_lsu") continue;
+      check(words.size() == 3, $sformatf(
+            "known failure line of tb_gsc_lsu names one case (%0d words)", words.size()));
+      if (words.size() == 3) known_cases[words[2]] = 1;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name = name;
+    case_known = known_cases.exists(name);
+    case_failed = 0;
+    cases_run[name] = 1;
+  endtask
+
+  task automatic end_case();
+    if (case_known && case_failed > 0) begin
+      $display("KNOWN FAIL %s: %0d checks failed (dv/known_failing.txt)", case_name, case_failed);
+    end else if (case_known) begin
+      $display("%s passes but is listed in dv/known_failing.txt", case_name);
+    end
+    case_name  = "";
+    case_known = 0;
+  endtask
 
   function automatic logic [31:0] initial_word(logic [31:0] addr);
     return (addr * 32'h9e37_79b1) ^ 32'h5a5a_0f0f;
@@ -1538,6 +1609,7 @@ module tb_gsc_lsu;
         cta_info[cta].policy.precise = cta == 0 || cta == 3;
       end
     end
+    read_known_failing();
     #1 rst_ni = 1'b0;
     wait_cycles(5);
     rst_ni = 1'b1;
@@ -2745,6 +2817,40 @@ module tb_gsc_lsu;
     clear_smem(8, 56);
     for (int cta = 1; cta < 4; cta++) model_shared.delete(cta);
 
+    // Burst of corrected shared reads. Every lane of two gang loads reads
+    // word 7 of its own 128-byte row, so all 64 words sit in bank 7 and every
+    // access pass corrects one. With no scrub dropped, one read of each word
+    // leaves the array clean.
+    begin_case("smem_scrub_burst");
+    begin
+      int dirty;
+      for (int half = 0; half < 2; half++) begin
+        instr = global_instr(half, OpSts, 0, 32'h5c00_0000 + 32 * half, '1);
+        for (int lane = 0; lane < 32; lane++) instr.a[lane] = 128 * (32 * half + lane) + 28;
+        send(half, instr);
+      end
+      drain(2000);
+      for (int row = 0; row < 64; row++) flip_smem(32 * row + 7, (5 * row + 1) % 39);
+      for (int half = 0; half < 2; half++) begin
+        instr = global_instr(half, OpLds, 0, 0, '1);
+        for (int lane = 0; lane < 32; lane++) instr.a[lane] = 128 * (32 * half + lane) + 28;
+        for (int lane = 0; lane < 32; lane++) expected_errors.push_back(ErrSmemCorrected);
+        send(half, instr);
+      end
+      drain(5000);
+      wait_cycles(10);
+      check(expected_errors.size() == 0, $sformatf(
+            "shared scrub burst: %0d corrected records missing", expected_errors.size()));
+      dirty = 0;
+      for (int row = 0; row < 64; row++) begin
+        if (smem_code(32 * row + 7) != secded_encode(32'h5c00_0000 + row)) dirty++;
+      end
+      $display("shared scrub burst: %0d of 64 corrected words still hold their upset", dirty);
+      check(dirty == 0, $sformatf(
+            "shared scrub burst: %0d words not rewritten after one read of each", dirty));
+    end
+    end_case();
+
     // Everything answered once
     wait_cycles(20);
     check(ar_count == r_last_count, $sformatf("reads answered %0d of %0d", r_last_count, ar_count));
@@ -2759,7 +2865,10 @@ module tb_gsc_lsu;
     check(decisions > 100, "decisions of the random split-check loads seen");
     $display("max reads in flight %0d (data %0d), max writes %0d", max_reads_outstanding,
              max_data_reads, max_writes_outstanding);
-    $display("%0d passed, %0d failed", passed, failed);
+    foreach (known_cases[name]) begin
+      check(cases_run.exists(name), $sformatf("known failure %s is a case of tb_gsc_lsu", name));
+    end
+    $display("%0d passed, %0d failed, %0d known failures", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
   end
@@ -2805,7 +2914,7 @@ module tb_gsc_lsu;
   always @(posedge clk) begin
     if (cycle > CycleLimit) begin
       $display("watchdog: no finish after %0d cycles", CycleLimit);
-      $display("%0d passed, %0d failed", passed, failed + 1);
+      $display("%0d passed, %0d failed, %0d known failures", passed, failed + 1, known_failed);
       $fatal(1, "watchdog");
     end
   end

@@ -42,6 +42,6 @@ $(BUILD)/unit/lsu/obj/Vtb_gsc_lsu: $(LSU_SOURCES)
 	  > $(BUILD)/unit/lsu/build.log 2>&1 || { tail -40 $(BUILD)/unit/lsu/build.log; exit 1; }
 
 unit-lsu: $(BUILD)/unit/lsu/obj/Vtb_gsc_lsu
-	$(BUILD)/unit/lsu/obj/Vtb_gsc_lsu +verilator+seed+1 +verilator+quiet | grep -v '^- ' \
-	  | tee $(BUILD)/unit/lsu/run.log
-	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/unit/lsu/run.log
+	$(BUILD)/unit/lsu/obj/Vtb_gsc_lsu +verilator+seed+1 +verilator+quiet \
+	  +known_failing=dv/known_failing.txt | grep -v '^- ' | tee $(BUILD)/unit/lsu/run.log
+	@grep -q '^[0-9]* passed, 0 failed, [0-9]* known failures$$' $(BUILD)/unit/lsu/run.log
