@@ -1935,6 +1935,7 @@ module tb_collector;
   int dispatch_at[int];
   int read_order[$];
   int last_read_at;
+  int partial_commits;
 
   task automatic watch_start(int bank);
     pending_at.delete();
@@ -1945,6 +1946,7 @@ module tb_collector;
     dispatch_at.delete();
     read_order.delete();
     last_read_at = -1;
+    partial_commits = 0;
     watch_bank = bank;
   endtask
 
@@ -1971,6 +1973,7 @@ module tb_collector;
       if (rf_cmd[watch_bank].op == RfScrub && !scrub_at.exists(rf_cmd[watch_bank].row)) begin
         scrub_at[int'(rf_cmd[watch_bank].row)] = watch_clock;
       end
+      if (wr_obs[watch_bank].valid && wr_obs[watch_bank].mask != '1) partial_commits++;
       if (wr_obs[watch_bank].valid && !commit_at.exists(pipe_key(wr_obs[watch_bank].slot, wr_obs[watch_bank].rd)))
       begin
         commit_at[pipe_key(wr_obs[watch_bank].slot, wr_obs[watch_bank].rd)] = watch_clock;
@@ -2118,9 +2121,9 @@ module tb_collector;
     check(read_at.exists(row) && dispatch_at.exists(held_key) && commit_at.exists(write_key),
           "held scrub write: read, dispatch or later write not seen");
     if (read_at.exists(row) && dispatch_at.exists(held_key) && commit_at.exists(write_key)) begin
-      $display("held scrub write: r9 read at %0d, MOVI of r9 committed at %0d, reader dispatched at %0d",
+      $display("held scrub write: r9 read at %0d, MOVI of r9 committed at %0d, reader dispatched at %0d, %0d partial writes",
                read_at[row] - read_at[read_order[0]], commit_at[write_key] - read_at[read_order[0]],
-               dispatch_at[held_key] - read_at[read_order[0]]);
+               dispatch_at[held_key] - read_at[read_order[0]], partial_commits);
       check(commit_at[write_key] < dispatch_at[held_key],
             "held scrub write: the reader of r9 dispatched before the later MOVI landed");
     end
@@ -2204,11 +2207,14 @@ module tb_collector;
     foreach (upset[index]) begin
       int row = row_index(Corrected, upset[index]);
       int key = pipe_key(Corrected, 1 + 4 * index);
-      int position = -1;
-      foreach (read_order[order]) if (read_order[order] == row) position = order;
+      int position = 0;
       if (!read_at.exists(row) || !scrub_at.exists(row) || !dispatch_at.exists(key)) begin
         check(0, $sformatf("scrub bounds: read, scrub or dispatch of r%0d not seen", upset[index]));
         continue;
+      end
+      foreach (upset[other]) begin
+        int other_row = row_index(Corrected, upset[other]);
+        if (read_at.exists(other_row) && read_at[other_row] < read_at[row]) position++;
       end
       if (position < ScrubQueueDepth) begin
         if (scrub_at[row] - read_at[row] > worst_queued) worst_queued = scrub_at[row] - read_at[row];
@@ -2248,8 +2254,8 @@ module tb_collector;
     third_wait = last_command - first_pending;
     check(third_wait <= ThirdSourceBound, $sformatf(
           "scrub bounds: third same-bank source read %0d cycles after the first was pending", third_wait));
-    $display("scrub bounds: worst waits %0d (queued scrub), %0d (any scrub), %0d (held dispatch), %0d (oldest read), %0d (third source)",
-             worst_queued, worst_held, worst_dispatch, worst_read, third_wait);
+    $display("scrub bounds: worst waits %0d (queued scrub), %0d (any scrub), %0d (held dispatch), %0d (oldest read), %0d (third source), %0d partial writes",
+             worst_queued, worst_held, worst_dispatch, worst_read, third_wait, partial_commits);
     check(count_corrected == corrected_before + upset.size(), $sformatf(
           "scrub bounds: %0d corrected records for %0d upset rows", count_corrected - corrected_before,
           upset.size()));
