@@ -35,6 +35,43 @@ void check_one_record(Test& test, const std::string& kernel, const std::vector<R
     if (record.cls == cls && !(record == want)) test.fail(kernel, "the record " + describe(want), describe(record));
 }
 
+// Fills of one I-cache line seen on AR before and after the flips, and the
+// first R beat of a fill after them
+struct LineFills {
+  unsigned before = 0, after = 0;
+  uint64_t refill_beat = 0;
+};
+
+LineFills line_fills(const Bench& bench, uint32_t line, uint64_t flip_cycle) {
+  constexpr unsigned kFirstFillId = 64;
+  LineFills fills;
+  for (const auto& transfer : bench.l2.transfers()) {
+    if (transfer.addr != line || transfer.id < kFirstFillId) continue;
+    if (transfer.channel == 'A') (transfer.cycle < flip_cycle ? fills.before : fills.after)++;
+    if (transfer.channel == 'R' && transfer.cycle > flip_cycle && !fills.refill_beat)
+      fills.refill_beat = transfer.cycle;
+  }
+  return fills;
+}
+
+// PC of the first issue after a cycle, 0 when there is none
+uint32_t first_issue_after(const std::vector<std::pair<uint64_t, uint32_t>>& issues, uint64_t after) {
+  for (const auto& [cycle, pc] : issues)
+    if (after && cycle > after) return pc;
+  return 0;
+}
+
+// The ERR_COUNT register of one class at the given count and the seven others at 0
+void check_class_count(Test& test, Bench& bench, const std::string& kernel, unsigned cls, uint32_t class_count) {
+  for (unsigned counter = 0; counter < 8; counter++) {
+    uint32_t expected = counter == err_counter_of(cls) ? class_count : 0;
+    uint32_t count = bench.apb_read(kRegErrCount + 4 * counter).data;
+    if (count != expected)
+      test.fail(kernel, "ERR_COUNT" + std::to_string(counter) + " " + std::to_string(expected),
+                std::to_string(count));
+  }
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
@@ -126,7 +163,7 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
   Scenario scenario = case_scenario(kernel, Variant{}, true);
   scenario.allowed_classes = {kErrIcacheParity};
   scenario.trace_pcs = true;
-  constexpr unsigned kWays = 4, kTagField = 23, kSets = 32, kFirstFillId = 64;
+  constexpr unsigned kWays = 4, kTagField = 23, kSets = 32;
   const uint32_t line = kCaseCodeBase;
   const int set = static_cast<int>((line >> 7) % kSets);
   const int tags = find_ram({"u_ifetch", "tag_q"});
@@ -163,26 +200,15 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
   }
 
   // One fill before the flips and one after
-  unsigned fills_before = 0, fills_after = 0;
-  uint64_t refill_beat = 0;
-  for (const auto& transfer : bench.l2.transfers()) {
-    if (transfer.addr != line || transfer.id < kFirstFillId) continue;
-    if (transfer.channel == 'A') (transfer.cycle < flip_cycle ? fills_before : fills_after)++;
-    if (transfer.channel == 'R' && transfer.cycle > flip_cycle && !refill_beat) refill_beat = transfer.cycle;
-  }
-  if (fills_before != 1 || fills_after != 1)
+  LineFills fills = line_fills(bench, line, flip_cycle);
+  if (fills.before != 1 || fills.after != 1)
     test.fail(kernel.name, "one fill of the line before the flips and one after",
-              std::to_string(fills_before) + " before and " + std::to_string(fills_after) + " after");
+              std::to_string(fills.before) + " before and " + std::to_string(fills.after) + " after");
 
   // The PC is the fetch that found the error. The warp's buffered
   // instructions issue long before the refill's data arrive, so the first
   // issue after that is the fetched PC.
-  uint32_t refetched_pc = 0;
-  for (const auto& [cycle, pc] : issued_after)
-    if (refill_beat && cycle > refill_beat) {
-      refetched_pc = pc;
-      break;
-    }
+  uint32_t refetched_pc = first_issue_after(issued_after, fills.refill_beat);
   const Record* found = first_of_class(result.records, kErrIcacheParity);
   Record want = icache_record(bench, line);
   if (found) {
@@ -195,13 +221,7 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
     want.pc = got.pc;
   }
   check_one_record(test, kernel.name, result.records, kErrIcacheParity, want);
-  for (unsigned counter = 0; counter < 8; counter++) {
-    uint32_t expected = counter == err_counter_of(kErrIcacheParity) ? 1 : 0;
-    uint32_t count = bench.apb_read(kRegErrCount + 4 * counter).data;
-    if (count != expected)
-      test.fail(kernel.name, "ERR_COUNT" + std::to_string(counter) + " " + std::to_string(expected),
-                std::to_string(count));
-  }
+  check_class_count(test, bench, kernel.name, kErrIcacheParity, 1);
   test.note(kernel.name + ": tag parity of set " + std::to_string(set) + " flipped at cycle " +
             std::to_string(flip_cycle));
   return test.finish();
