@@ -1282,6 +1282,7 @@ inline void check_aborted(Test& test, Bench& bench, const std::string& kernel,
 // Tests of gsc_tests_ras.cpp
 int run_icache_data_parity(Bench& bench, const SimOptions& options);
 int run_icache_tag_parity(Bench& bench, const SimOptions& options);
+int run_icache_parity_pair(Bench& bench, const SimOptions& options);
 int run_l1_parity(Bench& bench, const SimOptions& options, bool tag);
 int run_watchdog_quiesce(Bench& bench, const SimOptions& options);
 int run_watchdog_reset(Bench& bench, const SimOptions& options);

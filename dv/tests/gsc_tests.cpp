@@ -2742,6 +2742,7 @@ const std::map<std::string, Runner>& registry() {
       {"axi_stall_w", [](Bench& bench, const SimOptions& options) { return run_axi_stall(bench, options, kL2W); }},
       {"icache_data_parity", run_icache_data_parity},
       {"icache_tag_parity", run_icache_tag_parity},
+      {"icache_parity_pair", run_icache_parity_pair},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},

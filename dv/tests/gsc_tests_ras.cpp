@@ -228,6 +228,128 @@ int run_icache_tag_parity(Bench& bench, const SimOptions& options) {
 }
 
 // ---------------------------------------------------------------------------
+// I-cache tag and instruction parity found by one lookup
+// ---------------------------------------------------------------------------
+
+// The loop of the two tests above, with the tag flips of the tag test and
+// bit 0 of every row of both data banks flipped in the same cycle. Whichever
+// bank the next lookup of the line reads, its way then fails the tag check
+// and the instruction check at once. The specification gives the outcome of
+// each error but not whether a lookup that drops a way on its tag also
+// reports that way's instruction error, nor the order of the two records.
+// So we require the tag record, take one instruction record of the same
+// fetch if there is one, and print which it was.
+int run_icache_parity_pair(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("icache_loop", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrIcacheParity};
+  scenario.trace_pcs = true;
+  constexpr unsigned kWays = 4, kTagField = 23, kSets = 32, kDataBanks = 2;
+  const uint32_t line = kCaseCodeBase;
+  const int set = static_cast<int>((line >> 7) % kSets);
+  const int tags = find_ram({"u_ifetch", "tag_q"});
+  std::vector<int> banks;
+  for (unsigned bank = 0; bank < kDataBanks; bank++) banks.push_back(find_ram({"u_ifetch", indexed("g_bank", bank)}));
+  bool missing = tags < 0 || std::any_of(banks.begin(), banks.end(), [](int ram) { return ram < 0; });
+  if (missing || kernel.code.size() > 16) {
+    test.fail(kernel.name, "the I-cache tag flops, both data bank RAMs and a kernel of one line",
+              missing ? "no u_ifetch.tag_q or u_ifetch.g_bank[0 or 1]"
+                      : std::to_string(kernel.code.size()) + " instructions");
+    return test.finish();
+  }
+
+  uint64_t first_issue = 0, flip_cycle = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> issued_after;  // cycle and PC
+  bench.l2.config().keep_log = true;
+  bench.l2.clear_transfers();
+  bench.issue_hook = [&](unsigned, const Issue& issue, uint64_t cycle) {
+    if (!first_issue) first_issue = cycle;
+    if (flip_cycle && cycle > flip_cycle) issued_after.push_back({cycle, issue.pc});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || !first_issue || cycle < first_issue + kFlipSettle) return;
+    for (unsigned way = 0; way < kWays; way++)
+      bench.faults.flip(static_cast<unsigned>(tags), set, static_cast<int>(way * kTagField), cycle);
+    for (int ram : banks) {
+      int depth = ram_instances().at(static_cast<size_t>(ram)).depth;
+      for (int row = 0; row < depth; row++) bench.faults.flip(static_cast<unsigned>(ram), row, 0, cycle);
+    }
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  test.mark_issue_base();
+  RunResult result;
+  test.run_and_unhook(scenario, result);
+  bench.l2.config().keep_log = false;
+  if (!flip_cycle) {
+    test.fail(kernel.name, "the loop running " + std::to_string(kFlipSettle) + " cycles after the first issue",
+              "no issue");
+    return test.finish();
+  }
+
+  // Both errors sit in the one way of the line, so one drop and one refill
+  LineFills fills = line_fills(bench, line, flip_cycle);
+  if (fills.before != 1 || fills.after != 1)
+    test.fail(kernel.name, "one fill of the line before the flips and one after",
+              std::to_string(fills.before) + " before and " + std::to_string(fills.after) + " after");
+  uint32_t refetched_pc = first_issue_after(issued_after, fills.refill_beat);
+
+  // The tag record, at the fetch that found the errors
+  std::vector<Record> tag_records, data_records;
+  for (const auto& record : result.records) {
+    if (record.cls != kErrIcacheParity) continue;
+    (record.syndrome == 0 ? tag_records : data_records).push_back(record);
+  }
+  Record want = icache_record(bench, line);
+  want.pc = refetched_pc;
+  if (tag_records.size() != 1)
+    test.fail(kernel.name, "exactly one ICACHE_PARITY record with syndrome 0 (tag)",
+              std::to_string(tag_records.size()));
+  for (const auto& got : tag_records) {
+    bool on_path = !result.model.at(0).warp_pcs.empty() && result.model.at(0).warp_pcs[0].count(got.pc);
+    if (!on_path) test.fail(kernel.name, "an ICACHE_PARITY record at a PC the warp retired", hex(got.pc));
+    if (!(got == want)) test.fail(kernel.name, "the tag record " + describe(want), describe(got));
+  }
+
+  // An instruction record can only come from that same fetch, because the
+  // refill rewrites every row of the line. It names instruction 0 of the
+  // fetched pair or of the one after it.
+  if (data_records.size() > 1)
+    test.fail(kernel.name, "at most one ICACHE_PARITY record with an instruction syndrome",
+              std::to_string(data_records.size()));
+  for (const auto& got : data_records) {
+    unsigned fetched_pair = (got.pc - line) / 16;
+    unsigned named = got.syndrome - 1;
+    bool pair_ok = got.pc >= line && got.pc < line + 128 && named % 2 == 0 &&
+                   (named / 2 == fetched_pair || named / 2 == fetched_pair + 1);
+    if (!pair_ok)
+      test.fail(kernel.name, "syndrome 1 + n for instruction 0 of the pair at or after the fetched PC",
+                describe(got));
+    Record same_fetch = want;
+    same_fetch.syndrome = got.syndrome;
+    if (!(got == same_fetch)) test.fail(kernel.name, "the instruction record " + describe(same_fetch), describe(got));
+  }
+  check_class_count(test, bench, kernel.name, kErrIcacheParity,
+                    static_cast<uint32_t>(tag_records.size() + data_records.size()));
+
+  std::string outcome = "tag record";
+  if (!tag_records.empty()) outcome += " stamped " + std::to_string(tag_records[0].stamp);
+  if (data_records.empty()) {
+    outcome += ", no instruction record";
+  } else {
+    outcome += ", instruction record (syndrome " + std::to_string(data_records[0].syndrome) + ") stamped " +
+               std::to_string(data_records[0].stamp) + ", ";
+    outcome += result.records.front().syndrome == 0 ? "tag record first" : "instruction record first";
+  }
+  test.note(kernel.name + ": tag parity of set " + std::to_string(set) + " and bit 0 of both data banks flipped at cycle " +
+            std::to_string(flip_cycle) + ", refetched at " + hex(refetched_pc) + ", " + outcome);
+  return test.finish();
+}
+
+// ---------------------------------------------------------------------------
 // L1 data or tag parity on the hit of a gang-of-four load
 // ---------------------------------------------------------------------------
 
