@@ -50,8 +50,11 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 
-# The reset port is timed from the clock tree on
+# The reset port is timed from the clock tree on, and from then each corner
+# has a timing mode of its own in every step that times the clock tree
 export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)corner_modes.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
 
 # Pins take every track on two layers each way, because the units have

@@ -10,7 +10,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # In the core, a unit's ports face flops of other units on the same clock
 # tree. The port delays are therefore given against a virtual clock, which
-# the layout flow gives the latency of the unit's own tree once it is built.
+# the layout flow gives the latency of the unit's own tree at each corner
+# once it is built (corner_modes.tcl).
 # Against the ideal edge of clk, a tree of 700 ps would be charged in full to
 # every output's setup and every input's hold.
 create_clock -name clk_ports -period $clock_period
