@@ -11,8 +11,9 @@ PNR_CONFIG := $(abspath syn/layout/config.mk)
 # macros are more than one floorplan routes; the L1 holds the write table.
 PNR_LSU_UNITS := gsc_lsu_input gsc_lsu_coalesce gsc_lsu_smem gsc_lsu_l1 gsc_lsu_write \
   gsc_lsu_axi gsc_lsu_return
-PNR_UNITS ?= gsc_sched gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge gsc_collector \
-  gsc_regfile gsc_exec gsc_decode $(PNR_LSU_UNITS)
+PNR_UNITS ?= gsc_sched gsc_sched_s1 gsc_gang gsc_ifetch gsc_ras gsc_cta gsc_diverge \
+  gsc_collector gsc_collector_s1 gsc_regfile gsc_regfile_s1 gsc_exec gsc_exec_s1 gsc_decode \
+  $(PNR_LSU_UNITS)
 
 # Macro shapes laid out alone, one macro behind its wrapper column with
 # registered ports (syn/layout/gsc_macro_trial.sv)
@@ -24,11 +25,11 @@ PNR_MACRO_fakeram7_128x64 := Ram128x64
 PNR_MACRO_UNITS := $(addprefix macro_,$(PNR_MACRO_SHAPES))
 PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_MACRO_UNITS)
 
-# The module behind each unit name
-PNR_TOP = $(if $(filter macro_%,$1),gsc_macro_trial,$1)
+# The module behind each unit name; a name ending in _s1 is slice 1 of a
+# unit built once per slice
+PNR_TOP = $(if $(filter macro_%,$1),gsc_macro_trial,$(patsubst %_s1,%,$1))
 
-# Parameters each unit has in gsc_core_reduced; the sliced units are laid
-# out as slice 0
+# Parameters each unit has in gsc_core_reduced
 PNR_PARAMETERS = $(if $(filter macro_%,$1),Macro=gsc_asap7_pkg::$(PNR_MACRO_$(1:macro_%=%)),\
   $(if $(filter $(PNR_NO_CFG),$1),,Cfg=gsc_pkg::GscReducedCfg) $(PNR_PARAMETERS_$1))
 PNR_NO_CFG := gsc_lsu_input gsc_lsu_coalesce gsc_lsu_return
@@ -37,6 +38,10 @@ PNR_PARAMETERS_gsc_sched := Slice=0
 PNR_PARAMETERS_gsc_collector := Slice=0
 PNR_PARAMETERS_gsc_regfile := Slice=0
 PNR_PARAMETERS_gsc_exec := Slice=0
+PNR_PARAMETERS_gsc_sched_s1 := Slice=1
+PNR_PARAMETERS_gsc_collector_s1 := Slice=1
+PNR_PARAMETERS_gsc_regfile_s1 := Slice=1
+PNR_PARAMETERS_gsc_exec_s1 := Slice=1
 
 PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 space := $(subst ,, )
@@ -83,7 +88,8 @@ $(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%: pnr-list
 
 # Layout in the stock flow, then its reports read back. A hook after the
 # floorplan aligns the port clock with the unit's tree, because the flow's
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 left its latency at 0.
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 left its latency at 0. The alignment is kept in
+# the .odb and follows each corner's own mode (syn/layout/corner_modes.tcl).
 $(addprefix pnr-layout-,$(PNR_ALL_UNITS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
