@@ -16,9 +16,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Corners
+# Corners. The flow reads the slow corner alone, which sets every setup and
+# slew limit before the clock tree. corner_modes.tcl adds the fast corner
+# from the tree on, in a timing mode of its own.
 export CORNER = WC
-export CORNERS = WC BC
+export TIMING_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

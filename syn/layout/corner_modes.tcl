@@ -1,18 +1,28 @@
 # A timing mode for each corner, so that the port clock follows each corner's own tree
 
 # The port clock takes its latency from the registers of every scene in its
-# mode. With both corners in the flow's one mode it ran from the fast tree's
-# earliest arrival to the slow tree's latest, and nearly every port then
-# missed hold at one corner or the other.
+# mode. With both corners in one mode it ran from the fast tree's earliest
+# arrival to the slow tree's latest, and nearly every port then missed hold
+# at one corner or the other.
+set corners $::env(TIMING_CORNERS)
+
+# Libraries of the other corners, as the step has read the first one's
+foreach corner [lrange $corners 1 end] {
+  foreach library $::env(${corner}_LIB_FILES) {
+    if {$library ni $::env(LIB_FILES)} {
+      read_liberty $library
+    }
+  }
+}
+
+# The first new mode takes over the flow's default mode and empties it, and
+# the first new scene takes over its default scene
 set corner_sdc $::env(OBJECTS_DIR)/corner_modes.sdc
 write_sdc $corner_sdc
-
-# The flow's own scenes cannot be dropped, so they are left in a mode with
-# no constraints, where they time nothing. The first new mode takes over the
-# default one and empties it.
-set_mode flow_corners
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   read_sdc -mode $corner $corner_sdc
+}
+foreach corner $corners {
   define_scene $corner -mode $corner -liberty $::env(${corner}_LIB_FILES)
 }
 
@@ -24,4 +34,7 @@ if {[env_var_exists_and_non_empty LAYER_PARASITICS_FILE]} {
 }
 
 # The step writes the constraints of the mode of commands
-set_mode [lindex $::env(CORNERS) 0]
+set_mode [lindex $corners 0]
+
+# The flow's own reports go by corner from here on
+set ::env(CORNERS) $corners

@@ -1,7 +1,7 @@
 # Slack at each corner, unrouted nets and size, read by check_layout.py
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-foreach corner $::env(CORNERS) {
+foreach corner $::env(TIMING_CORNERS) {
   puts $signoff "setup $corner [format %.2f [worst_slack -max -corner $corner]]"
   puts $signoff "hold $corner [format %.2f [worst_slack -min -corner $corner]]"
 }
