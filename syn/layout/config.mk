@@ -37,15 +37,6 @@ ifeq ($(DESIGN_NICKNAME),gsc_lsu_l1)
 export CORE_UTILIZATION = 40
 endif
 
-# Decode has about 20,700 ports, nearly all one flop from the pin, and the
-# port clock takes one latency for both corners, so some 16,000 of them miss
-# hold after the clock tree. Repair adds about 120,000 buffers, which at 50%
-# filled the die to 71%, and detailed routing then crawled until the machine
-# ran out of memory.
-ifeq ($(DESIGN_NICKNAME),gsc_decode)
-export CORE_UTILIZATION = 40
-endif
-
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
