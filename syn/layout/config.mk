@@ -16,9 +16,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Corners
+# Corners. The flow reads the slow corner alone, which sets every setup and
+# slew limit before the clock tree. corner_modes.tcl adds the fast corner
+# from the tree on, in a timing mode of its own.
 export CORNER = WC
-export CORNERS = WC BC
+export TIMING_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -35,23 +37,17 @@ ifeq ($(DESIGN_NICKNAME),gsc_lsu_l1)
 export CORE_UTILIZATION = 40
 endif
 
-# Decode has about 20,700 ports, nearly all one flop from the pin, and the
-# port clock takes one latency for both corners, so some 16,000 of them miss
-# hold after the clock tree. Repair adds about 120,000 buffers, which at 50%
-# filled the die to 71%, and detailed routing then crawled until the machine
-# ran out of memory.
-ifeq ($(DESIGN_NICKNAME),gsc_decode)
-export CORE_UTILIZATION = 40
-endif
-
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 
-# The reset port is timed from the clock tree on
+# The reset port is timed from the clock tree on, and from then each corner
+# has a timing mode of its own in every step that times the clock tree
 export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)corner_modes.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
 
 # Pins take every track on two layers each way, because the units have
