@@ -5,18 +5,36 @@
 #include <stdexcept>
 
 extern "C" int gsc_tb_gang_flip(int pair, int slot, int bit_index);
+// Weak, because a testbench around a netlist has no RAM model to read
+extern "C" __attribute__((weak)) int gsc_tb_ram_dump(int array, int slice, int bank);
 
 namespace gsc {
 
 namespace {
 Bench* g_bench = nullptr;
 svScope g_tb_scope = nullptr;
-}
+std::vector<std::vector<uint32_t>>* g_dump_rows = nullptr;
+constexpr unsigned kDumpWords = 10;  // DumpBits of gsc_tb_top
+}  // namespace
 
 bool Bench::gang_table_flip(unsigned pair, unsigned slot, unsigned bit) {
   if (!g_tb_scope) return false;
   svSetScope(g_tb_scope);
   return gsc_tb_gang_flip(static_cast<int>(pair), static_cast<int>(slot), static_cast<int>(bit)) != 0;
+}
+
+bool Bench::read_ram_rows(RamArray array, unsigned slice, unsigned bank,
+                          std::vector<std::vector<uint32_t>>& rows) {
+  rows.clear();
+  if (!g_tb_scope || !gsc_tb_ram_dump) return false;
+  svSetScope(g_tb_scope);
+  if (!gsc_tb_ram_dump(static_cast<int>(array), static_cast<int>(slice), static_cast<int>(bank))) return false;
+  g_dump_rows = &rows;
+  run(1);
+  g_dump_rows = nullptr;
+  svSetScope(g_tb_scope);
+  gsc_tb_ram_dump(-1, 0, 0);
+  return !rows.empty();
 }
 
 unsigned Bench::syndrome_of(std::initializer_list<unsigned> bits) const {
@@ -243,6 +261,13 @@ extern "C" void gsc_tb_issue(int slice, const svBitVecVal* issue) {
 extern "C" void gsc_tb_rf_write(int slice, int bank, const svBitVecVal* write) {
   if (gsc::Bench* bench = gsc::current_bench())
     bench->on_write(static_cast<unsigned>(slice), static_cast<unsigned>(bank), write);
+}
+
+extern "C" void gsc_tb_ram_row(int row, const svBitVecVal* data) {
+  auto* rows = gsc::g_dump_rows;
+  if (!rows || row < 0) return;
+  if (rows->size() <= static_cast<size_t>(row)) rows->resize(static_cast<size_t>(row) + 1);
+  (*rows)[static_cast<size_t>(row)].assign(data, data + gsc::kDumpWords);
 }
 
 extern "C" void gsc_tb_step(svBit rst_n, svBit cta_ready, svBit done_valid, const svBitVecVal* done,

@@ -68,6 +68,13 @@ class Bench {
   // false when the testbench was built without the hook
   bool gang_table_flip(unsigned pair, unsigned slot, unsigned bit);
 
+  // Every row of one register-file bank (slice and bank) or shared-memory
+  // bank (bank alone), read from its RAM model at the next clock edge. A
+  // row comes as 32-bit words, bit 0 of the row in bit 0 of word 0. False
+  // when the testbench has no read-back of that array.
+  enum class RamArray { RegFile = 0, Shared = 1 };
+  bool read_ram_rows(RamArray array, unsigned slice, unsigned bank, std::vector<std::vector<uint32_t>>& rows);
+
   // SECDED syndrome of the flipped bits of one codeword ({check, data}, data
   // in bits 31:0), from the testbench's own code
   unsigned syndrome_of(std::initializer_list<unsigned> bits) const;

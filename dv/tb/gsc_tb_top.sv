@@ -115,6 +115,53 @@ module gsc_tb_top (
   end
 `endif
 
+  // RAM read-back. The harness names one register-file or shared-memory
+  // bank, and at the next rising edge every row of that RAM model's array
+  // goes to the harness, read through the hierarchy as the RAM holds it.
+  localparam int unsigned DumpBits = 320;
+  localparam int unsigned SmemBanks = gsc_lsu_pkg::SmemBanks;
+  localparam int DumpNone = -1;
+  localparam int DumpRegFile = 0;
+  localparam int DumpShared = 1;
+  int dump_array = DumpNone;
+  int dump_slice = 0;
+  int dump_bank = 0;
+
+  import "DPI-C" function void gsc_tb_ram_row(
+    input int row,
+    input bit [DumpBits-1:0] data
+  );
+
+  export "DPI-C" function gsc_tb_ram_dump;
+  function automatic int gsc_tb_ram_dump(input int array, input int slice, input int bank);
+    dump_array = array;
+    dump_slice = slice;
+    dump_bank  = bank;
+    if (array == DumpRegFile) return int'(slice >= 0 && slice < NumSlices && bank >= 0 && bank < NumBanks);
+    if (array == DumpShared) return int'(slice == 0 && bank >= 0 && bank < SmemBanks);
+    return 0;
+  endfunction
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_rf_dump
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+      always @(posedge clk) begin
+        if (dump_array == DumpRegFile && dump_slice == slice && dump_bank == bank) begin
+          for (int row = 0; row < $size(dut.g_slice[slice].g_built.u_regfile.g_bank[bank].u_bank.u_ram.mem); row++)
+            gsc_tb_ram_row(row, DumpBits'(dut.g_slice[slice].g_built.u_regfile.g_bank[bank].u_bank.u_ram.mem[row]));
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < SmemBanks; bank++) begin : g_smem_dump
+    always @(posedge clk) begin
+      if (dump_array == DumpShared && dump_slice == 0 && dump_bank == bank) begin
+        for (int row = 0; row < $size(dut.u_lsu.u_smem.g_bank[bank].u_ram.mem); row++)
+          gsc_tb_ram_row(row, DumpBits'(dut.u_lsu.u_smem.g_bank[bank].u_ram.mem[row]));
+      end
+    end
+  end
+
   // Core inputs, updated by the harness after every edge
   bit cta_valid;
   bit [DescBits-1:0] cta_desc;
