@@ -216,6 +216,7 @@ struct FlipSite {
   unsigned slice = 0, index = 0;  // slice, and the bank or lane of the RAM
   bool owned = false;
   unsigned slot = 0, cta_slot = 0, reg = 0;
+  uint32_t cta_id = 0;  // of the owner, whose placement the word belongs to
   uint32_t smem_offset = 0;  // byte address in the owning CTA's allocation
 };
 
@@ -646,6 +647,7 @@ class Test {
           site.owned = true;
           site.slot = slot;
           site.cta_slot = warp.cta_slot;
+          site.cta_id = warp.cta_id;
           unsigned warp_id = site.slice * kMaxSlots + slot;
           site.reg = 4 * (row - warp.row_base) + (site.index + kBanks - warp_id % kBanks) % kBanks;
         }
@@ -660,6 +662,7 @@ class Test {
           site.owned = true;
           owner_base = base;
           site.cta_slot = trace.cta_slot;
+          site.cta_id = trace.cta_id;
           site.smem_offset = 4 * (word - base);
         }
       } else if (site.kind == RamKind::Return) {
@@ -675,12 +678,15 @@ class Test {
 
   // Syndrome of the bits flipped in the codeword of this site. A bit flipped
   // again after a scrub counts once, because the scrub rewrote it in between.
+  // A register or shared word flipped while another CTA owned it was cleared
+  // or written for this owner, so only the flips of the same owner count.
   unsigned site_syndrome(const FlipSite& site) const {
     unsigned word = static_cast<unsigned>(site.flip.bit) / kCodewordBits;
     std::set<unsigned> bits;
     for (const auto& other : sites_)
       if (other.flip.ram == site.flip.ram && other.flip.row == site.flip.row &&
-          static_cast<unsigned>(other.flip.bit) / kCodewordBits == word)
+          static_cast<unsigned>(other.flip.bit) / kCodewordBits == word &&
+          (!site.owned || (other.owned && other.cta_id == site.cta_id)))
         bits.insert(static_cast<unsigned>(other.flip.bit) % kCodewordBits);
     unsigned syndrome = 0;
     for (unsigned bit : bits) syndrome ^= bench_.syndrome_of({bit});
