@@ -1295,6 +1295,8 @@ int run_watchdog_reset(Bench& bench, const SimOptions& options);
 int run_store_stream_eight(Bench& bench, const SimOptions& options);
 int run_record_staging(Bench& bench, const SimOptions& options);
 int run_quiesce_idle_scrub(Bench& bench, const SimOptions& options);
+int run_scrub_burst_rf(Bench& bench, const SimOptions& options);
+int run_scrub_burst_smem(Bench& bench, const SimOptions& options);
 
 // Tests of gsc_tests_lsu_check.cpp
 int run_line_error(Bench& bench, const SimOptions& options, bool double_bit);

@@ -2743,6 +2743,8 @@ const std::map<std::string, Runner>& registry() {
       {"icache_data_parity", run_icache_data_parity},
       {"icache_tag_parity", run_icache_tag_parity},
       {"icache_parity_pair", run_icache_parity_pair},
+      {"scrub_burst_rf", run_scrub_burst_rf},
+      {"scrub_burst_smem", run_scrub_burst_smem},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},

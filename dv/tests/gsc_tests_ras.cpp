@@ -1008,4 +1008,317 @@ int run_quiesce_idle_scrub(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
+// ---------------------------------------------------------------------------
+// Scrubs after a burst of corrected reads, and a scrub that meets a row clear
+// ---------------------------------------------------------------------------
+
+namespace {
+
+constexpr unsigned kOpSad = 0x17;
+constexpr unsigned kBurstSads = 8;
+constexpr unsigned kBurstFirstReg = 8;
+constexpr unsigned kBurstLastReg = 31;
+constexpr uint64_t kBurstLimit = 400000;
+constexpr uint64_t kSmemFlipSettle = 64;  // cycles from the last warp past the barrier to the flips
+
+// Registers read by SAD i of scrub_burst_rf, which share a bank in any slot
+std::array<unsigned, 3> sad_sources(unsigned sad) {
+  unsigned first = kBurstFirstReg + 12 * (sad / 4) + sad % 4;
+  return {first, first + 4, first + 8};
+}
+
+// Codeword w of a RAM row as Bench::read_ram_rows gives it
+uint64_t codeword_of(const std::vector<uint32_t>& row, unsigned word) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < kCodewordBits; i++) {
+    unsigned bit = word * kCodewordBits + i;
+    if (bit / 32 < row.size() && ((row[bit / 32] >> (bit % 32)) & 1u)) value |= uint64_t{1} << i;
+  }
+  return value;
+}
+
+// A flipped word, and the value the model gives it
+struct ScrubbedWord {
+  unsigned row = 0, codeword = 0;
+  uint32_t value = 0;
+  std::string name;
+};
+
+// Reads one RAM back and requires every listed word to hold exactly the
+// clean codeword of the model's value
+void check_scrubbed(Test& test, Bench& bench, const std::string& kernel, Bench::RamArray array, unsigned slice,
+                    unsigned bank, const std::vector<ScrubbedWord>& words) {
+  std::string ram = array == Bench::RamArray::RegFile
+                        ? "register-file bank " + std::to_string(bank) + " of slice " + std::to_string(slice)
+                        : "shared-memory bank " + std::to_string(bank);
+  std::vector<std::vector<uint32_t>> rows;
+  if (!bench.read_ram_rows(array, slice, bank, rows)) {
+    test.fail(kernel, "the rows of " + ram + " read back", "no read-back in this testbench");
+    return;
+  }
+  unsigned unclean = 0, wrong = 0;
+  for (const auto& word : words) {
+    if (word.row >= rows.size()) {
+      test.fail(kernel, "row " + std::to_string(word.row) + " in " + ram, std::to_string(rows.size()) + " rows");
+      return;
+    }
+    uint64_t got = codeword_of(rows[word.row], word.codeword);
+    uint64_t want = secded_encode(word.value);
+    if (got == want) continue;
+    bool clean = secded_syndrome(got) == 0;
+    (clean ? wrong : unclean)++;
+    if (unclean + wrong <= 4)
+      test.fail(kernel, word.name + " held as " + hex(want) + " in row " + std::to_string(word.row) + " of " + ram,
+                hex(got) + (clean ? " (clean, other data)" : " (syndrome " + hex(secded_syndrome(got)) + ")"));
+  }
+  if (unclean + wrong > 4)
+    test.fail(kernel, "all " + std::to_string(words.size()) + " flipped words scrubbed",
+              std::to_string(unclean) + " with a syndrome and " + std::to_string(wrong) + " with other data");
+}
+
+// At least the FIFO's room of records, all of one class
+void check_kept_records(Test& test, const std::string& kernel, const std::vector<Record>& records, unsigned cls,
+                        unsigned events) {
+  unsigned kept = count_class(records, cls);
+  unsigned room = std::min<unsigned>(kRecordRoom, events);
+  if (kept < room || kept != records.size())
+    test.fail(kernel, "at least " + std::to_string(room) + " " + class_name(cls) + " records and no other",
+              std::to_string(kept) + " of " + std::to_string(records.size()));
+}
+
+}  // namespace
+
+// A burst of corrected reads in one register-file bank. Every warp writes
+// r8 to r31, and 16 cycles after the last of those writes we flip one bit
+// in each of the eight lanes of every row of one bank of slice 0 that holds
+// them. Two of a warp's SADs then read three such rows each, so the bank
+// sees six corrected reads per warp in a short time, far more than its
+// scrub queue holds. Once every warp has issued its last SAD we quiesce,
+// which waits for every scrub, and read the bank back. Every flipped row
+// must hold the clean codewords of the model's values, because none has
+// been written or freed since. The CTA then resumes and must match the
+// model, with one count per corrected read.
+int run_scrub_burst_rf(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("scrub_burst_rf", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  const unsigned rows_per_warp = (kernel.header.regs + kBanks - 1) / kBanks;
+  const unsigned per_slice = std::min(bench.warps_per_slice(), 256 / rows_per_warp);
+  scenario.ctas[0].threads = bench.num_slices() * per_slice * kLanes;
+  scenario.allowed_classes = {kErrRfCorrected};
+  const unsigned warps = scenario.ctas[0].threads / kLanes;
+  const unsigned slice = 0, bank = static_cast<unsigned>(options.seed % kBanks);
+  const uint32_t first_sad = pc_of(kernel, kOpSad, 0), last_sad = pc_of(kernel, kOpSad, kBurstSads - 1);
+  const int ram = regfile_ram(slice, bank);
+  if (ram < 0 || !first_sad || last_sad != first_sad + 8 * (kBurstSads - 1)) {
+    test.fail(kernel.name, "register-file bank " + std::to_string(bank) + " of slice 0 and eight SADs in a row",
+              ram < 0 ? "no such RAM" : "another kernel");
+    return test.finish();
+  }
+
+  // Writes, flips and reads of the warps of the flipped slice, by slot
+  std::map<unsigned, std::set<unsigned>> written;
+  std::map<unsigned, uint64_t> due;
+  std::map<std::pair<unsigned, unsigned>, unsigned> flipped_rows;  // {slot, reg} to RAM row
+  std::map<std::pair<unsigned, unsigned>, uint64_t> read;          // {slot, reg} to the reading issue
+  std::set<unsigned> flipped_warps;
+  std::set<std::pair<unsigned, unsigned>> done_warps;  // {slice, slot} past their last SAD
+  unsigned early_reads = 0;
+  uint64_t first_flip = 0, last_flip = 0, first_read = 0, last_read = 0;
+
+  bench.write_hook = [&](unsigned write_slice, const RegWrite& write, uint64_t cycle) {
+    if (write_slice != slice || write.rd < kBurstFirstReg || write.rd > kBurstLastReg) return;
+    auto& regs = written[write.slot];
+    regs.insert(write.rd);
+    if (regs.size() == kBurstLastReg - kBurstFirstReg + 1 && !flipped_warps.count(write.slot))
+      due.insert({write.slot, cycle + kFlipDelay});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    for (auto next = due.begin(); next != due.end();) {
+      if (cycle < next->second) {
+        ++next;
+        continue;
+      }
+      unsigned slot = next->first;
+      const WarpSlot& warp = bench.monitor.warp(slice, slot);
+      if (warp.valid) {
+        for (unsigned reg = kBurstFirstReg; reg <= kBurstLastReg; reg++) {
+          if ((reg + slot) % kBanks != bank) continue;
+          unsigned row = warp.row_base + reg / 4;
+          for (unsigned lane = 0; lane < kLanes; lane++) {
+            unsigned bit = lane * kCodewordBits + (5 * reg + 7 * lane + slot) % kCodewordBits;
+            bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(row), static_cast<int>(bit), cycle);
+          }
+          flipped_rows[{slot, reg}] = row;
+        }
+        test.note_flips();
+        flipped_warps.insert(slot);
+        if (!first_flip) first_flip = cycle;
+        last_flip = cycle;
+      }
+      next = due.erase(next);
+    }
+  };
+  bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t cycle) {
+    if (issue.pc < first_sad || issue.pc > last_sad) return;
+    if (issue.pc == last_sad) done_warps.insert({issue_slice, issue.slot});
+    if (issue_slice != slice) return;
+    if (!flipped_warps.count(issue.slot)) early_reads++;
+    for (unsigned reg : sad_sources((issue.pc - first_sad) / 8)) {
+      std::pair<unsigned, unsigned> key{issue.slot, reg};
+      if (!flipped_rows.count(key) || read.count(key)) continue;
+      read[key] = cycle;
+      if (!first_read) first_read = cycle;
+      last_read = cycle;
+    }
+  };
+
+  // Quiesced once every warp is past its SADs, while all are still resident
+  RunResult result;
+  uint64_t quiesce_took = 0;
+  scenario.after_launch = [&] {
+    if (!bench.run_until([&] { return done_warps.size() == warps; }, kBurstLimit)) {
+      test.fail(kernel.name, "every warp issuing its last SAD", std::to_string(done_warps.size()) + " warps");
+      return;
+    }
+    if (any_exit(bench.monitor)) test.fail(kernel.name, "no thread exited before every warp's last SAD", "an exit");
+    quiesce_took = quiesce(test, bench, kernel.name, kCtrlPolicy);
+    if (quiesce_took) {
+      std::vector<ScrubbedWord> words;
+      const CtaResult& model = result.model.at(0);
+      for (const auto& [key, row] : flipped_rows) {
+        const WarpSlot& warp = bench.monitor.warp(slice, key.first);
+        for (unsigned lane = 0; lane < kLanes; lane++) {
+          ScrubbedWord word;
+          word.row = row;
+          word.codeword = lane;
+          word.value = model.regs.at(warp.tid_base + lane)[key.second];
+          word.name = "slot " + std::to_string(key.first) + " r" + std::to_string(key.second) + " lane " +
+                      std::to_string(lane);
+          words.push_back(word);
+        }
+      }
+      check_scrubbed(test, bench, kernel.name, Bench::RamArray::RegFile, slice, bank, words);
+    }
+    bench.apb_write(kRegCtrl, kCtrlPolicy);
+  };
+
+  test.run_and_unhook(scenario, result);
+  bench.write_hook = nullptr;
+  unsigned slice_warps = 0;
+  for (unsigned slot = 0; slot < kMaxSlots; slot++) slice_warps += written.count(slot) != 0;
+  if (flipped_warps.size() != slice_warps || !slice_warps)
+    test.fail(kernel.name, "flips in every warp of slice 0",
+              std::to_string(flipped_warps.size()) + " of " + std::to_string(slice_warps));
+  if (early_reads) test.fail(kernel.name, "no SAD before its warp's flips", std::to_string(early_reads));
+  if (read.size() != flipped_rows.size())
+    test.fail(kernel.name, "every flipped row read after its flips",
+              std::to_string(read.size()) + " of " + std::to_string(flipped_rows.size()));
+
+  // One count per read, and each flipped row is read once
+  const auto reads = static_cast<uint32_t>(flipped_rows.size());
+  check_class_count(test, bench, kernel.name, kErrRfCorrected, reads);
+  check_kept_records(test, kernel.name, result.records, kErrRfCorrected, reads);
+  test.note(kernel.name + ": " + std::to_string(8 * flipped_rows.size()) + " flips in " + std::to_string(reads) +
+            " rows of bank " + std::to_string(bank) + " of slice 0 from cycle " + std::to_string(first_flip) + " to " +
+            std::to_string(last_flip) + ", read from cycle " + std::to_string(first_read) + " to " +
+            std::to_string(last_read) + ", quiesced in " + std::to_string(quiesce_took) + " cycles, " +
+            std::to_string(count_class(result.records, kErrRfCorrected)) + " records kept");
+  return test.finish();
+}
+
+// The same for one shared-memory bank. The CTA's 256 threads, in gangs of
+// four, store four words each (one per KB of a 4 KB allocation), pass a
+// barrier and wait. Once every warp is past the barrier we flip one bit of
+// every word of one bank in the allocation. Lane k of a gang reads bank k,
+// so each of the 32 LDS reads exactly one flipped word, as its only
+// corrected word. After the last LDS we quiesce, read the bank back and
+// require every flipped word to be clean with the model's value.
+int run_scrub_burst_smem(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("scrub_burst_smem", kernel)) return test.finish();
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.allowed_classes = {kErrSmemCorrected};
+  const CtaDesc& desc = scenario.ctas[0];
+  const unsigned warps = desc.threads / kLanes;
+  const unsigned bank = static_cast<unsigned>((7 * options.seed + 3) % kSmemBanks);
+  const unsigned rows = desc.smem_bytes / 4 / kSmemBanks;
+  const uint32_t past_barrier = pc_of(kernel, kOpMovi, 0);
+  const uint32_t first_load = pc_of(kernel, kOpLds, 0), last_load = pc_of(kernel, kOpLds, 3);
+  const int ram = smem_ram(bank);
+  if (ram < 0 || !past_barrier || !last_load) {
+    test.fail(kernel.name, "shared-memory bank " + std::to_string(bank) + " and four LDS after a barrier",
+              ram < 0 ? "no such RAM" : "another kernel");
+    return test.finish();
+  }
+
+  std::set<std::pair<unsigned, unsigned>> past, loaded;  // {slice, slot}
+  uint64_t flip_due = 0, flip_cycle = 0, first_read = 0, last_read = 0;
+  unsigned early_loads = 0, base_row = 0;
+  bench.issue_hook = [&](unsigned issue_slice, const Issue& issue, uint64_t cycle) {
+    if (issue.pc == past_barrier && past.insert({issue_slice, issue.slot}).second && past.size() == warps)
+      flip_due = cycle + kSmemFlipSettle;
+    if (issue.pc < first_load || issue.pc > last_load) return;
+    if (!flip_cycle) early_loads++;
+    if (!first_read) first_read = cycle;
+    last_read = cycle;
+    if (issue.pc == last_load) loaded.insert({issue_slice, issue.slot});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    if (flip_cycle || !flip_due || cycle < flip_due) return;
+    const CtaTrace* trace = bench.monitor.trace(desc.cta_id);
+    if (!trace) return;
+    base_row = trace->smem_base * 256 / kSmemBanks;
+    for (unsigned row = 0; row < rows; row++)
+      bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(base_row + row),
+                        static_cast<int>((7 * row + 3) % kSmemWordBits), cycle);
+    test.note_flips();
+    flip_cycle = cycle;
+  };
+
+  RunResult result;
+  uint64_t quiesce_took = 0;
+  scenario.after_launch = [&] {
+    if (!bench.run_until([&] { return loaded.size() == warps; }, kBurstLimit)) {
+      test.fail(kernel.name, "every warp issuing its last LDS", std::to_string(loaded.size()) + " warps");
+      return;
+    }
+    if (any_exit(bench.monitor)) test.fail(kernel.name, "no thread exited before every warp's last LDS", "an exit");
+    quiesce_took = quiesce(test, bench, kernel.name, kCtrlPolicy);
+    if (quiesce_took && flip_cycle) {
+      // Word w of the allocation was stored by thread w mod 256 from r4 + w / 256
+      std::vector<ScrubbedWord> words;
+      const CtaResult& model = result.model.at(desc.cta_id);
+      for (unsigned row = 0; row < rows; row++) {
+        unsigned index = row * kSmemBanks + bank;
+        ScrubbedWord word;
+        word.row = base_row + row;
+        word.value = model.regs.at(index % 256)[4 + index / 256];
+        word.name = "shared word " + hex(4 * index);
+        words.push_back(word);
+      }
+      check_scrubbed(test, bench, kernel.name, Bench::RamArray::Shared, 0, bank, words);
+    }
+    bench.apb_write(kRegCtrl, kCtrlPolicy);
+  };
+
+  test.run_and_unhook(scenario, result);
+  if (!flip_cycle) {
+    test.fail(kernel.name, "every warp past the barrier", std::to_string(past.size()) + " warps");
+    return test.finish();
+  }
+  if (early_loads) test.fail(kernel.name, "no LDS before the flips", std::to_string(early_loads));
+
+  // Each flipped word is the only corrected word of the one LDS that reads it
+  check_class_count(test, bench, kernel.name, kErrSmemCorrected, rows);
+  check_kept_records(test, kernel.name, result.records, kErrSmemCorrected, rows);
+  test.note(kernel.name + ": " + std::to_string(rows) + " words of shared-memory bank " + std::to_string(bank) +
+            " flipped at cycle " + std::to_string(flip_cycle) + ", loads from cycle " + std::to_string(first_read) +
+            " to " + std::to_string(last_read) + ", quiesced in " + std::to_string(quiesce_took) + " cycles, " +
+            std::to_string(count_class(result.records, kErrSmemCorrected)) + " records kept");
+  return test.finish();
+}
+
 }  // namespace gsc
