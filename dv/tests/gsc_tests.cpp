@@ -2745,6 +2745,7 @@ const std::map<std::string, Runner>& registry() {
       {"icache_parity_pair", run_icache_parity_pair},
       {"scrub_burst_rf", run_scrub_burst_rf},
       {"scrub_burst_smem", run_scrub_burst_smem},
+      {"scrub_clear", run_scrub_clear},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},

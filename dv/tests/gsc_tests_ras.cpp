@@ -1020,6 +1020,7 @@ constexpr unsigned kBurstFirstReg = 8;
 constexpr unsigned kBurstLastReg = 31;
 constexpr uint64_t kBurstLimit = 400000;
 constexpr uint64_t kSmemFlipSettle = 64;  // cycles from the last warp past the barrier to the flips
+constexpr unsigned kClearReg = 5;
 
 // Registers read by SAD i of scrub_burst_rf, which share a bank in any slot
 std::array<unsigned, 3> sad_sources(unsigned sad) {
@@ -1318,6 +1319,130 @@ int run_scrub_burst_smem(Bench& bench, const SimOptions& options) {
             " flipped at cycle " + std::to_string(flip_cycle) + ", loads from cycle " + std::to_string(first_read) +
             " to " + std::to_string(last_read) + ", quiesced in " + std::to_string(quiesce_took) + " cycles, " +
             std::to_string(count_class(result.records, kErrSmemCorrected)) + " records kept");
+  return test.finish();
+}
+
+// A scrub still queued when its CTA is freed and a new CTA is placed on the
+// same rows. CTA 0 takes all but four slots of every slice and keeps every
+// bank busy with SAD reads, so a queued scrub waits for its age limit. The
+// later CTAs have four warps per slice each, so each waits in staging and
+// is placed on the slots and rows of the one before as soon as that one is
+// freed. 16 cycles after a warp of CTA k (1 to 5) writes r5 we flip one bit
+// of it in every 2^(k-1)-th warp, and the warp's last instruction before the
+// exit reads it, so scrubs of those rows are still queued as the CTA drains,
+// fewer for each later CTA. The first instruction of every CTA reads r5
+// before anything writes it, which must give zero, and the model checks
+// that through r7 in every thread and in memory.
+int run_scrub_clear(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("scrub_clear", kernel)) return test.finish();
+  constexpr unsigned kChain = 6, kChainSlots = 4;
+  Variant variant;
+  variant.ctas = kChain + 1;
+  Scenario scenario = case_scenario(kernel, variant, true);
+  const unsigned rows_per_warp = (kernel.header.regs + kBanks - 1) / kBanks;
+  const unsigned per_slice = std::min(bench.warps_per_slice(), 256 / rows_per_warp);
+  const unsigned chain_warps = bench.num_slices() * kChainSlots;
+  scenario.ctas[0].threads = bench.num_slices() * (per_slice - kChainSlots) * kLanes;
+  for (unsigned cta = 1; cta <= kChain; cta++) scenario.ctas[cta].threads = chain_warps * kLanes;
+  scenario.allowed_classes = {kErrRfCorrected};
+  const uint32_t last_read = pc_of(kernel, kOpExit) - 8;
+  auto flipped_warp = [](unsigned cta, unsigned index) {
+    unsigned stride = 1u << (cta - 1);
+    return cta >= 1 && cta < kChain && index % stride == stride - 1;
+  };
+
+  // The RAM row of a warp's r5 as {slice, bank, row}
+  using RowKey = std::tuple<unsigned, unsigned, unsigned>;
+  auto r5_row = [](unsigned slice, const WarpSlot& warp, unsigned slot) {
+    return RowKey{slice, (kClearReg + slot) % kBanks, warp.row_base + kClearReg / 4};
+  };
+  struct Due {
+    uint64_t cycle;
+    unsigned slice, slot, cta;
+  };
+  std::vector<Due> due;
+  std::set<std::pair<unsigned, unsigned>> pending;  // {slice, slot} flipped and not yet read
+  std::map<unsigned, std::set<RowKey>> flipped_rows, placed_rows;  // per CTA
+  std::map<unsigned, uint64_t> last_read_issue;                    // per CTA
+  unsigned early_reads = 0, flips = 0;
+
+  bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t cycle) {
+    if (write.rd != kClearReg) return;
+    const WarpSlot& warp = bench.monitor.warp(slice, write.slot);
+    if (!warp.valid) return;
+    placed_rows[warp.cta_id].insert(r5_row(slice, warp, write.slot));
+    if (flipped_warp(warp.cta_id, warp.tid_base / kLanes))
+      due.push_back({cycle + kFlipDelay, slice, write.slot, warp.cta_id});
+  };
+  bench.every_cycle = [&](uint64_t cycle) {
+    bool any = false;
+    for (auto next = due.begin(); next != due.end();) {
+      if (cycle < next->cycle) {
+        ++next;
+        continue;
+      }
+      const WarpSlot& warp = bench.monitor.warp(next->slice, next->slot);
+      int ram = regfile_ram(next->slice, (kClearReg + next->slot) % kBanks);
+      if (warp.valid && warp.cta_id == next->cta && ram >= 0) {
+        unsigned index = warp.tid_base / kLanes;
+        unsigned lane = (index + next->cta) % kLanes;
+        unsigned bit = lane * kCodewordBits + (3 * index + next->cta) % kCodewordBits;
+        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + kClearReg / 4),
+                          static_cast<int>(bit), cycle);
+        pending.insert({next->slice, next->slot});
+        flipped_rows[next->cta].insert(r5_row(next->slice, warp, next->slot));
+        flips++;
+        any = true;
+      }
+      next = due.erase(next);
+    }
+    if (any) test.note_flips();
+  };
+  bench.issue_hook = [&](unsigned slice, const Issue& issue, uint64_t cycle) {
+    if (issue.pc != last_read) return;
+    const WarpSlot& warp = bench.monitor.warp(slice, issue.slot);
+    if (!warp.valid) return;
+    if (flipped_warp(warp.cta_id, warp.tid_base / kLanes) && !pending.erase({slice, issue.slot})) early_reads++;
+    last_read_issue[warp.cta_id] = cycle;
+  };
+
+  RunResult result;
+  test.run_and_unhook(scenario, result);
+  bench.write_hook = nullptr;
+  if (early_reads)
+    test.fail(kernel.name, "the flip of r5 before every last read of a flipped warp", std::to_string(early_reads) + " late");
+
+  // Each CTA lands on rows whose r5 the one before had flipped, while CTA 0 still reads
+  std::string timing;
+  auto reader = bench.distributor.reports().find(0);
+  for (unsigned cta = 2; cta <= kChain; cta++) {
+    unsigned before = cta - 1, reused = 0;
+    for (const RowKey& row : placed_rows[cta]) reused += flipped_rows[before].count(row);
+    unsigned planned = chain_warps >> (before - 1);
+    if (flipped_rows[before].size() != planned)
+      test.fail(kernel.name, "r5 flipped in " + std::to_string(planned) + " warps of CTA " + std::to_string(before),
+                std::to_string(flipped_rows[before].size()));
+    if (!reused)
+      test.fail(kernel.name, "CTA " + std::to_string(cta) + " placed on an r5 row flipped in CTA " +
+                                 std::to_string(before),
+                "none of its " + std::to_string(placed_rows[cta].size()) + " rows");
+    const CtaTrace* trace = bench.monitor.trace(cta);
+    auto report = bench.distributor.reports().find(before);
+    if (trace && reader != bench.distributor.reports().end() && reader->second.cycle < trace->first_init)
+      test.fail(kernel.name, "CTA 0 still reading when CTA " + std::to_string(cta) + " is placed at " +
+                                 std::to_string(trace->first_init),
+                "reported at " + std::to_string(reader->second.cycle));
+    timing += "; CTA " + std::to_string(cta) + " placed at " +
+              (trace ? std::to_string(trace->first_init) : std::string("-")) + " on " + std::to_string(reused) +
+              " flipped rows, CTA " + std::to_string(before) + " read r5 last at " +
+              std::to_string(last_read_issue[before]) + " and reported at " +
+              (report == bench.distributor.reports().end() ? std::string("-") : std::to_string(report->second.cycle));
+  }
+  check_class_count(test, bench, kernel.name, kErrRfCorrected, flips);
+  check_kept_records(test, kernel.name, result.records, kErrRfCorrected, flips);
+  test.note(kernel.name + ": " + std::to_string(flips) + " flips" + timing);
   return test.finish();
 }
 
