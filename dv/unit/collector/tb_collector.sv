@@ -1726,10 +1726,13 @@ module tb_collector;
     check(secded_syndrome(stored[3]) == '0 && stored[3][31:0] == 32'h4200_0000, "idle scrub: row not rewritten");
   endtask
 
-  // Corrected reads in every bank of the slice, one per flipped row, with
-  // consumed double-bit reads of two other CTAs among them. Every read must
-  // give its own record, and each kill's record must carry the interrupt. The
-  // warps are placed again first, so that this case writes every row it reads.
+  // Corrected reads in every bank of the slice, one per flipped row, after
+  // two phases of their own. In the first, rounds of FMAs that read banks 0
+  // to 2 in every cycle return corrected reads in three banks at once. In the
+  // second, consumed double-bit reads of two other CTAs return in one cycle.
+  // Every read must give its own record, and each kill's record must carry
+  // the interrupt. The warps are placed again first, so that this case writes
+  // every row it reads.
   localparam int BurstRegs = 24;
   localparam int BurstVictims = 2;
   localparam int BurstVictimSlot[BurstVictims] = '{8, 10};
@@ -1737,6 +1740,8 @@ module tb_collector;
   localparam int BurstMultiCycles = 40;
   localparam int BurstMultiRun = 8;
   localparam int BurstPasses = 16;
+  localparam int BurstRounds = 4;
+  localparam int BurstRoundIssues = 12;
 
   function automatic int dirty_codewords();
     int dirty = 0;
@@ -1753,125 +1758,128 @@ module tb_collector;
     return dirty;
   endfunction
 
-  task automatic directed_bank_burst();
-    dec_t dec;
-    issue_t victim[BurstVictims];
-    int victim_key[BurstVictims];
-    int victim_found[BurstVictims];
-    int victim_cycle[BurstVictims];
-    cta_vec_t victim_ctas;
-    int flipped[int];
-    int found[int];
-    int first_record;
-    int corrected = 0;
-    int left;
-    int passes = 0;
-    setup_warps();
+  // The k-th register of a slot in a bank, counting from base
+  function automatic int bank_reg(int slot, int bank, int k, int base);
+    return base + ((bank - slot) % NumBanks + NumBanks) % NumBanks + NumBanks * k;
+  endfunction
 
-    for (int slot = 0; slot < TrafficWarps; slot++) begin
-      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
-        dec = base_dec(OpMovi, PipeInt);
-        {dec.imm_b, dec.wr_rd} = 2'b11;
-        dec.rd = reg_t'(register_index);
-        dec.imm = rand_word();
-        directed_queue.push_back(make_issue(slot, dec, '1));
-        directed_die.push_back(0);
-      end
-    end
-    victim_ctas = '0;
-    for (int index = 0; index < BurstVictims; index++) begin
-      write_reg(BurstVictimSlot[index], BurstVictimReg[index], 32'h8800_0000 + 32'(index));
-      victim_key[index] = bank_index(BurstVictimSlot[index], BurstVictimReg[index]) * 256 +
-          row_index(BurstVictimSlot[index], BurstVictimReg[index]);
-      victim_found[index] = 0;
-      victim_ctas[warp_cta[BurstVictimSlot[index]]] = 1'b1;
-    end
+  function automatic issue_t burst_read(int slot, int sources[3], int destination);
+    dec_t dec = base_dec(OpFfma, PipeFma);
+    {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+    dec.ra = reg_t'(sources[0]);
+    dec.rb = reg_t'(sources[1]);
+    dec.rc = reg_t'(sources[2]);
+    dec.rd = reg_t'(destination);
+    return make_issue(slot, dec, '1);
+  endfunction
 
-    // One bit in a random lane of every row, two bits in lane 0 of each victim
-    for (int slot = 0; slot < TrafficWarps; slot++) begin
-      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
-        int bank = bank_index(slot, register_index);
-        int row = row_index(slot, register_index);
-        check(row_is_valid(bank, row), "bank burst: row not written");
-        flip_bit(bank, row, rand_range(0, Lanes - 1) * CodeBits + rand_range(0, CodeBits - 1));
-        flipped[bank*256+row] = 1;
-      end
-    end
-    for (int index = 0; index < BurstVictims; index++) begin
-      int bank = bank_index(BurstVictimSlot[index], BurstVictimReg[index]);
-      int row = row_index(BurstVictimSlot[index], BurstVictimReg[index]);
-      flip_bit(bank, row, 5);
-      flip_bit(bank, row, 23);
-    end
-
-    // Three-source reads of every register, the victims' reads halfway through
-    for (int group = 0; group < BurstRegs / 3; group++) begin
-      for (int slot = 0; slot < TrafficWarps; slot++) begin
-        dec = base_dec(OpFfma, PipeFma);
-        {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
-        dec.ra = reg_t'(3 * group);
-        dec.rb = reg_t'(3 * group + 1);
-        dec.rc = reg_t'(3 * group + 2);
-        dec.rd = reg_t'(40 + group);
-        directed_queue.push_back(make_issue(slot, dec, '1));
-        directed_die.push_back(0);
-      end
-      if (group == BurstRegs / 6) begin
-        for (int index = 0; index < BurstVictims; index++) begin
-          dec = base_dec(OpAdd, PipeInt);
-          {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
-          dec.ra = reg_t'(BurstVictimReg[index]);
-          dec.rd = reg_t'(BurstVictimReg[index] + 1);
-          dec.imm = 32'd1;
-          victim[index] = make_issue(BurstVictimSlot[index], dec, '1);
-          directed_queue.push_back(victim[index]);
-          directed_die.push_back(1);
-        end
-      end
-    end
-
-    first_record = record_log.size();
-    kill_seen = '0;
+  // Rounds of twelve FMAs, each reading one flipped row in each of banks 0 to
+  // 2 and writing bank 3. The three banks are read in every cycle, so their
+  // scrubs wait to age. The first four FMAs fill the scrub queues and the
+  // next eight are held, so every round starts from drained queues.
+  task automatic burst_several_banks();
+    int corrected_before;
     multi_bank_cycles = 0;
     multi_bank_run = 0;
     multi_bank_longest = 0;
     watch_banks = 1;
-    while (directed_queue.size() != 0) @(posedge clk);
-    wait_cycles(60);
+    for (int round = 0; round < BurstRounds; round++) begin
+      corrected_before = count_corrected;
+      for (int index = 0; index < BurstRoundIssues; index++) begin
+        int number = round * BurstRoundIssues + index;
+        int slot = number % TrafficWarps;
+        int k = number / TrafficWarps;
+        int sources[3];
+        for (int bank = 0; bank < 3; bank++) begin
+          sources[bank] = bank_reg(slot, bank, k, 0);
+          flip_bit(bank, row_index(slot, sources[bank]), rand_range(0, Lanes * CodeBits - 1));
+        end
+        directed_queue.push_back(burst_read(slot, sources, bank_reg(slot, 3, k, BurstRegs)));
+        directed_die.push_back(0);
+      end
+      drain(4000);
+      check(count_corrected == corrected_before + 3 * BurstRoundIssues, $sformatf(
+            "bank burst: %0d corrected records in round %0d of the several-bank reads",
+            count_corrected - corrected_before, round));
+    end
     watch_banks = 0;
     $display("bank burst: %0d cycles with corrected reads in two banks or more, %0d in a row",
              multi_bank_cycles, multi_bank_longest);
     check(multi_bank_cycles >= BurstMultiCycles && multi_bank_longest >= BurstMultiRun,
           "bank burst: too few cycles with corrected reads in several banks");
+  endtask
+
+  // Both victims wait behind older reads of clean rows that leave banks 0 and
+  // 1 in the same cycle. Bank 0 gets seven reads from the first blocker's
+  // issue on, and bank 1 six reads from one cycle later, so the two victims,
+  // issued last, are each the oldest read of their bank in the next cycle.
+  task automatic burst_victims();
+    issue_t victim[BurstVictims];
+    int victim_key[BurstVictims];
+    int victim_found[BurstVictims];
+    int victim_cycle[BurstVictims];
+    cta_vec_t victim_ctas;
+    int first_record;
+    dec_t dec;
+    int blocker_bank[5] = '{0, 1, 0, 1, 0};
+    int blocker_count[5] = '{3, 3, 3, 3, 1};
+
+    victim_ctas = '0;
+    for (int index = 0; index < BurstVictims; index++) begin
+      int bank = bank_index(BurstVictimSlot[index], BurstVictimReg[index]);
+      int row = row_index(BurstVictimSlot[index], BurstVictimReg[index]);
+      check(bank == index, "bank burst: victim outside its bank");
+      victim_key[index] = bank * 256 + row;
+      victim_found[index] = 0;
+      victim_ctas[warp_cta[BurstVictimSlot[index]]] = 1'b1;
+      flip_bit(bank, row, 5);
+      flip_bit(bank, row, 23);
+    end
+
+    // Blockers of slots 0 to 4, the last with one source in bank 0 and two in bank 2
+    foreach (blocker_bank[index]) begin
+      int slot = index;
+      int sources[3];
+      for (int source = 0; source < 3; source++) begin
+        sources[source] = source < blocker_count[index] ? bank_reg(slot, blocker_bank[index], source, 0)
+                                                        : bank_reg(slot, 2, source, 0);
+      end
+      directed_queue.push_back(burst_read(slot, sources, bank_reg(slot, 3, 0, BurstRegs)));
+      directed_die.push_back(0);
+    end
+    for (int index = 0; index < BurstVictims; index++) begin
+      dec = base_dec(OpAdd, PipeInt);
+      {dec.use_ra, dec.imm_b, dec.wr_rd} = 3'b111;
+      dec.ra = reg_t'(BurstVictimReg[index]);
+      dec.rd = reg_t'(BurstVictimReg[index] + 1);
+      dec.imm = 32'd1;
+      victim[index] = make_issue(BurstVictimSlot[index], dec, '1);
+      directed_queue.push_back(victim[index]);
+      directed_die.push_back(1);
+    end
+
+    first_record = record_log.size();
+    kill_seen = '0;
+    while (directed_queue.size() != 0) @(posedge clk);
+    wait_cycles(60);
 
     for (int index = first_record; index < record_log.size(); index++) begin
       err_evt_t record = record_log[index];
       int key = int'(record.rec.addr);
-      if (record.rec.cls == ErrRfCorrected) begin
-        corrected++;
-        check(flipped.exists(key), $sformatf("bank burst: corrected record of row %0h", key));
-        found[key] = found.exists(key) ? found[key] + 1 : 1;
-      end else if (record.rec.cls == ErrRfUncorrected) begin
-        bit known = 0;
-        for (int victim_index = 0; victim_index < BurstVictims; victim_index++) begin
-          int slot = BurstVictimSlot[victim_index];
-          if (key != victim_key[victim_index]) continue;
-          known = 1;
-          victim_found[victim_index]++;
-          victim_cycle[victim_index] = record_cycle[index];
-          check(record.irq && record.rec.warp == warp_id(slice_t'(Slice), slot_t'(slot))
-                && int'(record.rec.cta) == warp_cta[slot] && record.rec.pc == victim[victim_index].pc
-                && record.rec.lane == 5'd0, "bank burst: fields of a kill record");
-        end
-        check(known, $sformatf("bank burst: uncorrectable record of row %0h", key));
-      end else begin
-        check(0, "bank burst: record of another class");
+      bit known = 0;
+      for (int victim_index = 0; victim_index < BurstVictims; victim_index++) begin
+        int slot = BurstVictimSlot[victim_index];
+        if (record.rec.cls != ErrRfUncorrected || key != victim_key[victim_index]) continue;
+        known = 1;
+        victim_found[victim_index]++;
+        victim_cycle[victim_index] = record_cycle[index];
+        check(record.irq && record.rec.warp == warp_id(slice_t'(Slice), slot_t'(slot))
+              && int'(record.rec.cta) == warp_cta[slot] && record.rec.pc == victim[victim_index].pc
+              && record.rec.lane == 5'd0, "bank burst: fields of a kill record");
       end
+      check(known, $sformatf("bank burst: record of class %0d for row %0h beside the victims",
+                             record.rec.cls, key));
     end
-    check(corrected == flipped.size(), $sformatf(
-          "bank burst: %0d corrected records for %0d flipped rows", corrected, flipped.size()));
-    check(found.size() == flipped.size(), "bank burst: flipped rows without a record");
-    foreach (found[key]) check(found[key] == 1, $sformatf("bank burst: row %0h reported twice", key));
     for (int index = 0; index < BurstVictims; index++) begin
       check(victim_found[index] == 1, $sformatf("bank burst: %0d kill records of victim %0d",
                                                 victim_found[index], index));
@@ -1893,6 +1901,79 @@ module tb_collector;
     end
     kill <= #1'0;
     drain(2000);
+  endtask
+
+  task automatic directed_bank_burst();
+    dec_t dec;
+    int flipped[int];
+    int found[int];
+    int first_record;
+    int corrected = 0;
+    int left;
+    int passes = 0;
+    setup_warps();
+
+    for (int slot = 0; slot < TrafficWarps; slot++) begin
+      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
+        dec = base_dec(OpMovi, PipeInt);
+        {dec.imm_b, dec.wr_rd} = 2'b11;
+        dec.rd = reg_t'(register_index);
+        dec.imm = rand_word();
+        directed_queue.push_back(make_issue(slot, dec, '1));
+        directed_die.push_back(0);
+      end
+    end
+    for (int index = 0; index < BurstVictims; index++) begin
+      write_reg(BurstVictimSlot[index], BurstVictimReg[index], 32'h8800_0000 + 32'(index));
+    end
+
+    burst_several_banks();
+    burst_victims();
+
+    // One bit in a random lane of every row
+    for (int slot = 0; slot < TrafficWarps; slot++) begin
+      for (int register_index = 0; register_index < BurstRegs; register_index++) begin
+        int bank = bank_index(slot, register_index);
+        int row = row_index(slot, register_index);
+        check(row_is_valid(bank, row), "bank burst: row not written");
+        flip_bit(bank, row, rand_range(0, Lanes - 1) * CodeBits + rand_range(0, CodeBits - 1));
+        flipped[bank*256+row] = 1;
+      end
+    end
+
+    // Three-source reads of every register
+    for (int group = 0; group < BurstRegs / 3; group++) begin
+      for (int slot = 0; slot < TrafficWarps; slot++) begin
+        dec = base_dec(OpFfma, PipeFma);
+        {dec.use_ra, dec.use_rb, dec.use_rc, dec.wr_rd} = 4'b1111;
+        dec.ra = reg_t'(3 * group);
+        dec.rb = reg_t'(3 * group + 1);
+        dec.rc = reg_t'(3 * group + 2);
+        dec.rd = reg_t'(40 + group);
+        directed_queue.push_back(make_issue(slot, dec, '1));
+        directed_die.push_back(0);
+      end
+    end
+
+    first_record = record_log.size();
+    while (directed_queue.size() != 0) @(posedge clk);
+    drain(4000);
+
+    for (int index = first_record; index < record_log.size(); index++) begin
+      err_evt_t record = record_log[index];
+      int key = int'(record.rec.addr);
+      if (record.rec.cls == ErrRfCorrected) begin
+        corrected++;
+        check(flipped.exists(key), $sformatf("bank burst: corrected record of row %0h", key));
+        found[key] = found.exists(key) ? found[key] + 1 : 1;
+      end else begin
+        check(0, $sformatf("bank burst: record of class %0d for row %0h", record.rec.cls, key));
+      end
+    end
+    check(corrected == flipped.size(), $sformatf(
+          "bank burst: %0d corrected records for %0d flipped rows", corrected, flipped.size()));
+    check(found.size() == flipped.size(), "bank burst: flipped rows without a record");
+    foreach (found[key]) check(found[key] == 1, $sformatf("bank burst: row %0h reported twice", key));
 
     // No scrub is dropped, so once the burst has read every row and the
     // slice is idle, the arrays hold no upset
