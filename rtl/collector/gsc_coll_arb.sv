@@ -8,6 +8,8 @@ module gsc_coll_arb
   import gsc_rf_pkg::*;
 #(
     parameter gsc_pkg::gsc_cfg_t Cfg = gsc_pkg::GscFullCfg,
+    // A shorter aging limit keeps the formal bounds of the scrubs short
+    parameter int unsigned ScrubAge = gsc_rf_pkg::ScrubAgeLimit,
     localparam int unsigned Colls = Cfg.num_collectors,
     localparam int unsigned CollBits = $clog2(Colls)
 ) (
@@ -33,7 +35,8 @@ module gsc_coll_arb
     output logic                                    busy_o
 );
 
-  localparam int unsigned AgeBits = $clog2(ScrubAgeLimit + 1);
+  localparam int unsigned AgeBits = $clog2(ScrubAge + 1);
+  localparam int unsigned HeadBound = ScrubAge + 3;
   localparam int unsigned WriteAgeBits = $clog2(WriteAgeLimit + 1);
   localparam int unsigned ReadAgeBits = $clog2(ReadAgeLimit + 1);
   localparam int unsigned ScrubCountBits = $clog2(ScrubDepth + 1);
@@ -194,7 +197,7 @@ module gsc_coll_arb
       end
     end
 
-    assign scrub_aged = (scrub_age_q == AgeBits'(ScrubAgeLimit));
+    assign scrub_aged = (scrub_age_q == AgeBits'(ScrubAge));
 
     // We never grant a write twice in a row, because the queue head and count
     // move only when the bank executes the first one.
@@ -293,7 +296,7 @@ module gsc_coll_arb
                      |-> grant_op == RfScrub)
     else $error("gsc_coll_arb: bank %0d passed over an aged scrub", bank);
     assert property (@(posedge clk) disable iff (!rst_ni) scrub_valid[bank] |->
-                     ##[0:ScrubHeadBound] scrub_pop)
+                     ##[0:HeadBound] scrub_pop)
     else $error("gsc_coll_arb: bank %0d left its scrub queue's head waiting past its bound", bank);
     assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(held_winner))
     else $error("gsc_coll_arb: bank %0d has two oldest held scrubs", bank);

@@ -255,7 +255,7 @@ module gsc_collector
 
   logic [Colls-1:0] kill_hit;
   logic [Colls-1:0] dead_q;
-  logic [Colls-1:0] corrected_now;
+  logic [Colls-1:0] refused_now;
   logic [Colls-1:0] ready;
   logic [Colls-1:0] int_cand;
   logic [Colls-1:0] fma_cand;
@@ -322,12 +322,11 @@ module gsc_collector
     end
   end
 
-  // A collector whose read returns corrected waits that cycle whatever the
-  // scrub queue holds, which keeps the queue out of the dispatch path.
+  // A refused scrub holds its collector already in the cycle its read returns
   always_comb begin
-    corrected_now = '0;
+    refused_now = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (scrub_push[bank]) corrected_now[result_coll[bank]] = 1'b1;
+      if (scrub_refused[bank]) refused_now[result_coll[bank]] = 1'b1;
     end
   end
 
@@ -335,7 +334,7 @@ module gsc_collector
     for (int coll = 0; coll < Colls; coll++) begin
       kill_hit[coll] = (kill_i.valid & (cta_q[coll] == kill_i.cta)) | dead_q[coll];
       ready[coll] = busy_q[coll] & ~drop_q[coll] & ~poison_q[coll] & ~kill_hit[coll] & ~fatal_now[coll]
-                  & ~corrected_now[coll] & (held_q[coll] == '0)
+                  & ~refused_now[coll] & (held_q[coll] == '0)
                   & ~(|(waiting_q[coll] & ~arrived[coll]));
       int_cand[coll] = ready[coll] & (dec_q[coll].pipe == PipeInt)
                      & (~dec_q[coll].wr_rd | (credit_q[wbank_q[coll]] != '0));
