@@ -628,13 +628,14 @@ held bit to clear. A held scrub goes ahead of a scrub that a read asks for in
 the same cycle, and that one is held in turn. Held scrubs therefore enter
 oldest collector first, except that a younger collector's held scrub can
 enter in the very cycle in which an older collector's corrected read returns
-and is held. A collector of a killed CTA is freed only once its held bits are clear, so a
-kill loses no scrub either.
+and is held. A collector of a killed CTA is freed only once its held bits are
+clear, so a kill loses no scrub either.
 
-In the cycle in which a corrected read returns, its collector neither
-dispatches nor requests the ordered path, whether or not the scrub was
-queued. This keeps the queue's state
-out of the dispatch path and costs one cycle per corrected read. A held
+The hold starts in the cycle in which the read returns, so the collector
+cannot dispatch with the returning operand in that cycle either. Whether the
+queue takes the scrub depends only on registers (the queue's count and the
+held bits), so the hold adds only a few gates to the dispatch path, and a
+corrected read whose scrub is queued at once costs no cycle. A held
 collector is busy like any other, so it shows in the slot presence and in the
 collector stalls.
 
