@@ -1084,7 +1084,8 @@ return a cycle later through one register, which also holds the slot of each
 decoded one-hot. Each slot's piece counts therefore read flops of their own.
 Decoded behind the register, the slot number fanned out to all 32 counters
 and was the load return's worst path (-267 ps on the path report of make
-synth-unit UNIT=gsc_lsu).
+synth-unit UNIT=gsc_lsu, and +359 ps for the counts with the one-hot
+register).
 
 Finished slots go through three stages, so that one load completes per cycle.
 
@@ -1171,7 +1172,8 @@ in the cycle that the last beat of the current one leaves. We wait for the
 port to empty rather than read in the cycle of its handshake because WREADY
 then reached the table's read enable, pointers and counts, which was the
 LSU's worst path in synthesis (-611 ps on the path report of make
-synth-unit UNIT=gsc_lsu). The wait costs no W beat. A write taken in cycle T
+synth-unit UNIT=gsc_lsu, and +784 ps with the wait). The wait costs no W
+beat. A write taken in cycle T
 sends its beats in T+1 to T+4 at the earliest, while the next head is read
 in T+1, checked in T+2 and offered from T+3. Stores that each touch a line of
 their own therefore keep the W channel busy in every cycle. Only after a
