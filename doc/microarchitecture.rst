@@ -1167,9 +1167,10 @@ low sum selects the result. Global
 accesses are coalesced into 128-byte line pieces, one piece per cycle into
 the L1. Shared accesses go to 32 banks of 512 SECDED words, one word per bank
 per cycle, with a broadcast for equal addresses, and conflicting lanes replay
-in later cycles. The read check picks the failing bank in the cycle after
-the read, and the lane and record follow a cycle later, while the
-instruction is still held. Scrubs of shared memory are described below.
+in later cycles. In the cycle after the read the check registers which
+lanes read a corrected word and which an uncorrectable one, with every
+bank's syndrome, and a cycle later the record names the lowest lane of its
+class while the instruction is still held. Scrubs of shared memory are described below.
 Shuffle uses the shared-memory crossbar
 without an array access. Global load data is collected in the load return and written to the
 destination register only after the pieces that hold it have returned
