@@ -23,7 +23,9 @@ rule after its first RTL had been written, and the fixes of cases 61, 63 and
 registered starvation terms of those turns added cases 72 to 74 in the
 same way. The review of one record source per register-file bank added
 cases 75 to 77, and that of the I-cache tag write built a cycle ahead
-added cases 78 and 79, both before their RTL. Each fix below is part of
+added cases 78 and 79, both before their RTL. The plan's change that never
+drops a scrub added cases 80 to 84, and the review of its specification,
+before its RTL, added cases 85 to 91. Each fix below is part of
 the specification. The last column names the test or run that covers the
 case, or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -730,3 +732,91 @@ fail today.
        that a cancelled fill writes nothing, and an assertion checks that
        no two valid fill slots hold one way of a set
      - unit-fe (assertion)
+   * - 80
+     - a burst of corrected reads fills a bank's scrub queue, later scrubs
+       are dropped, and their rows keep the upset until read again, so a
+       second upset there becomes uncorrectable
+     - high
+     - no scrub is dropped: a corrected register read holds its collector
+       until its scrub is queued, and a shared load scrubs the words it
+       corrected before it writes back
+     - unit-collector (bank_burst_one_pass); unit-lsu (smem_scrub_burst);
+       make test-top (scrub_burst_rf, scrub_burst_smem)
+   * - 81
+     - I1 reads r5 with a single-bit error while the scrub queue is full and
+       replays the read after I2 has written r5, so I1 gets I2's value
+     - high
+     - the collector keeps the corrected operand and retries only the scrub
+       enqueue, so a register is read once for an instruction
+     - unit-collector (held_scrub_write)
+   * - 82
+     - an overflow sweep that runs only in unclaimed bank cycles never reads
+       a row while a loop claims every cycle of the bank
+     - high
+     - no sweep is built, because no scrub is lost
+     - none needed
+   * - 83
+     - a divergent loop keeps a bank's write queue over half full, so aged
+       scrubs and a held collector wait as long as the loop runs
+     - high
+     - a read or scrub that has waited its limit goes ahead of a write queue
+       over half full, which cannot overflow because dispatch reserves its
+       slots, and the interface states the bounds
+     - unit-collector (held_scrub_bounds); make formal (coll_arb proofs)
+   * - 84
+     - a sweep reaches never-written storage of a new placement and records
+       a false error
+     - medium
+     - no sweep is built
+     - none needed
+   * - 85
+     - a queued scrub of a freed CTA's row reads the row before the next
+       CTA's clear and writes the old data back after it, so the new CTA
+       reads another CTA's value
+     - high
+     - a scrub writes its row only while the row's valid bit is still set
+       and no clear reaches it in the rewrite cycle, and never sets the bit
+     - make test-top (scrub_clear)
+   * - 86
+     - the register-file text frees a dead CTA's collector six cycles after
+       the kill, which would drop a held scrub
+     - medium
+     - a dead CTA's collector is freed only once no read is in flight and
+       it holds no scrub
+     - the collectors' assertion that no collector leaves while it holds a
+       scrub, in every simulation; no test kills a CTA while a collector
+       holds
+   * - 87
+     - a store whose data read is corrected with the queue full leaves on
+       the ordered path and takes its held scrub with it, and a gang's
+       members could leave apart
+     - low
+     - a collector with a held scrub raises no ordered-path request, also
+       in the cycle in which a corrected read returns
+     - the same assertion, which also covers the ordered path
+   * - 88
+     - the bank's drain rate under aged scrubs is given as one write less
+       per scrub, but an aged scrub takes three bank cycles
+     - low
+     - the text gives two writes less per aged scrub
+     - none needed
+   * - 89
+     - the wait of a held collector under a 64-cycle scrub limit is given as
+       1,634 cycles, where the stated formula gives 1,636
+     - low
+     - figure corrected
+     - none needed
+   * - 90
+     - the interface gives a corrected read an RF_CORRECTED record even when
+       the read also has a consumed double-bit lane, and a scrub beside a
+       partial write corrects lanes that hold double-bit errors
+     - low
+     - one record per read, of the first class found, and double-bit lanes
+       stay raw
+     - unit-collector (existing record cases)
+   * - 91
+     - the arbiter proofs and the known issues still state the old grant
+       order and the dropped scrubs
+     - low
+     - proofs and documents follow the new order
+     - make formal (coll_arb proofs)

@@ -200,15 +200,18 @@ Design weaknesses
 * A credit claim ends only when its group is granted or its CTA dies. A
   claimant that stopped requesting for another reason would keep one
   credit reserved in each claimed slice. No such case is known.
-* A collector of a dead CTA is freed once its reads in flight have returned,
-  up to six cycles after the dead bit rises, not in the same cycle.
+* A collector of a dead CTA is freed once its reads in flight have returned
+  and it holds no scrub, up to six cycles after the dead bit rises when it
+  holds none, not in the same cycle.
 * The LSU input's shared-memory range test is formed from the operands
   (one three-input sum of the low 17 bits and a carry-free zero test of the
-  upper 15 bits), not from the address sum. The unit and top-level tests
-  only issue shared accesses whose operand and offset stay far below 2^17,
-  so no test runs the upper-bit test or a sum that wraps past 2^32. The
-  function was compared with the add-and-compare by a SAT proof of a miter,
-  which is not part of make formal.
+  upper 15 bits), not from the address sum. The LSU testbench (make
+  unit-lsu) runs it on loads and stores with upper operand bits set, with
+  sums that wrap past 2^32 inside and outside the allocation, and at the
+  allocation's end, for allocations of 0, 5 KB, 8 KB and 64 KB, against its
+  own add-and-compare, and every case passes. The function was also
+  compared with the add-and-compare by a SAT proof of a miter, which is not
+  part of make formal.
 * The collectors' and decode's registered dead bits rely on gsc_cta raising
   a dead bit in the cycle of its kill, and a CTA slot being placed again only
   once nothing of it is left in the slice. Assertions in both units check
@@ -301,18 +304,19 @@ Design weaknesses
   routing takes about 5.4 GB, and setup at the slow corner is met by only
   +34 ps. A port clock per corner would probably remove most of them, and
   has not been tried.
-* A burst of corrected register-file reads fills the banks' scrub queues,
-  and a scrub that finds its queue full is dropped, so its row keeps the
-  upset until the next read finds it again. In the bank burst of the
-  collector testbench (make unit-collector), 160 of the 192 single-bit
-  upsets were still in the array after every row had been read once, and
-  nine more read passes over all rows were needed to clear them. A second
-  flip in such a row before its next read would make it uncorrectable.
-* A queued scrub has a proved bound only while the bank's write queue is at
-  most half full. Above that, urgent writes go ahead of an aged scrub, and a
-  stream of partial writes can take every cycle that starved reads leave, so
-  the scrub waits for as long as the queue stays over half full. The
-  collector testbench keeps a queue that full in its fill phase.
+* A corrected register read whose bank's scrub queue is full holds its
+  collector until the scrub is queued, up to 484 cycles by the interface's
+  bound, and a shared load with corrected words writes back up to 64 cycles
+  later. A burst of upsets therefore costs issue slots, which shows in the
+  collector stalls. The bank burst of the collector testbench (make
+  unit-collector) measures its corrected reads in several banks in rounds
+  that start from drained scrub queues, because held collectors stall issue
+  once the queues are full.
+* The execution pipes share one leading-zero count, carry-select adder and
+  carry-save array from rtl/common, but the carry-free negate of the SFU
+  lane is still written out twice in that lane. The mutant draw takes no
+  line from rtl/common, so no mutant row lies in the shared arithmetic,
+  which the vectors of make unit-exec and the blocks' own assertions check.
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots
