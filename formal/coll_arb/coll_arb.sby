@@ -4,6 +4,7 @@ calm
 order
 read_bound
 busy_rewrite
+scrub_bound
 
 [options]
 prove: mode prove
@@ -13,6 +14,8 @@ order: mode prove
 read_bound: mode prove
 read_bound: depth 4
 busy_rewrite: mode prove
+scrub_bound: mode prove
+scrub_bound: depth 40
 
 [engines]
 prove: abc pdr
@@ -20,6 +23,7 @@ calm: smtbmc yices
 order: abc pdr
 read_bound: smtbmc yices
 busy_rewrite: abc pdr
+scrub_bound: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
@@ -27,6 +31,7 @@ calm: read_slang -D FORMAL -D SYNTHESIS -D FV_CALM gsc_pkg.sv gsc_rf_pkg.sv gsc_
 order: read_slang -D FORMAL -D SYNTHESIS -D FV_ORDER gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 read_bound: read_slang -D FORMAL -D SYNTHESIS -D FV_READ gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 busy_rewrite: read_slang -D FORMAL -D SYNTHESIS -D FV_BUSY_REWRITE gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
+scrub_bound: read_slang -D FORMAL -D SYNTHESIS -D FV_SCRUB -D FV_ONE_BANK -D FV_SMALL_AGE gsc_pkg.sv gsc_rf_pkg.sv gsc_fifo.sv gsc_coll_arb.sv gsc_coll_arb_fv.sv --top gsc_coll_arb_fv
 prep -top gsc_coll_arb_fv
 
 [files]

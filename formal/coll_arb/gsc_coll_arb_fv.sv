@@ -16,13 +16,28 @@ module gsc_coll_arb_fv
 
   // Cycles a request may wait for its command. A read of the oldest
   // collector may queue behind two more of its own sources in the same bank,
-  // each taking up to ReadAgeLimit cycles plus a scrub's two held cycles.
+  // each taking up to ReadAgeLimit cycles plus a scrub's two held cycles. A
+  // write queue more than half full can wait behind a lock, an aged read and
+  // an aged scrub. While the scrub queue is not empty one scrub leaves it at
+  // least once in ScrubLeave cycles, so a queued scrub waits for at most
+  // ScrubDepth of them, and a held scrub for at most three of each collector.
+  // The proof of the scrub bounds takes an aging limit of 4, which shortens
+  // them to 8 and 32 cycles. The held bound is checked in simulation only,
+  // at the real limit like every property there.
   localparam int unsigned ReadBound = 8;
   localparam int unsigned HeadBound = ReadAgeLimit + 2;
   localparam int unsigned StarveBound = 3 * (HeadBound + 1) - 1;
-  localparam int unsigned UrgentBound = 4;
+  localparam int unsigned UrgentBound = 5;
   localparam int unsigned WriteBound = WriteAgeLimit + 5;
-  localparam int unsigned ScrubBound = ScrubAgeLimit + 6;
+`ifdef FV_SMALL_AGE
+  localparam int unsigned ScrubAge = 4;
+`else
+  localparam int unsigned ScrubAge = ScrubAgeLimit;
+`endif
+  localparam int unsigned ScrubLeave = ScrubAge + 4;
+  localparam int unsigned ScrubBound = ScrubLeave;
+  localparam int unsigned QueuedBound = ScrubDepth * ScrubLeave;
+  localparam int unsigned HeldBound = 3 * Colls * ScrubLeave;
   localparam int unsigned WaitBits = 7;
 
   function automatic gsc_cfg_t small_cfg();
@@ -35,22 +50,40 @@ module gsc_coll_arb_fv
   localparam gsc_cfg_t Cfg = small_cfg();
 
   typedef struct packed {
-    logic                     calm;
-    logic                     alloc;
-    logic [CollBits-1:0]      alloc_coll;
-    logic [Colls-1:0]         flush;
-    logic [2:0]               need;
-    bank_t [2:0]              bank;
-    row_t [2:0]               row;
-    logic [NumBanks-1:0][1:0] wq_push;
-    logic [NumBanks-1:0]      wq_partial;
-    logic [NumBanks-1:0]      scrub_push;
-    row_t [NumBanks-1:0]      scrub_row;
-    logic [NumBanks-1:0]      watch;
+    logic                              calm;
+    logic                              alloc;
+    logic [CollBits-1:0]               alloc_coll;
+    logic [Colls-1:0]                  flush;
+    logic [2:0]                        need;
+    bank_t [2:0]                       bank;
+    row_t [2:0]                        row;
+    logic [NumBanks-1:0][1:0]          wq_push;
+    logic [NumBanks-1:0]               wq_partial;
+    logic [NumBanks-1:0]               scrub_push;
+    row_t [NumBanks-1:0]               scrub_row;
+    logic [NumBanks-1:0]               watch;
+    logic [Colls-1:0]                  free;
+    logic [NumBanks-1:0]               tag;
+    logic [NumBanks-1:0][CollBits-1:0] tag_coll;
+    logic [NumBanks-1:0][1:0]          tag_src;
   } choice_t;
 
+  // The scrub bounds are proved with every request in bank 0. A bank's
+  // grants depend on no other bank's requests, and the model can hold a
+  // collector busy or keep it from being allocated again as requests in
+  // other banks would, so bank 0 stands for every bank.
   choice_t choice;
-  assign choice = choice_t'(choice_i[$bits(choice_t)-1:0]);
+
+  always_comb begin
+    choice = choice_t'(choice_i[$bits(choice_t)-1:0]);
+`ifdef FV_ONE_BANK
+    choice.bank = '0;
+    for (int bank = 1; bank < NumBanks; bank++) begin
+      choice.wq_push[bank] = '0;
+      choice.scrub_push[bank] = 1'b0;
+    end
+`endif
+  end
 
   // Unit under test
   logic    [   Colls-1:0][            2:0] req_q;
@@ -63,9 +96,16 @@ module gsc_coll_arb_fv
   logic    [NumBanks-1:0][            1:0] gnt_src;
   rf_cmd_t [NumBanks-1:0]                  rf_cmd;
   logic                                    busy;
+  logic    [NumBanks-1:0]                  refused;
+  logic    [   Colls-1:0][            2:0] held_q;
+  logic    [NumBanks-1:0]                  held_take;
+  logic    [NumBanks-1:0][   CollBits-1:0] held_coll;
+  logic    [NumBanks-1:0][            1:0] held_src;
+  row_t    [NumBanks-1:0]                  push_row;
 
   gsc_coll_arb #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .ScrubAge(ScrubAge)
   ) u_arb (
       .clk              (clk),
       .rst_ni           (rst_ni),
@@ -76,7 +116,12 @@ module gsc_coll_arb_fv
       .wq_count_i       (wq_count_q),
       .wq_head_partial_i(choice.wq_partial),
       .scrub_push_i     (choice.scrub_push),
-      .scrub_row_i      (choice.scrub_row),
+      .scrub_row_i      (push_row),
+      .scrub_refused_o  (refused),
+      .held_i           (held_q),
+      .held_take_o      (held_take),
+      .held_coll_o      (held_coll),
+      .held_src_o       (held_src),
       .gnt_valid_o      (gnt_valid),
       .gnt_coll_o       (gnt_coll),
       .gnt_src_o        (gnt_src),
@@ -85,9 +130,7 @@ module gsc_coll_arb_fv
   );
 
   // Run mode, picked in the first cycle after reset. A calm run never fills a
-  // write queue past half. Scrubs have a bound only there, because above half
-  // full the writes go first and partial writes can take every cycle that a
-  // starved read leaves. Reads have a tighter bound there.
+  // write queue past half, and reads have a tighter bound there.
   logic started_q;
   logic calm_q;
 
@@ -102,9 +145,40 @@ module gsc_coll_arb_fv
   end
 
   // Collectors. One allocation per cycle, and a new collector is younger
-  // than every collector that still holds a request, as in the collector.
+  // than every busy collector, as in the collector. A collector stays busy
+  // until it is released or allocated again, neither of which it may do
+  // while a read is pending or a scrub is held. A read that has been granted
+  // may ask once for a scrub, tagged with its collector and source, until
+  // its collector is released. Untagged scrubs come from reads that the
+  // model does not follow, and one that is refused is not held.
   logic [Colls-1:0][2:0] granted;
   logic [Colls-1:0][2:0] oldest;
+  logic [Colls-1:0] busy_q;
+  logic [Colls-1:0][2:0] done_q;
+  logic [Colls-1:0] release_now;
+  logic [Colls-1:0] alloc_now;
+  logic [NumBanks-1:0] tag_ok;
+
+  // A collector does not leave in the cycle in which its read returns
+  logic [Colls-1:0] returning;
+
+  always_comb begin
+    returning = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      tag_ok[bank] = choice.scrub_push[bank] && choice.tag[bank] && choice.tag_src[bank] != 2'd3 &&
+          busy_q[choice.tag_coll[bank]] && done_q[choice.tag_coll[bank]][choice.tag_src[bank]] &&
+          bank_q[choice.tag_coll[bank]][choice.tag_src[bank]] == bank_t'(bank);
+      push_row[bank] = tag_ok[bank] ? row_q[choice.tag_coll[bank]][choice.tag_src[bank]] :
+          choice.scrub_row[bank];
+      if (tag_ok[bank]) returning[choice.tag_coll[bank]] = 1'b1;
+    end
+    for (int coll = 0; coll < Colls; coll++) begin
+      release_now[coll] = choice.free[coll] && busy_q[coll] && req_q[coll] == '0 &&
+          held_q[coll] == '0 && !returning[coll];
+      alloc_now[coll] = choice.alloc && choice.alloc_coll == CollBits'(coll) && req_q[coll] == '0 &&
+          held_q[coll] == '0 && !returning[coll] && !choice.flush[coll];
+    end
+  end
 
   always_comb begin
     granted = '0;
@@ -135,24 +209,88 @@ module gsc_coll_arb_fv
       bank_q  <= '0;
       row_q   <= '0;
       older_q <= '0;
+      busy_q  <= '0;
+      done_q  <= '0;
     end else begin
       for (int coll = 0; coll < Colls; coll++) begin
         if (choice.flush[coll]) begin
           req_q[coll] <= '0;
-        end else if (choice.alloc && choice.alloc_coll == CollBits'(coll) && req_q[coll] == '0)
-        begin
+        end else if (alloc_now[coll]) begin
           req_q[coll]  <= choice.need;
           bank_q[coll] <= choice.bank;
           row_q[coll]  <= choice.row;
           for (int other = 0; other < Colls; other++) begin
             if (other != coll) begin
-              older_q[other][coll] <= (req_q[other] & ~granted[other]) != '0;
+              older_q[other][coll] <= busy_q[other] && !release_now[other];
               older_q[coll][other] <= 1'b0;
             end
           end
         end else begin
           req_q[coll] <= req_q[coll] & ~granted[coll];
         end
+
+        // Busy collectors and their granted reads
+        if (alloc_now[coll]) busy_q[coll] <= 1'b1;
+        else if (release_now[coll]) busy_q[coll] <= 1'b0;
+        if (alloc_now[coll] || release_now[coll]) begin
+          done_q[coll] <= '0;
+        end else begin
+          done_q[coll] <= done_q[coll] | granted[coll];
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            if (tag_ok[bank] && choice.tag_coll[bank] == CollBits'(coll)) begin
+              done_q[coll][choice.tag_src[bank]] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Held scrubs, and the oldest collector holding one per bank
+  logic [NumBanks-1:0] held_any;
+  logic [NumBanks-1:0][CollBits-1:0] held_pick_coll;
+  logic [NumBanks-1:0][1:0] held_pick_src;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      logic [Colls-1:0] holding;
+      logic [Colls-1:0][1:0] lowest;
+      held_any[bank] = 1'b0;
+      held_pick_coll[bank] = '0;
+      held_pick_src[bank] = '0;
+      for (int coll = 0; coll < Colls; coll++) begin
+        holding[coll] = 1'b0;
+        lowest[coll]  = '0;
+        for (int src = 2; src >= 0; src--) begin
+          if (held_q[coll][src] && bank_q[coll][src] == bank_t'(bank)) begin
+            holding[coll] = 1'b1;
+            lowest[coll]  = 2'(src);
+          end
+        end
+      end
+      for (int coll = 0; coll < Colls; coll++) begin
+        logic younger;
+        younger = 1'b0;
+        for (int other = 0; other < Colls; other++) begin
+          if (other != coll && holding[other] && older_q[other][coll]) younger = 1'b1;
+        end
+        if (holding[coll] && !younger && !held_any[bank]) begin
+          held_any[bank] = 1'b1;
+          held_pick_coll[bank] = CollBits'(coll);
+          held_pick_src[bank] = lowest[coll];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (held_take[bank]) held_q[held_coll[bank]][held_src[bank]] <= 1'b0;
+        if (tag_ok[bank] && refused[bank])
+          held_q[choice.tag_coll[bank]][choice.tag_src[bank]] <= 1'b1;
       end
     end
   end
@@ -180,18 +318,24 @@ module gsc_coll_arb_fv
   end
 
   // Scrub queues. A command seen now was granted last cycle, so it has
-  // already left the arbiter's queue.
+  // already left the arbiter's queue. A held scrub takes a free entry ahead
+  // of a new one, which is refused.
   logic [NumBanks-1:0][ScrubBits-1:0] scrub_base_q;
   logic [NumBanks-1:0][ScrubBits-1:0] scrub_count;
   row_t [NumBanks-1:0][ScrubDepth-1:0] scrub_rows_q;
   logic [NumBanks-1:0] scrub_cmd;
+  logic [NumBanks-1:0] scrub_room;
   logic [NumBanks-1:0] scrub_take;
+  row_t [NumBanks-1:0] take_row;
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       scrub_cmd[bank] = (rf_cmd[bank].op == RfScrub);
       scrub_count[bank] = scrub_base_q[bank] - ScrubBits'(scrub_cmd[bank] && scrub_base_q[bank] != '0);
-      scrub_take[bank] = choice.scrub_push[bank] && scrub_count[bank] < ScrubBits'(ScrubDepth);
+      scrub_room[bank] = scrub_count[bank] < ScrubBits'(ScrubDepth);
+      scrub_take[bank] = (held_any[bank] || choice.scrub_push[bank]) && scrub_room[bank];
+      take_row[bank] = held_any[bank] ? row_q[held_pick_coll[bank]][held_pick_src[bank]] :
+          push_row[bank];
     end
   end
 
@@ -207,7 +351,7 @@ module gsc_coll_arb_fv
             scrub_rows_q[bank][entry] <= scrub_rows_q[bank][entry+1];
           end
         end
-        if (scrub_take[bank]) scrub_rows_q[bank][scrub_count[bank]] <= choice.scrub_row[bank];
+        if (scrub_take[bank]) scrub_rows_q[bank][scrub_count[bank]] <= take_row[bank];
       end
     end
   end
@@ -230,7 +374,7 @@ module gsc_coll_arb_fv
           else if (scrub_cmd[bank]) watch_pos_q[bank] <= watch_pos_q[bank] - 1'b1;
         end else if (scrub_take[bank] && choice.watch[bank]) begin
           watch_q[bank]     <= 1'b1;
-          watch_row_q[bank] <= choice.scrub_row[bank];
+          watch_row_q[bank] <= take_row[bank];
           watch_pos_q[bank] <= scrub_count[bank];
         end
       end
@@ -299,6 +443,8 @@ module gsc_coll_arb_fv
   logic [NumBanks-1:0][WaitBits-1:0] urgent_wait_q;
   logic [NumBanks-1:0][WaitBits-1:0] write_wait_q;
   logic [NumBanks-1:0][WaitBits-1:0] scrub_wait_q;
+  logic [NumBanks-1:0][WaitBits-1:0] watch_wait_q;
+  logic [Colls-1:0][2:0][WaitBits-1:0] held_wait_q;
 
   function automatic logic [WaitBits-1:0] count_up(logic [WaitBits-1:0] wait_q, logic waiting);
     if (!waiting) return '0;
@@ -311,7 +457,14 @@ module gsc_coll_arb_fv
       urgent_wait_q <= '0;
       write_wait_q  <= '0;
       scrub_wait_q  <= '0;
+      watch_wait_q  <= '0;
+      held_wait_q   <= '0;
     end else begin
+      for (int coll = 0; coll < Colls; coll++) begin
+        for (int src = 0; src < 3; src++) begin
+          held_wait_q[coll][src] <= count_up(held_wait_q[coll][src], held_q[coll][src]);
+        end
+      end
       for (int coll = 0; coll < Colls; coll++) begin
         for (int src = 0; src < 3; src++) begin
           read_wait_q[coll][src] <= count_up(
@@ -329,6 +482,9 @@ module gsc_coll_arb_fv
         );
         scrub_wait_q[bank] <= count_up(
             scrub_wait_q[bank], scrub_count[bank] != '0 && !scrub_cmd[bank]
+        );
+        watch_wait_q[bank] <= count_up(
+            watch_wait_q[bank], watch_q[bank] && !(scrub_cmd[bank] && watch_pos_q[bank] == '0)
         );
       end
     end
@@ -386,6 +542,7 @@ module gsc_coll_arb_fv
 `ifndef FORMAL
   `define FV_CALM_PROPS
   `define FV_ORDER_PROPS
+  `define FV_SCRUB_PROPS
   `define FV_READ_PROPS
   `define FV_LOCK_LEMMAS
   `define FV_BASE_PROPS
@@ -394,6 +551,9 @@ module gsc_coll_arb_fv
   `define FV_LOCK_LEMMAS
 `elsif FV_ORDER
   `define FV_ORDER_PROPS
+`elsif FV_SCRUB
+  `define FV_SCRUB_PROPS
+  `define FV_LOCK_LEMMAS
 `elsif FV_READ
   `define FV_READ_PROPS
   `define FV_LOCK_LEMMAS
@@ -421,22 +581,46 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || !write_cmd[bank] || wq_count_q[bank] != '0);
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
 
-    // Progress
+    // A new scrub enters the queue only if it has room and no scrub is held,
+    // a held scrub whenever it has room, from the oldest holding collector
+    assert property (@(posedge clk) !rst_ni || refused[bank] ==
+                     (choice.scrub_push[bank] && (held_any[bank] || !scrub_room[bank])));
+    assert property (@(posedge clk) !rst_ni || held_take[bank] == (held_any[bank] && scrub_room[bank]));
+    assert property (@(posedge clk) !rst_ni || !held_take[bank] ||
+                     (held_coll[bank] == held_pick_coll[bank] && held_src[bank] == held_pick_src[bank]));
+
+    // Progress, whatever the write queues hold
     assert property (@(posedge clk) !rst_ni || urgent_wait_q[bank] <= WaitBits'(UrgentBound));
     assert property (@(posedge clk) !rst_ni || write_wait_q[bank] <= WaitBits'(WriteBound));
+    assert property (@(posedge clk) !rst_ni || scrub_wait_q[bank] <= WaitBits'(ScrubBound));
   end
 
   assert property (@(posedge clk) !rst_ni || busy == busy_expect);
 `endif
 
 `ifdef FV_ORDER_PROPS
-  // Scrubs in order
+  // Scrubs in order, held ones included
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_order
     assert property (@(posedge clk) !rst_ni || !(watch_q[bank] && scrub_cmd[bank] &&
                      watch_pos_q[bank] == '0) || rf_cmd[bank].row == watch_row_q[bank]);
     assert property (@(posedge clk) !rst_ni || !watch_q[bank] ||
                      watch_pos_q[bank] < scrub_base_q[bank]);
   end
+`endif
+
+`ifdef FV_SCRUB_PROPS
+  // Queued scrubs within their bound, whatever the write queues hold
+  assert property (@(posedge clk) !rst_ni || scrub_wait_q[0] <= WaitBits'(ScrubBound));
+
+  // Lemmas
+  assert property (@(posedge clk) !rst_ni || u_arb.g_bank[0].u_scrub.count == scrub_count[0]);
+  assert property (@(posedge clk) !rst_ni || scrub_base_q[0] <= ScrubBits'(ScrubDepth));
+  assert property (@(posedge clk) !rst_ni || u_arb.g_bank[0].scrub_age_q <= 7'(ScrubAge));
+  assert property (@(posedge clk) !rst_ni || scrub_cmd[0] ||
+                   u_arb.g_bank[0].scrub_age_q == 7'(ScrubAge) ||
+                   scrub_wait_q[0] <= WaitBits'(u_arb.g_bank[0].scrub_age_q));
+  assert property (@(posedge clk) !rst_ni || !watch_q[0] || watch_pos_q[0] < scrub_base_q[0]);
+  assert property (@(posedge clk) !rst_ni || !watch_q[0] || watch_wait_q[0] <= WaitBits'(QueuedBound));
 `endif
 
 `ifdef FV_CALM_PROPS
@@ -448,9 +632,9 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].u_scrub.count == scrub_count[bank]);
     assert property (@(posedge clk) !rst_ni || !scrub_cmd[bank] || scrub_base_q[bank] != '0);
     assert property (@(posedge clk) !rst_ni || scrub_base_q[bank] <= ScrubBits'(ScrubDepth));
-    assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAgeLimit));
+    assert property (@(posedge clk) !rst_ni || u_arb.g_bank[bank].scrub_age_q <= 7'(ScrubAge));
     assert property (@(posedge clk) !rst_ni || scrub_cmd[bank] ||
-                     u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAgeLimit) ||
+                     u_arb.g_bank[bank].scrub_age_q == 7'(ScrubAge) ||
                      scrub_wait_q[bank] <= WaitBits'(u_arb.g_bank[bank].scrub_age_q));
     assert property (@(posedge clk) !rst_ni || !calm_q || wq_count_q[bank] <= WqCountBits'(WqUrgent));
   end
@@ -473,8 +657,11 @@ module gsc_coll_arb_fv
     assert property (@(posedge clk) !rst_ni || lock_q[bank] != 2'd3);
   end
 
-  assert property (@(posedge clk) !rst_ni || req_q[0] == '0 || req_q[1] == '0 ||
+  assert property (@(posedge clk) !rst_ni || !busy_q[0] || !busy_q[1] ||
                    older_q[0][1] != older_q[1][0]);
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_busy
+    assert property (@(posedge clk) !rst_ni || busy_q[coll] || (req_q[coll] == '0 && held_q[coll] == '0));
+  end
 `endif
 
 `ifdef FV_READ_PROPS
@@ -570,8 +757,39 @@ module gsc_coll_arb_fv
     else $error("bank %0d: queued write not served", bank);
 
     assert property (@(posedge clk) disable iff (!rst_ni)
-                     calm_q && scrub_count[bank] != '0 |-> ##[0:ScrubBound] scrub_cmd[bank])
+                     scrub_count[bank] != '0 |-> ##[0:ScrubBound] scrub_cmd[bank])
     else $error("bank %0d: scrub not served", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     choice.scrub_push[bank] |-> refused[bank] ||
+                     (scrub_room[bank] && !held_any[bank]))
+    else $error("bank %0d: new scrub refused with room and nothing held", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     refused[bank] |-> choice.scrub_push[bank] && (held_any[bank] || !scrub_room[bank]))
+    else $error("bank %0d: scrub refused with room and nothing held", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     held_any[bank] && scrub_room[bank] |-> held_take[bank] &&
+                     held_coll[bank] == held_pick_coll[bank] && held_src[bank] == held_pick_src[bank])
+    else $error("bank %0d: held scrub not taken, or not the oldest", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni) held_take[bank] |-> held_any[bank] &&
+                     scrub_room[bank])
+    else $error("bank %0d: held scrub taken without room", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     scrub_take[bank] && choice.watch[bank] && !watch_q[bank] |=>
+                     ##[0:QueuedBound] (scrub_cmd[bank] && rf_cmd[bank].row == watch_row_q[bank]))
+    else $error("bank %0d: queued scrub not served within its bound", bank);
+  end
+
+  for (genvar coll = 0; coll < Colls; coll++) begin : g_seq_held
+    for (genvar src = 0; src < 3; src++) begin : g_src
+      assert property (@(posedge clk) disable iff (!rst_ni)
+                       held_q[coll][src] |-> ##[1:HeldBound + 1] !held_q[coll][src])
+      else $error("collector %0d source %0d: held scrub not queued within its bound", coll, src);
+    end
   end
 
   for (genvar coll = 0; coll < Colls; coll++) begin : g_seq_read
