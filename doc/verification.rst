@@ -518,15 +518,19 @@ context does, and leaves out gangs and re-joins.
        bank's command in the next cycle is exactly that read. A bank gets no
        command in the two cycles after a scrub or the cycle after a partial
        write. Writes and scrubs come only from queued entries. A write queue
-       more than half full is served within 4 cycles and any queued write
-       within 21. busy_o is high exactly while a scrub is queued, a command is
+       more than half full is served within 5 cycles and any queued write
+       within 21, and whatever the write queues hold, a scrub queue that is
+       not empty sends a scrub within 20 cycles. A new scrub is refused
+       exactly when its queue is full or a scrub of its bank is held, and a
+       held scrub enters whenever there is room, oldest collector first.
+       busy_o is high exactly while a scrub is queued, a command is
        in a bank, a bank is held or a scrubbed row is rewritten.
      - unbounded (PDR)
      - passes
    * - coll_arb:calm
      - With every write queue at most half full, a pending read of the oldest
-       collector is granted within 8 cycles and a queued scrub within 70
-       (its aging limit of 64 plus the bank's locks).
+       collector is granted within 8 cycles and a queued scrub within 20
+       (its aging limit of 16 plus the bank's locks).
      - unbounded (induction at 12)
      - passes
    * - coll_arb:read_bound
@@ -538,8 +542,7 @@ context does, and leaves out gangs and re-joins.
      - unbounded (induction at 4)
      - passes
    * - coll_arb:order
-     - Scrubs leave their queue in order, and a scrub that finds it full is
-       dropped. The proof follows one scrub per bank, picked freely when it
+     - Scrubs leave their queue in order, held scrubs included. The proof follows one scrub per bank, picked freely when it
        is queued, so it stands for every scrub.
      - unbounded (PDR)
      - passes
@@ -547,6 +550,13 @@ context does, and leaves out gangs and re-joins.
      - busy_o stays high in the cycle in which a bank commits a scrub
        rewrite.
      - unbounded (PDR)
+     - passes
+   * - coll_arb:scrub_bound
+     - With every request in bank 0 and an aging limit of 4, a queued scrub
+       is granted within 32 cycles. The bound of a held collector (484
+       cycles in the interface) is not proved, and only the collectors'
+       assertion checks it in simulation.
+     - unbounded (induction at 40)
      - passes
    * - gang:arb
      - An ordered-path grant goes only to a group whose member slices all

@@ -7,7 +7,7 @@ FORMAL_JOBS ?= 2
 
 # unit:task, one proof each. formal/known_failing.txt names the expected
 # failures, each with its reason.
-FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:read_bound coll_arb:busy_rewrite gang:arb \
+FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:read_bound coll_arb:busy_rewrite coll_arb:scrub_bound gang:arb \
   gang:table_apart gang:table diverge:bmc diverge:sched
 
 FV_SIM_UNITS := coll_arb gang diverge diverge_sched
