@@ -150,8 +150,16 @@ Verification gaps
   the whole two-slice build or of the full build has been run, so the paths
   between units are timed only by synthesis, against the 500 ps port delays
   of the unit constraints.
-* No system test raises an I-cache tag and data error in one cycle, which
-  the I-cache testbench covers.
+* The bound on a held collector's wait (484 cycles) is not proved. A proof
+  by induction and one by PDR gave no answer after about 20 minutes each,
+  so only the collectors' assertion checks it in simulation, where the
+  random runs of the arbiter's properties held a scrub for at most 11
+  cycles. The queued-scrub bound is proved with every request in one bank
+  and an aging limit of 4 (make formal, coll_arb:scrub_bound).
+* No test kills a CTA while one of its collectors holds a scrub, and no
+  unit test clears a register row in each cycle of a scrub's sequence. The
+  register file's assertion and the system test scrub_clear check the
+  clear rule.
 
 Features not built
 ------------------
