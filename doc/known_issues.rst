@@ -9,12 +9,11 @@ tests).
 
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
-list free of missing features, data corruption and hangs. Every unit and
-LSU sub-unit of the two-slice build now lays out clean and equal (the
-README's table), but slice 1's instances of the per-slice units have not
-been laid out, the full build misses 400 MHz on the layout estimate, CI
-misses its time targets, and a corrected register or shared-memory read can
-drop its scrub (Design weaknesses), which leaves the upset in the array.
+list free of missing features, data corruption and hangs. The unit layouts
+of the README's table were run on earlier revisions and with the earlier
+port timing, slice 1's instances of the per-slice units have not been laid
+out with the new settings on this revision, the full build misses 400 MHz
+on the layout estimate, and CI misses its time targets.
 
 Missed targets
 --------------
