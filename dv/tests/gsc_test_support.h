@@ -1298,6 +1298,7 @@ int run_quiesce_idle_scrub(Bench& bench, const SimOptions& options);
 int run_scrub_burst_rf(Bench& bench, const SimOptions& options);
 int run_scrub_burst_smem(Bench& bench, const SimOptions& options);
 int run_scrub_clear(Bench& bench, const SimOptions& options);
+int run_scrub_clear_stride(Bench& bench, const SimOptions& options);
 
 // Tests of gsc_tests_lsu_check.cpp
 int run_line_error(Bench& bench, const SimOptions& options, bool double_bit);

@@ -2746,6 +2746,7 @@ const std::map<std::string, Runner>& registry() {
       {"scrub_burst_rf", run_scrub_burst_rf},
       {"scrub_burst_smem", run_scrub_burst_smem},
       {"scrub_clear", run_scrub_clear},
+      {"scrub_clear_stride", run_scrub_clear_stride},
       {"l1_data_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, false); }},
       {"l1_tag_parity", [](Bench& bench, const SimOptions& options) { return run_l1_parity(bench, options, true); }},
       {"watchdog_quiesce", run_watchdog_quiesce},

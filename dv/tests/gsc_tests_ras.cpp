@@ -1020,7 +1020,19 @@ constexpr unsigned kBurstFirstReg = 8;
 constexpr unsigned kBurstLastReg = 31;
 constexpr uint64_t kBurstLimit = 400000;
 constexpr uint64_t kSmemFlipSettle = 64;  // cycles from the last warp past the barrier to the flips
-constexpr unsigned kClearReg = 5;
+// Registers of scrub_clear that share one bank, r5 first
+constexpr std::array<unsigned, 7> kClearRegs = {5, 29, 25, 21, 17, 13, 9};
+constexpr unsigned kClearFlipped = 5;  // CTAs of the chain that get flips
+
+// What CTA k (1 to 5) of a scrub_clear run flips: the first registers[k - 1]
+// of kClearRegs in every stride[k - 1]-th warp, once the warp has written
+// the last of them and read r5 for the last time before its final reads
+struct ClearPlan {
+  const char* kernel;
+  unsigned warps;    // narrow warps of each CTA of the chain, the same number in every slice or one
+  unsigned trigger;  // register whose write comes after all of that
+  std::array<unsigned, kClearFlipped> registers, stride;
+};
 
 // Registers read by SAD i of scrub_burst_rf, which share a bank in any slot
 std::array<unsigned, 3> sad_sources(unsigned sad) {
@@ -1322,41 +1334,46 @@ int run_scrub_burst_smem(Bench& bench, const SimOptions& options) {
   return test.finish();
 }
 
-// A scrub still queued when its CTA is freed and a new CTA is placed on the
-// same rows. CTA 0 takes all but four slots of every slice and keeps every
-// bank busy with SAD reads, so a queued scrub waits for its age limit. The
-// later CTAs have four warps per slice each, so each waits in staging and
-// is placed on the slots and rows of the one before as soon as that one is
-// freed. 16 cycles after a warp of CTA k (1 to 5) writes r5 we flip one bit
-// of it in every 2^(k-1)-th warp, and the warp's last instruction before the
-// exit reads it, so scrubs of those rows are still queued as the CTA drains,
-// fewer for each later CTA. The first instruction of every CTA reads r5
-// before anything writes it, which must give zero, and the model checks
-// that through r7 in every thread and in memory.
-int run_scrub_clear(Bench& bench, const SimOptions& options) {
+// Scrubs still queued when their CTA is freed and a new CTA is placed on
+// the same rows. CTA 0 takes all but the chain's slots and keeps every bank
+// busy with SAD reads, so a queued scrub waits for its age limit. Each CTA
+// of the chain (1 to 6) then waits in staging and is placed on the slots and
+// rows of the one before as soon as that one is freed. 16 cycles after a
+// warp of CTA k (1 to 5) has written the registers its plan flips and last
+// read r5 before its final reads (in scrub_clear r29 is written after the
+// XORs that read r5), we flip one bit in each, and the last instructions
+// before the exit read them, r5 last. In scrub_clear the chain CTAs are one
+// warp, which is placed quickly, and they flip 1, 2, 4, 6 or 7 registers of
+// r5's bank, so more scrubs queue in the bank for each later CTA. In
+// scrub_clear_stride the chain CTAs have four warps per slice, only r5 is
+// flipped, in every warp of CTA 1, every second warp of CTA 2 and so on.
+// Every CTA reads r5 before anything writes it, and scrub_clear reads all
+// seven registers again after a wait, and the model requires zero for each
+// (through r7 and r10 in every thread and in memory).
+static int run_clear_plan(Bench& bench, const SimOptions& options, const ClearPlan& plan) {
   Test test(bench, options);
   Kernel kernel;
-  if (!test.load_kernel("scrub_clear", kernel)) return test.finish();
-  constexpr unsigned kChain = 6, kChainSlots = 4;
+  if (!test.load_kernel(plan.kernel, kernel)) return test.finish();
+  constexpr unsigned kChain = kClearFlipped + 1;
   Variant variant;
   variant.ctas = kChain + 1;
   Scenario scenario = case_scenario(kernel, variant, true);
   const unsigned rows_per_warp = (kernel.header.regs + kBanks - 1) / kBanks;
   const unsigned per_slice = std::min(bench.warps_per_slice(), 256 / rows_per_warp);
-  const unsigned chain_warps = bench.num_slices() * kChainSlots;
-  scenario.ctas[0].threads = bench.num_slices() * (per_slice - kChainSlots) * kLanes;
+  const unsigned chain_warps = plan.warps > 1 ? plan.warps * bench.num_slices() / kMaxSlices : 1;
+  scenario.ctas[0].threads = (bench.num_slices() * per_slice - chain_warps) * kLanes;
   for (unsigned cta = 1; cta <= kChain; cta++) scenario.ctas[cta].threads = chain_warps * kLanes;
   scenario.allowed_classes = {kErrRfCorrected};
   const uint32_t last_read = pc_of(kernel, kOpExit) - 8;
-  auto flipped_warp = [](unsigned cta, unsigned index) {
-    unsigned stride = 1u << (cta - 1);
-    return cta >= 1 && cta < kChain && index % stride == stride - 1;
+  auto flips_of = [&](unsigned cta) { return cta >= 1 && cta <= kClearFlipped ? plan.registers[cta - 1] : 0u; };
+  auto flipped_warp = [&](unsigned cta, unsigned index) {
+    return flips_of(cta) && index % plan.stride[cta - 1] == plan.stride[cta - 1] - 1;
   };
 
-  // The RAM row of a warp's r5 as {slice, bank, row}
+  // The RAM rows of the flipped registers as {slice, bank, row}
   using RowKey = std::tuple<unsigned, unsigned, unsigned>;
-  auto r5_row = [](unsigned slice, const WarpSlot& warp, unsigned slot) {
-    return RowKey{slice, (kClearReg + slot) % kBanks, warp.row_base + kClearReg / 4};
+  auto row_of = [](unsigned slice, const WarpSlot& warp, unsigned slot, unsigned reg) {
+    return RowKey{slice, (reg + slot) % kBanks, warp.row_base + reg / 4};
   };
   struct Due {
     uint64_t cycle;
@@ -1369,11 +1386,11 @@ int run_scrub_clear(Bench& bench, const SimOptions& options) {
   unsigned early_reads = 0, flips = 0;
 
   bench.write_hook = [&](unsigned slice, const RegWrite& write, uint64_t cycle) {
-    if (write.rd != kClearReg) return;
+    if (std::find(kClearRegs.begin(), kClearRegs.end(), write.rd) == kClearRegs.end()) return;
     const WarpSlot& warp = bench.monitor.warp(slice, write.slot);
-    if (!warp.valid) return;
-    placed_rows[warp.cta_id].insert(r5_row(slice, warp, write.slot));
-    if (flipped_warp(warp.cta_id, warp.tid_base / kLanes))
+    if (!warp.valid || warp.cta_id == 0) return;
+    if (write.rd == kClearRegs[0]) placed_rows[warp.cta_id].insert(row_of(slice, warp, write.slot, write.rd));
+    if (write.rd == plan.trigger && flipped_warp(warp.cta_id, warp.tid_base / kLanes))
       due.push_back({cycle + kFlipDelay, slice, write.slot, warp.cta_id});
   };
   bench.every_cycle = [&](uint64_t cycle) {
@@ -1384,16 +1401,19 @@ int run_scrub_clear(Bench& bench, const SimOptions& options) {
         continue;
       }
       const WarpSlot& warp = bench.monitor.warp(next->slice, next->slot);
-      int ram = regfile_ram(next->slice, (kClearReg + next->slot) % kBanks);
+      int ram = regfile_ram(next->slice, (kClearRegs[0] + next->slot) % kBanks);
       if (warp.valid && warp.cta_id == next->cta && ram >= 0) {
         unsigned index = warp.tid_base / kLanes;
-        unsigned lane = (index + next->cta) % kLanes;
-        unsigned bit = lane * kCodewordBits + (3 * index + next->cta) % kCodewordBits;
-        bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + kClearReg / 4),
-                          static_cast<int>(bit), cycle);
+        for (unsigned k = 0; k < flips_of(next->cta); k++) {
+          unsigned reg = kClearRegs[k];
+          unsigned lane = (index + next->cta + reg) % kLanes;
+          unsigned bit = lane * kCodewordBits + (3 * index + next->cta + reg) % kCodewordBits;
+          bench.faults.flip(static_cast<unsigned>(ram), static_cast<int>(warp.row_base + reg / 4),
+                            static_cast<int>(bit), cycle);
+          flipped_rows[next->cta].insert(row_of(next->slice, warp, next->slot, reg));
+          flips++;
+        }
         pending.insert({next->slice, next->slot});
-        flipped_rows[next->cta].insert(r5_row(next->slice, warp, next->slot));
-        flips++;
         any = true;
       }
       next = due.erase(next);
@@ -1412,17 +1432,17 @@ int run_scrub_clear(Bench& bench, const SimOptions& options) {
   test.run_and_unhook(scenario, result);
   bench.write_hook = nullptr;
   if (early_reads)
-    test.fail(kernel.name, "the flip of r5 before every last read of a flipped warp", std::to_string(early_reads) + " late");
+    test.fail(kernel.name, "the flips of a warp before its last read", std::to_string(early_reads) + " late");
 
-  // Each CTA lands on rows whose r5 the one before had flipped, while CTA 0 still reads
+  // Each CTA lands on r5 rows that the one before had flipped, while CTA 0 still reads
   std::string timing;
   auto reader = bench.distributor.reports().find(0);
   for (unsigned cta = 2; cta <= kChain; cta++) {
     unsigned before = cta - 1, reused = 0;
     for (const RowKey& row : placed_rows[cta]) reused += flipped_rows[before].count(row);
-    unsigned planned = chain_warps >> (before - 1);
+    unsigned planned = chain_warps / plan.stride[before - 1] * flips_of(before);
     if (flipped_rows[before].size() != planned)
-      test.fail(kernel.name, "r5 flipped in " + std::to_string(planned) + " warps of CTA " + std::to_string(before),
+      test.fail(kernel.name, std::to_string(planned) + " rows flipped in CTA " + std::to_string(before),
                 std::to_string(flipped_rows[before].size()));
     if (!reused)
       test.fail(kernel.name, "CTA " + std::to_string(cta) + " placed on an r5 row flipped in CTA " +
@@ -1434,16 +1454,27 @@ int run_scrub_clear(Bench& bench, const SimOptions& options) {
       test.fail(kernel.name, "CTA 0 still reading when CTA " + std::to_string(cta) + " is placed at " +
                                  std::to_string(trace->first_init),
                 "reported at " + std::to_string(reader->second.cycle));
-    timing += "; CTA " + std::to_string(cta) + " placed at " +
+    timing += "; CTA " + std::to_string(before) + " (" + std::to_string(flips_of(before)) +
+              " registers flipped in 1 of every " + std::to_string(plan.stride[before - 1]) +
+              " warps) read r5 last at " + std::to_string(last_read_issue[before]) +
+              " and reported at " +
+              (report == bench.distributor.reports().end() ? std::string("-") : std::to_string(report->second.cycle)) +
+              ", CTA " + std::to_string(cta) + " placed at " +
               (trace ? std::to_string(trace->first_init) : std::string("-")) + " on " + std::to_string(reused) +
-              " flipped rows, CTA " + std::to_string(before) + " read r5 last at " +
-              std::to_string(last_read_issue[before]) + " and reported at " +
-              (report == bench.distributor.reports().end() ? std::string("-") : std::to_string(report->second.cycle));
+              " of its r5 rows";
   }
   check_class_count(test, bench, kernel.name, kErrRfCorrected, flips);
   check_kept_records(test, kernel.name, result.records, kErrRfCorrected, flips);
   test.note(kernel.name + ": " + std::to_string(flips) + " flips" + timing);
   return test.finish();
+}
+
+int run_scrub_clear(Bench& bench, const SimOptions& options) {
+  return run_clear_plan(bench, options, {"scrub_clear", 1, 29, {1, 2, 4, 6, 7}, {1, 1, 1, 1, 1}});
+}
+
+int run_scrub_clear_stride(Bench& bench, const SimOptions& options) {
+  return run_clear_plan(bench, options, {"scrub_clear_stride", 16, 5, {1, 1, 1, 1, 1}, {1, 2, 4, 8, 16}});
 }
 
 }  // namespace gsc
