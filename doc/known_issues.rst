@@ -7,13 +7,26 @@ reported, but does not fail the run (dv/known_failing.txt for unit tests and
 single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
-The block is not released. A release needs every unit laid out clean on its
+The block is not released. A CTA placed on slots freed a few cycles earlier
+can run with wrong results (Failing tests). A release also needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this
 list free of missing features, data corruption and hangs. The unit layouts
 of the README's table were run on earlier revisions and with the earlier
 port timing, slice 1's instances of the per-slice units have not been laid
 out with the new settings on this revision, the full build misses 400 MHz
 on the layout estimate, and CI misses its time targets.
+
+Failing tests
+-------------
+
+* scrub_clear_stride fails on seeds 1 and 4 (make test-top runs seed 1).
+  A CTA placed on warp slots that were freed a few cycles earlier, while
+  another CTA keeps the slices busy, trips the divergence unit's assertion
+  "advance of a split that is not ready" and decode's "advance sent twice",
+  with or without planted errors. On seed 4 one warp of the new CTA then
+  ran with thread index 0 and CTA id 0 and gave wrong results, so this is a
+  data corruption bug, and the block cannot be released with it. Its cause
+  has not been found.
 
 Missed targets
 --------------
@@ -324,6 +337,14 @@ Design weaknesses
   lane is still written out twice in that lane. The mutant draw takes no
   line from rtl/common, so no mutant row lies in the shared arithmetic,
   which the vectors of make unit-exec and the blocks' own assertions check.
+* The interface does not say whether a lookup that drops an I-cache way
+  for tag parity also reports that way's instruction parity error, or in
+  which order two ICACHE_PARITY records of one cycle are kept.
+  icache_parity_pair accepts either and saw only the tag record.
+* scrub_clear cannot see from the ports whether a queued register scrub met
+  the next CTA's row clear. Its placements came 12 to 13 cycles after the
+  previous report, so the race was most likely not reached, and only the
+  register file's assertion stands for the rule.
 * The formal proofs cover small configurations and stated environments only:
   two collectors, four slices of two slots with two CTA numbers and one
   placement initialized at a time, and divergence tables of two warp slots
