@@ -2,8 +2,8 @@
 
 # The port clock takes its latency from the registers of every scene in its
 # mode. With both corners in one mode it ran from the fast tree's earliest
-# arrival to the slow tree's latest, and nearly every port then missed hold
-# at one corner or the other.
+# arrival to the slow tree's latest, and many ports then missed hold at
+# one corner or the other.
 set corners $::env(TIMING_CORNERS)
 
 # Libraries of the other corners, as the step has read the first one's
