@@ -30,13 +30,6 @@ ifneq ($(filter macro_%,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 20
 endif
 
-# The L1's hold repair adds about 50,000 buffers on the paths from its
-# inputs, and at 50% they found no room beside the flops. Chains strung
-# across the die then failed setup by 498 ps at the slow corner.
-ifeq ($(DESIGN_NICKNAME),gsc_lsu_l1)
-export CORE_UTILIZATION = 40
-endif
-
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
