@@ -8,13 +8,14 @@ single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
 The block is not released. A CTA placed on slots freed a few cycles earlier
-can run with wrong results (Failing tests). A release also needs every unit laid out clean on its
-final RTL at both corners with its routed netlist proved equal, and this
-list free of missing features, data corruption and hangs. The unit layouts
-of the README's table were run on earlier revisions and with the earlier
-port timing, slice 1's instances of the per-slice units have not been laid
-out with the new settings on this revision, the full build misses 400 MHz
-on the layout estimate, and CI misses its time targets.
+can run with wrong results (Failing tests). A release also needs every unit
+laid out clean on its final RTL at both corners with its routed netlist
+proved equal, and this list free of missing features, data corruption and
+hangs. Every unit of the two-slice build, slice 1 included, now lays out
+clean and equal with the ports of each corner timed against that corner's
+clock tree, but six units were laid out before their latest RTL changes,
+the full build misses 400 MHz on the layout estimate, and CI misses its
+time targets.
 
 Failing tests
 -------------
@@ -155,13 +156,14 @@ Verification gaps
   build. The four-state run from X launches one CTA of EXIT instructions and
   otherwise keeps the ports idle, so unknown values under heavier traffic
   are checked only in two states, from a random start.
-* The unit layouts (make pnr) take slice 0 of the four units that the
-  two-slice build has once per slice (gsc_sched, gsc_collector, gsc_regfile
-  and gsc_exec). Slice 1 differs only in constants, such as its slice number
-  in warp numbers and grant masks, and has not been laid out. No layout of
-  the whole two-slice build or of the full build has been run, so the paths
-  between units are timed only by synthesis, against the 500 ps port delays
-  of the unit constraints.
+* The unit layouts (make pnr) of the README's table ran on the RTL of the
+  previous revision. gsc_collector, gsc_regfile, gsc_decode, gsc_lsu_smem,
+  gsc_lsu_write and gsc_lsu_return have changed since and have not been
+  laid out again. No layout of the whole two-slice build or of the full
+  build has been run, so the paths between units are timed only by
+  synthesis, against the 500 ps port delays of the unit constraints. A full
+  make pnr leaves about 50 GB of flow folders unless their intermediate
+  files are removed.
 * The bound on a held collector's wait (484 cycles) is not proved. A proof
   by induction and one by PDR gave no answer after about 20 minutes each,
   so only the collectors' assertion checks it in simulation, where the
@@ -315,15 +317,6 @@ Design weaknesses
   gang entry. It therefore cannot see a ganged branch of a dead CTA
   presented later than that, which rests on the gang arbiter never granting
   a dead CTA.
-* The unit layouts time every port against one clock (clk_ports) whose
-  latency follows the unit's clock tree at the slow corner only, so ports
-  read worse than they are at the fast corner and hold repair adds buffers
-  at nearly every port of a unit whose ports are one flop from the pin. In
-  gsc_decode (make pnr-gsc_decode) 129,877 of the routed 423,032 cells are
-  such hold buffers, the die needs 40% utilization to route, detailed
-  routing takes about 5.4 GB, and setup at the slow corner is met by only
-  +34 ps. A port clock per corner would probably remove most of them, and
-  has not been tried.
 * A corrected register read whose bank's scrub queue is full holds its
   collector until the scrub is queued, up to 484 cycles by the interface's
   bound, and a shared load with corrected words writes back up to 64 cycles
