@@ -25,7 +25,9 @@ same way. The review of one record source per register-file bank added
 cases 75 to 77, and that of the I-cache tag write built a cycle ahead
 added cases 78 and 79, both before their RTL. The plan's change that never
 drops a scrub added cases 80 to 84, and the review of its specification,
-before its RTL, added cases 85 to 91. Each fix below is part of
+before its RTL, added cases 85 to 91. The later change that holds a
+collector only when its scrub is refused, not on every corrected read, came
+after that review and has not been reviewed. Each fix below is part of
 the specification. The last column names the test or run that covers the
 case, or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
