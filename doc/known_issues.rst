@@ -110,7 +110,11 @@ Missed targets
 Mutant survivors
 ----------------
 
-Row 38 survives its test (make mutants). It resets the register file's
+Row 26 survives its test (make mutants) since the scrub rule changed. It
+resets the bank's scrub-write flag to 1, and a scrub now writes its row only
+while the row's valid bit is set, which no row is after reset, so we take
+it to be equivalent. It has not been proved. Row 38 survives its test
+(make mutants). It resets the register file's
 row-clear register to 1, which sets a bit of the row count while valid stays
 low, and the banks read the count only under valid, so we take it to be
 equivalent. An equivalence run of the whole register file was stopped after
