@@ -28,6 +28,14 @@ Failing tests
   ran with thread index 0 and CTA id 0 and gave wrong results, so this is a
   data corruption bug, and the block cannot be released with it. Its cause
   has not been found.
+* slot_reuse fails on seeds 5 and 20 of seeds 1 to 20 on the full build
+  with the same two assertions. Each fires within two cycles of the
+  placement of a short CTA's warp on the slot that it names, 57 (seed 5) and
+  89 (seed 20) cycles after the report of the CTA that held that slot
+  before. Both runs then finished with every register, retired count and
+  memory word as the model gives them. The test passes seed 1, which make
+  test-top runs, and seeds 1 to 20 on the two-slice build, which were run by
+  hand with gsc_sim. make test-top-long runs the full build's 20 seeds.
 
 Missed targets
 --------------

@@ -1300,6 +1300,9 @@ int run_scrub_burst_smem(Bench& bench, const SimOptions& options);
 int run_scrub_clear(Bench& bench, const SimOptions& options);
 int run_scrub_clear_stride(Bench& bench, const SimOptions& options);
 
+// Test of gsc_tests_reuse.cpp
+int run_slot_reuse(Bench& bench, const SimOptions& options);
+
 // Tests of gsc_tests_lsu_check.cpp
 int run_line_error(Bench& bench, const SimOptions& options, bool double_bit);
 int run_target_error(Bench& bench, const SimOptions& options, bool double_bit);

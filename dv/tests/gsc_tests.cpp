@@ -2700,6 +2700,7 @@ const std::map<std::string, Runner>& registry() {
       {"local_reset", run_local_reset},
       {"random_errors", run_random_errors},
       {"mixed_ctas", run_mixed},
+      {"slot_reuse", run_slot_reuse},
       {"kill_drain", run_kill_drain},
       {"poison_fadd", poison_runner(fadd_case(1, 3))},
       {"poison_fadd_gang4", poison_runner(fadd_case(4, 3))},
