@@ -164,7 +164,7 @@ module tb_decode_fault;
     fetch.width = width;
     if (fill_error) begin
       fetch.fault = 1'b1;
-      fetch.resp = AxiDecerr;
+      fetch.resp  = AxiDecerr;
       fetch.count = 2'd1;
     end
     step();
@@ -172,9 +172,9 @@ module tb_decode_fault;
 
   task automatic halt_members(warp_t leader, smask_t members);
     lsu_fault.valid = 1'b1;
-    lsu_fault.slot = leader[4:0];
+    lsu_fault.slot  = leader[4:0];
     lsu_fault.group = members;
-    lsu_fault.cta = Cta;
+    lsu_fault.cta   = Cta;
     step();
   endtask
 
@@ -212,7 +212,7 @@ module tb_decode_fault;
       // An instruction of the leader in the issue stage holds the fault
       // until the member has halted
       stage[leader[6:5]].valid = 1'b1;
-      stage[leader[6:5]].slot = leader[4:0];
+      stage[leader[6:5]].slot  = leader[4:0];
       send_fault(leader, pc, width, mask, fill_error);
       halt_members(leader, halted_members);
       step(2);
@@ -227,15 +227,16 @@ module tb_decode_fault;
     check($sformatf("%s: one record (got %0d)", what, records.size()), records.size() == 1);
     if (records.size() == 0) return;
     got = records[0];
-    check($sformatf("%s: lane %0d (got %0d)", what, lane, got.rec.lane), int'(got.rec.lane) == lane);
+    check($sformatf("%s: lane %0d (got %0d)", what, lane, got.rec.lane),
+          int'(got.rec.lane) == lane);
     check($sformatf("%s: class %0d (got %0d)", what, cls, got.rec.cls), got.rec.cls == cls);
     check($sformatf("%s: warp %0d (got %0d)", what, leader, got.rec.warp), got.rec.warp == leader);
     check({what, ": CTA slot"}, got.rec.cta == Cta && got.cta == Cta);
     check({what, ": response"}, got.rec.resp == (fill_error ? AxiDecerr : 2'b00));
     check({what, ": PC and address"}, got.rec.pc == pc && got.rec.addr == pc);
     check({what, ": syndrome"}, got.rec.syndrome == '0);
-    check({what, ": slot and group"},
-          got.slot == leader[4:0] && got.group == group_of(leader, width));
+    check({what, ": slot"}, got.slot == leader[4:0]);
+    check({what, ": group"}, got.group == group_of(leader, width));
   endtask
 
   initial begin
@@ -258,27 +259,27 @@ module tb_decode_fault;
 
       // Lone warps: all lanes, lanes 0 to 2 exited, a split of lanes 5 and 7
       run_case({name, ", lone, all lanes"}, wid(1, base + 1), GangOne, 32'h0000_00ff, '0, fill, 0);
-      run_case({name, ", lone, lanes 0 to 2 exited"}, wid(1, base + 2), GangOne, 32'h0000_00f8,
-               '0, fill, 0);
+      run_case({name, ", lone, lanes 0 to 2 exited"}, wid(1, base + 2), GangOne, 32'h0000_00f8, '0,
+               fill, 0);
       run_case({name, ", lone, split of lanes 5 and 7"}, wid(3, base + 3), GangOne, 32'h0000_00a0,
                '0, fill, 0);
 
       // Gangs of four: member 0 and lanes 0 to 2 of member 1 exited, a split
       // that holds member 2's lanes 4 and up and all of member 3
-      run_case({name, ", gang of four, 11 lanes exited"}, wid(0, base + 4), GangFour,
-               32'hffff_f800, '0, fill, 0);
+      run_case({name, ", gang of four, 11 lanes exited"}, wid(0, base + 4), GangFour, 32'hffff_f800,
+               '0, fill, 0);
       run_case({name, ", gang of four, split from lane 20"}, wid(0, base + 5), GangFour,
                32'hfff0_0000, '0, fill, 0);
 
       // Gang of two in slices 2 and 3: member 0 lanes 0 to 5 exited
-      run_case({name, ", gang of two in slices 2 and 3"}, wid(2, base + 6), GangTwo,
-               32'h0000_ffc0, '0, fill, 0);
+      run_case({name, ", gang of two in slices 2 and 3"}, wid(2, base + 6), GangTwo, 32'h0000_ffc0,
+               '0, fill, 0);
 
       // A halted member's lanes still in the pair's mask
-      run_case({name, ", gang of four, leader halted before the fetch"}, wid(0, base + 7),
-               GangFour, 32'hffff_fff0, 4'b0001, fill, 0);
-      run_case({name, ", gang of four, leader halted after the fetch"}, wid(0, base + 8),
-               GangFour, 32'hffff_ff0f, 4'b0001, fill, 1);
+      run_case({name, ", gang of four, leader halted before the fetch"}, wid(0, base + 7), GangFour,
+               32'hffff_fff0, 4'b0001, fill, 0);
+      run_case({name, ", gang of four, leader halted after the fetch"}, wid(0, base + 8), GangFour,
+               32'hffff_ff0f, 4'b0001, fill, 1);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
