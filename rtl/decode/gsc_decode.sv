@@ -380,6 +380,7 @@ module gsc_decode #(
   // and an earlier memory instruction has passed, which may fault first.
   warp_vec_t fault_request;
   warp_vec_t fill_fault;
+  gmask_t [MaxWarps-1:0] fault_mask;
   warp_t fault_warp;
   smask_t fault_group;
 
@@ -389,6 +390,7 @@ module gsc_decode #(
           (!halted_q[w] || width_q[w] != GangOne) &&
           !memwait_q[w] && !stage_holds[w];
       fill_fault[w] = ent_fault_q[w][head_index[w]];
+      fault_mask[w] = mask_q[w];
     end
   end
 
@@ -401,6 +403,8 @@ module gsc_decode #(
       .cta_i       (cta_q),
       .resp_i      (resp_q),
       .pc_i        (pc_q),
+      .mask_i      (fault_mask),
+      .halted_i    (halted_q),
       .warp_o      (fault_warp),
       .group_o     (fault_group),
       .fault_o     (fault_o)

@@ -13,6 +13,8 @@ module gsc_decode_fault (
     input gsc_pkg::cta_t      [gsc_pkg::MaxWarps-1:0]      cta_i,
     input logic               [gsc_pkg::MaxWarps-1:0][1:0] resp_i,
     input gsc_pkg::pc_t       [gsc_pkg::MaxWarps-1:0]      pc_i,
+    input gsc_pkg::gmask_t    [gsc_pkg::MaxWarps-1:0]      mask_i,
+    input gsc_pkg::warp_vec_t                              halted_i,
 
     output gsc_pkg::warp_t  warp_o,
     output gsc_pkg::smask_t group_o,
@@ -20,6 +22,8 @@ module gsc_decode_fault (
 );
 
   import gsc_pkg::*;
+
+  typedef logic [$clog2(MaxGangLanes)-1:0] gang_lane_t;
 
   warp_vec_t grant;
 
@@ -48,6 +52,31 @@ module gsc_decode_fault (
     endcase
   end
 
+  // Lowest active lane per warp
+  //
+  // We find it for every warp from the registered fetch mask and halt flags,
+  // so the grant only selects it, like the CTA and PC. A halted member's
+  // lanes can still sit in its gang's pair and are left out.
+  gmask_t     [MaxWarps-1:0] active;
+  gang_lane_t [MaxWarps-1:0] first_lane;
+
+  always_comb begin
+    for (int w = 0; w < MaxWarps; w++) begin
+      active[w] = '0;
+      for (int m = 0; m < MaxSlices; m++) begin
+        automatic int member = w / MaxSlots + m;
+        automatic warp_t member_warp = warp_id(slice_t'(member), slot_t'(w % MaxSlots));
+        if (member < MaxSlices && !halted_i[member_warp]) begin
+          active[w][m*Lanes+:Lanes] = mask_i[w][m*Lanes+:Lanes];
+        end
+      end
+      first_lane[w] = '0;
+      for (int l = MaxGangLanes - 1; l >= 0; l--) begin
+        if (active[w][l]) first_lane[w] = gang_lane_t'(l);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_o <= '0;
@@ -61,6 +90,7 @@ module gsc_decode_fault (
         fault_o.rec.cls <= fill_fault_i[warp_o] ? ErrAxiFill : ErrInvalidOp;
         fault_o.rec.warp <= warp_o;
         fault_o.rec.cta <= cta_i[warp_o];
+        fault_o.rec.lane <= first_lane[warp_o];
         fault_o.rec.resp <= fill_fault_i[warp_o] ? resp_i[warp_o] : 2'b00;
         fault_o.rec.pc <= pc_i[warp_o];
         fault_o.rec.addr <= pc_i[warp_o];
@@ -72,6 +102,8 @@ module gsc_decode_fault (
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) fault_o.valid |-> fault_o.group != '0)
   else $error("gsc_decode_fault: fault without a group");
+  assert property (@(posedge clk) disable iff (!rst_ni) request_i != '0 |-> active[warp_o] != '0)
+  else $error("gsc_decode_fault: faulting group without an active lane");
 `endif
 
 endmodule
