@@ -60,7 +60,8 @@ diverge      random structured programs, eight splits, barriers, gang split and
 exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
-             invalidate, and issue with the scoreboard and gangs
+             invalidate, issue with the scoreboard and gangs, and the lane of
+             fill-fault and invalid-op records
 gang         ordered-path arbiter and gang formation
 lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
              L2 model and a memory model
@@ -401,8 +402,11 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - SLVERR and DECERR give a precise fault
      - case:fault_axi_read, case:fault_axi_write, case:sys_axi_piece,
-       fault_fetch; random_errors in the long run
-     - test-top, test-top-long
+       fault_fetch; fault_fetch_lane and fault_invalid_lane (lone and in
+       gangs of two, the lower threads exited or waiting in another split);
+       unit fe fault records (lowest active lane, lone, ganged and beside a
+       halted member); random_errors in the long run
+     - unit-fe, test-top, test-top-long
      - passes
    * - Stuck barrier reported
      - unit cta deadlock test; case:barrier_deadlock
