@@ -59,7 +59,8 @@ Narrow warp k of a CTA holds threads 8k to 8k + 7, and gang g holds narrow
 warps gG to gG + G - 1 for a gang size G. A CTA's warps are placed whole or
 not at all, so a descriptor that fits only later waits in the staging
 register. A descriptor that could not fit even in an empty core is completed
-at once with status LAUNCH_ERROR, an error record and the interrupt. This
+with status LAUNCH_ERROR, an error record and the interrupt, and its report
+is offered three cycles after its acceptance when no other report waits. This
 applies to 0 or more than 1,024 threads, 0 or more than 64 registers, more
 shared memory than the core has, a gang size other than 1, 2 or 4 or larger
 than the number of slices, and more narrow warps than the placement rule can
@@ -235,7 +236,8 @@ below does not give is 0.
      - the same PC
    * - MISALIGNED, SMEM_RANGE
      - issuing group
-     - lowest lane whose address fails the check
+     - lowest lane whose address fails either check, with MISALIGNED when
+       that lane is misaligned and SMEM_RANGE otherwise
      - 0
      - 0
      - the instruction
@@ -372,12 +374,14 @@ The AXI master keeps one stall counter per channel. For AR, AW and W it
 counts the cycles in which the master holds VALID while READY is low. For R
 it counts the cycles in which at least one read (data or fill) is outstanding
 and no R beat arrives, and for B the cycles in which at least one write is
-outstanding and no B response arrives. A counter clears on a handshake of its
-channel and whenever its channel has nothing waiting or outstanding. When a
-counter reaches the WATCHDOG limit, one AXI_STALL record is written and
-IRQ_STATUS.watchdog is set. The counter then holds until it clears, so one
-stall episode gives exactly one record per channel. No CTA is killed or
-halted by it.
+outstanding and no B response arrives. A write is outstanding from its AW
+handshake, so W data held back after its AW has gone runs the B counter too,
+and a long W stall gives a B record beside the W record. A counter clears on
+a handshake of its channel and whenever its channel has nothing waiting or
+outstanding. When a counter reaches the WATCHDOG limit, one AXI_STALL record
+is written and IRQ_STATUS.watchdog is set. The counter then holds until it
+clears, so one stall episode gives exactly one record per channel. No CTA is
+killed or halted by it.
 
 ============ ===============================================================
 Field        AXI_STALL record
@@ -535,7 +539,8 @@ independent instructions of the warp may have completed.
 APB3 registers
 --------------
 
-Registers are 32 bits wide at word addresses. An access to an unmapped or
+Registers are 32 bits wide at word addresses, and a read returns the
+register's value in the cycle of its setup phase. An access to an unmapped or
 unaligned address, or a write to a read-only register, completes with PSLVERR
 and has no effect. The header include/gsc_regs.h gives
 the same map to software.
@@ -598,8 +603,9 @@ and answered. RAS then has gsc_cta send an ABORTED report for every resident
 or staged CTA, without waiting for their threads, holds the core logic in
 reset for 16 cycles and releases it. The L2 therefore never sees an orphan
 transaction. CTRL.local_reset reads 1 from the write that starts the sequence
-until two cycles after the core logic leaves reset, and CTA acceptance
-stays closed until the cycle after it reads 0 again. A CTA offered in the
+until two cycles after the core logic leaves reset. CTA acceptance reopens
+in the cycle after the first cycle in which CTRL.local_reset is 0, which is
+the access phase of the first read that returns 0. A CTA offered in the
 first cycle after the core reset ends is therefore held and accepted later.
 APB works throughout with no wait states. Quiesce alone (CTRL.quiesce)
 closes the same gates and reports STATUS.quiesced once nothing is

@@ -174,7 +174,9 @@ the branch's reconvergence PC, where they wait for each other and continue
 as one (unless merging is disabled by policy, in which case each split runs
 to its exit). The reconvergence PC must be the immediate post-dominator of
 the branch in the kernel's control-flow graph, so every path from the branch
-reaches it or exits.
+reaches it or exits. A branch whose target is the next instruction never
+splits a narrow warp, but in a joined gang whose active lanes disagree on it
+the gang splits as for any divergent branch.
 
 Retirement
 ----------

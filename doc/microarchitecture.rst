@@ -94,7 +94,11 @@ array is split into two banks on the 16-byte fetch block, so two lookups in
 different banks proceed together, each returning an aligned pair of
 instructions. Up to four line fills are outstanding while hits for other
 warps go on. Fetch stops for a split after a branch, barrier or exit until
-the divergence unit has resolved it.
+the divergence unit has resolved it. Every fetched pair needs an advance
+from decode before its warp fetches again, and decode sends one advance per
+cycle. Lone warps therefore get at most two instructions per cycle for the
+whole core, so one issue per slice and cycle needs gangs, whose pair serves
+every member.
 
 The I-cache tags are flops with one parity bit over the tag and the fill's
 response. A fill picks its victim way at allocation and clears that way's

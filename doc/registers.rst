@@ -10,6 +10,7 @@ Offset      Name         Access Reset      Fields
 0x010       IRQ_STATUS   W1C    0          0 kill, 1 fault, 2 watchdog, 3 barrier, 4 launch,
                                            5 overflow (a new event wins over a clear)
 0x014       IRQ_ENABLE   RW     0          bits as IRQ_STATUS, irq_o = OR(status AND enable)
+                                           in a register, so it follows both a cycle later
 0x018       WATCHDOG     RW     4096       [15:0] limit in cycles of the warp watchdog and
                                            the AXI stall counters, 0 turns both off
 0x020-0x03c ERR_COUNT0-7 RO     0          events by class: RF corrected, RF uncorrected,
@@ -23,11 +24,16 @@ Offset      Name         Access Reset      Fields
                                            [17:14] CTA, [13:9] lane, [8:2] syndrome, [1:0] resp
 0x048       REC_WORD1    RO     0          PC
 0x04c       REC_WORD2    RO     0          address, or RAM row
-0x050       REC_WORD3    RO     0          [31] raised the interrupt, [15:0] cycle stamp
+0x050       REC_WORD3    RO     0          [31] raised the interrupt, [15:0] cycle stamp,
+                                           the low 16 bits of a count of clock cycles
+                                           since RAS left reset, taken as the record
+                                           enters its holding register
 0x054       REC_POP      WO     0          any write removes the head record
-0x080-0x0a4 PERF_*       RO     0          64-bit cycles, slice issues, active lane issues,
-                                           joined-gang issues, collector stalls; low word at
-                                           0x080 + 8n, high word at 0x084 + 8n
+0x080-0x0a4 PERF_*       RO     0          64-bit cycles, slice issues (one per member
+                                           slice of an issue), active lane issues,
+                                           joined-gang issues (one per instruction),
+                                           collector stalls; low word at 0x080 + 8n, high
+                                           word at 0x084 + 8n
 0x0a8-0x0ac PERF_LSPLITS RO     0          64-bit load splits of joined gangs
 0x0b0       PERF_CTRL    WO     0          bit 0 written as 1 clears the eight counters
 0x0b8-0x0bc PERF_HOLDS   RO     0          64-bit ordered-path holds
