@@ -178,7 +178,8 @@ gsc_decode_sb    pending-write bits of every narrow warp, and the
 gsc_decode_issue registered readiness of the heads, the gang hold and claim,
                  and the gang arbiter (gsc_decode_gang)
 gsc_decode_fault fault reports of heads whose fill failed or whose word is
-                 invalid, one per cycle
+                 invalid, one per cycle, naming the lowest lane of the head's
+                 registered fetch mask outside halted members
 gsc_decode_adv   advance events to the divergence unit, one per cycle
 ================ ==========================================================
 
