@@ -187,6 +187,13 @@ Every feature of the requirements is built.
 Design weaknesses
 -----------------
 
+* A branch whose target is the next instruction still splits a joined gang
+  when the gang's active lanes disagree on it, because the divergence unit
+  judges a ganged branch by the lanes' outcomes and not by comparing target
+  and fall-through. The members then run alone until the gang re-joins at
+  the reconvergence PC, and with merging disabled it never re-joins. Results
+  are not affected. This was found by reading gsc_diverge_resolve, and no
+  test measures its cost.
 * The I-cache and the L1 carry parity, not a correcting code, so an error
   there is recovered by invalidating the line and fetching it again, never
   by correcting it in place.
