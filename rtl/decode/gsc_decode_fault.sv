@@ -55,10 +55,12 @@ module gsc_decode_fault (
   // Lowest active lane per warp
   //
   // We find it for every warp from the registered fetch mask and halt flags,
-  // so the grant only selects it, like the CTA and PC. A halted member's
-  // lanes can still sit in its gang's pair and are left out.
+  // and the one-hot grant picks it by AND-OR, which keeps the lane off the
+  // encoded warp number. A halted member's lanes can still sit in its gang's
+  // pair and are left out.
   gmask_t     [MaxWarps-1:0] active;
   gang_lane_t [MaxWarps-1:0] first_lane;
+  gang_lane_t                grant_lane;
 
   always_comb begin
     for (int w = 0; w < MaxWarps; w++) begin
@@ -75,6 +77,11 @@ module gsc_decode_fault (
         if (active[w][l]) first_lane[w] = gang_lane_t'(l);
       end
     end
+
+    grant_lane = '0;
+    for (int w = 0; w < MaxWarps; w++) begin
+      if (grant[w]) grant_lane = grant_lane | first_lane[w];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -90,7 +97,7 @@ module gsc_decode_fault (
         fault_o.rec.cls <= fill_fault_i[warp_o] ? ErrAxiFill : ErrInvalidOp;
         fault_o.rec.warp <= warp_o;
         fault_o.rec.cta <= cta_i[warp_o];
-        fault_o.rec.lane <= first_lane[warp_o];
+        fault_o.rec.lane <= grant_lane;
         fault_o.rec.resp <= fill_fault_i[warp_o] ? resp_i[warp_o] : 2'b00;
         fault_o.rec.pc <= pc_i[warp_o];
         fault_o.rec.addr <= pc_i[warp_o];
