@@ -496,6 +496,7 @@ module tb_gsc_lsu;
   int            clear_done_count = 0;
   int            clears_before;
   bit            quiesce_before = 0;
+  int            ar_ready_before;
 
   int     busy_samples = 0;
   logic [31:0] shared_before[8];
@@ -1153,6 +1154,9 @@ module tb_gsc_lsu;
       end
     end else if (fill_req.valid && !fill_ready) begin
       fill_req <= fill_req;
+    end else if (fill_offer.valid) begin
+      fill_req   <= fill_offer;
+      fill_offer <= '0;
     end
   endtask
 
@@ -1166,6 +1170,7 @@ module tb_gsc_lsu;
   endtask
 
   bit fills_allowed = 0;
+  ifill_req_t fill_offer = '0;
 
   always @(posedge clk) begin
     if (rst_ni) begin
@@ -2115,7 +2120,7 @@ module tb_gsc_lsu;
       end
     end
 
-    // Under quiesce the instructions already inside drain, and only fills wait
+    // Under quiesce the instructions already inside drain
     latency_min = 100;
     latency_max = 200;
     for (int warp_index = 4; warp_index < 12; warp_index++) begin
@@ -2849,6 +2854,70 @@ module tb_gsc_lsu;
       check(dirty == 0, $sformatf(
             "shared scrub burst: %0d words not rewritten after one read of each", dirty));
     end
+    end_case();
+
+    // Fills under quiesce. Fetch allocates no fill under quiesce but still
+    // sends the request of one it allocated before, which must be taken and
+    // answered. Quiesce rises from two cycles before the request to three
+    // after it, with AR free and with AR held by a data read for 20 cycles.
+    begin_case("fill_quiesce");
+    ar_ready_before = ar_ready_pct;
+    latency_min = 20;
+    latency_max = 40;
+    for (int held = 0; held < 2; held++) begin
+      for (int offset = -2; offset <= 3; offset++) begin
+        int round;
+        int sent_before;
+        int waited;
+        ifill_req_t request;
+        round = 6 * held + offset + 2;
+        drain(5000);
+        if (held) begin
+          ar_ready_pct = 0;
+          send(4, global_instr(4, OpLdg, FreshBase + 32'h5_0000 + 128 * round, 0, 32'hff));
+          while (!axi_req.ar_valid) @(posedge clk);
+        end
+        request = '0;
+        request.valid = 1'b1;
+        request.id = 2'(round % 4);
+        request.addr = FillBase + 32'h1_0000 + 128 * round;
+        sent_before = fills_sent;
+
+        // The request reaches the LSU in the cycle after the edge that
+        // follows the offer, and quiesce in the cycle after it is set.
+        for (int step = -2; step <= 4; step++) begin
+          @(negedge clk);
+          if (step == 0) fill_offer = request;
+          if (step == offset + 1) quiesce = 1'b1;
+          if (held && step == 4) fork
+            begin
+              wait_cycles(20);
+              ar_ready_pct = 100;
+            end
+          join_none
+        end
+
+        waited = 0;
+        while ((fills_sent == sent_before || fill_busy[request.id] || !idle || reads.size() != 0) &&
+               waited < 1000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(fills_sent == sent_before + 1, $sformatf(
+              "fill taken under quiesce (offset %0d, AR held %0d)", offset, held));
+        check(!fill_busy[request.id] && fills_sent == sent_before + 1, $sformatf(
+              "fill answered under quiesce (offset %0d, AR held %0d)", offset, held));
+        check(idle && reads.size() == 0, $sformatf(
+              "idle under quiesce after the fill (offset %0d, AR held %0d)", offset, held));
+        @(negedge clk);
+        quiesce = 1'b0;
+        ar_ready_pct = ar_ready_before;
+      end
+    end
+    drain(5000);
+    check(!fill_req.valid, "no fill request left over");
+    latency_min = 10;
+    latency_max = 120;
     end_case();
 
     // Everything answered once
