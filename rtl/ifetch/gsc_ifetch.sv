@@ -670,6 +670,10 @@ module gsc_ifetch #(
   else $error("gsc_ifetch: one warp looked up twice");
   assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !s1_d[0].valid && !s1_d[1].valid)
   else $error("gsc_ifetch: fetch selected under quiesce");
+  assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !allocate)
+  else $error("gsc_ifetch: fill allocated under quiesce");
+  assert property (@(posedge clk) disable iff (!rst_ni) unsent != '0 && !req_q.valid |=> req_q.valid)
+  else $error("gsc_ifetch: allocated fill not requested");
   for (genvar a = 0; a < Fills; a++) begin : g_fill_a
     for (genvar b = a + 1; b < Fills; b++) begin : g_fill_b
       assert property (@(posedge clk) disable iff (!rst_ni)

@@ -341,6 +341,124 @@ module tb_ifetch;
           odd_line.pc inside {seen});
   endtask
 
+  // A miss meets a quiesce that rises in the cycle of its select or up to
+  // five cycles later, with the fill port ready throughout or refusing from
+  // the miss until eight cycles into the quiesce. Select, tag check and fill
+  // allocation take a cycle each, so a quiesce that rises three or more
+  // cycles after the select finds the fill allocated. That fill must be
+  // requested and answered, and busy must fall, while quiesce holds. An
+  // earlier quiesce must leave the miss with no fill until it ends. Either
+  // way the warp gets its instructions once quiesce ends.
+  // Takes the fill request at the coming edge if fill_ready is set, and sends
+  // one beat of a fill that has waited its latency
+  task automatic serve_fills(int latency);
+    if (fill_req.valid && fill_ready) begin
+      check("fill id free", !fills[fill_req.id].busy);
+      fills[fill_req.id].busy = 1;
+      fills[fill_req.id].line = fill_req.addr;
+      fills[fill_req.id].gen = generation;
+      fills[fill_req.id].ready_at = cycle + latency;
+      fills[fill_req.id].beat = 0;
+      outstanding++;
+    end
+    fill_rsp = '0;
+    for (int f = 0; f < 4 && !fill_rsp.valid; f++) begin
+      if (fills[f].busy && fills[f].ready_at <= cycle) send_beat(f);
+    end
+  endtask
+
+  task automatic quiesce_miss_phase();
+    localparam pc_t QuiesceBase = 32'h0008_0000;
+    localparam int Latency = 10;
+    localparam int Limit = 300;
+    warp_t w;
+    w = warp_of(0);
+    ctx = '0;
+    ibuf_empty = '0;
+    fill_ready = 1'b1;
+    fill_rsp = '0;
+    @(negedge clk);
+    warp_init.valid = 1'b1;
+    warp_init.warp = w;
+    @(negedge clk);
+    warp_init = '0;
+
+    // Refills of the lines that the parity phase dropped
+    for (int wait_cycle = 0; wait_cycle < Limit && (busy || outstanding != 0); wait_cycle++) begin
+      @(negedge clk);
+      cycle++;
+      serve_fills(Latency);
+    end
+    repeat (4) @(negedge clk);
+    for (int blocked = 0; blocked <= 8; blocked += 8) begin
+      for (int rise = 0; rise <= 5; rise++) begin
+        pc_t target;
+        int requests;
+        int quiet_requests;
+        int step;
+        bit got_packet;
+        fetch_pkt_t packet;
+        target = QuiesceBase + 128 * (rise + blocked) + 16 * (rise % 2);
+        requests = 0;
+        quiet_requests = 0;
+        got_packet = 0;
+        check($sformatf("idle before quiesce round %0d/%0d", rise, blocked), !busy && outstanding == 0);
+
+        // Under quiesce, then after it
+        for (step = 0; step < 2 * Limit; step++) begin
+          bit quiet;
+          @(negedge clk);
+          cycle++;
+          if (step == 0) present(0, target);
+          if (step == rise) quiesce = 1'b1;
+          quiet = quiesce;
+          if (quiet && step >= rise + blocked + 2 && !busy && outstanding == 0) quiesce = 1'b0;
+          if (quiet && step == rise + Limit) begin
+            check($sformatf("busy falls under quiesce (rise %0d, port refusing %0d cycles)", rise,
+                            blocked), 0);
+            quiesce = 1'b0;
+          end
+
+          // Packets of this cycle
+          for (int k = 0; k < 2; k++) begin
+            packet = (k == 0) ? fetch : fetch_odd;
+            if (!packet.valid) continue;
+            check("packet of the quiesce round for its warp", packet.warp == w && !got_packet);
+            check($sformatf("no packet under quiesce (rise %0d)", rise), !quiet || step <= rise + 4);
+            check("quiesce round packet", packet.pc == target && !packet.fault &&
+                  packet.instr[0] == word_at(target, generation));
+            got_packet = 1;
+            ctx[w] = '0;
+            ibuf_empty[w] = 1'b0;
+          end
+
+          // Fill port, taken at the coming edge
+          fill_ready = blocked == 0 || step < 2 || step >= rise + blocked;
+          if (fill_req.valid && fill_ready) begin
+            check("quiesce round fill of the missed line", fill_req.addr == {target[31:7], 7'd0});
+            requests++;
+            if (quiet) quiet_requests++;
+          end
+          serve_fills(Latency);
+
+          if (got_packet && !quiesce && outstanding == 0 && !busy) break;
+        end
+
+        check($sformatf("quiesce round %0d/%0d ended with the warp's packet", rise, blocked),
+              got_packet && outstanding == 0 && !busy);
+        check($sformatf("one fill in quiesce round %0d/%0d", rise, blocked), requests == 1);
+        if (rise <= 2) begin
+          check($sformatf("no fill started under quiesce (rise %0d)", rise), quiet_requests == 0);
+        end else if (blocked != 0) begin
+          check($sformatf("allocated fill requested under quiesce (rise %0d)", rise), quiet_requests == 1);
+        end
+        fill_ready = 1'b1;
+        fill_rsp = '0;
+        repeat (2) @(negedge clk);
+      end
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd4242));
     ctx = '0;
@@ -511,6 +629,7 @@ module tb_ifetch;
     end
 
     same_cycle_phase();
+    quiesce_miss_phase();
 
     check("four fills outstanding at once", max_outstanding == 4);
     check("last beat right behind SLVERR then DECERR", mixed_back_to_back[1] > 0);
