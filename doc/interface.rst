@@ -594,16 +594,19 @@ high, and the synchronized resets end at the end of cycle 2.
 A local reset first quiesces the core: CTA acceptance, fetch and issue stop,
 so no new instruction reaches the LSU and no new fill starts, while every
 instruction in flight finishes and every AXI transaction it needs is sent
-and answered. RAS then has gsc_cta send an ABORTED report for every resident
-or staged CTA, without waiting for their threads, holds the core logic in
-reset for 16 cycles and releases it. The L2 therefore never sees an orphan
-transaction. CTRL.local_reset reads 1 from the write that starts the sequence
-until two cycles after the core logic leaves reset, and CTA acceptance
-stays closed until the cycle after it reads 0 again. A CTA offered in the
-first cycle after the core reset ends is therefore held and accepted later.
-APB works throughout with no wait states. Quiesce alone (CTRL.quiesce)
-closes the same gates and reports STATUS.quiesced once nothing is
-outstanding. Clearing it resumes with no state lost.
+and answered. A fill or request that a unit took in before quiesce rose
+counts as started, so an instruction fill allocated on a miss in the cycle
+before quiesce is still sent and answered. RAS then has gsc_cta send an
+ABORTED report for every resident or staged CTA, without waiting for their
+threads, holds the core logic in reset for 16 cycles and releases it. The L2
+therefore never sees an orphan transaction. CTRL.local_reset reads 1 from
+the write that starts the sequence until two cycles after the core logic
+leaves reset, and CTA acceptance stays closed until the cycle after it reads
+0 again. A CTA offered in the first cycle after the core reset ends is
+therefore held and accepted later. APB works throughout with no wait states.
+Quiesce alone (CTRL.quiesce) closes the same gates and reports
+STATUS.quiesced once nothing is outstanding. Clearing it resumes with no
+state lost.
 
 Requests that meet
 ------------------

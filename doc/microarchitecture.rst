@@ -120,6 +120,13 @@ When other requests meet a tag write on the same set, they go in this order:
   clears every valid bit at the edge of the write.
 * A fill cancelled by an invalidate writes neither its tag nor its valid bit.
 
+Under quiesce fetch selects no warp and allocates no fill slot, so a miss
+looked up as quiesce rises leaves its warp to look up again once quiesce
+ends. A slot allocated before then still sends its request, which the AXI
+master takes under quiesce as at any other time, and fetch shows the slot as
+busy until its fill leaves. STATUS.quiesced therefore waits for every fill
+that fetch has started.
+
 Decode writes up to two buffer entries per narrow warp, each tagged with its
 split. It stops a pair at the first control instruction and at the split's
 stop PC (the reconvergence PC of its innermost merge entry), and reports the

@@ -373,7 +373,10 @@ means the test runs and is listed in the known-issues document.
      - test-top, unit-diverge, unit-gang
      - passes
    * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
+     - unit ras local reset; unit lsu quiesce, and fill_quiesce (a fill
+       request met by quiesce from two cycles before it to three after, with
+       AR free and held); unit fe I-cache test, a miss met by quiesce from its
+       select to five cycles later; unit fe decode busy bit of a
        warp halted with a stale pending load (precise mode off); local_reset;
        quiesce_scrub_reset (scrubs queued as quiesce starts);
        quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
