@@ -599,7 +599,9 @@ high, and the synchronized resets end at the end of cycle 2.
 A local reset first quiesces the core: CTA acceptance, fetch and issue stop,
 so no new instruction reaches the LSU and no new fill starts, while every
 instruction in flight finishes and every AXI transaction it needs is sent
-and answered. RAS then has gsc_cta send an ABORTED report for every resident
+and answered. The gates decide what has started: an instruction that issued
+before quiesce rose, and a fill whose slot fetch allocated before then, are
+sent and answered under quiesce. RAS then has gsc_cta send an ABORTED report for every resident
 or staged CTA, without waiting for their threads, holds the core logic in
 reset for 16 cycles and releases it. The L2 therefore never sees an orphan
 transaction. CTRL.local_reset reads 1 from the write that starts the sequence
