@@ -1105,6 +1105,17 @@ initialization. A dropped resolution in the queue stays there as a void
 entry until it has returned its credit. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
 
+Decode sends its advances one per cycle, in round-robin order over the
+warps, so the resolution of a control instruction can reach the table before
+the advance of the pair that holds it. The context then owes that advance
+and ignores it when it arrives. After an exit the owed advance can still
+wait in decode when the CTA has drained and the slot is placed again,
+because the drain does not wait for it. Decode therefore drops a warp's
+queued advance when the warp is placed or killed, also in the cycle in which
+the advance is picked. Otherwise the old advance would move the new warp's
+context PC past the old exit before the initialization event reads it at the
+select stage, and the new warp would start there.
+
 Barriers
 --------
 
