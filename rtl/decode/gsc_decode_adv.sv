@@ -32,6 +32,7 @@ module gsc_decode_adv (
   logic ctrl_q[MaxWarps];
   logic park_q[MaxWarps];
 
+  warp_vec_t request;
   warp_vec_t grant;
   warp_t warp;
   split_t grant_split;
@@ -39,12 +40,17 @@ module gsc_decode_adv (
   logic grant_ctrl;
   logic grant_park;
 
+  // An advance that its resolution overtook can still wait here after its
+  // warp has ended. A placement or kill drops it, also in the cycle of its
+  // grant, or it would move the new warp's context PC.
+  assign request = queued_q & ~clear_i;
+
   gsc_rr_arb #(
       .N(MaxWarps)
   ) u_arb (
       .clk      (clk),
       .rst_ni   (rst_ni),
-      .req_i    (queued_q),
+      .req_i    (request),
       .advance_i(1'b1),
       .gnt_o    (grant),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -75,7 +81,7 @@ module gsc_decode_adv (
       adv_o <= '0;
     end else begin
       adv_o <= '0;
-      if (queued_q != '0) begin
+      if (request != '0) begin
         adv_o.valid <= 1'b1;
         adv_o.warp <= warp;
         adv_o.split <= grant_split;
@@ -128,6 +134,8 @@ module gsc_decode_adv (
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
   else $error("gsc_decode_adv: park advance marked as a control stop");
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid |-> pending_q[adv_o.warp])
+  else $error("gsc_decode_adv: advance of a warp with no pair of its own");
 `endif
 
 endmodule

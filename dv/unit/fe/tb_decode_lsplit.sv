@@ -1,6 +1,6 @@
 // Decode test of the load split: split-check marking, pair truncation, park
 // advances, the halted members of a joined gang and the busy bit of a halted
-// warp
+// warp, and the advances of a warp slot that is placed again
 module tb_decode_lsplit;
 
   import gsc_pkg::*;
@@ -135,6 +135,21 @@ module tb_decode_lsplit;
 
   always @(posedge clk) begin
     if (adv.valid) last_adv[adv.warp] = '{seen: 1'b1, adv: adv};
+  end
+
+  // An advance that reaches a warp after its placement and before a pair of
+  // its own was fetched belongs to the slot's previous warp. One in the
+  // placement cycle itself is harmless, because the placement wins there.
+  bit placed_fresh[MaxWarps];
+  int stale_advances = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      if (adv.valid && placed_fresh[adv.warp]) stale_advances++;
+      if (fetch.valid) placed_fresh[fetch.warp] = 1'b0;
+      if (fetch_odd.valid) placed_fresh[fetch_odd.warp] = 1'b0;
+      if (warp_init.valid) placed_fresh[warp_init.warp] = 1'b1;
+    end
   end
 
   task automatic idle();
@@ -413,6 +428,60 @@ module tb_decode_lsplit;
       cta_freed = '0;
       step(2);
       check("freed CTA clears the stale pending bit", !dut.sb_q[w][10]);
+    end
+
+    // Placement against a queued advance
+    //
+    // The previous warp of slot 28 of slice 1 fetched a pair ending in its
+    // exit, and the exit's resolution overtook the advance, which still waits
+    // in decode. We place the slot again 1 to 8 cycles after that pair, alone
+    // and behind the advances of six other warps, so the placement meets the
+    // advance while queued, in its grant cycle and after it has left.
+    begin
+      warp_t w = wid(1, 28);
+      warp_t others[6];
+      for (int k = 0; k < 6; k++) others[k] = wid(k % 2 == 0 ? 0 : 2, 28 + k / 2);
+      for (int queued = 0; queued < 2; queued++) begin
+        for (int delay = 1; delay <= 8; delay++) begin
+          int stale_seen;
+          stale_seen = stale_advances;
+          place(w, GangOne, 1'b0);
+          if (queued == 1) begin
+            foreach (others[k]) place(others[k], GangOne, 1'b0);
+            for (int k = 0; k < 6; k += 2) begin
+              fetch = '0;
+              fetch.valid = 1'b1;
+              fetch.warp = others[k];
+              fetch.pc = Base;
+              fetch.count = 2'd2;
+              fetch.instr[0] = Add;
+              fetch.instr[1] = Ffma;
+              fetch.mask = 32'h0000_00ff;
+              fetch_odd = fetch;
+              fetch_odd.warp = others[k+1];
+              fetch_odd.pc = Base + 16;
+              step();
+            end
+          end
+          fetch = '0;
+          fetch.valid = 1'b1;
+          fetch.warp = w;
+          fetch.pc = Base + 8;
+          fetch.count = 2'd1;
+          fetch.instr[0] = Exit;
+          fetch.mask = 32'h0000_00ff;
+          step(delay);
+          place(w, GangOne, 1'b0);
+          step(10);
+          check($sformatf("%s advance dropped by a placement %0d cycles after its pair",
+                          queued == 1 ? "queued" : "lone", delay), stale_advances == stale_seen);
+
+          // The new warp's own pair still gets its advance
+          send(w, Base, Add, Exit, GangOne, 32'h0000_00ff, 1'b0);
+          expect_pair($sformatf("first pair of the placed warp (%0d, %0d)", queued, delay), w, 2,
+                      1'b0, 1'b0, Base + 16, 1'b1, 1'b0);
+        end
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
