@@ -7,27 +7,18 @@ reported, but does not fail the run (dv/known_failing.txt for unit tests and
 single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
-The block is not released. A CTA placed on slots freed a few cycles earlier
-can run with wrong results (Failing tests). A release also needs every unit
-laid out clean on its final RTL at both corners with its routed netlist
-proved equal, and this list free of missing features, data corruption and
-hangs. Every unit of the two-slice build, slice 1 included, now lays out
-clean and equal with the ports of each corner timed against that corner's
-clock tree, but six units were laid out before their latest RTL changes,
-the full build misses 400 MHz on the layout estimate, and CI misses its
-time targets.
+The block is not released. A release needs every unit laid out clean on its
+final RTL at both corners with its routed netlist proved equal, and this list
+free of missing features, data corruption and hangs. Every unit of the
+two-slice build, slice 1 included, now lays out clean and equal with the
+ports of each corner timed against that corner's clock tree, but six units
+were laid out before their latest RTL changes, the full build misses 400 MHz
+on the layout estimate, and CI misses its time targets.
 
 Failing tests
 -------------
 
-* scrub_clear_stride fails on seeds 1 and 4 (make test-top runs seed 1).
-  A CTA placed on warp slots that were freed a few cycles earlier, while
-  another CTA keeps the slices busy, trips the divergence unit's assertion
-  "advance of a split that is not ready" and decode's "advance sent twice",
-  with or without planted errors. On seed 4 one warp of the new CTA then
-  ran with thread index 0 and CTA id 0 and gave wrong results, so this is a
-  data corruption bug, and the block cannot be released with it. Its cause
-  has not been found.
+No test is known to fail.
 
 Missed targets
 --------------
@@ -243,6 +234,15 @@ Design weaknesses
   once nothing of it is left in the slice. Assertions in both units check
   this in every simulation. The collector testbench modelled the dead bit a
   cycle after the kill and now raises it with the kill, as gsc_cta does.
+* The initialization event takes a new warp's first PC from its running
+  context at the select stage, not from the initialization, so anything that
+  moved the context before that stage would start the warp at another PC.
+  Decode drops a placed warp's queued advance for this reason (see Table
+  storage in the Microarchitecture document), and no other path that moves
+  a context before its first load is known. gsc_diverge_warp asserts that
+  no advance reaches a context that is not ready, and the decode testbench
+  (make unit-fe) places a slot again in each of the eight cycles after its
+  previous warp's last pair, with and without other advances queued.
 * A gang instruction held in the issue stages of its member slices waits
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice

@@ -60,7 +60,8 @@ diverge      random structured programs, eight splits, barriers, gang split and
 exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
-             invalidate, and issue with the scoreboard and gangs
+             invalidate, issue with the scoreboard and gangs, and decode's
+             advances when a warp slot is placed again
 gang         ordered-path arbiter and gang formation
 lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
              L2 model and a memory model
