@@ -1366,8 +1366,10 @@ static int run_clear_plan(Bench& bench, const SimOptions& options, const ClearPl
   scenario.allowed_classes = {kErrRfCorrected};
   const uint32_t last_read = pc_of(kernel, kOpExit) - 8;
   auto flips_of = [&](unsigned cta) { return cta >= 1 && cta <= kClearFlipped ? plan.registers[cta - 1] : 0u; };
+  // The two-slice build has eight chain warps, so the strides stop there
+  auto stride_of = [&](unsigned cta) { return std::min(plan.stride[cta - 1], chain_warps); };
   auto flipped_warp = [&](unsigned cta, unsigned index) {
-    return flips_of(cta) && index % plan.stride[cta - 1] == plan.stride[cta - 1] - 1;
+    return flips_of(cta) && index % stride_of(cta) == stride_of(cta) - 1;
   };
 
   // The RAM rows of the flipped registers as {slice, bank, row}
@@ -1440,7 +1442,7 @@ static int run_clear_plan(Bench& bench, const SimOptions& options, const ClearPl
   for (unsigned cta = 2; cta <= kChain; cta++) {
     unsigned before = cta - 1, reused = 0;
     for (const RowKey& row : placed_rows[cta]) reused += flipped_rows[before].count(row);
-    unsigned planned = chain_warps / plan.stride[before - 1] * flips_of(before);
+    unsigned planned = chain_warps / stride_of(before) * flips_of(before);
     if (flipped_rows[before].size() != planned)
       test.fail(kernel.name, std::to_string(planned) + " rows flipped in CTA " + std::to_string(before),
                 std::to_string(flipped_rows[before].size()));
@@ -1455,7 +1457,7 @@ static int run_clear_plan(Bench& bench, const SimOptions& options, const ClearPl
                                  std::to_string(trace->first_init),
                 "reported at " + std::to_string(reader->second.cycle));
     timing += "; CTA " + std::to_string(before) + " (" + std::to_string(flips_of(before)) +
-              " registers flipped in 1 of every " + std::to_string(plan.stride[before - 1]) +
+              " registers flipped in 1 of every " + std::to_string(stride_of(before)) +
               " warps) read r5 last at " + std::to_string(last_read_issue[before]) +
               " and reported at " +
               (report == bench.distributor.reports().end() ? std::string("-") : std::to_string(report->second.cycle)) +
