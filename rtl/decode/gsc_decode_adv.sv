@@ -32,25 +32,20 @@ module gsc_decode_adv (
   logic ctrl_q[MaxWarps];
   logic park_q[MaxWarps];
 
-  warp_vec_t request;
   warp_vec_t grant;
+  logic dropped;
   warp_t warp;
   split_t grant_split;
   pc_t grant_next_pc;
   logic grant_ctrl;
   logic grant_park;
 
-  // An advance that its resolution overtook can still wait here after its
-  // warp has ended. A placement or kill drops it, also in the cycle of its
-  // grant, or it would move the new warp's context PC.
-  assign request = queued_q & ~clear_i;
-
   gsc_rr_arb #(
       .N(MaxWarps)
   ) u_arb (
       .clk      (clk),
       .rst_ni   (rst_ni),
-      .req_i    (request),
+      .req_i    (queued_q),
       .advance_i(1'b1),
       .gnt_o    (grant),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -76,12 +71,18 @@ module gsc_decode_adv (
     end
   end
 
+  // An advance that its resolution overtook can still wait here after its
+  // warp has ended. A placement or kill drops it, also in the cycle of its
+  // grant, or it would move the new warp's context PC. We mask the grant
+  // rather than the requests, to keep the placement off the arbiter's chain.
+  assign dropped = (grant & clear_i) != '0;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       adv_o <= '0;
     end else begin
       adv_o <= '0;
-      if (request != '0) begin
+      if (queued_q != '0 && !dropped) begin
         adv_o.valid <= 1'b1;
         adv_o.warp <= warp;
         adv_o.split <= grant_split;
