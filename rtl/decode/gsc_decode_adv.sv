@@ -33,6 +33,7 @@ module gsc_decode_adv (
   logic park_q[MaxWarps];
 
   warp_vec_t grant;
+  logic dropped;
   warp_t warp;
   split_t grant_split;
   pc_t grant_next_pc;
@@ -70,12 +71,18 @@ module gsc_decode_adv (
     end
   end
 
+  // An advance that its resolution overtook can still wait here after its
+  // warp has ended. A placement or kill drops it, also in the cycle of its
+  // grant, or it would move the new warp's context PC. We mask the grant
+  // rather than the requests, to keep the placement off the arbiter's chain.
+  assign dropped = (grant & clear_i) != '0;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       adv_o <= '0;
     end else begin
       adv_o <= '0;
-      if (queued_q != '0) begin
+      if (queued_q != '0 && !dropped) begin
         adv_o.valid <= 1'b1;
         adv_o.warp <= warp;
         adv_o.split <= grant_split;
@@ -128,6 +135,8 @@ module gsc_decode_adv (
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && adv_o.park |-> !adv_o.ctrl)
   else $error("gsc_decode_adv: park advance marked as a control stop");
+  assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid |-> pending_q[adv_o.warp])
+  else $error("gsc_decode_adv: advance of a warp with no pair of its own");
 `endif
 
 endmodule
