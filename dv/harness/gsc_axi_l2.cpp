@@ -50,9 +50,9 @@ unsigned AxiL2::pick_resp(uint32_t addr, bool write, bool fetch) {
   return 0;
 }
 
-bool AxiL2::latency_roll(uint64_t cycle, uint64_t& due) {
-  int low = static_cast<int>(config_.latency) - static_cast<int>(config_.jitter);
-  int high = static_cast<int>(config_.latency + config_.jitter);
+bool AxiL2::latency_roll(uint64_t cycle, unsigned latency, uint64_t& due) {
+  int low = static_cast<int>(latency) - static_cast<int>(config_.jitter);
+  int high = static_cast<int>(latency + config_.jitter);
   due = cycle + static_cast<uint64_t>(std::max(1, std::uniform_int_distribution<int>(low, high)(rng_)));
   return true;
 }
@@ -75,7 +75,7 @@ void AxiL2::accept_read(const AxiAx& ax, uint64_t cycle) {
   read.epoch = epoch_;
   read.fetch = ax.id >= kFillIdBase;
   read.resp = pick_resp(ax.addr, false, read.fetch);
-  latency_roll(cycle, read.due);
+  latency_roll(cycle, config_.latency, read.due);
   auto slow = slow_lines_.find(line_of(ax.addr));
   if (slow != slow_lines_.end()) read.due += slow->second;
   reads_.push_back(read);
@@ -136,7 +136,7 @@ void AxiL2::absorb_beats(uint64_t cycle) {
       write.beats++;
       if (final_beat) {
         write.complete = true;
-        latency_roll(cycle, write.due);
+        latency_roll(cycle, config_.write_latency ? config_.write_latency : config_.latency, write.due);
         auto slow = slow_lines_.find(line_of(write.ax.addr));
         if (slow != slow_lines_.end()) write.due += slow->second;
       }
@@ -175,6 +175,7 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
     if (config_.keep_log) transfers_.push_back({cycle, 'R', read.ax.id, read.ax.addr, read.beats_sent});
     read.beats_sent++;
     stats_.read_beats++;
+    stats_.last_response = cycle;
     if (config_.trace && read.beats_sent == read.ax.len + 1)
       std::printf("%8llu R  id %u addr 0x%x done, resp %u\n", static_cast<unsigned long long>(cycle), read.ax.id,
                   read.ax.addr, read.resp);
@@ -188,6 +189,7 @@ AxiRsp AxiL2::step(const AxiReq& req, uint64_t cycle) {
   }
   if (driven_.b_valid && req.b_ready) {
     writes_.pop_front();
+    stats_.last_response = cycle;
     driven_.b_valid = false;
   }
 

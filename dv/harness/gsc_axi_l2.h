@@ -16,6 +16,7 @@ namespace gsc {
 struct L2Config {
   unsigned latency = 200;        // mean cycles from address to first response
   unsigned jitter = 40;          // latency is uniform in latency +- jitter
+  unsigned write_latency = 0;    // mean cycles from the last W beat to B, the read latency when 0
   unsigned ar_ready_pct = 85;    // chance of ready on each address and data channel
   unsigned aw_ready_pct = 85;
   unsigned w_ready_pct = 85;
@@ -70,6 +71,7 @@ struct L2Stats {
   unsigned max_reads_outstanding = 0;
   unsigned max_writes_outstanding = 0;
   uint64_t first_write_beat = 0, last_write_beat = 0;  // cycles of the first and last W transfer
+  uint64_t last_response = 0;                          // cycle of the last R beat or B transfer
 };
 
 class AxiL2 {
@@ -159,7 +161,7 @@ class AxiL2 {
 
   void error(uint64_t cycle, const std::string& text);
   unsigned pick_resp(uint32_t addr, bool write, bool fetch);
-  bool latency_roll(uint64_t cycle, uint64_t& due);
+  bool latency_roll(uint64_t cycle, unsigned latency, uint64_t& due);
   void accept_read(const AxiAx& ax, uint64_t cycle);
   void accept_write(const AxiAx& ax, uint64_t cycle);
   void absorb_beats(uint64_t cycle);

@@ -455,12 +455,73 @@ void check_secded() {
   check(doubles, "secded: double flips detected");
 }
 
+// Fixed latencies: the first R beat is driven 20 cycles after the AR
+// transfer and B 10 cycles after the last W beat, so each transfers a cycle
+// later, and the last of them is kept as the last response
+void check_l2_latency() {
+  gsc::AxiL2 l2(13);
+  gsc::L2Config& config = l2.config();
+  config.latency = 20;
+  config.write_latency = 10;
+  config.jitter = 0;
+  config.ar_ready_pct = 100;
+  config.aw_ready_pct = 100;
+  config.w_ready_pct = 100;
+  config.r_valid_pct = 100;
+  config.b_valid_pct = 100;
+  gsc::AxiReq req;
+  req.r_ready = true;
+  req.b_ready = true;
+  req.ar.addr = 0x400;
+  req.ar.id = 64;
+  req.aw.addr = 0x800;
+  for (gsc::AxiAx* ax : {&req.ar, &req.aw}) {
+    ax->len = 3;
+    ax->size = 5;
+    ax->burst = 1;
+  }
+  req.w_strb = 0xffffffffu;
+
+  gsc::AxiRsp rsp = l2.step(req, 0);
+  bool ar_done = false, aw_done = false;
+  unsigned beats = 0;
+  uint64_t ar_cycle = 0, last_beat = 0, first_r = 0, b_cycle = 0, last_transfer = 0;
+  for (uint64_t cycle = 1; cycle < 200; cycle++) {
+    req.ar_valid = !ar_done;
+    req.aw_valid = !aw_done;
+    req.w_valid = beats < 4;
+    req.w_last = beats == 3;
+    if (req.ar_valid && rsp.ar_ready) {
+      ar_done = true;
+      ar_cycle = cycle;
+    }
+    aw_done |= req.aw_valid && rsp.aw_ready;
+    if (req.w_valid && rsp.w_ready && ++beats == 4) last_beat = cycle;
+    if (rsp.r_valid) {
+      if (!first_r) first_r = cycle;
+      last_transfer = cycle;
+    }
+    if (rsp.b_valid) {
+      if (!b_cycle) b_cycle = cycle;
+      last_transfer = cycle;
+    }
+    rsp = l2.step(req, cycle);
+  }
+  check(ar_done && first_r == ar_cycle + 21, "L2: fixed read latency of 20 cycles",
+        "AR at " + std::to_string(ar_cycle) + ", first R beat at " + std::to_string(first_r));
+  check(last_beat && b_cycle == last_beat + 11, "L2: fixed write latency of 10 cycles",
+        "last W beat at " + std::to_string(last_beat) + ", B at " + std::to_string(b_cycle));
+  check(last_transfer && l2.stats().last_response == last_transfer, "L2: cycle of the last response kept",
+        std::to_string(l2.stats().last_response) + " against " + std::to_string(last_transfer));
+}
+
 int main() {
   check_secded();
   check_layouts();
   check_l2();
   check_l2_violations();
   check_l2_stall();
+  check_l2_latency();
   check_apb();
   check_distributor();
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -963,6 +963,15 @@ inline bool apply_l2_profile(L2Config& config, const std::string& profile) {
     config.aw_ready_pct = 15;
     config.w_ready_pct = 10;
     config.b_valid_pct = 20;
+  } else if (profile == "fixed") {
+    config.latency = 20;
+    config.write_latency = 10;
+    config.jitter = 0;
+    config.ar_ready_pct = 100;
+    config.aw_ready_pct = 100;
+    config.w_ready_pct = 100;
+    config.r_valid_pct = 100;
+    config.b_valid_pct = 100;
   } else if (profile == "stall") {
     config.ar_ready_pct = 20;
     config.aw_ready_pct = 20;

@@ -2791,7 +2791,7 @@ std::vector<std::string> test_names(const SimOptions&) {
   std::vector<std::string> names;
   for (const auto& entry : registry()) names.push_back(entry.first);
   names.push_back(
-      "case:KERNEL[@gang=N][@l2=fast|slow|wbp|stall][@merge=0|1][@lsplit=0|1][@sbe][@rand][@gap=N][@ctas=N]");
+      "case:KERNEL[@gang=N][@l2=fast|slow|fixed|wbp|stall][@merge=0|1][@lsplit=0|1][@sbe][@rand][@gap=N][@ctas=N]");
   return names;
 }
 
