@@ -345,6 +345,7 @@ class CtaRun {
   bool killed_ = false;
   bool has_error_ = false;
   ErrorRecord first_error_{};
+  std::vector<ErrorRecord> halts_;
   bool group_ganged_ = false;  // the group in step() is a joined gang
   bool group_alone_ = false;   // its members issue one by one after a load split
 
@@ -366,6 +367,8 @@ class CtaRun {
             uint32_t addr, uint8_t resp, bool narrow = false);
   void record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp,
               bool narrow = false);
+  ErrorRecord named(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp,
+                    bool narrow) const;
   void settle(unsigned warp);
   void check_gang(int gang);
   void check_barrier();
@@ -608,18 +611,24 @@ void CtaRun::arm_poison(const std::vector<Lane>& lanes, uint32_t pc) {
 
 // A joined gang's record names its member 0 and numbers the lane across the
 // members, anything else the thread's own narrow warp
+ErrorRecord CtaRun::named(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp,
+                          bool narrow) const {
+  ErrorRecord rec{cls, thread, pc, addr, resp};
+  unsigned warp = thread / kLanes;
+  rec.warp = warp;
+  rec.lane = uint8_t(thread % kLanes);
+  int gang = warp < warps_.size() ? warps_[warp].gang : -1;
+  if (!narrow && group_ganged_ && !group_alone_ && gang >= 0) {
+    rec.warp = gangs_[size_t(gang)].members[0];
+    rec.lane = uint8_t(warps_[warp].position * kLanes + thread % kLanes);
+  }
+  return rec;
+}
+
 void CtaRun::record(uint8_t cls, unsigned thread, uint32_t pc, uint32_t addr, uint8_t resp, bool narrow) {
   if (has_error_) return;
   has_error_ = true;
-  first_error_ = ErrorRecord{cls, thread, pc, addr, resp};
-  unsigned warp = thread / kLanes;
-  first_error_.warp = warp;
-  first_error_.lane = uint8_t(thread % kLanes);
-  int gang = warp < warps_.size() ? warps_[warp].gang : -1;
-  if (!narrow && group_ganged_ && !group_alone_ && gang >= 0) {
-    first_error_.warp = gangs_[size_t(gang)].members[0];
-    first_error_.lane = uint8_t(warps_[warp].position * kLanes + thread % kLanes);
-  }
+  first_error_ = named(cls, thread, pc, addr, resp, narrow);
 }
 
 // Parking and merging until nothing changes
@@ -782,6 +791,7 @@ void CtaRun::exit_threads(const std::vector<Part>& parts, const std::vector<Lane
 void CtaRun::halt(const std::vector<Part>& parts, uint8_t cls, unsigned thread, uint32_t pc,
                   uint32_t addr, uint8_t resp, bool narrow) {
   record(cls, thread, pc, addr, resp, narrow);
+  halts_.push_back(named(cls, thread, pc, addr, resp, narrow));
   faulted_ = true;
   int gang = warps_[parts[0].warp].gang;
   for (const Part& part : parts) {
@@ -799,6 +809,7 @@ void CtaRun::halt(const std::vector<Part>& parts, uint8_t cls, unsigned thread, 
 void CtaRun::step(std::vector<Part> parts, bool ganged) {
   steps_++;
   group_ganged_ = ganged;
+  group_alone_ = false;  // a fetch or decode fault re-joins a load-split gang first
   const Split& lead = *find_split(parts[0].warp, parts[0].split_id);
   uint32_t pc = lead.pc;
 
@@ -837,7 +848,6 @@ void CtaRun::step(std::vector<Part> parts, bool ganged) {
 
   // A gang split by a load re-joins at its next ordered instruction (memory,
   // shuffle, branch, barrier or exit), and until then each member issues alone
-  group_alone_ = false;
   if (ganged) {
     Gang& gang = gangs_[size_t(warps_[parts[0].warp].gang)];
     bool ordered = (in.opcode >= kLdg && in.opcode <= kShflXor) || (in.opcode >= kBra && in.opcode <= kExit);
@@ -1133,6 +1143,7 @@ CtaResult CtaRun::run() {
     result.status = Status::Fault;
   result.has_error = has_error_;
   result.first_error = first_error_;
+  result.halts = halts_;
   result.load_splits = load_splits_;
   if (config_.trace_pcs) {
     result.warp_pcs.resize((desc_.threads + kLanes - 1) / kLanes);

@@ -50,6 +50,7 @@ struct CtaResult {
   Status status;
   bool has_error;
   ErrorRecord first_error;
+  std::vector<ErrorRecord> halts;  // the record of every halting group, in the model's order
   std::vector<std::array<uint32_t, 64>> regs;
   std::vector<uint64_t> retired;
   std::vector<uint8_t> halted;

@@ -688,6 +688,58 @@ void test_faults() {
          "shared address at the allocation size faults");
 }
 
+// AXI_FILL and INVALID_OP name the lowest active lane of the halting group,
+// which is lane 8m + l of a joined gang even when member 0 has left it
+void test_fault_lanes() {
+  const char* exits =
+      "    s2r r1, tid\n    and r2, r1, 7\n    setltu r2, r2, 3\n    bra.nz r2, leave, stay\n"
+      "stay:\n    .word64 0x7f00000000000000\n    exit\nleave:\n    exit\n";
+  Kernel lone;
+  run(lone, exits, desc(16));
+  const gsc::CtaResult& l = lone.result;
+  expect(l.status == gsc::Status::Fault && l.halts.size() == 2, "both lone warps halt at the invalid encoding");
+  for (size_t i = 0; i < l.halts.size(); i++)
+    expect(l.halts[i].cls == 13 && l.halts[i].warp == i && l.halts[i].lane == 3 &&
+               l.halts[i].thread == 8 * i + 3 && l.halts[i].pc == kCode + 32 && l.halts[i].addr == kCode + 32,
+           "INVALID_OP of warp " + std::to_string(i) + " names lane 3");
+  expect(l.first_error.warp == 0 && l.first_error.lane == 3, "first error is warp 0 lane 3");
+
+  const char* waits =
+      "    s2r r1, tid\n    s2r r2, ntid\n    sub r2, r2, 5\n    setltu r2, r1, r2\n    bra.nz r2, join, join\n"
+      "    bra far, far\njoin:\n    exit\n    nop\n    nop\n    nop\n    nop\n    nop\n    nop\n    nop\n"
+      "    nop\n    nop\nfar:\n    bra join, join\n";
+  Kernel split;
+  split.model.add_error_region(gsc::ErrorRegion{kCode + 0x80, 0x80, 2, false, false, true});
+  run(split, waits, desc(32, 4));
+  const gsc::CtaResult& s = split.result;
+  expect(s.status == gsc::Status::Fault && s.halts.size() == 1 && s.first_error.cls == 10 &&
+             s.first_error.warp == 3 && s.first_error.lane == 3 && s.first_error.resp == 2 &&
+             s.first_error.pc == kCode + 0x80,
+         "AXI_FILL of a split gang names member 3 alone and its lane 3");
+
+  const char* gang_exits =
+      "    s2r r1, tid\n    setltu r2, r1, 11\n    bra.nz r2, leave, stay\n"
+      "stay:\n    .word64 0x7f00000000000000\n    exit\nleave:\n    exit\n";
+  Kernel pair;
+  run(pair, gang_exits, desc(16, 2));
+  expect(pair.result.halts.size() == 1 && pair.result.first_error.warp == 0 && pair.result.first_error.lane == 11,
+         "INVALID_OP of a joined pair without member 0 names warp 0 and lane 11");
+
+  // Member 1 hits its line and members 2 and 3 miss, so the gang splits, and
+  // the invalid encoding after the ALU work re-joins it
+  const char* load_split =
+      "    s2r r1, tid\n    setltu r2, r1, 11\n    bra.nz r2, leave, stay\n"
+      "stay:\n    s2r r3, param\n    shr r4, r1, 3\n    shl r5, r4, 7\n    add r5, r5, r3\n    ldg r6, [r5]\n"
+      "    seteq r7, r4, 1\n    sub r7, r7, 1\n    and r7, r7, 0x1000\n    add r8, r5, r7\n    ldg r9, [r8]\n"
+      "    add r10, r9, 1\n    .word64 0x7f00000000000000\n    exit\nleave:\n    exit\n";
+  Kernel rejoin;
+  run(rejoin, load_split, desc(32, 4));
+  const gsc::CtaResult& r = rejoin.result;
+  expect(r.load_splits == 1, "the second load splits the gang");
+  expect(r.halts.size() == 1 && r.first_error.cls == 13 && r.first_error.warp == 0 && r.first_error.lane == 11,
+         "INVALID_OP after a load split names the re-joined gang, warp 0 and lane 11");
+}
+
 // Planted double-bit errors: the consumer retires, writes nothing and kills the CTA
 void test_poison() {
   const char* source =
@@ -856,6 +908,7 @@ void test_model() {
   test_gang_leave();
   test_barrier();
   test_faults();
+  test_fault_lanes();
   test_poison();
   test_lsu_errors();
   test_launch();
