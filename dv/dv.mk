@@ -8,7 +8,7 @@ TOP_JOBS ?= 2
 
 DV_DIR := $(abspath dv)
 DV_CXX := $(wildcard dv/harness/*.cpp) dv/tests/gsc_tests.cpp dv/tests/gsc_tests_ras.cpp \
-  dv/tests/gsc_tests_lsu_check.cpp dv/tests/gsc_sim.cpp \
+  dv/tests/gsc_tests_lsu_check.cpp dv/tests/gsc_tests_sweep.cpp dv/tests/gsc_sim.cpp \
   $(wildcard dv/asm/*.cpp) $(filter-out dv/model/gsc_run.cpp,$(wildcard dv/model/*.cpp))
 DV_DEPS := $(DV_CXX) $(wildcard dv/harness/*.h dv/tests/*.h dv/model/*.h dv/asm/*.h) dv/tb/gsc_tb_top.sv \
   $(wildcard $(RTL)/*.f $(RTL)/*/*.sv)

@@ -55,6 +55,7 @@ constexpr unsigned kErrL1Parity = 6;
 constexpr unsigned kErrTableParity = 7;
 constexpr unsigned kErrAxiWrite = 9;
 constexpr unsigned kErrAxiFill = 10;
+constexpr unsigned kErrInvalidOp = 13;
 constexpr unsigned kErrWatchdog = 14;
 constexpr unsigned kErrLaunch = 16;
 constexpr unsigned kErrRfUnconsumed = 17;
@@ -1101,8 +1102,11 @@ struct LocalReset {
   uint64_t accepted = 0;
 };
 
+// The limit counts from the CTRL write, or with from_last_response from the
+// later of the write and the L2's last response
 inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& kernel,
-                                          const CtaDesc& after, uint64_t limit) {
+                                          const CtaDesc& after, uint64_t limit, bool from_last_response = false,
+                                          bool note = true) {
   LocalReset reset;
   bench.distributor.clear_queue();
   bench.distributor.set_max_gap(0);
@@ -1141,9 +1145,12 @@ inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::s
   // the first cycles after the core reset ends
   bench.apb_write(kRegCtrl, kCtrlLocalReset | kCtrlPolicy);
   uint64_t start = bench.cycle();
+  auto deadline = [&] {
+    return (from_last_response ? std::max(start, bench.l2.stats().last_response) : start) + limit;
+  };
   bool busy = true;
   unsigned lost_writes = 0;
-  for (uint32_t round = 0; busy && bench.cycle() - start < limit; round++) {
+  for (uint32_t round = 0; busy && bench.cycle() < deadline(); round++) {
     uint32_t enable = round % 2 ? kIrqAll : 0x15;
     bench.apb_write(kRegIrqEnable, enable);
     lost_writes += bench.apb_read(kRegIrqEnable).data != enable;
@@ -1156,7 +1163,9 @@ inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::s
   bench.every_cycle = nullptr;
 
   if (busy) {
-    test.fail(kernel, "STATUS local reset busy clear within " + std::to_string(limit) + " cycles",
+    test.fail(kernel,
+              "STATUS local reset busy clear within " + std::to_string(limit) + " cycles" +
+                  (from_last_response ? " of the later of the write and the L2's last response" : ""),
               "still busy, " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
                   std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
     return reset;
@@ -1185,8 +1194,10 @@ inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::s
     test.fail(kernel, "the launch held until at least 18 cycles after the last ABORTED report at cycle " +
                           std::to_string(reset.last_report),
               "accepted at cycle " + std::to_string(reset.accepted));
-  test.note("local reset: ABORTED reports from cycle " + std::to_string(reset.first_report) + " to " +
-            std::to_string(reset.last_report) + ", next launch accepted at cycle " + std::to_string(reset.accepted));
+  if (note)
+    test.note("local reset: ABORTED reports from cycle " + std::to_string(reset.first_report) + " to " +
+              std::to_string(reset.last_report) + ", next launch accepted at cycle " +
+              std::to_string(reset.accepted));
   return reset;
 }
 
@@ -1308,6 +1319,14 @@ int run_scrub_burst_rf(Bench& bench, const SimOptions& options);
 int run_scrub_burst_smem(Bench& bench, const SimOptions& options);
 int run_scrub_clear(Bench& bench, const SimOptions& options);
 int run_scrub_clear_stride(Bench& bench, const SimOptions& options);
+
+// Tests of gsc_tests_sweep.cpp. A sweep writes CTRL at every offset from 0
+// to 40 cycles after the last acceptance (contiguous) and around the first
+// few fills of a run without the write.
+int run_quiesce_sweep(Bench& bench, const SimOptions& options, const std::string& kernel, unsigned second_gang,
+                      bool local_reset, bool contiguous, unsigned fills);
+int run_quiesce_sweep_full(Bench& bench, const SimOptions& options, bool local_reset);
+int run_fault_lane(Bench& bench, const SimOptions& options, unsigned gang);
 
 // Tests of gsc_tests_lsu_check.cpp
 int run_line_error(Bench& bench, const SimOptions& options, bool double_bit);

@@ -2765,6 +2765,37 @@ const std::map<std::string, Runner>& registry() {
       {"target_dbe", [](Bench& bench, const SimOptions& options) { return run_target_error(bench, options, true); }},
       {"wdata_sbe", [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, false, 1); }},
       {"wdata_dbe", [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 1); }},
+      {"quiesce_sweep",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, false, true, 0);
+       }},
+      {"quiesce_sweep_gang",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, false, false, 2);
+       }},
+      {"quiesce_sweep_barrier",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_barrier", 0, false, false, 2);
+       }},
+      {"local_reset_sweep",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, true, true, 0);
+       }},
+      {"local_reset_sweep_gang",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, true, false, 2);
+       }},
+      {"local_reset_sweep_barrier",
+       [](Bench& bench, const SimOptions& options) {
+         return run_quiesce_sweep(bench, options, "quiesce_barrier", 0, true, false, 2);
+       }},
+      {"quiesce_sweep_full",
+       [](Bench& bench, const SimOptions& options) { return run_quiesce_sweep_full(bench, options, false); }},
+      {"local_reset_sweep_full",
+       [](Bench& bench, const SimOptions& options) { return run_quiesce_sweep_full(bench, options, true); }},
+      {"fault_lane", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 1); }},
+      {"fault_lane_gang2", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 2); }},
+      {"fault_lane_gang4", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 4); }},
       {"wdata_dbe_gang4",
        [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 4); }},
   };
