@@ -8,10 +8,11 @@ single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
 The block is not released. A CTA placed on slots freed a few cycles earlier
-can run with wrong results (Failing tests). A release also needs every unit
-laid out clean on its final RTL at both corners with its routed netlist
-proved equal, and this list free of missing features, data corruption and
-hangs. Every unit of the two-slice build, slice 1 included, now lays out
+can run with wrong results, quiesce and local reset can hang, and fetch and
+decode fault records name the wrong lane (Failing tests). A release also
+needs every unit laid out clean on its final RTL at both corners with its
+routed netlist proved equal, and this list free of missing features, data
+corruption and hangs. Every unit of the two-slice build, slice 1 included, now lays out
 clean and equal with the ports of each corner timed against that corner's
 clock tree, but six units were laid out before their latest RTL changes,
 the full build misses 400 MHz on the layout estimate, and CI misses its
@@ -28,6 +29,39 @@ Failing tests
   ran with thread index 0 and CTA id 0 and gave wrong results, so this is a
   data corruption bug, and the block cannot be released with it. Its cause
   has not been found.
+* quiesce_sweep, quiesce_sweep_gang and quiesce_sweep_barrier fail, and so
+  do the three local_reset_sweep tests. A CTRL.quiesce write that starts 6
+  or 7 cycles before an instruction fill reaches AR leaves STATUS at
+  0x00010000 with nothing open at the L2, so STATUS.quiesced never rises
+  while quiesce stays set. Clearing quiesce resumes the CTA, which then
+  matches the model. A CTRL.local_reset write one cycle later never ends:
+  STATUS bit 1 and CTRL.local_reset stay set, no ABORTED report is sent and
+  no CTA is accepted until rst_ni. This is a hang, and the block cannot be
+  released with it. The offsets below are cycles after the last acceptance,
+  from seed 1 (the seed of make test-top), each test run alone with
+  gsc_sim. Each pair lies just before a fill of the reference run, so every
+  fill that the sweeps reach is exposed.
+
+  ========================== =====================================
+  Test                       Stuck at offsets
+  ========================== =====================================
+  quiesce_sweep              20, 21
+  quiesce_sweep_gang         17, 18, 161, 162
+  quiesce_sweep_barrier      27, 28, 171, 172
+  local_reset_sweep          21, 22
+  local_reset_sweep_gang     18, 19, 162, 163
+  local_reset_sweep_barrier  28, 29, 172, 173
+  ========================== =====================================
+
+* fault_lane, fault_lane_gang2 and fault_lane_gang4 fail. Every AXI_FILL
+  and INVALID_OP record, and first_error in the completion report, names
+  lane 0, where the interface asks for the lowest active lane of the
+  issuing group. When lanes 0 to 2 have exited or wait in another split,
+  lane 0 is a thread that did not fault. The tests expect lane 3 for lone
+  warps and for a gang member that issues alone, and lane 11 or 27 (lane 3
+  of the last member) for a joined gang of two or four, and every other
+  field of these records matches the model (seed 1, each test run alone
+  with gsc_sim).
 
 Missed targets
 --------------

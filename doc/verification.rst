@@ -316,9 +316,12 @@ means the test runs and is listed in the known-issues document.
      - the first error of every ``case:`` test and its FIFO record;
        launch_error; the poison, kill and table tests; the ``sbe`` variants
        and scrub_same_bank against the injector's log; table_sbe and
-       table_dbe; the planted I-cache, L1 and LSU check-bit errors below
+       table_dbe; the planted I-cache, L1 and LSU check-bit errors below;
+       fault_lane, fault_lane_gang2 and fault_lane_gang4 (every AXI_FILL and
+       INVALID_OP record of groups whose lowest lanes have exited or wait in
+       another split, against the model's halting groups)
      - unit-model, test-top
-     - passes
+     - known failing (the fault_lane tests)
    * - Load return buffer errors with their own classes
      - ret_sbe, ret_dbe
      - test-top
@@ -379,9 +382,12 @@ means the test runs and is listed in the known-issues document.
        quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
        scrubs are queued and writes are open at the L2);
        imprecise_axi_quiesce (precise mode off, a failed load that is not the
-       warp's last memory instruction)
-     - unit-ras, unit-lsu, unit-fe, test-top
-     - passes
+       warp's last memory instruction); quiesce_sweep, quiesce_sweep_gang,
+       quiesce_sweep_barrier and the three local_reset_sweep tests (CTRL
+       written at every cycle of a window around a new CTA's first fills),
+       and their full sweeps in the long run
+     - unit-ras, unit-lsu, unit-fe, test-top, test-top-long
+     - known failing (the sweeps)
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe; scrub_same_bank
