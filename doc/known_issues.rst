@@ -12,11 +12,11 @@ can run with wrong results, quiesce and local reset can hang, and fetch and
 decode fault records name the wrong lane (Failing tests). A release also
 needs every unit laid out clean on its final RTL at both corners with its
 routed netlist proved equal, and this list free of missing features, data
-corruption and hangs. Every unit of the two-slice build, slice 1 included, now lays out
-clean and equal with the ports of each corner timed against that corner's
-clock tree, but six units were laid out before their latest RTL changes,
-the full build misses 400 MHz on the layout estimate, and CI misses its
-time targets.
+corruption and hangs. Every unit of the two-slice build, slice 1 included,
+now lays out clean and equal with the ports of each corner timed against
+that corner's clock tree, but six units were laid out before their latest
+RTL changes, the full build misses 400 MHz on the layout estimate, and CI
+misses its time targets.
 
 Failing tests
 -------------
@@ -39,8 +39,11 @@ Failing tests
   no CTA is accepted until rst_ni. This is a hang, and the block cannot be
   released with it. The offsets below are cycles after the last acceptance,
   from seed 1 (the seed of make test-top), each test run alone with
-  gsc_sim. Each pair lies just before a fill of the reference run, so every
-  fill that the sweeps reach is exposed.
+  gsc_sim. Each pair lies just before a fill of the reference run.
+  quiesce_sweep_full and local_reset_sweep_full, which make test-top-long
+  runs, fail the same way on seed 1 (run alone with gsc_sim), at the same
+  pair before each of the four fills of every setup, and the local reset
+  ends with CTRL at 0x27 and no report.
 
   ========================== =====================================
   Test                       Stuck at offsets
