@@ -94,7 +94,11 @@ array is split into two banks on the 16-byte fetch block, so two lookups in
 different banks proceed together, each returning an aligned pair of
 instructions. Up to four line fills are outstanding while hits for other
 warps go on. Fetch stops for a split after a branch, barrier or exit until
-the divergence unit has resolved it.
+the divergence unit has resolved it. Every fetched pair needs an advance
+from decode before its warp fetches again, and decode sends one advance per
+cycle. Lone warps therefore get at most two instructions per cycle for the
+whole core, so one issue per slice and cycle needs gangs, whose pair serves
+every member.
 
 The I-cache tags are flops with one parity bit over the tag and the fill's
 response. A fill picks its victim way at allocation and clears that way's
@@ -119,6 +123,13 @@ When other requests meet a tag write on the same set, they go in this order:
   cancels the fill before its write enable is registered, and one in T+1
   clears every valid bit at the edge of the write.
 * A fill cancelled by an invalidate writes neither its tag nor its valid bit.
+
+Under quiesce fetch selects no warp and allocates no fill slot, so a miss
+looked up as quiesce rises leaves its warp to look up again once quiesce
+ends. A slot allocated before then still sends its request, which the AXI
+master takes under quiesce as at any other time, and fetch shows the slot as
+busy until its fill leaves. STATUS.quiesced therefore waits for every fill
+that fetch has started.
 
 Decode writes up to two buffer entries per narrow warp, each tagged with its
 split. It stops a pair at the first control instruction and at the split's
@@ -174,7 +185,8 @@ gsc_decode_sb    pending-write bits of every narrow warp, and the
 gsc_decode_issue registered readiness of the heads, the gang hold and claim,
                  and the gang arbiter (gsc_decode_gang)
 gsc_decode_fault fault reports of heads whose fill failed or whose word is
-                 invalid, one per cycle
+                 invalid, one per cycle, naming the lowest lane of the head's
+                 registered fetch mask outside halted members
 gsc_decode_adv   advance events to the divergence unit, one per cycle
 ================ ==========================================================
 
@@ -1104,6 +1116,17 @@ them writes the row or loads a context, and the bit clears with the next
 initialization. A dropped resolution in the queue stays there as a void
 entry until it has returned its credit. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
+
+Decode sends its advances one per cycle, in round-robin order over the
+warps, so the resolution of a control instruction can reach the table before
+the advance of the pair that holds it. The context then owes that advance
+and ignores it when it arrives. After an exit the owed advance can still
+wait in decode when the CTA has drained and the slot is placed again,
+because the drain does not wait for it. Decode therefore drops a warp's
+queued advance when the warp is placed or killed, also in the cycle in which
+the advance is picked. Otherwise the old advance would move the new warp's
+context PC past the old exit before the initialization event reads it at the
+select stage, and the new warp would start there.
 
 Barriers
 --------

@@ -60,7 +60,9 @@ diverge      random structured programs, eight splits, barriers, gang split and
 exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
-             invalidate, and issue with the scoreboard and gangs
+             invalidate, issue with the scoreboard and gangs, the lane of
+             fill-fault and invalid-op records, and decode's advances when a
+             warp slot is placed again
 gang         ordered-path arbiter and gang formation
 lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
              L2 model and a memory model
@@ -316,9 +318,12 @@ means the test runs and is listed in the known-issues document.
      - the first error of every ``case:`` test and its FIFO record;
        launch_error; the poison, kill and table tests; the ``sbe`` variants
        and scrub_same_bank against the injector's log; table_sbe and
-       table_dbe; the planted I-cache, L1 and LSU check-bit errors below
+       table_dbe; the planted I-cache, L1 and LSU check-bit errors below;
+       fault_lane, fault_lane_gang2 and fault_lane_gang4 (every AXI_FILL and
+       INVALID_OP record of groups whose lowest lanes have exited or wait in
+       another split, against the model's halting groups)
      - unit-model, test-top
-     - passes
+     - known failing (the fault_lane tests)
    * - Load return buffer errors with their own classes
      - ret_sbe, ret_dbe
      - test-top
@@ -373,15 +378,21 @@ means the test runs and is listed in the known-issues document.
      - test-top, unit-diverge, unit-gang
      - passes
    * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
+     - unit ras local reset; unit lsu quiesce, and fill_quiesce (a fill
+       request met by quiesce from two cycles before it to three after, with
+       AR free and held); unit fe I-cache test, a miss met by quiesce from its
+       select to five cycles later; unit fe decode busy bit of a
        warp halted with a stale pending load (precise mode off); local_reset;
        quiesce_scrub_reset (scrubs queued as quiesce starts);
        quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
        scrubs are queued and writes are open at the L2);
        imprecise_axi_quiesce (precise mode off, a failed load that is not the
-       warp's last memory instruction)
-     - unit-ras, unit-lsu, unit-fe, test-top
-     - passes
+       warp's last memory instruction); quiesce_sweep, quiesce_sweep_gang,
+       quiesce_sweep_barrier and the three local_reset_sweep tests (CTRL
+       written at every cycle of a window around a new CTA's first fills),
+       and their full sweeps in the long run
+     - unit-ras, unit-lsu, unit-fe, test-top, test-top-long
+     - known failing (the sweeps)
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe; scrub_same_bank
@@ -401,8 +412,11 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - SLVERR and DECERR give a precise fault
      - case:fault_axi_read, case:fault_axi_write, case:sys_axi_piece,
-       fault_fetch; random_errors in the long run
-     - test-top, test-top-long
+       fault_fetch; fault_fetch_lane and fault_invalid_lane (lone and in
+       gangs of two, the lower threads exited or waiting in another split);
+       unit fe fault records (lowest active lane, lone, ganged and beside a
+       halted member); random_errors in the long run
+     - unit-fe, test-top, test-top-long
      - passes
    * - Stuck barrier reported
      - unit cta deadlock test; case:barrier_deadlock
