@@ -145,8 +145,8 @@ Verification gaps
 * slot_reuse places a warp in the cycle in which decode grants the queued
   advance of the slot's previous warp on few seeds. Before decode dropped
   such an advance, two of seeds 1 to 20 on the full build (5 and 20)
-  tripped on it, and seed 1, the one make test-top runs, did not. make
-  test-top-long runs all 20 seeds.
+  tripped on it, so make test-top runs seeds 1 and 5, and make
+  test-top-long runs all 20.
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,
