@@ -638,7 +638,6 @@ module gsc_core
       .backlog_o        (lsu_backlog),
       .cta_info_i       (cta_info),
       .kill_i           (kill),
-      .quiesce_i        (quiesce),
       .wb_o             (lsu_wb),
       .wb_ready_i       (lsu_wb_ready),
       .mem_pass_o       (mem_pass),

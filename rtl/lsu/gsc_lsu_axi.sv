@@ -27,11 +27,6 @@ module gsc_lsu_axi
     output logic              b_valid_o,
     output logic       [ 1:0] b_resp_o,
     input  logic              b_ready_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Fetch starts no fill under quiesce, and a fill it started before must
-    // still go out. The master therefore takes every fill request.
-    input  logic              quiesce_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output axi_req_t          axi_req_o,
     input  axi_rsp_t          axi_rsp_i,
     input  logic       [15:0] watchdog_limit_i,
@@ -310,9 +305,6 @@ module gsc_lsu_axi
       axi_req_o.w
   ))
   else $error("gsc_lsu_axi: W withdrawn");
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      fill_req_i.valid && running && ar_free |-> fill_ready_o)
-  else $error("gsc_lsu_axi: fill request refused with AR free");
   assert property (@(posedge clk) disable iff (!rst_ni) r_done |-> reads_outstanding != '0)
   else $error("gsc_lsu_axi: read data with no read outstanding");
   assert property (@(posedge clk) disable iff (!rst_ni) reads_outstanding <= CountBits'(ReadLimit))

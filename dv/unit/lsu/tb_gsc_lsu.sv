@@ -24,7 +24,6 @@ module tb_gsc_lsu;
   logic                        ready;
   cta_info_t   [  MaxCtas-1:0] cta_info;
   kill_t                       kill;
-  logic                        quiesce;
   wb_t         [MaxSlices-1:0] wb;
   logic        [MaxSlices-1:0] wb_ready;
   warp_vec_t                   mem_pass;
@@ -62,7 +61,6 @@ module tb_gsc_lsu;
       .ready_o          (ready),
       .cta_info_i       (cta_info),
       .kill_i           (kill),
-      .quiesce_i        (quiesce),
       .wb_o             (wb),
       .wb_ready_i       (wb_ready),
       .mem_pass_o       (mem_pass),
@@ -225,6 +223,7 @@ module tb_gsc_lsu;
   int                       r_index;
   int                       ar_per_line                [logic [31:0]];
   int unsigned              ar_ids                     [logic [31:0]][$];
+  int unsigned              ar_order                   [  $];
   int                       aw_per_line                [logic [31:0]];
   int                       w_beat_count = 0;
   longint                   first_aw_cycle = -1;
@@ -257,6 +256,7 @@ module tb_gsc_lsu;
       if (ar_per_line.exists(axi_req.ar.addr)) ar_per_line[axi_req.ar.addr]++;
       else ar_per_line[axi_req.ar.addr] = 1;
       ar_ids[axi_req.ar.addr].push_back(axi_req.ar.id);
+      ar_order.push_back(axi_req.ar.id);
       if (axi_req.ar.id < 64) data_reads_outstanding++;
       if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
       if (data_reads_outstanding > max_data_reads) max_data_reads = data_reads_outstanding;
@@ -495,7 +495,6 @@ module tb_gsc_lsu;
   int            killed_cta = -1;
   int            clear_done_count = 0;
   int            clears_before;
-  bit            quiesce_before = 0;
   int            ar_ready_before;
 
   int     busy_samples = 0;
@@ -1112,12 +1111,12 @@ module tb_gsc_lsu;
       end
       ar_valid_before = axi_req.ar_valid && !axi_rsp.ar_ready;
       aw_valid_before = axi_req.aw_valid && !axi_rsp.aw_ready;
-      quiesce_before  = quiesce;
     end
   endtask
 
   // Instruction fills
   int          fills_sent = 0;
+  int          fill_refusals = 0;
   int          fill_beats     [4];
   logic [31:0] fill_addr      [4];
   bit          fill_busy      [4];
@@ -1129,6 +1128,7 @@ module tb_gsc_lsu;
       fill_beats[fill_req.id] = 0;
       fills_sent++;
     end
+    if (fill_req.valid && !fill_ready) fill_refusals++;
     if (fill_rsp.valid) begin
       bit good;
       good = fill_busy[fill_rsp.id] && fill_rsp.beat == 2'(fill_beats[fill_rsp.id]) &&
@@ -1598,7 +1598,6 @@ module tb_gsc_lsu;
     int warp;
     ord = '0;
     kill = '0;
-    quiesce = 1'b0;
     smem_clear = '0;
     inv_req = 1'b0;
     fill_req = '0;
@@ -2120,7 +2119,7 @@ module tb_gsc_lsu;
       end
     end
 
-    // Under quiesce the instructions already inside drain
+    // Instructions already inside drain with no new ones sent
     latency_min = 100;
     latency_max = 200;
     for (int warp_index = 4; warp_index < 12; warp_index++) begin
@@ -2129,13 +2128,11 @@ module tb_gsc_lsu;
       send(warp_index, global_instr(
            warp_index, OpStg, global_region(warp_index) + 3584, 32'h8888_0000, 32'hff));
     end
-    quiesce <= 1'b1;
     wait_cycles(800);
-    check(reads.size() == 0 && b_queue.size() == 0, "every burst finishes under quiesce");
-    check(idle, "idle under quiesce once the instructions inside have drained");
-    quiesce <= 1'b0;
+    check(reads.size() == 0 && b_queue.size() == 0,
+          "every burst finishes with no new instructions");
+    check(idle, "idle once the instructions inside have drained");
     drain(5000);
-    check(idle, "idle after quiesce");
 
     // Kill drops stores not yet on AXI and every later writeback of the CTA
     aw_ready_pct = 0;
@@ -2856,61 +2853,81 @@ module tb_gsc_lsu;
     end
     end_case();
 
-    // Fills under quiesce. Fetch allocates no fill under quiesce but still
-    // sends the request of one it allocated before, which must be taken and
-    // answered. Quiesce rises from two cycles before the request to three
-    // after it, with AR free and with AR held by a data read for 20 cycles.
-    begin_case("fill_quiesce");
+    // Fills offered with AR free and with AR held. A fill is taken in its
+    // first cycle while the AR register is free. While a data read holds AR,
+    // the fill waits, and it goes out ahead of a second data read that also
+    // waits.
+    begin_case("fill_ar_free_and_held");
     ar_ready_before = ar_ready_pct;
     latency_min = 20;
     latency_max = 40;
     for (int held = 0; held < 2; held++) begin
-      for (int offset = -2; offset <= 3; offset++) begin
+      for (int id = 0; id < 4; id++) begin
         int round;
         int sent_before;
         int waited;
+        int order_before;
+        int refusals_before;
+        int refusals;
+        bit read_waiting;
+        bit refusals_right;
+        bit order_right;
+        logic [31:0] second_line;
         ifill_req_t request;
-        round = 6 * held + offset + 2;
+        round = 4 * held + id;
         drain(5000);
+        ar_ready_pct = held ? 0 : 100;
         if (held) begin
-          ar_ready_pct = 0;
-          send(4, global_instr(4, OpLdg, FreshBase + 32'h5_0000 + 128 * round, 0, 32'hff));
+          send(4, global_instr(4, OpLdg, FreshBase + 32'h5_0000 + 256 * round, 0, 32'hff));
           while (!axi_req.ar_valid) @(posedge clk);
+          second_line = FreshBase + 32'h5_0000 + 256 * round + 128;
+          send(5, global_instr(5, OpLdg, second_line, 0, 32'hff));
         end
         request = '0;
         request.valid = 1'b1;
-        request.id = 2'(round % 4);
+        request.id = 2'(id);
         request.addr = FillBase + 32'h1_0000 + 128 * round;
         sent_before = fills_sent;
+        order_before = ar_order.size();
+        refusals_before = fill_refusals;
+        @(negedge clk);
+        fill_offer = request;
 
-        // The request reaches the LSU in the cycle after the edge that
-        // follows the offer, and quiesce in the cycle after it is set.
-        for (int step = -2; step <= 4; step++) begin
+        // Held AR: the fill and the second read wait
+        if (held) begin
+          wait_cycles(20);
+          read_waiting = dut.read_req_valid;
+          check(fills_sent == sent_before && fill_req.valid, $sformatf(
+                "round %0d: fill waits while a data read holds AR", round));
+          check(read_waiting, $sformatf("round %0d: second read waits beside the fill", round));
           @(negedge clk);
-          if (step == 0) fill_offer = request;
-          if (step == offset + 1) quiesce = 1'b1;
-          if (held && step == 4) fork
-            begin
-              wait_cycles(20);
-              ar_ready_pct = 100;
-            end
-          join_none
+          ar_ready_pct = 100;
         end
 
         waited = 0;
-        while ((fills_sent == sent_before || fill_busy[request.id] || !idle || reads.size() != 0) &&
-               waited < 1000) begin
+        while ((fill_busy[request.id] || fills_sent == sent_before || !idle ||
+                reads.size() != 0 || any_waiting()) && waited < 1000) begin
           @(posedge clk);
           waited++;
         end
-        check(fills_sent == sent_before + 1, $sformatf(
-              "fill taken under quiesce (offset %0d, AR held %0d)", offset, held));
-        check(!fill_busy[request.id] && fills_sent == sent_before + 1, $sformatf(
-              "fill answered under quiesce (offset %0d, AR held %0d)", offset, held));
-        check(idle && reads.size() == 0, $sformatf(
-              "idle under quiesce after the fill (offset %0d, AR held %0d)", offset, held));
-        @(negedge clk);
-        quiesce = 1'b0;
+        check(fills_sent == sent_before + 1 && !fill_busy[request.id], $sformatf(
+              "round %0d: fill taken and answered", round));
+        check(idle && reads.size() == 0, $sformatf("round %0d: idle after the fill", round));
+
+        // Refusals and AR order
+        refusals = fill_refusals - refusals_before;
+        if (held) begin
+          refusals_right = refusals > 15;
+          order_right = ar_order.size() == order_before + 3 &&
+              ar_order[order_before+1] == (AxiFillIdBase | id) && ar_ids.exists(second_line) &&
+              ar_ids[second_line].size() == 1 && ar_order[order_before+2] == ar_ids[second_line][0];
+        end else begin
+          refusals_right = refusals == 0;
+          order_right = ar_order.size() == order_before + 1 &&
+              ar_order[order_before] == (AxiFillIdBase | id);
+        end
+        check(refusals_right, $sformatf("round %0d: fill refused %0d cycles", round, refusals));
+        check(order_right, $sformatf("round %0d: fill in its place among the ARs", round));
         ar_ready_pct = ar_ready_before;
       end
     end
