@@ -367,6 +367,24 @@ module tb_ras;
     end
   end
 
+  // Gate monitor of the local reset
+  bit gates_closed_expected = 0;
+  int gates_open_cycles = 0;
+  time first_open_time = 0;
+  int abort_pulses = 0;
+  logic abort_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      if (gates_closed_expected && !quiesce) begin
+        if (gates_open_cycles == 0) first_open_time = $time;
+        gates_open_cycles++;
+      end
+      if (abort && !abort_last) abort_pulses++;
+      abort_last <= abort;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -816,6 +834,98 @@ module tb_ras;
     read_expect(RegWatchdog, Cfg.watchdog_reset, "registers kept over a local reset");
   endtask
 
+  // CTRL.quiesce is written 0 at one step of a local reset, or left at 1
+  // through it. The gates stay closed until CTRL.local_reset reads 0 and then
+  // follow CTRL.quiesce. They may open in the access phase of the first read
+  // that returns 0, whose last edge the monitor samples before the read ends.
+  typedef enum int {
+    WriteAtStart,
+    WriteInQuiesceWait,
+    WriteInAbort,
+    WriteInCoreReset,
+    QuiesceKept
+  } ctrl_step_e;
+
+  task automatic local_reset_with_ctrl_write(ctrl_step_e step);
+    logic [31:0] data;
+    int n;
+    int pulses_before;
+    int aborts_before;
+    bit kept;
+    string what;
+    what = step.name();
+    kept = step == QuiesceKept;
+    pulses_before = reset_pulses;
+    aborts_before = abort_pulses;
+    gates_open_cycles = 0;
+
+    // Quiesce, then the local reset
+    write_expect(RegCtrl, 32'h17, 1'b0, {what, ": quiesce"});
+    core_idle = 1'b0;
+    write_expect(RegCtrl, step == WriteAtStart ? 32'h27 : 32'h37, 1'b0, {what, ": start"});
+    gates_closed_expected = 1;
+
+    // Quiesce wait
+    if (step == WriteInQuiesceWait) begin
+      cycles(3);
+      write_expect(RegCtrl, 32'h07, 1'b0, {what, ": quiesce cleared"});
+    end
+    cycles(20);
+    check(!abort && core_rst_n && abort_pulses == aborts_before, {what, ": abort while busy"});
+    core_idle = 1'b1;
+
+    // Abort reports
+    n = 0;
+    while (!abort && n < 50) begin
+      cycles(1);
+      n++;
+    end
+    check(abort, {what, ": abort once idle"});
+    if (step == WriteInAbort) begin
+      write_expect(RegCtrl, 32'h07, 1'b0, {what, ": quiesce cleared"});
+      check(abort && core_rst_n, {what, ": write landed before the abort ended"});
+    end
+
+    // Core reset hold
+    n = 0;
+    while (core_rst_n && n < 50) begin
+      cycles(1);
+      n++;
+    end
+    check(!core_rst_n, {what, ": core reset"});
+    if (step == WriteInCoreReset) begin
+      write_expect(RegCtrl, 32'h07, 1'b0, {what, ": quiesce cleared"});
+      check(!core_rst_n, {what, ": write landed in the core reset"});
+    end
+
+    // End of the sequence
+    n = 0;
+    do begin
+      read_value(RegCtrl, data);
+      n++;
+    end while (data[5] && n < 40);
+    gates_closed_expected = 0;
+    check(gates_open_cycles == 0 || (gates_open_cycles == 1 && first_open_time == $time - 1),
+          $sformatf("%s: gates open %0d cycles during the local reset", what, gates_open_cycles));
+    check(reset_pulses == pulses_before + 1 && abort_pulses == aborts_before + 1, $sformatf(
+          "%s: %0d core resets and %0d aborts", what, reset_pulses - pulses_before,
+          abort_pulses - aborts_before));
+    check(data == (kept ? 32'h17 : 32'h07), $sformatf("%s: CTRL after the reset %08h", what, data));
+
+    // Gates follow CTRL.quiesce
+    cycles(2);
+    check(quiesce == kept, $sformatf("%s: gates after the reset %0d", what, quiesce));
+    read_expect(RegStatus, {11'b0, 5'd3, 13'b0, 2'b10, kept}, {what, ": STATUS after the reset"});
+    cycles(20);
+    check(quiesce == kept && abort_pulses == aborts_before + 1 &&
+              reset_pulses == pulses_before + 1, {what, ": settled after the reset"});
+    if (kept) begin
+      write_expect(RegCtrl, 32'h07, 1'b0, {what, ": resume"});
+      cycles(2);
+      check(!quiesce, {what, ": resumed"});
+    end
+  endtask
+
   task automatic test_rst_mid_traffic();
     err_evt_t ev[$];
     write_expect(RegIrqEnable, 32'h3f, 1'b0, "enable");
@@ -907,6 +1017,11 @@ module tb_ras;
     test_random(9);
     test_perf();
     test_local_reset();
+    local_reset_with_ctrl_write(WriteAtStart);
+    local_reset_with_ctrl_write(WriteInQuiesceWait);
+    local_reset_with_ctrl_write(WriteInAbort);
+    local_reset_with_ctrl_write(WriteInCoreReset);
+    local_reset_with_ctrl_write(QuiesceKept);
     test_rst_mid_traffic();
     test_access_across_reset();
     check(
