@@ -519,6 +519,11 @@ The record of a failed load or store names the lowest lane of the access
 that lies in a failed line, with that lane's address, whatever the order in
 which the lines return.
 
+A failed fill is recorded only when a warp fetches the line, so a fill
+answered with an error under quiesce gives its AXI_FILL record after resume,
+and a local reset before resume discards the line with no record, count or
+interrupt.
+
 A split-check load is a global load of a joined gang, with lanes in at least
 two members, in a CTA with CTRL.loadsplit_en set. In precise mode it fails
 per member. Only the members with a lane in a failed line halt at the load,
@@ -596,22 +601,24 @@ high, and the synchronized resets end at the end of cycle 2.
   read and the written value taking effect for a write. From a setup phase
   in cycle 3 on, transfers have no wait states.
 
-A local reset first quiesces the core: CTA acceptance, fetch and issue stop,
+A local reset first quiesces the core. CTA acceptance, fetch and issue stop,
 so no new instruction reaches the LSU and no new fill starts, while every
-instruction in flight finishes and every AXI transaction it needs is sent
-and answered. The gates decide what has started: an instruction that issued
-before quiesce rose, and a fill whose slot fetch allocated before then, are
-sent and answered under quiesce. RAS then has gsc_cta send an ABORTED report for every resident
-or staged CTA, without waiting for their threads, holds the core logic in
-reset for 16 cycles and releases it. The L2 therefore never sees an orphan
-transaction. CTRL.local_reset reads 1 from the write that starts the sequence
-until two cycles after the core logic leaves reset. CTA acceptance reopens
-in the cycle after the first cycle in which CTRL.local_reset is 0, which is
-the access phase of the first read that returns 0. A CTA offered in the
-first cycle after the core reset ends is therefore held and accepted later.
-APB works throughout with no wait states. Quiesce alone (CTRL.quiesce)
-closes the same gates and reports STATUS.quiesced once nothing is
-outstanding. Clearing it resumes with no state lost.
+instruction in flight finishes and every AXI transaction it needs is sent and
+answered. The gates decide what has started. An instruction that issued before
+quiesce rose is sent and answered whenever it reaches the LSU, and so is a
+fill whose slot fetch allocated before then. A miss whose lookup ends after
+quiesce rose starts no fill, and its warp looks up again after resume. RAS
+then has gsc_cta send an ABORTED report for every resident or staged CTA,
+without waiting for their threads, holds the core logic in reset for 16 cycles
+and releases it. The L2 therefore never sees an orphan transaction.
+CTRL.local_reset reads 1 from the write that starts the sequence until two
+cycles after the core logic leaves reset. CTA acceptance reopens in the cycle
+after the first cycle in which CTRL.local_reset is 0, which is the access
+phase of the first read that returns 0. A CTA offered in the first cycle after
+the core reset ends is therefore held and accepted later. APB works throughout
+with no wait states. Quiesce alone (CTRL.quiesce) closes the same gates and
+reports STATUS.quiesced once nothing is outstanding. Clearing it resumes with
+no state lost.
 
 Requests that meet
 ------------------
@@ -647,4 +654,9 @@ a queued register scrub and the placement of the new CTA's registers read zero u
 a new CTA on the scrubbed row                them, and the scrub never writes the row
 a corrected shared load and a later store to the load gets the corrected old value, and the scrub
 the word                                     is done before the store reaches the word
+CTRL.quiesce written during a local reset,   the gates stay closed while CTRL.local_reset reads 1
+or left at 1 through it                      and then follow CTRL.quiesce, so a 1 left in it keeps
+                                             CTA acceptance, fetch and issue closed after the
+                                             reset, and STATUS.quiesced reads 1 once the core is
+                                             idle
 ============================================ ========================================================
