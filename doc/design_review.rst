@@ -103,8 +103,8 @@ fail today.
      - high
      - quiesce stops fetch and issue and closes AR and AW to new work;
        quiesced only with nothing outstanding
-     - RAS unit test (sequence); LSU unit test (quiesce); top-level reset
-       tests
+     - RAS unit test (sequence, and CTRL.quiesce written during it); fetch
+       unit test (quiesce window); top-level reset tests
    * - 10
      - a CTA that can never fit blocks the launch port forever
      - high

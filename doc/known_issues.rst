@@ -169,8 +169,8 @@ Verification gaps
   killed CTA (forget_cta), including words that stores wrote to the L2
   model before the kill. A later load of such a word by a warp of that CTA
   expects the word's initial value, so the check holds only while no such
-  load is written back. With the fill_quiesce case placed ahead of the kill
-  cases that follow the quiesce drain, two or three loads of CTA 2 at
+  load is written back. With a fill case placed ahead of the kill cases
+  that follow the drain, two or three loads of CTA 2 at
   offset 2,560 of their warps' regions were written back before the kill
   and failed on each of seeds 1 to 3. On seed 1 each returned the value
   that the L2 model held, for which the memory model had no entry. The
@@ -376,3 +376,21 @@ Design weaknesses
   until every live member has no pending write left. Only perf_fma measures
   the cost, and the other kernels have not been compared with the policy
   clear.
+* An instruction fill answered with SLVERR or DECERR gives its AXI_FILL record
+  only when a warp fetches the failed line, through decode's fault of the
+  failed pair. Fetch selects no warp under quiesce, so a fill started before
+  quiesce and answered with an error under it leaves only a failed line in the
+  I-cache. A local reset before resume invalidates that line, and the L2's
+  error answer then leaves no record, no count in the AXI counter and no
+  interrupt. This was found by reading gsc_ifetch and gsc_decode_fault, and no
+  test runs it.
+* The idle bit leaves out the CTA unit's staging register and placement
+  engine, so STATUS.quiesced can rise while an accepted CTA is still being
+  placed (CTRL.quiesce written a few cycles after the acceptance). STATUS then
+  shows no resident CTA, and the CTA becomes resident under quiesce and runs
+  once quiesce is cleared. A local reset in that window still gives the CTA
+  its ABORTED report, because the abort reports a staged descriptor, moves a
+  CTA that is being placed to its report, and is done only once both are
+  reported. This was found by reading gsc_cta and gsc_core. local_reset_sweep
+  writes CTRL.local_reset at every offset from 0 to 40 cycles after the last
+  acceptance and passes (make test-top).

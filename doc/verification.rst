@@ -378,12 +378,13 @@ means the test runs and is listed in the known-issues document.
      - test-top, unit-diverge, unit-gang
      - passes
    * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce, and fill_quiesce (a fill
-       request met by quiesce from two cycles before it to three after, with
-       AR free and held); unit fe I-cache test, a miss met by quiesce from its
-       select to five cycles later; unit fe decode busy bit of a
-       warp halted with a stale pending load (precise mode off); local_reset;
-       quiesce_scrub_reset (scrubs queued as quiesce starts);
+     - unit ras local reset, and local resets with CTRL.quiesce written 0 in
+       each step of the sequence or left at 1; unit lsu drain with no new
+       instructions, and fill_ar_free_and_held (fills offered with AR free and
+       while a data read holds AR); unit fe I-cache test, a miss met by
+       quiesce from its select to five cycles later; unit fe decode busy
+       bit of a warp halted with a stale pending load (precise mode off);
+       local_reset; quiesce_scrub_reset (scrubs queued as quiesce starts);
        quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
        scrubs are queued and writes are open at the L2);
        imprecise_axi_quiesce (precise mode off, a failed load that is not the
@@ -735,9 +736,9 @@ The cases are those of the design review document.
      - unit-collector, unit-lsu
    * - 9
      - quiesce does not stop fetch
-     - unit ras local reset; unit lsu quiesce; unit fe quiesce window;
-       local_reset
-     - unit-ras, unit-lsu, unit-fe, test-top
+     - unit ras local reset, with and without CTRL.quiesce written during
+       it; unit fe quiesce window; local_reset
+     - unit-ras, unit-fe, test-top
    * - 10
      - a CTA that never fits blocks launch
      - unit cta oversized; launch_error
