@@ -391,6 +391,7 @@ Design weaknesses
   once quiesce is cleared. A local reset in that window still gives the CTA
   its ABORTED report, because the abort reports a staged descriptor, moves a
   CTA that is being placed to its report, and is done only once both are
-  reported. This was found by reading gsc_cta and gsc_core. local_reset_sweep
-  writes CTRL.local_reset at every offset from 0 to 40 cycles after the last
-  acceptance and passes (make test-top).
+  reported. The CTA testbench (make unit-cta) aborts a CTA at every third
+  cycle from its acceptance until it runs, and local_reset_sweep writes
+  CTRL.local_reset at every offset from 0 to 40 cycles after the last
+  acceptance (make test-top). Both pass.

@@ -381,7 +381,8 @@ means the test runs and is listed in the known-issues document.
      - unit ras local reset, and local resets with CTRL.quiesce written 0 in
        each step of the sequence or left at 1; unit lsu drain with no new
        instructions, and fill_ar_free_and_held (fills offered with AR free and
-       while a data read holds AR); unit fe I-cache test, a miss met by
+       while a data read holds AR); unit cta abort at every third cycle from
+       a CTA's acceptance until it runs; unit fe I-cache test, a miss met by
        quiesce from its select to five cycles later; unit fe decode busy
        bit of a warp halted with a stale pending load (precise mode off);
        local_reset; quiesce_scrub_reset (scrubs queued as quiesce starts);
@@ -392,7 +393,7 @@ means the test runs and is listed in the known-issues document.
        quiesce_sweep_barrier and the three local_reset_sweep tests (CTRL
        written at every cycle of a window around a new CTA's first fills),
        and their full sweeps in the long run
-     - unit-ras, unit-lsu, unit-fe, test-top, test-top-long
+     - unit-ras, unit-lsu, unit-cta, unit-fe, test-top, test-top-long
      - known failing (the sweeps)
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;

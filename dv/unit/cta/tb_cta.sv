@@ -1347,6 +1347,55 @@ module tb_cta
     check(cta_ready, "launch port closed after reset");
   endtask
 
+  // A local reset from acceptance until the CTA runs. Quiesce rises offset
+  // cycles after the acceptance and the abort three cycles later, as RAS gives
+  // them at the earliest. The CTA must get exactly one ABORTED report whether
+  // it is being placed, in prep or running. test_abort covers a staged one.
+  task automatic test_abort_in_placement();
+    int staged = 0;
+    int placing = 0;
+    int in_prep = 0;
+    int running = 0;
+    for (int offset = 0; offset <= 120; offset += 3) begin
+      int id;
+      int n;
+      launch(make_desc(64, 8, 1, 1024), id);
+      ctas[id].status = StatusAborted;
+      cycles(offset);
+      quiesce = 1'b1;
+      cycles(3);
+      abort = 1'b1;
+      if (dut.stage_valid) staged++;
+      else if (!dut.engine_idle && ctas[id].inits == 0) placing++;
+      else if (ctas[id].inits > 0 && ctas[id].inits < ctas[id].warps) in_prep++;
+      else if (ctas[id].inits == ctas[id].warps) running++;
+      n = 0;
+      while (!abort_done && n < 500) begin
+        cycles(1);
+        n++;
+      end
+      check(abort_done && ctas[id].reports == 1, $sformatf(
+            "abort %0d cycles after acceptance: done %0d, %0d reports", offset, abort_done,
+            ctas[id].reports));
+      rst_ni = 1'b0;
+      cycles(LiveDelay + 3);
+      abort = 1'b0;
+      quiesce = 1'b0;
+      place_queue.delete();
+      placing_id = -1;
+      inv_seen = 1'b0;
+      for (int w = 0; w < MaxWarps; w++) live_mask[w] = '0;
+      foreach (row_used[s, r]) row_used[s][r] = 1'b0;
+      foreach (slot_used[s, t]) slot_used[s][t] = 1'b0;
+      foreach (granule_used[g]) granule_used[g] = 1'b0;
+      rst_ni = 1'b1;
+      cycles(3);
+    end
+    $display("abort in placement: %0d staged, %0d being placed, %0d in prep, %0d running", staged,
+             placing, in_prep, running);
+    check(placing > 0 && in_prep > 0 && running > 0, "abort in placement: every phase reached");
+  endtask
+
   // Random CTAs that finish at random times while others are placed
   task automatic test_stress(int count);
     int ids[$];
@@ -1429,6 +1478,7 @@ module tb_cta
     test_kill_in_prep();
     test_stress(60);
     test_abort();
+    test_abort_in_placement();
 
     foreach (ctas[i])
     check(ctas[i].reports == 1, $sformatf("CTA %0d has %0d reports", i, ctas[i].reports));
