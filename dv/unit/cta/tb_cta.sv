@@ -1359,6 +1359,7 @@ module tb_cta
     for (int offset = 0; offset <= 120; offset += 3) begin
       int id;
       int n;
+      int reports;
       launch(make_desc(64, 8, 1, 1024), id);
       ctas[id].status = StatusAborted;
       cycles(offset);
@@ -1374,16 +1375,16 @@ module tb_cta
         cycles(1);
         n++;
       end
-      check(abort_done && ctas[id].reports == 1, $sformatf(
-            "abort %0d cycles after acceptance: done %0d, %0d reports", offset, abort_done,
-            ctas[id].reports));
+      reports = ctas[id].reports;
+      check(abort_done && reports == 1, $sformatf(
+            "abort at +%0d: done %0d, %0d reports", offset, abort_done, reports));
       rst_ni = 1'b0;
       cycles(LiveDelay + 3);
-      abort = 1'b0;
+      abort   = 1'b0;
       quiesce = 1'b0;
       place_queue.delete();
       placing_id = -1;
-      inv_seen = 1'b0;
+      inv_seen   = 1'b0;
       for (int w = 0; w < MaxWarps; w++) live_mask[w] = '0;
       foreach (row_used[s, r]) row_used[s][r] = 1'b0;
       foreach (slot_used[s, t]) slot_used[s][t] = 1'b0;

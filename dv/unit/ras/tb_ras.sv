@@ -368,10 +368,10 @@ module tb_ras;
   end
 
   // Gate monitor of the local reset
-  bit gates_closed_expected = 0;
-  int gates_open_cycles = 0;
-  time first_open_time = 0;
-  int abort_pulses = 0;
+  bit   gates_closed_expected = 0;
+  int   gates_open_cycles = 0;
+  time  first_open_time = 0;
+  int   abort_pulses = 0;
   logic abort_last = 1'b0;
 
   always @(posedge clk) begin
@@ -851,6 +851,8 @@ module tb_ras;
     int n;
     int pulses_before;
     int aborts_before;
+    int resets;
+    int aborts;
     bit kept;
     string what;
     what = step.name();
@@ -907,9 +909,9 @@ module tb_ras;
     gates_closed_expected = 0;
     check(gates_open_cycles == 0 || (gates_open_cycles == 1 && first_open_time == $time - 1),
           $sformatf("%s: gates open %0d cycles during the local reset", what, gates_open_cycles));
-    check(reset_pulses == pulses_before + 1 && abort_pulses == aborts_before + 1, $sformatf(
-          "%s: %0d core resets and %0d aborts", what, reset_pulses - pulses_before,
-          abort_pulses - aborts_before));
+    resets = reset_pulses - pulses_before;
+    aborts = abort_pulses - aborts_before;
+    check(resets == 1 && aborts == 1, $sformatf("%s: %0d resets %0d aborts", what, resets, aborts));
     check(data == (kept ? 32'h17 : 32'h07), $sformatf("%s: CTRL after the reset %08h", what, data));
 
     // Gates follow CTRL.quiesce
@@ -917,8 +919,9 @@ module tb_ras;
     check(quiesce == kept, $sformatf("%s: gates after the reset %0d", what, quiesce));
     read_expect(RegStatus, {11'b0, 5'd3, 13'b0, 2'b10, kept}, {what, ": STATUS after the reset"});
     cycles(20);
-    check(quiesce == kept && abort_pulses == aborts_before + 1 &&
-              reset_pulses == pulses_before + 1, {what, ": settled after the reset"});
+    resets = reset_pulses - pulses_before;
+    aborts = abort_pulses - aborts_before;
+    check(quiesce == kept && resets == 1 && aborts == 1, {what, ": settled after the reset"});
     if (kept) begin
       write_expect(RegCtrl, 32'h07, 1'b0, {what, ": resume"});
       cycles(2);
