@@ -550,6 +550,28 @@ module gsc_cta_place
   else $error("gsc_cta_place: start while busy");
   assert property (@(posedge clk) disable iff (!rst_ni) free_valid_i |-> !walk_active)
   else $error("gsc_cta_place: free while a walk is active");
+
+  // Gang leader first
+  logic [MaxSlices-1:0][MaxSlots-1:0] init_seen;
+  slice_t init_slice;
+  slice_t lead_slice;
+
+  assign init_slice = warp_init_o.warp[6:5];
+  assign lead_slice = (warp_init_o.gang == GangFour) ? 2'd0 : (init_slice & 2'd2);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_seen <= '0;
+    end else begin
+      if (commit) init_seen <= init_seen & ~warp_claim;
+      if (warp_init_o.valid) init_seen[init_slice][warp_init_o.warp[4:0]] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (warp_init_o.valid && warp_init_o.gang != GangOne && init_slice != lead_slice)
+                   |-> init_seen[lead_slice][warp_init_o.warp[4:0]])
+  else $error("gsc_cta_place: gang member initialized before its leader");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -372,6 +372,23 @@ module gsc_diverge_warp
                    |-> (state_q inside {CtxReady, CtxCtrl} && !busy_i))
   else $error("gsc_diverge_warp: resolution of a warp with no running split");
 
+  // Initialized and not yet loaded by its initialization event
+  logic fresh_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else if (init_i) begin
+      fresh_q <= 1'b1;
+    end else if (kill_i || halt_go || load_i.valid) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   (adv_i && fresh_q && !init_i && !kill_i) |-> adv_skip)
+  else $error("gsc_diverge_warp: advance before the initialization event loaded the context");
+
   assert property (@(posedge clk) disable iff (!rst_ni) adv_skip |-> adv_ctrl_i)
   else $error("gsc_diverge_warp: owed advance without a control instruction");
 
