@@ -377,7 +377,8 @@ module gsc_decode #(
   // Faults at the buffer head
 
   // A fault waits until the instruction ahead of it has left the issue stage
-  // and an earlier memory instruction has passed, which may fault first.
+  // and an earlier memory instruction has passed, which may fault first. A
+  // warp of a CTA that is being killed sends no record, as it issues nothing.
   warp_vec_t fault_request;
   warp_vec_t fill_fault;
   gmask_t [MaxWarps-1:0] fault_mask;
@@ -388,7 +389,7 @@ module gsc_decode #(
     for (int w = 0; w < MaxWarps; w++) begin
       fault_request[w] = head_valid[w] && head_fault[w] && live_q[w] &&
           (!halted_q[w] || width_q[w] != GangOne) &&
-          !memwait_q[w] && !stage_holds[w];
+          !memwait_q[w] && !stage_holds[w] && !killing[w];
       fill_fault[w] = ent_fault_q[w][head_index[w]];
       fault_mask[w] = mask_q[w];
     end
@@ -703,6 +704,21 @@ module gsc_decode #(
   else $error("gsc_decode: both fetch lanes deliver to one warp");
   assert property (@(posedge clk) disable iff (!rst_ni) adv_o.valid && live_q[adv_o.warp] |-> adv_pending[adv_o.warp])
   else $error("gsc_decode: advance sent twice");
+
+  // Fault records against the CTA unit's own dead bits and kill
+  cta_vec_t doomed_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doomed_q <= '0;
+    end else begin
+      doomed_q <= cta_dead_i;
+      if (kill_i.valid) doomed_q[kill_i.cta] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) fault_o.valid |-> !doomed_q[fault_o.cta])
+  else $error("gsc_decode: fault record of a CTA killed when the record was picked");
 
   // Load split
   for (genvar lane = 0; lane < 2; lane++) begin : g_lsplit_check
