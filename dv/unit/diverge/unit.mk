@@ -18,6 +18,19 @@ $(DIVERGE_BUILD)/obj/Vtb_diverge: $(DIVERGE_SRCS) $(DIVERGE_DPI)
 	  --top-module tb_diverge -Mdir $(DIVERGE_BUILD)/obj $(DIVERGE_SRCS) $(abspath $(DIVERGE_DPI)) > $(DIVERGE_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(DIVERGE_BUILD)/build.log; exit 1; }
 
-unit-diverge: $(DIVERGE_BUILD)/obj/Vtb_diverge
+# Slot reuse runs decode's advance queue and the gang manager in front of the unit
+DIVERGE_REUSE_SRCS := $(filter-out dv/unit/diverge/tb_diverge.sv,$(DIVERGE_SRCS)) \
+  $(RTL)/decode/gsc_decode_adv.sv $(RTL)/gang/gsc_gang_arb.sv $(RTL)/gang/gsc_gang.sv \
+  dv/unit/diverge/tb_diverge_reuse.sv
+
+$(DIVERGE_BUILD)/reuse/Vtb_diverge_reuse: $(DIVERGE_REUSE_SRCS)
+	@mkdir -p $(DIVERGE_BUILD)/reuse
+	$(VERILATOR) --binary --timing --assert --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_diverge_reuse -Mdir $(DIVERGE_BUILD)/reuse $(DIVERGE_REUSE_SRCS) \
+	  > $(DIVERGE_BUILD)/reuse.log 2>&1 || { tail -40 $(DIVERGE_BUILD)/reuse.log; exit 1; }
+
+unit-diverge: $(DIVERGE_BUILD)/obj/Vtb_diverge $(DIVERGE_BUILD)/reuse/Vtb_diverge_reuse
 	$(DIVERGE_BUILD)/obj/Vtb_diverge +verilator+quiet | grep -v '^- ' | tee $(DIVERGE_BUILD)/run.log
+	$(DIVERGE_BUILD)/reuse/Vtb_diverge_reuse +verilator+quiet | grep -v '^- ' | tee $(DIVERGE_BUILD)/reuse_run.log
 	@tail -1 $(DIVERGE_BUILD)/run.log | grep -q '^[0-9]* passed, 0 failed$$'
+	@tail -1 $(DIVERGE_BUILD)/reuse_run.log | grep -q '^[0-9]* passed, 0 failed$$'
