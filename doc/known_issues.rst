@@ -258,9 +258,24 @@ Design weaknesses
   Decode drops a placed warp's queued advance for this reason (see Table
   storage in the Microarchitecture document), and no other path that moves
   a context before its first load is known. gsc_diverge_warp asserts that
-  no advance reaches a context that is not ready, and the decode testbench
-  (make unit-fe) places a slot again in each of the eight cycles after its
-  previous warp's last pair, with and without other advances queued.
+  an advance reaching a running context is either one that the context
+  owes, which it ignores, or finds the context ready and waiting for it. A
+  context whose threads have all ended, halted or been killed ignores
+  advances without a check. gsc_diverge_warp also asserts that no advance
+  other than an owed one reaches a context between its initialization and
+  the load of its initialization event. The decode testbench (make unit-fe) places a
+  slot again in each of the eight cycles after its previous warp's last
+  pair, with and without other advances queued. The slot reuse testbench of
+  make unit-diverge places gangs of two and four, leader first and leader
+  last with 0 to 8 idle cycles between members, and lone warps in an old
+  member slice while the old leader's advance waits in decode. No advance
+  reached a new warp there.
+* A killed warp's fetch that is still on its way to decode (the few cycles
+  from fetch's select through the tag and data stages) is kept from
+  reaching a new warp of the slot only because a kill takes longer than
+  that to drain and place the slot again. Fetched pairs carry no CTA, so
+  decode could not tell such a pair from one of the new warp. This was
+  found by reading gsc_ifetch and gsc_decode and has not been tested.
 * A gang instruction held in the issue stages of its member slices waits
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice

@@ -1010,10 +1010,20 @@ example one of a CTA killed meanwhile, is dropped. A parked member is never
 reported blocked at a barrier and never counts as ready for the watchdog.
 
 The gang manager keeps one table entry per warp slot and slice pair (a gang
-of four uses pair 0). Each warp initialization names the slices of its
-gang's members, and an entry stays forming, with fetch held for its members,
-until every named member has been initialized. Gaps between the members'
-initializations therefore do no harm. The entry has one parity bit and is
+of four uses pair 0). The CTA unit initializes a gang's leader first and its
+members in the cycles after it, one per cycle. Each warp initialization
+names the slices of its gang's members, and an entry stays forming, with
+fetch held for its members, until every named member has been initialized.
+Gaps between the members' initializations therefore do no harm. While the
+entry forms, the divergence unit treats each member as a lone warp, so an
+advance of the leader's warp moves a member only once the entry has joined,
+or when the member owes that advance after a ganged resolution, which its
+initialization clears. An old advance still queued for the leader's warp is
+dropped when the leader is placed (see Table storage), before the entry can
+join, so it never reaches a new member. gsc_cta_place asserts that no member is initialized before its leader in
+the same placement, and gsc_diverge_warp asserts that no advance reaches a
+context between its initialization and the load of its initialization
+event, unless the context owes it. The entry has one parity bit and is
 checked in every cycle. Its owning CTA is kept beside it, outside the
 parity, so a flip in any entry bit (the valid bit included) gives one
 TABLE_PARITY record and kills exactly the owner. The state flop of the entry
@@ -1126,7 +1136,11 @@ because the drain does not wait for it. Decode therefore drops a warp's
 queued advance when the warp is placed or killed, also in the cycle in which
 the advance is picked. Otherwise the old advance would move the new warp's
 context PC past the old exit before the initialization event reads it at the
-select stage, and the new warp would start there.
+select stage, and the new warp would start there. Freeing the CTA leaves
+the queued advance alone. Until the slot is placed again it can still reach
+the old context, which owes it and ignores it. A lone warp placed in a slice
+of an old gang never takes the old leader's advance, because it is in no
+joined entry and its initialization clears anything it owed.
 
 Barriers
 --------
@@ -1587,13 +1601,13 @@ destination poisoned by a double-bit error stays pending for good.
 
 A kill sets a dead bit for the CTA slot, which stays set until the slot is
 placed again. Decode drops the buffered instructions of the CTA's warps and
-refuses their issue from the kill cycle on, and also refuses a warp that is
-initialized into a dead slot in the kill cycle. The gang manager never
-grants an ordered-path group of a dead CTA, and the register file drops its
-writes. gsc_cta takes a kill request in every phase until the CTA is freed
+refuses their issue and their fault records from the kill cycle on, and
+also refuses a warp that is initialized into a dead slot in the kill cycle.
+The gang manager never grants an ordered-path group of a dead CTA, and the
+register file drops its writes. gsc_cta takes a kill request in every phase until the CTA is freed
 and holds back the report and the release while one is pending, so a kill
 that arrives after the CTA drained still ends in a KILLED report. When a
-CTA is freed, decode clears whatever its warps still show as pending.
+CTA is freed, decode clears its warps' scoreboard bits and memory waits.
 
 Decode keeps both lookups of a warp in flops. The dead bit is read at the
 CTA that the warp will hold in the next cycle, and the kill match compares

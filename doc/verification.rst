@@ -56,7 +56,9 @@ cta          placement, barriers, drain, kill and abort against a placement and
 collector    collectors, bank arbiter and register file under random traffic with
              single-bit upsets, against a shadow register file and a scoreboard
 diverge      random structured programs, eight splits, barriers, gang split and
-             re-join, table parity, against a per-thread model
+             re-join, table parity, against a per-thread model, and the reuse
+             of a slot by lone warps and gangs while the old leader's advance
+             waits in decode's queue
 exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
@@ -199,7 +201,9 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Gang formation, split on divergence and re-join
      - unit gang formation; unit diverge gang phase and gang kill phase (a
-       ganged branch presented in its CTA's kill cycle); case:sys_gang_split,
+       ganged branch presented in its CTA's kill cycle); unit diverge slot
+       reuse (gangs placed while the old leader's advance waits in decode);
+       case:sys_gang_split,
        case:gang_member_exit, case:sys_divergence@gang=2
      - unit-gang, unit-diverge, test-top
      - passes
