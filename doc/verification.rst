@@ -63,8 +63,8 @@ exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
              invalidate, issue with the scoreboard and gangs, the lane of
-             fill-fault and invalid-op records, and decode's advances when a
-             warp slot is placed again
+             fill-fault and invalid-op records and their absence in the kill
+             cycle, and decode's advances when a warp slot is placed again
 gang         ordered-path arbiter and gang formation
 lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
              L2 model and a memory model

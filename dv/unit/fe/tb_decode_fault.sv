@@ -1,6 +1,7 @@
 // Decode test of fetch-fault and invalid-op records: the named lane and the
 // other fields, for lone warps and joined gangs whose low lanes have exited,
-// sit in another split or belong to a halted member
+// sit in another split or belong to a halted member, and a fault held until
+// its CTA's kill cycle
 module tb_decode_fault;
 
   import gsc_pkg::*;
@@ -135,10 +136,10 @@ module tb_decode_fault;
     return warp_id(slice_t'(slice), slot_t'(slot));
   endfunction
 
-  task automatic place(warp_t w, gang_e gang_width);
+  task automatic place(warp_t w, gang_e gang_width, cta_t cta = Cta);
     warp_init.valid = 1'b1;
     warp_init.warp = w;
-    warp_init.cta = Cta;
+    warp_init.cta = cta;
     warp_init.pc = Base;
     warp_init.live = 8'hff;
     warp_init.gang = gang_width;
@@ -239,6 +240,34 @@ module tb_decode_fault;
     check({what, ": group"}, got.group == group_of(leader, width));
   endtask
 
+  // The issue stage holds an invalid-op fault of a lone warp until the cycle
+  // in which the CTA unit kills its CTA, announced a cycle ahead as gsc_cta
+  // does. The kill drops the warp's buffer, so no record may follow.
+  localparam cta_t KillCta = 4'd11;
+
+  task automatic kill_case(warp_t w);
+    pc_t pc = Base + pc_t'(16 * int'(w[4:0]));
+
+    place(w, GangOne, KillCta);
+    records.delete();
+    stage[w[6:5]].valid = 1'b1;
+    stage[w[6:5]].slot  = w[4:0];
+    send_fault(w, pc, GangOne, 32'h0000_00ff, 1'b0);
+    step(2);
+    check("kill cycle: no record while the stage holds the warp", records.size() == 0);
+
+    kill_next.valid = 1'b1;
+    kill_next.cta   = KillCta;
+    step();
+    stage = '0;
+    kill.valid = 1'b1;
+    kill.cta = KillCta;
+    cta_dead[KillCta] = 1'b1;
+    step(RecordWait);
+    check($sformatf("kill cycle: no record for the killed CTA (got %0d)", records.size()),
+          records.size() == 0);
+  endtask
+
   initial begin
     idle();
     cta_dead = '0;
@@ -281,6 +310,8 @@ module tb_decode_fault;
       run_case({name, ", gang of four, leader halted after the fetch"}, wid(0, base + 8), GangFour,
                32'hffff_ff0f, 4'b0001, fill, 1);
     end
+
+    kill_case(wid(2, 30));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "decode fault record test failed");
