@@ -39,36 +39,36 @@ module tb_diverge_reuse;
   always #5 clk = ~clk;
 
   // Decode's advance queue
-  logic                       write_valid;
-  warp_t                      write_warp;
-  pc_t                        write_next_pc;
-  warp_vec_t                  clear;
-  split_t     [ MaxWarps-1:0] split = '0;
-  fetch_adv_t                 adv;
+  logic                            write_valid;
+  warp_t                           write_warp;
+  pc_t                             write_next_pc;
+  warp_vec_t                       clear;
+  split_t     [ MaxWarps-1:0]      split = '0;
+  fetch_adv_t                      adv;
 
   // Divergence unit and gang manager
-  warp_init_t                 warp_init;
-  kill_t                      kill = '0;
-  ord_group_t                 ord;
-  kill_t                      bar_release = '0;
-  fault_t     [          1:0] fault = '0;
-  fetch_ctx_t [ MaxWarps-1:0] ctx;
-  exit_evt_t  [MaxSlices-1:0] exit_evt;
-  warp_vec_t                  warp_live;
-  warp_vec_t                  warp_blocked;
-  err_evt_t   [MaxSlices-1:0] err;
-  logic       [  MaxCtas-1:0] kill_req;
-  br_res_t    [MaxSlices-1:0] br_res;
-  warp_vec_t                  event_busy;
-  logic       [MaxSlices-1:0] event_credit;
+  warp_init_t                      warp_init;
+  kill_t                           kill = '0;
+  ord_group_t                      ord;
+  kill_t                           bar_release = '0;
+  fault_t     [          1:0]      fault = '0;
+  fetch_ctx_t [ MaxWarps-1:0]      ctx;
+  exit_evt_t  [MaxSlices-1:0]      exit_evt;
+  warp_vec_t                       warp_live;
+  warp_vec_t                       warp_blocked;
+  err_evt_t   [MaxSlices-1:0]      err;
+  logic       [  MaxCtas-1:0]      kill_req;
+  br_res_t    [MaxSlices-1:0]      br_res;
+  warp_vec_t                       event_busy;
+  logic       [MaxSlices-1:0]      event_credit;
   logic       [MaxSlices-1:0][2:0] event_entries;
-  warp_vec_t                  gang_joined;
-  warp_vec_t                  gang_hold;
-  gang_e      [ MaxWarps-1:0] gang_width;
-  ord_req_t   [MaxSlices-1:0] ord_req = '0;
-  ord_gnt_t                   ord_gnt;
-  err_evt_t                   gang_err;
-  logic       [  MaxCtas-1:0] gang_kill_req;
+  warp_vec_t                       gang_joined;
+  warp_vec_t                       gang_hold;
+  gang_e      [ MaxWarps-1:0]      gang_width;
+  ord_req_t   [MaxSlices-1:0]      ord_req = '0;
+  ord_gnt_t                        ord_gnt;
+  err_evt_t                        gang_err;
+  logic       [  MaxCtas-1:0]      gang_kill_req;
 
   // Decode drops the queued advance of a placed warp
   always_comb begin
@@ -176,22 +176,28 @@ module tb_diverge_reuse;
   // reaches it after its initialization cycle is stale. The old leader's
   // advance arriving after a new warp of the slot exists is the hazard the
   // cases must reach.
-  bit   fresh          [NumSlices][NumSlots];
-  int   stale_advances = 0;
-  bit   new_placed;
-  bit   old_arrived;
-  bit   old_after_new;
+  bit    fresh              [NumSlices][NumSlots];
+  int    stale_advances = 0;
+  bit    new_placed;
+  bit    old_arrived;
+  bit    old_after_new;
   warp_t old_leader;
 
   always @(posedge clk) begin
     if (rst_ni) begin
       for (int s = 0; s < NumSlices; s++) begin
         for (int t = 0; t < NumSlots; t++) begin
-          if (adv_hit[s][t] && fresh[s][t] &&
-              !(warp_init.valid && warp_init.warp == warp_id(slice_t'(s), slot_t'(t)))) begin
+          if (adv_hit[s][t] && fresh[s][t] && !(warp_init.valid && warp_init.warp == warp_id(
+                  slice_t'(s), slot_t'(t)
+              ))) begin
             stale_advances++;
-            check(1'b0, $sformatf("advance of warp %0d reached new warp (%0d, %0d) at cycle %0d",
-                                  adv.warp, s, t, cycle));
+            check(1'b0, $sformatf(
+                  "advance of warp %0d reached new warp (%0d, %0d) at cycle %0d",
+                  adv.warp,
+                  s,
+                  t,
+                  cycle
+                  ));
           end
         end
       end
@@ -207,10 +213,10 @@ module tb_diverge_reuse;
   end
 
   task automatic drive_idle();
-    warp_init   = '0;
-    ord         = '0;
-    write_valid = 1'b0;
-    write_warp  = '0;
+    warp_init     = '0;
+    ord           = '0;
+    write_valid   = 1'b0;
+    write_warp    = '0;
     write_next_pc = '0;
   endtask
 
@@ -320,7 +326,9 @@ module tb_diverge_reuse;
   int case_slot = 0;
 
   function automatic int first_slice(smask_t members);
-    for (int m = 0; m < NumSlices; m++) if (members[m]) return m;
+    for (int m = 0; m < NumSlices; m++) begin
+      if (members[m]) return m;
+    end
     return 0;
   endfunction
 
@@ -368,9 +376,10 @@ module tb_diverge_reuse;
     check(ctx[presented].pc == NewPc, $sformatf(
           "new warp presented at %h instead of the entry PC %h", ctx[presented].pc, NewPc));
     for (int m = 0; m < NumSlices; m++) begin
-      check(ctx[presented].mask[8*m+:8] == (new_members[m] && new_width != GangOne ? 8'hff :
+      check(
+          ctx[presented].mask[8*m+:8] == (new_members[m] && new_width != GangOne ? 8'hff :
                                             (m == 0 && new_width == GangOne ? 8'hff : 8'h00)),
-            $sformatf("new context mask %h", ctx[presented].mask));
+          $sformatf("new context mask %h", ctx[presented].mask));
     end
   endtask
 
@@ -403,10 +412,18 @@ module tb_diverge_reuse;
     smask_t members = gang_slices(new_width);
     int span;
     string name;
+    string old_name;
 
-    name = $sformatf("%s, new gang of %0d, leader %s", (old_kind == OldLone) ? "old lone warp" :
-                     $sformatf("old gang of %0d", gang_size(old_width)), gang_size(new_width),
-                     leader_last ? "last" : "first");
+    if (old_kind == OldLone) old_name = "old lone warp";
+    else old_name = $sformatf("old gang of %0d", gang_size(old_width));
+    name = $sformatf(
+        "%s, new gang of %0d, leader %s",
+        old_name,
+        gang_size(
+            new_width
+        ),
+        leader_last ? "last" : "first"
+    );
     group_start();
     for (int gap = 0; gap <= MaxGap; gap++) begin
       span = (gang_size(new_width) - 1) * (gap + 1);
