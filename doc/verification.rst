@@ -323,7 +323,7 @@ means the test runs and is listed in the known-issues document.
        INVALID_OP record of groups whose lowest lanes have exited or wait in
        another split, against the model's halting groups)
      - unit-model, test-top
-     - known failing (the fault_lane tests)
+     - passes
    * - Load return buffer errors with their own classes
      - ret_sbe, ret_dbe
      - test-top
@@ -392,7 +392,7 @@ means the test runs and is listed in the known-issues document.
        written at every cycle of a window around a new CTA's first fills),
        and their full sweeps in the long run
      - unit-ras, unit-lsu, unit-fe, test-top, test-top-long
-     - known failing (the sweeps)
+     - passes
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
        case:sys_prodcons@sbe; case:sys_collector@sbe; scrub_same_bank
