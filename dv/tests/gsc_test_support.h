@@ -1321,8 +1321,8 @@ int run_scrub_clear(Bench& bench, const SimOptions& options);
 int run_scrub_clear_stride(Bench& bench, const SimOptions& options);
 
 // Tests of gsc_tests_sweep.cpp. A sweep writes CTRL at every offset from 0
-// to 40 cycles after the last acceptance (contiguous) and around the first
-// few fills of a run without the write.
+// to 40 cycles after the last acceptance (contiguous), around the first
+// fills of a run without the write, or both.
 int run_quiesce_sweep(Bench& bench, const SimOptions& options, const std::string& kernel, unsigned second_gang,
                       bool local_reset, bool contiguous, unsigned fills);
 int run_quiesce_sweep_full(Bench& bench, const SimOptions& options, bool local_reset);

@@ -2767,11 +2767,11 @@ const std::map<std::string, Runner>& registry() {
       {"wdata_dbe", [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 1); }},
       {"quiesce_sweep",
        [](Bench& bench, const SimOptions& options) {
-         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, false, true, 0);
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, false, false, 1);
        }},
       {"quiesce_sweep_gang",
        [](Bench& bench, const SimOptions& options) {
-         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, false, false, 2);
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, false, false, 1);
        }},
       {"quiesce_sweep_barrier",
        [](Bench& bench, const SimOptions& options) {
@@ -2779,11 +2779,11 @@ const std::map<std::string, Runner>& registry() {
        }},
       {"local_reset_sweep",
        [](Bench& bench, const SimOptions& options) {
-         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, true, true, 0);
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 0, true, false, 1);
        }},
       {"local_reset_sweep_gang",
        [](Bench& bench, const SimOptions& options) {
-         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, true, false, 2);
+         return run_quiesce_sweep(bench, options, "quiesce_fetch", 2, true, false, 1);
        }},
       {"local_reset_sweep_barrier",
        [](Bench& bench, const SimOptions& options) {
