@@ -27,7 +27,11 @@ added cases 78 and 79, both before their RTL. The plan's change that never
 drops a scrub added cases 80 to 84, and the review of its specification,
 before its RTL, added cases 85 to 91. The later change that holds a
 collector only when its scrub is refused, not on every corrected read, came
-after that review and has not been reviewed. Each fix below is part of
+after that review and has not been reviewed. Two mends were reviewed after
+their first RTL and added cases 92 to 96: decode drops the queued advance of
+a warp that is placed or killed, also in the cycle it is picked, and the AXI
+master takes an instruction fill whose slot fetch allocated before quiesce
+rose. Each fix below is part of
 the specification. The last column names the test or run that covers the
 case, or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -822,3 +826,49 @@ fail today.
      - low
      - proofs and documents follow the new order
      - make formal (coll_arb proofs)
+   * - 92
+     - an old lone warp's advance still waits in decode when its slot is
+       placed again as a gang leader; if a member were initialized before
+       the leader, or a leader's advance moved the members of a gang still
+       forming, the old advance would move a new member's context PC before
+       its initialization event read it
+     - low
+     - neither can happen: a gang's leader is initialized first and the
+       members follow one per cycle, and a warp counts as joined only once
+       every member is initialized; both are stated and asserted
+     - unit-diverge (the slot reuse testbench: gangs of two and four placed
+       leader first and last with 0 to 8 cycles between members)
+   * - 93
+     - the known issues described the divergence unit's check as "no advance
+       reaches a context that is not ready", but an advance that its
+       resolution overtook legally reaches a context that owes it
+     - low
+     - the text describes the check that runs (an advance finds its context
+       ready or owed)
+     - none needed
+   * - 94
+     - "a request taken in before quiesce rose counts as started" gives a
+       fill to a miss selected before quiesce and looked up after it, which
+       fetch does not allocate, and denies a load issued before quiesce that
+       reaches the LSU after it
+     - low
+     - the gates decide: an instruction issued before quiesce rose, and a
+       fill whose slot was allocated before then, are sent and answered
+     - unit-fe (a miss met by quiesce from its select on); make test-top
+       (quiesce_sweep, local_reset_sweep and their gang and barrier forms)
+   * - 95
+     - nothing said whether a local reset's own quiesce follows
+       CTRL.quiesce written during the sequence, or what the gates do after
+       it when CTRL.quiesce stays set
+     - medium
+     - the local reset keeps the gates closed while CTRL.local_reset reads
+       1, whatever CTRL.quiesce holds, and they then follow CTRL.quiesce
+     - unit-ras (local resets with CTRL.quiesce written 0 in each step, or
+       left at 1)
+   * - 96
+     - a fill started before quiesce and answered with SLVERR under it
+       gives no record until a warp fetches the line, and a local reset
+       before resume discards it with no record, count or interrupt
+     - low
+     - the interface states the outcome, and the known issues list it
+     - make test-top (quiesce_fill_error)
