@@ -105,8 +105,8 @@ fail today.
    * - 9
      - quiesce did not stop fetch, so a local reset orphans a line fill
      - high
-     - quiesce stops fetch and issue and closes AR and AW to new work;
-       quiesced only with nothing outstanding
+     - quiesce stops fetch and issue, so no new read or write starts, and
+       reports quiesced only with nothing outstanding
      - RAS unit test (sequence, and CTRL.quiesce written during it); fetch
        unit test (quiesce window); top-level reset tests
    * - 10
