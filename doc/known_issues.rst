@@ -402,8 +402,7 @@ Design weaknesses
   quiesce and answered with an error under it leaves only a failed line in the
   I-cache. A local reset before resume invalidates that line, and the L2's
   error answer then leaves no record, no count in the AXI counter and no
-  interrupt. This was found by reading gsc_ifetch and gsc_decode_fault, and no
-  test runs it.
+  interrupt. quiesce_fill_error runs both cases in make test-top and passes.
 * The idle bit leaves out the CTA unit's staging register and placement
   engine, so STATUS.quiesced can rise while an accepted CTA is still being
   placed (CTRL.quiesce written a few cycles after the acceptance). STATUS then

@@ -396,7 +396,8 @@ means the test runs and is listed in the known-issues document.
        warp's last memory instruction); quiesce_sweep, quiesce_sweep_gang,
        quiesce_sweep_barrier and the three local_reset_sweep tests (CTRL
        written at every cycle of a window around a new CTA's first fills),
-       and their full sweeps in the long run
+       and their full sweeps in the long run; quiesce_fill_error (a fill
+       that fails under quiesce, then resume or local reset)
      - unit-ras, unit-lsu, unit-cta, unit-fe, test-top, test-top-long
      - passes
    * - Correctable errors fixed inline and scrubbed
@@ -684,6 +685,10 @@ Corner cases
    * - Quiesce with precise mode off after a failed load that later memory
        instructions follow
      - imprecise_axi_quiesce
+     - test-top
+   * - An instruction fill sent and answered with SLVERR under quiesce,
+       then resumed or ended by a local reset
+     - quiesce_fill_error
      - test-top
    * - Local reset with 64 reads outstanding
      - local_reset waits for at least four reads, not 64. Unit lsu reaches 64

@@ -87,6 +87,7 @@ class AxiL2 {
   void write32(uint32_t addr, uint32_t value);
   const std::map<uint32_t, uint32_t>& words() const { return memory_; }
   void add_error_region(const L2ErrorRegion& region) { regions_.push_back(region); }
+  void clear_error_regions() { regions_.clear(); }
   void clear_memory() {
     memory_.clear();
     regions_.clear();

@@ -1097,16 +1097,18 @@ inline bool start_traffic(Test& test, Bench& bench, const std::string& name, boo
 
 struct LocalReset {
   bool done = false;
+  uint64_t written = 0;  // cycle of the CTRL write
   uint64_t first_report = 0;
   uint64_t last_report = 0;
   uint64_t accepted = 0;
 };
 
 // The limit counts from the CTRL write, or with from_last_response from the
-// later of the write and the L2's last response
+// later of the write and the L2's last response. at_first_report runs at the
+// first ABORTED report, before the next CTA is offered.
 inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::string& kernel,
                                           const CtaDesc& after, uint64_t limit, bool from_last_response = false,
-                                          bool note = true) {
+                                          bool note = true, const std::function<void()>& at_first_report = nullptr) {
   LocalReset reset;
   bench.distributor.clear_queue();
   bench.distributor.set_max_gap(0);
@@ -1129,6 +1131,7 @@ inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::s
         if (!reset.first_report) {
           reset.first_report = cycle;
           bench.l2.new_epoch(cycle);
+          if (at_first_report) at_first_report();
           bench.distributor.push(Test::to_bits(after));
         }
         reset.last_report = cycle;
@@ -1145,6 +1148,7 @@ inline LocalReset local_reset_with_launch(Test& test, Bench& bench, const std::s
   // the first cycles after the core reset ends
   bench.apb_write(kRegCtrl, kCtrlLocalReset | kCtrlPolicy);
   uint64_t start = bench.cycle();
+  reset.written = start;
   auto deadline = [&] {
     return (from_last_response ? std::max(start, bench.l2.stats().last_response) : start) + limit;
   };
@@ -1327,6 +1331,7 @@ int run_quiesce_sweep(Bench& bench, const SimOptions& options, const std::string
                       bool local_reset, bool contiguous, unsigned fills);
 int run_quiesce_sweep_full(Bench& bench, const SimOptions& options, bool local_reset);
 int run_fault_lane(Bench& bench, const SimOptions& options, unsigned gang);
+int run_quiesce_fill_error(Bench& bench, const SimOptions& options);
 
 // Test of gsc_tests_reuse.cpp
 int run_slot_reuse(Bench& bench, const SimOptions& options);

@@ -2797,6 +2797,7 @@ const std::map<std::string, Runner>& registry() {
       {"fault_lane", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 1); }},
       {"fault_lane_gang2", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 2); }},
       {"fault_lane_gang4", [](Bench& bench, const SimOptions& options) { return run_fault_lane(bench, options, 4); }},
+      {"quiesce_fill_error", run_quiesce_fill_error},
       {"wdata_dbe_gang4",
        [](Bench& bench, const SimOptions& options) { return run_wdata_error(bench, options, true, 4); }},
   };

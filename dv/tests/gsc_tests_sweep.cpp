@@ -15,6 +15,10 @@ constexpr uint64_t kReportAllowance = 200;  // for the ABORTED reports and the 1
 constexpr unsigned kFirstFillId = 64;
 constexpr uint32_t kSecondCtaId = 1;
 constexpr uint32_t kAfterCtaId = 100;
+constexpr unsigned kLastBeat = 3;
+constexpr unsigned kErrCounters = 8;
+constexpr uint32_t kIrqFault = 1u << 1;
+constexpr uint32_t kLineBytes = 128;
 
 struct Sweep {
   std::string kernel;
@@ -87,6 +91,34 @@ std::set<uint64_t> sweep_offsets(Test& test, Bench& bench, const Kernel& kernel,
   return offsets;
 }
 
+// Polls STATUS after a quiesce write until quiesced, bounded from the later of
+// the write and the L2's last response, then holds the core for a while.
+// Returns false when STATUS.quiesced did not rise in time.
+bool hold_quiesced(Test& test, Bench& bench, const std::string& name, uint64_t written) {
+  uint32_t status = 0;
+  while (!(status & kStatusQuiesced) &&
+         bench.cycle() < std::max(written, bench.l2.stats().last_response) + kQuiesceLimit)
+    status = bench.apb_read(kRegStatus).data;
+  if (!(status & kStatusQuiesced)) {
+    test.fail(name,
+              "STATUS.quiesced within " + std::to_string(kQuiesceLimit) +
+                  " cycles of the later of the write and the L2's last response",
+              "STATUS " + hex(status) + ", " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
+    return false;
+  }
+  if (!bench.l2.idle())
+    test.fail(name, "nothing outstanding at the L2 with STATUS.quiesced",
+              std::to_string(bench.l2.reads_outstanding()) + " reads and " +
+                  std::to_string(bench.l2.writes_outstanding()) + " writes");
+  uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
+  uint64_t issues = bench.monitor.slice_issues();
+  bench.run(kQuiescedHold);
+  if (bench.l2.stats().reads + bench.l2.stats().writes != requests || bench.monitor.slice_issues() != issues)
+    test.fail(name, "no issue and no AXI request while quiesced", "activity");
+  return true;
+}
+
 // One quiesce point: a fresh reset, CTRL.quiesce written offset cycles after
 // the last acceptance, then cleared, and the CTAs compared with the model.
 // Returns false when STATUS.quiesced did not rise in time.
@@ -102,29 +134,7 @@ bool quiesce_point(Test& test, Bench& bench, const Kernel& kernel, const Sweep& 
     if (!accepted) return;
     bench.run_until([&] { return bench.cycle() >= accepted + offset; }, offset + 1);
     bench.apb_write(kRegCtrl, kCtrlPolicy | kCtrlQuiesce);
-    uint64_t written = bench.cycle();
-    uint32_t status = 0;
-    while (!(status & kStatusQuiesced) &&
-           bench.cycle() < std::max(written, bench.l2.stats().last_response) + kQuiesceLimit)
-      status = bench.apb_read(kRegStatus).data;
-    if (!(status & kStatusQuiesced)) {
-      quiesced = false;
-      test.fail(scenario.kernel,
-                "STATUS.quiesced within " + std::to_string(kQuiesceLimit) +
-                    " cycles of the later of the write and the L2's last response",
-                "STATUS " + hex(status) + ", " + std::to_string(bench.l2.reads_outstanding()) + " reads and " +
-                    std::to_string(bench.l2.writes_outstanding()) + " writes outstanding");
-    } else {
-      if (!bench.l2.idle())
-        test.fail(scenario.kernel, "nothing outstanding at the L2 with STATUS.quiesced",
-                  std::to_string(bench.l2.reads_outstanding()) + " reads and " +
-                      std::to_string(bench.l2.writes_outstanding()) + " writes");
-      uint64_t requests = bench.l2.stats().reads + bench.l2.stats().writes;
-      uint64_t issues = bench.monitor.slice_issues();
-      bench.run(kQuiescedHold);
-      if (bench.l2.stats().reads + bench.l2.stats().writes != requests || bench.monitor.slice_issues() != issues)
-        test.fail(scenario.kernel, "no issue and no AXI request while quiesced", "activity");
-    }
+    quiesced = hold_quiesced(test, bench, scenario.kernel, bench.cycle());
     bench.apb_write(kRegCtrl, kCtrlPolicy);
   };
   test.mark_issue_base();
@@ -230,6 +240,142 @@ unsigned check_halt_records(Test& test, const Scenario& scenario, const RunResul
   return matched;
 }
 
+// What the L2 saw of one line's instruction fill from a cycle on: the first
+// AR and the last R beat of that burst, 0 when not seen
+struct FillSeen {
+  uint64_t request = 0;
+  uint64_t answer = 0;
+};
+
+FillSeen fill_of_line(Bench& bench, uint32_t line, uint64_t from) {
+  FillSeen seen;
+  for (const auto& transfer : bench.l2.transfers()) {
+    if (transfer.id < kFirstFillId || transfer.addr != line || transfer.cycle < from) continue;
+    if (transfer.channel == 'A' && !seen.request) seen.request = transfer.cycle;
+    if (transfer.channel == 'R' && seen.request && !seen.answer && transfer.beat == kLastBeat)
+      seen.answer = transfer.cycle;
+  }
+  return seen;
+}
+
+// No record held, every error counter and IRQ_STATUS zero, and irq_o never high
+void check_nothing_recorded(Test& test, Bench& bench, const std::string& name, const std::string& when) {
+  uint32_t held = bench.apb_read(kRegRecStatus).data;
+  if (held) {
+    uint32_t head = bench.apb_read(kRegRecWord).data;
+    test.fail(name, "REC_STATUS 0 " + when,
+              hex(held) + ", head record of class " + class_name((head >> 25) & 0x1f));
+  }
+  for (unsigned counter = 0; counter < kErrCounters; counter++) {
+    uint32_t count = bench.apb_read(kRegErrCount + 4 * counter).data;
+    if (count) test.fail(name, "ERR_COUNT" + std::to_string(counter) + " 0 " + when, std::to_string(count));
+  }
+  uint32_t irq = bench.apb_read(kRegIrqStatus).data;
+  if (irq) test.fail(name, "IRQ_STATUS 0 " + when, hex(irq));
+  if (bench.irq_seen()) test.fail(name, "irq_o low " + when, "high from cycle " + std::to_string(bench.irq_rise()));
+}
+
+// CTRL.quiesce written offset cycles after the acceptance. While quiesced
+// nothing may be recorded, counted or raised, and once quiesce is cleared
+// the CTA must fault as the model gives it, with one AXI_FILL record.
+// Returns true when the failed line's AR went out under quiesce.
+bool fill_quiesce_point(Test& test, Bench& bench, const Kernel& kernel, uint32_t line, uint64_t offset) {
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  scenario.kernel = kernel.name + " quiesce at +" + std::to_string(offset);
+  uint64_t written = 0, cleared = 0;
+  bool answered_before = false;
+  scenario.after_launch = [&] {
+    uint64_t accepted = last_acceptance(test, bench, scenario.kernel, scenario.ctas.size());
+    if (!accepted) return;
+    bench.run_until([&] { return bench.cycle() >= accepted + offset; }, offset + 1);
+    bench.apb_write(kRegCtrl, kCtrlPolicy | kCtrlQuiesce);
+    written = bench.cycle();
+    bool quiesced = hold_quiesced(test, bench, scenario.kernel, written);
+
+    // A fill answered before the write may already have been fetched
+    FillSeen seen = fill_of_line(bench, line, 0);
+    answered_before = seen.answer && seen.answer <= written;
+    if (quiesced && !answered_before)
+      check_nothing_recorded(test, bench, scenario.kernel, "while quiesced");
+    bench.apb_write(kRegCtrl, kCtrlPolicy);
+    cleared = bench.cycle();
+  };
+  bench.l2.clear_transfers();
+  test.mark_issue_base();
+  RunResult result;
+  test.run(scenario, result);
+
+  unsigned fills = count_class(result.records, kErrAxiFill);
+  if (fills != 1) test.fail(scenario.kernel, "one AXI_FILL record after resume", std::to_string(fills));
+  uint32_t axi = bench.apb_read(kRegErrCount + 4 * kErrCountAxi).data;
+  if (axi != 1) test.fail(scenario.kernel, "ERR_COUNT6 1 after resume", std::to_string(axi));
+  uint32_t irq = bench.apb_read(kRegIrqStatus).data;
+  if (irq != kIrqFault) test.fail(scenario.kernel, "IRQ_STATUS " + hex(kIrqFault) + " after resume", hex(irq));
+  if (cleared && !answered_before && bench.irq_seen() && bench.irq_rise() <= cleared)
+    test.fail(scenario.kernel, "irq_o raised after quiesce was cleared at cycle " + std::to_string(cleared),
+              "high from cycle " + std::to_string(bench.irq_rise()));
+  FillSeen seen = fill_of_line(bench, line, 0);
+  if (test.options().verbose)
+    std::printf("%s: written at %llu, cleared at %llu, fill AR at %llu, answered at %llu\n", scenario.kernel.c_str(),
+                static_cast<unsigned long long>(written), static_cast<unsigned long long>(cleared),
+                static_cast<unsigned long long>(seen.request), static_cast<unsigned long long>(seen.answer));
+  return written && seen.request > written && seen.request <= cleared;
+}
+
+// CTRL.local_reset written offset cycles after the acceptance. The CTA must
+// report ABORTED with no record, count or interrupt, and a CTA launched after
+// the reset must run the whole kernel exactly. The L2 stops failing the line
+// at the first ABORTED report, so that a failed line kept through the reset
+// would fault the new CTA. Returns true when the failed line's AR went out
+// under the reset's quiesce.
+bool fill_reset_point(Test& test, Bench& bench, const Kernel& kernel, uint32_t line, uint64_t offset) {
+  std::string name = kernel.name + " local reset at +" + std::to_string(offset);
+  Scenario scenario = case_scenario(kernel, Variant{}, true);
+  test.load_memory(scenario);
+  bench.distributor.clear_queue();
+  bench.distributor.clear_history();
+  bench.monitor.clear_traces();
+  bench.l2.clear_transfers();
+  bench.reset(10);
+  test.setup(name, true);
+  for (const auto& desc : scenario.ctas) bench.distributor.push(Test::to_bits(desc));
+  uint64_t accepted = last_acceptance(test, bench, name, scenario.ctas.size());
+  if (!accepted) return false;
+  bench.run_until([&] { return bench.cycle() >= accepted + offset; }, offset + 1);
+  for (const auto& desc : scenario.ctas)
+    if (bench.distributor.reports().count(desc.cta_id))
+      test.fail(name, "CTA " + std::to_string(desc.cta_id) + " still running at the write", "already reported");
+
+  CtaDesc after = case_desc(kernel.header, kAfterCtaId);
+  LocalReset reset = local_reset_with_launch(test, bench, name, after, kQuiesceLimit + kReportAllowance, true, false,
+                                             [&] { bench.l2.clear_error_regions(); });
+  FillSeen seen = fill_of_line(bench, line, 0);
+  bool reached = reset.first_report && seen.request > reset.written && seen.request < reset.first_report;
+  if (test.options().verbose)
+    std::printf("%s: written at %llu, first report at %llu, fill AR at %llu, answered at %llu\n", name.c_str(),
+                static_cast<unsigned long long>(reset.written), static_cast<unsigned long long>(reset.first_report),
+                static_cast<unsigned long long>(seen.request), static_cast<unsigned long long>(seen.answer));
+  if (!reset.done) return reached;
+  check_aborted(test, bench, name, scenario.ctas);
+
+  // A fill answered before the write may already have been fetched
+  bool answered_before = seen.answer && seen.answer <= reset.written;
+  for (const auto& desc : scenario.ctas) {
+    auto report = bench.distributor.reports().find(desc.cta_id);
+    if (answered_before || report == bench.distributor.reports().end()) continue;
+    Record first = to_record(report->second.done.first_error);
+    if (!(first == Record{}))
+      test.fail(name, "CTA " + std::to_string(desc.cta_id) + " first error all zero", describe(first));
+  }
+
+  Kernel healed = kernel;
+  healed.name = name;
+  healed.header.errors.clear();
+  if (reset.accepted) run_after_reset(test, bench, healed, after);
+  if (!answered_before) check_nothing_recorded(test, bench, name, "after the local reset and the next CTA");
+  return reached;
+}
+
 }  // namespace
 
 // Lone warps, or one gang of two or four per CTA
@@ -272,6 +418,62 @@ int run_quiesce_sweep_full(Bench& bench, const SimOptions& options, bool local_r
       {"quiesce_fetch", 0}, {"quiesce_fetch", 2}, {"quiesce_barrier", 0}};
   for (const auto& [kernel, second_gang] : setups)
     run_sweep(test, bench, Sweep{kernel, second_gang, local_reset, true, kEveryFill});
+  return test.finish();
+}
+
+// fault_fetch with CTRL written from 10 cycles before the failed line's fill
+// reaches AR to 2 cycles after, once with quiesce and once with local reset
+int run_quiesce_fill_error(Bench& bench, const SimOptions& options) {
+  Test test(bench, options);
+  Kernel kernel;
+  if (!test.load_kernel("fault_fetch", kernel)) return test.finish();
+  auto region = std::find_if(kernel.header.errors.begin(), kernel.header.errors.end(),
+                             [](const ErrorRegion& candidate) { return candidate.on_fetch; });
+  if (region == kernel.header.errors.end()) {
+    test.fail(kernel.name, "an error region on fetches", "none");
+    return test.finish();
+  }
+  const uint32_t line = region->base & ~(kLineBytes - 1);
+  apply_l2_profile(bench.l2.config(), "fixed");
+  bench.distributor.set_max_gap(0);
+  bench.l2.config().keep_log = true;
+
+  Scenario reference = case_scenario(kernel, Variant{}, true);
+  reference.kernel = kernel.name + " without the write";
+  uint64_t accepted = 0;
+  reference.after_launch = [&] { accepted = last_acceptance(test, bench, reference.kernel, reference.ctas.size()); };
+  bench.l2.clear_transfers();
+  test.mark_issue_base();
+  RunResult result;
+  test.run(reference, result);
+  FillSeen seen = fill_of_line(bench, line, accepted);
+  if (!accepted || !seen.request || !seen.answer) {
+    test.fail(reference.kernel, "a fill of " + hex(line) + " after the acceptance, answered", "none");
+    bench.l2.config().keep_log = false;
+    return test.finish();
+  }
+  uint64_t at = seen.request - accepted;
+  if (test.options().verbose)
+    std::printf("%s: accepted at %llu, fill AR at %llu\n", reference.kernel.c_str(),
+                static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(seen.request));
+  test.note(reference.kernel + ": fill of " + hex(line) + " at AR " + std::to_string(at) +
+            " cycles after the acceptance, answered " + std::to_string(seen.answer - seen.request) + " cycles later");
+
+  std::string quiesce_reached, reset_reached;
+  for (uint64_t offset = at > kFillBefore ? at - kFillBefore : 0; offset <= at + kFillAfter; offset++) {
+    std::string point = std::to_string(offset);
+    if (fill_quiesce_point(test, bench, kernel, line, offset))
+      quiesce_reached += (quiesce_reached.empty() ? "" : ", ") + point;
+    if (fill_reset_point(test, bench, kernel, line, offset))
+      reset_reached += (reset_reached.empty() ? "" : ", ") + point;
+  }
+  bench.l2.config().keep_log = false;
+
+  if (quiesce_reached.empty()) test.fail(kernel.name, "the failed fill sent under quiesce at some offset", "none");
+  if (reset_reached.empty())
+    test.fail(kernel.name, "the failed fill sent under the local reset's quiesce at some offset", "none");
+  test.note("failed fill sent under quiesce at offsets " + (quiesce_reached.empty() ? "none" : quiesce_reached) +
+            ", under the local reset at offsets " + (reset_reached.empty() ? "none" : reset_reached));
   return test.finish();
 }
 
