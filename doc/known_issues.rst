@@ -9,11 +9,10 @@ tests).
 
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this list
-free of missing features, data corruption and hangs. Every unit of the
-two-slice build, slice 1 included, now lays out clean and equal with the
-ports of each corner timed against that corner's clock tree, but six units
-were laid out before their latest RTL changes, the full build misses 400 MHz
-on the layout estimate, and CI misses its time targets.
+free of missing features, data corruption and hangs. No data corruption or
+hang is known. The README's unit layouts ran on earlier RTL of ten units,
+the full build misses 400 MHz on the layout estimate, and CI misses its time
+targets.
 
 Failing tests
 -------------
@@ -157,9 +156,10 @@ Verification gaps
   otherwise keeps the ports idle, so unknown values under heavier traffic
   are checked only in two states, from a random start.
 * The unit layouts (make pnr) of the README's table ran on the RTL of the
-  previous revision. gsc_collector, gsc_regfile, gsc_decode, gsc_lsu_smem,
-  gsc_lsu_write, gsc_lsu_axi and gsc_lsu_return have changed since and have
-  not been laid out again. No layout of the whole two-slice build or of the
+  previous revision. gsc_collector, gsc_regfile, gsc_decode, gsc_ifetch,
+  gsc_cta, gsc_diverge, gsc_lsu_smem, gsc_lsu_write, gsc_lsu_axi and
+  gsc_lsu_return have changed since and have not been laid out again. No
+  layout of the whole two-slice build or of the
   full build has been run, so the paths between units are timed only by
   synthesis, against the 500 ps port delays of the unit constraints. A full
   make pnr leaves about 50 GB of flow folders unless their intermediate
