@@ -66,10 +66,12 @@ pnr-macros:
 pnr-macros-table:
 	python3 syn/layout/check_layout.py --table $(PNR_DIR) $(PNR_MACRO_UNITS)
 
-# The synthesis list with the macro trial added
+# The synthesis list with the macro trial added. Both lists are replaced by
+# a rename, because units run side by side read them while another writes.
 pnr-list: synth-list
 	@mkdir -p $(PNR_DIR)
-	@{ cat $(SYNTH_DIR)/gsc_core_syn.f; echo syn/layout/gsc_macro_trial.sv; } > $(PNR_DIR)/pnr_syn.f
+	@{ cat $(SYNTH_DIR)/gsc_core_syn.f; echo syn/layout/gsc_macro_trial.sv; } > $(PNR_DIR)/pnr_syn.f.$$$$ \
+	  && mv -f $(PNR_DIR)/pnr_syn.f.$$$$ $(PNR_DIR)/pnr_syn.f
 
 # Each unit runs in three steps, which can also be run alone
 $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:

@@ -51,7 +51,8 @@ synth-list:
 	@mkdir -p $(SYNTH_DIR)
 	@{ echo $(SYNTH_PKG); \
 	   sed -e '/gsc_ram_sp\.sv/d' -e '/gsc_ram_1r1w\.sv/d' $(CORE_F); \
-	   printf '%s\n' $(SYNTH_RAMS) $(SYNTH_EXTRA); } > $(SYNTH_DIR)/gsc_core_syn.f
+	   printf '%s\n' $(SYNTH_RAMS) $(SYNTH_EXTRA); } > $(SYNTH_DIR)/gsc_core_syn.f.$$$$ \
+	  && mv -f $(SYNTH_DIR)/gsc_core_syn.f.$$$$ $(SYNTH_DIR)/gsc_core_syn.f
 
 synth: synth-list
 	@mkdir -p $(SYNTH_DIR)/gsc_core
