@@ -44,16 +44,37 @@ PNR_PARAMETERS_gsc_regfile_s1 := Slice=1
 PNR_PARAMETERS_gsc_exec_s1 := Slice=1
 
 PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+ASAP7_FAST_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_FF_nldm_211120.lib.gz \
+  INVBUF_RVT_FF_nldm_220122.lib.gz \
+  OA_RVT_FF_nldm_211120.lib.gz \
+  SEQ_RVT_FF_nldm_220123.lib \
+  SIMPLE_RVT_FF_nldm_211120.lib.gz)
+
+# The assembled two-slice core. The write table's own layout is left out,
+# because the L1's layout contains it.
+PNR_ASSEMBLY_UNITS := $(filter-out gsc_lsu_write,$(PNR_UNITS))
+PNR_ASSEMBLY_DIR := $(PNR_DIR)/assembly
+PNR_ASSEMBLY_PATHS ?= 20
+# gsc_ras and gsc_lsu_axi take type parameters, which a black box cannot, so
+# they are kept whole with the ports of their text and replaced afterwards
+PNR_ASSEMBLY_KEPT := gsc_ras gsc_lsu_axi
+PNR_ASSEMBLY_BOXES := $(filter-out $(PNR_ASSEMBLY_KEPT),$(sort $(foreach unit,$(PNR_ASSEMBLY_UNITS),$(call PNR_TOP,$(unit)))))
+PNR_ASSEMBLY_ENV := ASSEMBLY_DIR=$(PNR_ASSEMBLY_DIR) ASSEMBLY_TOP=gsc_core_reduced \
+  ASSEMBLY_SDC=$(abspath $(SYNTH_SDC)) ASSEMBLY_PATHS=$(PNR_ASSEMBLY_PATHS) PLATFORM_DIR=$(ASAP7_DIR) \
+  TECH_LEF=$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef SC_LEF=$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  WC_LIB_FILES="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" BC_LIB_FILES="$(ASAP7_FAST_LIBS) $(ASAP7_MACRO_LIBS)"
 space := $(subst ,, )
 comma := ,
 
-.PHONY: pnr pnr-table pnr-macros pnr-macros-table pnr-list \
+.PHONY: pnr pnr-table pnr-macros pnr-macros-table pnr-list pnr-assembly \
   $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_ALL_UNITS)))
 
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
-	$(MAKE) --no-print-directory pnr-table; exit $$status
+	$(MAKE) --no-print-directory pnr-table; \
+	$(MAKE) --no-print-directory pnr-assembly || status=1; exit $$status
 
 pnr-table:
 	python3 syn/layout/check_layout.py --table $(PNR_DIR) $(PNR_UNITS)
@@ -128,3 +149,24 @@ $(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%: pnr-list
 	  "budget_wall_s: 3600" > $(PNR_DIR)/$*/eq/job.yaml
 	cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  echo $$? > equivalence.rc; tail -n 5 eqcheck.log; test $$(cat equivalence.rc) = 0
+
+# Timing of the assembled core from the routed units: the glue synthesized
+# with the units as boxes, buffered, then linked with every routed netlist
+# and its parasitics
+pnr-assembly: SYNTH_THREADS = $(PNR_CORES)
+pnr-assembly: pnr-list
+	@rm -rf $(PNR_ASSEMBLY_DIR)
+	@mkdir -p $(PNR_ASSEMBLY_DIR)/glue
+	@{ cat $(PNR_DIR)/pnr_syn.f; echo $(REDUCED_TOP); } > $(PNR_ASSEMBLY_DIR)/glue.f
+	$(SYNTH_RUN) top gsc_core_reduced blackboxes "$(PNR_ASSEMBLY_BOXES)" kept_ports "$(PNR_ASSEMBLY_KEPT)" \
+	  files $(PNR_ASSEMBLY_DIR)/glue.f out $(PNR_ASSEMBLY_DIR)/glue \
+	  > $(PNR_ASSEMBLY_DIR)/glue/synth.log 2>&1 || { tail -n 40 $(PNR_ASSEMBLY_DIR)/glue/synth.log; exit 1; }
+	python3 syn/layout/assembly_netlist.py --glue $(PNR_ASSEMBLY_DIR)/glue/gsc_core_reduced.v \
+	  --top gsc_core_reduced --pnr $(PNR_DIR) --out $(PNR_ASSEMBLY_DIR) $(PNR_ASSEMBLY_UNITS) \
+	  > $(PNR_ASSEMBLY_DIR)/instances.txt
+	$(PNR_ASSEMBLY_ENV) $(LAYPNR) -exit -no_splash -threads $(PNR_CORES) syn/layout/assembly_glue.tcl \
+	  > $(PNR_ASSEMBLY_DIR)/glue.log 2>&1 || { tail -n 20 $(PNR_ASSEMBLY_DIR)/glue.log; exit 1; }
+	$(PNR_ASSEMBLY_ENV) $(LAYPNR) -exit -no_splash -threads $(PNR_CORES) syn/layout/assembly_timing.tcl \
+	  > $(PNR_ASSEMBLY_DIR)/timing.log 2>&1 || { tail -n 20 $(PNR_ASSEMBLY_DIR)/timing.log; exit 1; }
+	python3 syn/layout/check_layout.py --assembly $(PNR_ASSEMBLY_DIR) $(PNR_ASSEMBLY_UNITS) \
+	  > $(PNR_ASSEMBLY_DIR)/check.txt; status=$$?; cat $(PNR_ASSEMBLY_DIR)/check.txt; exit $$status

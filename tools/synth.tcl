@@ -1,7 +1,7 @@
 # Synthesis of one Greta-SC build at the ASAP7 slow corner, run from synth.mk
 
 # Settings as key and value pairs
-array set option {threads 4 dont_use {} keep {} parameters {} stages {} effort medium}
+array set option {threads 4 dont_use {} keep {} parameters {} stages {} effort medium blackboxes {} kept_ports {}}
 foreach {key value} $argv {
   set option($key) $value
 }
@@ -28,6 +28,9 @@ set_design_rules -same_polarity
 if {[llength $option(keep)] > 0} {
   set_keep_hierarchy $option(keep)
 }
+if {[llength $option(kept_ports)] > 0} {
+  set_keep_hierarchy -ports $option(kept_ports)
+}
 set sources {}
 set list [open $option(files)]
 foreach line [split [read $list] \n] {
@@ -41,6 +44,14 @@ close $list
 set parameter_args {}
 foreach parameter $option(parameters) {
   lappend parameter_args -parameter $parameter
+}
+# Black boxes are named by their parameters (box__hash), because some take
+# types, which a netlist cannot pass on
+foreach module $option(blackboxes) {
+  lappend parameter_args -blackbox $module
+}
+if {[llength $option(blackboxes)] > 0} {
+  lappend parameter_args -boxes_by_parameters
 }
 read_rtl -top $option(top) {*}$parameter_args {*}$sources
 link_design $option(top)
