@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check one unit's layout reports, or print the results table of several."""
+"""Check one unit's layout reports, print the results table of several, or check the assembled timing."""
 import re
 import sys
 from pathlib import Path
@@ -87,12 +87,98 @@ def table(build, units):
     print("\n".join(lines + [rule]))
 
 
+ASSEMBLY_SUMMARY = re.compile(r"^(setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) failing (\d+)$")
+ASSEMBLY_PATH = re.compile(r"^path (setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) (\S+) (\S+)$")
+ASSEMBLY_COUNT = re.compile(r"^(units|boundary_pins) (\d+)$")
+INDEX = re.compile(r"\[\d+\]")
+
+
+def register_group(pin, units):
+    """Unit and register of a path's start or end, with indices folded."""
+    if "/" not in pin:
+        return "port", INDEX.sub("[*]", pin)
+    owner, _, rest = pin.partition("/")
+    unit = owner if owner in units else "glue"
+    cell = (rest if unit != "glue" else pin).rsplit("/", 1)[0]
+    return unit, INDEX.sub("[*]", cell.split("$")[0])
+
+
+def assembly(folder, units, groups=8):
+    """Check the assembled timing report and print its summary and worst path groups."""
+    path = Path(folder) / "assembly.rpt"
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    summary, counts, paths = {}, {}, []
+    for line in path.read_text().splitlines():
+        if match := ASSEMBLY_SUMMARY.match(line):
+            summary[match.group(1, 2, 3)] = (float(match.group(4)), int(match.group(5)))
+        elif match := ASSEMBLY_PATH.match(line):
+            paths.append((match.group(1, 2, 3), float(match.group(4)), match.group(5), match.group(6)))
+        elif match := ASSEMBLY_COUNT.match(line):
+            counts[match.group(1)] = int(match.group(2))
+        else:
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+    if counts.get("units") != len(units):
+        raise ValueError(f"{path}: {counts.get('units')} units timed, {len(units)} listed")
+    if not counts.get("boundary_pins"):
+        raise ValueError(f"{path}: no boundary pins")
+    failures = []
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            for scope in ("all", "boundary"):
+                if (check, corner, scope) not in summary:
+                    raise ValueError(f"{path}: no line for {check} {corner} {scope}")
+                slack, failing = summary[check, corner, scope]
+                print(f"{check} {corner} {scope}: worst {slack:,.0f} ps, {failing:,} failing endpoints")
+                if slack < 0:
+                    failures.append(f"{check} {corner} {scope} {slack:.2f}")
+    limits = Path(folder) / "glue_limits.rpt"
+    if not limits.is_file():
+        raise ValueError(f"missing report {limits}")
+    violations = sum("VIOLATED" in line for line in limits.read_text().splitlines())
+    if violations:
+        failures.append(f"glue limits violated at {violations} pins")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            worst, kinds = {}, {}
+            for key, slack, start, end in paths:
+                if key != (check, corner, "boundary"):
+                    continue
+                group = register_group(start, units) + register_group(end, units)
+                count, least = worst.get(group, (0, slack))
+                worst[group] = (count + 1, min(least, slack))
+                if slack < 0:
+                    kind = next((k for k in ("port", "glue") if k in (group[0], group[2])), "units")
+                    count, least = kinds.get(kind, (0, slack))
+                    kinds[kind] = (count + 1, min(least, slack))
+            for kind, label in (("units", "unit to unit"), ("glue", "from or to a glue register"),
+                                ("port", "from or to a core port")):
+                count, least = kinds.get(kind, (0, 0.0))
+                if count:
+                    print(f"{check} {corner} failing endpoints, {label}: {count:,}, worst {least:,.0f} ps")
+            ranked = sorted(worst.items(), key=lambda item: item[1][1])[:groups]
+            print(f"worst {check} {corner} boundary groups (start unit, register, end unit, register):")
+            for (start_unit, start, end_unit, end), (count, slack) in ranked:
+                print(f"  {slack:9,.0f} ps {count:6,} paths  {start_unit} {start} -> {end_unit} {end}")
+    return failures
+
+
 def main():
     if len(sys.argv) > 2 and sys.argv[1] == "--table":
         table(sys.argv[2], sys.argv[3:])
         return 0
+    if len(sys.argv) > 3 and sys.argv[1] == "--assembly":
+        try:
+            failures = assembly(sys.argv[2], sys.argv[3:])
+        except ValueError as error:
+            print(f"assembly: FAIL: {error}")
+            return 1
+        for failure in failures:
+            print(f"assembly: FAIL: {failure}")
+        return 1 if failures else 0
     if len(sys.argv) != 3:
-        print("usage: check_layout.py FLOW_DIR UNIT | --table BUILD_DIR UNIT...", file=sys.stderr)
+        print("usage: check_layout.py FLOW_DIR UNIT | --table BUILD_DIR UNIT... | --assembly DIR UNIT...",
+              file=sys.stderr)
         return 2
     try:
         figures, failures = check(sys.argv[1], sys.argv[2])

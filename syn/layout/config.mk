@@ -30,6 +30,12 @@ ifneq ($(filter macro_%,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 20
 endif
 
+# At 50% the router left a short between two of decode's M7 pins at the die
+# edge, so its 20,700 ports get the longer edges of a core at 45%
+ifeq ($(DESIGN_NICKNAME),gsc_decode)
+export CORE_UTILIZATION = 45
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
