@@ -63,6 +63,7 @@ PNR_ASSEMBLY_BOXES := $(filter-out $(PNR_ASSEMBLY_KEPT),$(sort $(foreach unit,$(
 PNR_ASSEMBLY_ENV := ASSEMBLY_DIR=$(PNR_ASSEMBLY_DIR) ASSEMBLY_TOP=gsc_core_reduced \
   ASSEMBLY_SDC=$(abspath $(SYNTH_SDC)) ASSEMBLY_PATHS=$(PNR_ASSEMBLY_PATHS) PLATFORM_DIR=$(ASAP7_DIR) \
   TECH_LEF=$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef SC_LEF=$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  MACRO_LEFS="$(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)" \
   WC_LIB_FILES="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" BC_LIB_FILES="$(ASAP7_FAST_LIBS) $(ASAP7_MACRO_LIBS)"
 space := $(subst ,, )
 comma := ,
