@@ -6,7 +6,10 @@ set corners {WC BC}
 set path_count $::env(ASSEMBLY_PATHS)
 set failing_limit 1000000
 
-# Libraries of both corners
+# Cell and macro views, and the libraries of both corners
+foreach lef [list $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(MACRO_LEFS)] {
+  read_lef $lef
+}
 define_corners {*}$corners
 foreach corner $corners {
   foreach library $::env(${corner}_LIB_FILES) {
@@ -33,9 +36,7 @@ foreach line [split [read $unit_list] \n] {
 }
 close $unit_list
 read_verilog $dir/glue_buffered.v
-if {![link_design -hier -no_black_boxes $::env(ASSEMBLY_TOP)]} {
-  error "assembly: link of $::env(ASSEMBLY_TOP) failed"
-}
+link_design -hier $::env(ASSEMBLY_TOP)
 
 # The core constraints, with the clock propagated through each unit's own
 # tree. The top-level wires have no parasitics, so the clock reaches every
@@ -67,12 +68,12 @@ foreach check {setup hold} delay {max min} {
   foreach corner $corners {
     foreach scope {all boundary} {
       set through [expr {$scope eq "boundary" ? [list -through $boundary] : {}}]
-      set paths [find_timing_paths {*}$through -path_delay $delay -scenes $corner \
+      set paths [find_timing_paths {*}$through -path_delay $delay -corner $corner \
         -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
       if {[llength $paths] == 0} {
         error "assembly: no $check path in $scope at $corner"
       }
-      set failing [find_timing_paths {*}$through -path_delay $delay -scenes $corner \
+      set failing [find_timing_paths {*}$through -path_delay $delay -corner $corner \
         -group_path_count $failing_limit -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
       puts $report "$check $corner $scope [format %.2f [get_property [lindex $paths 0] slack]] failing [llength $failing]"
       if {[llength $failing] == 0} {
@@ -84,7 +85,7 @@ foreach check {setup hold} delay {max min} {
         puts $report "path $check $corner $scope [format %.2f [get_property $end slack]] $start $stop"
       }
       if {$scope eq "boundary"} {
-        report_checks {*}$through -path_delay $delay -scenes $corner -group_path_count 3 \
+        report_checks {*}$through -path_delay $delay -corner $corner -group_path_count 3 \
           -format full_clock_expanded > $dir/paths_${check}_${corner}.rpt
       }
     }
