@@ -46,6 +46,7 @@ set_propagated_clock [all_clocks]
 foreach unit $units {
   read_spef -path $unit $unit_spef($unit)
 }
+report_parasitic_annotation -report_unannotated > $dir/annotation.rpt
 
 # Data pins of the units: a path that passes one crosses a unit boundary
 set boundary {}
