@@ -46,7 +46,28 @@ set_propagated_clock [all_clocks]
 foreach unit $units {
   read_spef -path $unit $unit_spef($unit)
 }
+
+# Every driver inside a unit that has loads must have parasitics. Drivers on
+# the top level have none, and a unit's port nets are joined only inside it.
 report_parasitic_annotation -report_unannotated > $dir/annotation.rpt
+set bare 0
+set annotation [open $dir/annotation.rpt]
+set section ""
+foreach line [split [read $annotation] \n] {
+  if {[regexp {^Found \d+ (partially )?unannotated drivers} $line -> partial]} {
+    set section [expr {$partial eq "" ? "none" : "partial"}]
+    continue
+  }
+  set name [string trim $line]
+  if {$section ne "none" || [lsearch -exact $units [lindex [split $name /] 0]] < 0} {
+    continue
+  }
+  set net [get_nets -quiet -of_objects [get_pins $name]]
+  if {$net ne "" && [llength [get_pins -quiet -of_objects $net]] > 1} {
+    incr bare
+  }
+}
+close $annotation
 
 # Data pins of the units: a path that passes one crosses a unit boundary
 set boundary {}
@@ -61,6 +82,7 @@ foreach unit $units {
 set report [open $dir/assembly.rpt w]
 puts $report "units [llength $units]"
 puts $report "boundary_pins [llength $boundary]"
+puts $report "unit_drivers_without_parasitics $bare"
 
 # Worst slack and failing endpoints per check, corner and set of paths,
 # with the worst path of every failing endpoint, or of the worst few where

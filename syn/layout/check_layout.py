@@ -89,9 +89,8 @@ def table(build, units):
 
 ASSEMBLY_SUMMARY = re.compile(r"^(setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) failing (\d+)$")
 ASSEMBLY_PATH = re.compile(r"^path (setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) (\S+) (\S+)$")
-ASSEMBLY_COUNT = re.compile(r"^(units|boundary_pins) (\d+)$")
+ASSEMBLY_COUNT = re.compile(r"^(units|boundary_pins|unit_drivers_without_parasitics) (\d+)$")
 INDEX = re.compile(r"\[\d+\]")
-ANNOTATION = re.compile(r"^Found \d+ (partially )?unannotated drivers\.$")
 
 
 def register_group(pin, units):
@@ -133,14 +132,10 @@ def assembly(folder, units, groups=8):
                 print(f"{check} {corner} {scope}: worst {slack:,.0f} ps, {failing:,} failing endpoints")
                 if slack < 0:
                     failures.append(f"{check} {corner} {scope} {slack:.2f}")
-    annotation = Path(folder) / "annotation.rpt"
-    if not annotation.is_file():
-        raise ValueError(f"missing report {annotation}")
-    lines = annotation.read_text().split("\n")
-    if not any(ANNOTATION.match(line) for line in lines):
-        raise ValueError(f"{annotation}: no count of unannotated drivers")
-    bare = sum(line.strip().partition("/")[0] in units for line in lines if not ANNOTATION.match(line))
-    print(f"drivers inside units without parasitics: {bare:,}")
+    bare = counts.get("unit_drivers_without_parasitics")
+    if bare is None:
+        raise ValueError(f"{path}: no count of drivers without parasitics")
+    print(f"drivers inside units with loads and no parasitics: {bare:,}")
     if bare:
         failures.append(f"{bare} drivers inside units without parasitics")
     limits = Path(folder) / "glue_limits.rpt"
