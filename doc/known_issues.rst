@@ -7,27 +7,18 @@ reported, but does not fail the run (dv/known_failing.txt for unit tests and
 single cases of a unit testbench, dv/tests/known_failing.txt for top-level
 tests).
 
-The block is not released. A CTA placed on slots freed a few cycles earlier
-can run with wrong results (Failing tests). A release also needs every unit
-laid out clean on its final RTL at both corners with its routed netlist
-proved equal, and this list free of missing features, data corruption and
-hangs. Every unit of the two-slice build, slice 1 included, now lays out
-clean and equal with the ports of each corner timed against that corner's
-clock tree, but six units were laid out before their latest RTL changes,
-the full build misses 400 MHz on the layout estimate, and CI misses its
-time targets.
+The block is not released. A release needs every unit laid out clean on its
+final RTL at both corners with its routed netlist proved equal, and this list
+free of missing features, data corruption and hangs. Every unit of the
+two-slice build, slice 1 included, now lays out clean and equal with the
+ports of each corner timed against that corner's clock tree, but six units
+were laid out before their latest RTL changes, the full build misses 400 MHz
+on the layout estimate, and CI misses its time targets.
 
 Failing tests
 -------------
 
-* scrub_clear_stride fails on seeds 1 and 4 (make test-top runs seed 1).
-  A CTA placed on warp slots that were freed a few cycles earlier, while
-  another CTA keeps the slices busy, trips the divergence unit's assertion
-  "advance of a split that is not ready" and decode's "advance sent twice",
-  with or without planted errors. On seed 4 one warp of the new CTA then
-  ran with thread index 0 and CTA id 0 and gave wrong results, so this is a
-  data corruption bug, and the block cannot be released with it. Its cause
-  has not been found.
+No test is known to fail.
 
 Missed targets
 --------------
@@ -151,6 +142,11 @@ directed cases, so the random traffic around them still leaves gaps:
 Verification gaps
 -----------------
 
+* slot_reuse places a warp in the cycle in which decode grants the queued
+  advance of the slot's previous warp on few seeds. Before decode dropped
+  such an advance, two of seeds 1 to 20 on the full build (5 and 20)
+  tripped on it, so make test-top runs seeds 1 and 5, and make
+  test-top-long runs all 20.
 * The gate-level runs (make gls) take the synthesized netlist of the
   two-slice build without timing, not a routed one. The netlist keeps no
   observation points, so the case test there compares status, records,
@@ -162,9 +158,9 @@ Verification gaps
   are checked only in two states, from a random start.
 * The unit layouts (make pnr) of the README's table ran on the RTL of the
   previous revision. gsc_collector, gsc_regfile, gsc_decode, gsc_lsu_smem,
-  gsc_lsu_write and gsc_lsu_return have changed since and have not been
-  laid out again. No layout of the whole two-slice build or of the full
-  build has been run, so the paths between units are timed only by
+  gsc_lsu_write, gsc_lsu_axi and gsc_lsu_return have changed since and have
+  not been laid out again. No layout of the whole two-slice build or of the
+  full build has been run, so the paths between units are timed only by
   synthesis, against the 500 ps port delays of the unit constraints. A full
   make pnr leaves about 50 GB of flow folders unless their intermediate
   files are removed.
@@ -174,6 +170,17 @@ Verification gaps
   random runs of the arbiter's properties held a scrub for at most 11
   cycles. The queued-scrub bound is proved with every request in one bank
   and an aging limit of 4 (make formal, coll_arb:scrub_bound).
+* The LSU testbench drops the memory model's words of every warp of a
+  killed CTA (forget_cta), including words that stores wrote to the L2
+  model before the kill. A later load of such a word by a warp of that CTA
+  expects the word's initial value, so the check holds only while no such
+  load is written back. With a fill case placed ahead of the kill cases
+  that follow the drain, two or three loads of CTA 2 at
+  offset 2,560 of their warps' regions were written back before the kill
+  and failed on each of seeds 1 to 3. On seed 1 each returned the value
+  that the L2 model held, for which the memory model had no entry. The
+  case runs last instead, and make unit-lsu passes. Which stores wrote
+  those words was not traced.
 * No test kills a CTA while one of its collectors holds a scrub, and no
   unit test clears a register row in each cycle of a scrub's sequence. The
   register file's assertion and the system test scrub_clear check the
@@ -187,6 +194,13 @@ Every feature of the requirements is built.
 Design weaknesses
 -----------------
 
+* A branch whose target is the next instruction still splits a joined gang
+  when the gang's active lanes disagree on it, because the divergence unit
+  judges a ganged branch by the lanes' outcomes and not by comparing target
+  and fall-through. The members then run alone until the gang re-joins at
+  the reconvergence PC, and with merging disabled it never re-joins. Results
+  are not affected. This was found by reading gsc_diverge_resolve, and no
+  test measures its cost.
 * The I-cache and the L1 carry parity, not a correcting code, so an error
   there is recovered by invalidating the line and fetching it again, never
   by correcting it in place.
@@ -243,6 +257,30 @@ Design weaknesses
   once nothing of it is left in the slice. Assertions in both units check
   this in every simulation. The collector testbench modelled the dead bit a
   cycle after the kill and now raises it with the kill, as gsc_cta does.
+* The initialization event takes a new warp's first PC from its running
+  context at the select stage, not from the initialization, so anything that
+  moved the context before that stage would start the warp at another PC.
+  Decode drops a placed warp's queued advance for this reason (see Table
+  storage in the Microarchitecture document), and no other path that moves
+  a context before its first load is known. gsc_diverge_warp asserts that
+  an advance reaching a running context is either one that the context
+  owes, which it ignores, or finds the context ready and waiting for it. A
+  context whose threads have all ended, halted or been killed ignores
+  advances without a check. gsc_diverge_warp also asserts that no advance
+  other than an owed one reaches a context between its initialization and
+  the load of its initialization event. The decode testbench (make unit-fe) places a
+  slot again in each of the eight cycles after its previous warp's last
+  pair, with and without other advances queued. The slot reuse testbench of
+  make unit-diverge places gangs of two and four, leader first and leader
+  last with 0 to 8 idle cycles between members, and lone warps in an old
+  member slice while the old leader's advance waits in decode. No advance
+  reached a new warp there.
+* A killed warp's fetch that is still on its way to decode (the few cycles
+  from fetch's select through the tag and data stages) is kept from
+  reaching a new warp of the slot only because a kill takes longer than
+  that to drain and place the slot again. Fetched pairs carry no CTA, so
+  decode could not tell such a pair from one of the new warp. This was
+  found by reading gsc_ifetch and gsc_decode and has not been tested.
 * A gang instruction held in the issue stages of its member slices waits
   there until every member slice has a free collector, and the other member
   slices issue nothing meanwhile (seen in the issue testbench when one slice
@@ -358,3 +396,22 @@ Design weaknesses
   until every live member has no pending write left. Only perf_fma measures
   the cost, and the other kernels have not been compared with the policy
   clear.
+* An instruction fill answered with SLVERR or DECERR gives its AXI_FILL record
+  only when a warp fetches the failed line, through decode's fault of the
+  failed pair. Fetch selects no warp under quiesce, so a fill started before
+  quiesce and answered with an error under it leaves only a failed line in the
+  I-cache. A local reset before resume invalidates that line, and the L2's
+  error answer then leaves no record, no count in the AXI counter and no
+  interrupt. This was found by reading gsc_ifetch and gsc_decode_fault, and no
+  test runs it.
+* The idle bit leaves out the CTA unit's staging register and placement
+  engine, so STATUS.quiesced can rise while an accepted CTA is still being
+  placed (CTRL.quiesce written a few cycles after the acceptance). STATUS then
+  shows no resident CTA, and the CTA becomes resident under quiesce and runs
+  once quiesce is cleared. A local reset in that window still gives the CTA
+  its ABORTED report, because the abort reports a staged descriptor, moves a
+  CTA that is being placed to its report, and is done only once both are
+  reported. The CTA testbench (make unit-cta) aborts a CTA at every third
+  cycle from its acceptance until it runs, and local_reset_sweep writes
+  CTRL.local_reset at every offset from 0 to 40 cycles after the last
+  acceptance (make test-top). Both pass.

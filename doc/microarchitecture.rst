@@ -94,7 +94,11 @@ array is split into two banks on the 16-byte fetch block, so two lookups in
 different banks proceed together, each returning an aligned pair of
 instructions. Up to four line fills are outstanding while hits for other
 warps go on. Fetch stops for a split after a branch, barrier or exit until
-the divergence unit has resolved it.
+the divergence unit has resolved it. Every fetched pair needs an advance
+from decode before its warp fetches again, and decode sends one advance per
+cycle. Lone warps therefore get at most two instructions per cycle for the
+whole core, so one issue per slice and cycle needs gangs, whose pair serves
+every member.
 
 The I-cache tags are flops with one parity bit over the tag and the fill's
 response. A fill picks its victim way at allocation and clears that way's
@@ -119,6 +123,13 @@ When other requests meet a tag write on the same set, they go in this order:
   cancels the fill before its write enable is registered, and one in T+1
   clears every valid bit at the edge of the write.
 * A fill cancelled by an invalidate writes neither its tag nor its valid bit.
+
+Under quiesce fetch selects no warp and allocates no fill slot, so a miss
+looked up as quiesce rises leaves its warp to look up again once quiesce
+ends. A slot allocated before then still sends its request, which the AXI
+master takes under quiesce as at any other time, and fetch shows the slot as
+busy until its fill leaves. STATUS.quiesced therefore waits for every fill
+that fetch has started.
 
 Decode writes up to two buffer entries per narrow warp, each tagged with its
 split. It stops a pair at the first control instruction and at the split's
@@ -174,7 +185,8 @@ gsc_decode_sb    pending-write bits of every narrow warp, and the
 gsc_decode_issue registered readiness of the heads, the gang hold and claim,
                  and the gang arbiter (gsc_decode_gang)
 gsc_decode_fault fault reports of heads whose fill failed or whose word is
-                 invalid, one per cycle
+                 invalid, one per cycle, naming the lowest lane of the head's
+                 registered fetch mask outside halted members
 gsc_decode_adv   advance events to the divergence unit, one per cycle
 ================ ==========================================================
 
@@ -998,10 +1010,20 @@ example one of a CTA killed meanwhile, is dropped. A parked member is never
 reported blocked at a barrier and never counts as ready for the watchdog.
 
 The gang manager keeps one table entry per warp slot and slice pair (a gang
-of four uses pair 0). Each warp initialization names the slices of its
-gang's members, and an entry stays forming, with fetch held for its members,
-until every named member has been initialized. Gaps between the members'
-initializations therefore do no harm. The entry has one parity bit and is
+of four uses pair 0). The CTA unit initializes a gang's leader first and its
+members in the cycles after it, one per cycle. Each warp initialization
+names the slices of its gang's members, and an entry stays forming, with
+fetch held for its members, until every named member has been initialized.
+Gaps between the members' initializations therefore do no harm. While the
+entry forms, the divergence unit treats each member as a lone warp, so an
+advance of the leader's warp moves a member only once the entry has joined,
+or when the member owes that advance after a ganged resolution, which its
+initialization clears. An old advance still queued for the leader's warp is
+dropped when the leader is placed (see Table storage), before the entry can
+join, so it never reaches a new member. gsc_cta_place asserts that no member is initialized before its leader in
+the same placement, and gsc_diverge_warp asserts that no advance reaches a
+context between its initialization and the load of its initialization
+event, unless the context owes it. The entry has one parity bit and is
 checked in every cycle. Its owning CTA is kept beside it, outside the
 parity, so a flip in any entry bit (the valid bit included) gives one
 TABLE_PARITY record and kills exactly the owner. The state flop of the entry
@@ -1104,6 +1126,21 @@ them writes the row or loads a context, and the bit clears with the next
 initialization. A dropped resolution in the queue stays there as a void
 entry until it has returned its credit. The unit reports per warp whether an event is pending or in
 the pipeline (event_busy_o), for the CTA unit's drain.
+
+Decode sends its advances one per cycle, in round-robin order over the
+warps, so the resolution of a control instruction can reach the table before
+the advance of the pair that holds it. The context then owes that advance
+and ignores it when it arrives. After an exit the owed advance can still
+wait in decode when the CTA has drained and the slot is placed again,
+because the drain does not wait for it. Decode therefore drops a warp's
+queued advance when the warp is placed or killed, also in the cycle in which
+the advance is picked. Otherwise the old advance would move the new warp's
+context PC past the old exit before the initialization event reads it at the
+select stage, and the new warp would start there. Freeing the CTA leaves
+the queued advance alone. Until the slot is placed again it can still reach
+the old context, which owes it and ignores it. A lone warp placed in a slice
+of an old gang never takes the old leader's advance, because it is in no
+joined entry and its initialization clears anything it owed.
 
 Barriers
 --------
@@ -1564,13 +1601,13 @@ destination poisoned by a double-bit error stays pending for good.
 
 A kill sets a dead bit for the CTA slot, which stays set until the slot is
 placed again. Decode drops the buffered instructions of the CTA's warps and
-refuses their issue from the kill cycle on, and also refuses a warp that is
-initialized into a dead slot in the kill cycle. The gang manager never
-grants an ordered-path group of a dead CTA, and the register file drops its
-writes. gsc_cta takes a kill request in every phase until the CTA is freed
+refuses their issue and their fault records from the kill cycle on, and
+also refuses a warp that is initialized into a dead slot in the kill cycle.
+The gang manager never grants an ordered-path group of a dead CTA, and the
+register file drops its writes. gsc_cta takes a kill request in every phase until the CTA is freed
 and holds back the report and the release while one is pending, so a kill
 that arrives after the CTA drained still ends in a KILLED report. When a
-CTA is freed, decode clears whatever its warps still show as pending.
+CTA is freed, decode clears its warps' scoreboard bits and memory waits.
 
 Decode keeps both lookups of a warp in flops. The dead bit is read at the
 CTA that the warp will hold in the next cycle, and the kill match compares

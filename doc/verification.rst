@@ -56,11 +56,15 @@ cta          placement, barriers, drain, kill and abort against a placement and
 collector    collectors, bank arbiter and register file under random traffic with
              single-bit upsets, against a shadow register file and a scoreboard
 diverge      random structured programs, eight splits, barriers, gang split and
-             re-join, table parity, against a per-thread model
+             re-join, table parity, against a per-thread model, and the reuse
+             of a slot by lone warps and gangs while the old leader's advance
+             waits in decode's queue
 exec         INT, FMA and SFU pipes against host arithmetic, with the SFU's ulp
              bounds
 fe           instruction decoding, the I-cache with fills, parity and
-             invalidate, and issue with the scoreboard and gangs
+             invalidate, issue with the scoreboard and gangs, the lane of
+             fill-fault and invalid-op records and their absence in the kill
+             cycle, and decode's advances when a warp slot is placed again
 gang         ordered-path arbiter and gang formation
 lsu          coalescing, shared memory, L1, MSHRs and the AXI master against an
              L2 model and a memory model
@@ -197,7 +201,9 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Gang formation, split on divergence and re-join
      - unit gang formation; unit diverge gang phase and gang kill phase (a
-       ganged branch presented in its CTA's kill cycle); case:sys_gang_split,
+       ganged branch presented in its CTA's kill cycle); unit diverge slot
+       reuse (gangs placed while the old leader's advance waits in decode);
+       case:sys_gang_split,
        case:gang_member_exit, case:sys_divergence@gang=2
      - unit-gang, unit-diverge, test-top
      - passes
@@ -316,7 +322,10 @@ means the test runs and is listed in the known-issues document.
      - the first error of every ``case:`` test and its FIFO record;
        launch_error; the poison, kill and table tests; the ``sbe`` variants
        and scrub_same_bank against the injector's log; table_sbe and
-       table_dbe; the planted I-cache, L1 and LSU check-bit errors below
+       table_dbe; the planted I-cache, L1 and LSU check-bit errors below;
+       fault_lane, fault_lane_gang2 and fault_lane_gang4 (every AXI_FILL and
+       INVALID_OP record of groups whose lowest lanes have exited or wait in
+       another split, against the model's halting groups)
      - unit-model, test-top
      - passes
    * - Load return buffer errors with their own classes
@@ -373,14 +382,22 @@ means the test runs and is listed in the known-issues document.
      - test-top, unit-diverge, unit-gang
      - passes
    * - Quiesce and local reset
-     - unit ras local reset; unit lsu quiesce; unit fe decode busy bit of a
-       warp halted with a stale pending load (precise mode off); local_reset;
-       quiesce_scrub_reset (scrubs queued as quiesce starts);
+     - unit ras local reset, and local resets with CTRL.quiesce written 0 in
+       each step of the sequence or left at 1; unit lsu drain with no new
+       instructions, and fill_ar_free_and_held (fills offered with AR free and
+       while a data read holds AR); unit cta abort at every third cycle from
+       a CTA's acceptance until it runs; unit fe I-cache test, a miss met by
+       quiesce from its select to five cycles later; unit fe decode busy
+       bit of a warp halted with a stale pending load (precise mode off);
+       local_reset; quiesce_scrub_reset (scrubs queued as quiesce starts);
        quiesce_idle_scrub (STATUS.quiesced and the idle bit polled while
        scrubs are queued and writes are open at the L2);
        imprecise_axi_quiesce (precise mode off, a failed load that is not the
-       warp's last memory instruction)
-     - unit-ras, unit-lsu, unit-fe, test-top
+       warp's last memory instruction); quiesce_sweep, quiesce_sweep_gang,
+       quiesce_sweep_barrier and the three local_reset_sweep tests (CTRL
+       written at every cycle of a window around a new CTA's first fills),
+       and their full sweeps in the long run
+     - unit-ras, unit-lsu, unit-cta, unit-fe, test-top, test-top-long
      - passes
    * - Correctable errors fixed inline and scrubbed
      - unit collector upsets; unit lsu shared-memory upset;
@@ -401,8 +418,11 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - SLVERR and DECERR give a precise fault
      - case:fault_axi_read, case:fault_axi_write, case:sys_axi_piece,
-       fault_fetch; random_errors in the long run
-     - test-top, test-top-long
+       fault_fetch; fault_fetch_lane and fault_invalid_lane (lone and in
+       gangs of two, the lower threads exited or waiting in another split);
+       unit fe fault records (lowest active lane, lone, ganged and beside a
+       halted member); random_errors in the long run
+     - unit-fe, test-top, test-top-long
      - passes
    * - Stuck barrier reported
      - unit cta deadlock test; case:barrier_deadlock
@@ -721,9 +741,9 @@ The cases are those of the design review document.
      - unit-collector, unit-lsu
    * - 9
      - quiesce does not stop fetch
-     - unit ras local reset; unit lsu quiesce; unit fe quiesce window;
-       local_reset
-     - unit-ras, unit-lsu, unit-fe, test-top
+     - unit ras local reset, with and without CTRL.quiesce written during
+       it; unit fe quiesce window; local_reset
+     - unit-ras, unit-fe, test-top
    * - 10
      - a CTA that never fits blocks launch
      - unit cta oversized; launch_error

@@ -27,7 +27,6 @@ module gsc_lsu_axi
     output logic              b_valid_o,
     output logic       [ 1:0] b_resp_o,
     input  logic              b_ready_i,
-    input  logic              quiesce_i,
     output axi_req_t          axi_req_o,
     input  axi_rsp_t          axi_rsp_i,
     input  logic       [15:0] watchdog_limit_i,
@@ -71,9 +70,7 @@ module gsc_lsu_axi
   end
 
   assign ar_free = !ar_valid;
-  // Quiesce holds back instruction fills only. Reads and writes already in
-  // the LSU still go out, so the LSU can drain and go idle.
-  assign fill_ready_o = running && ar_free && !quiesce_i;
+  assign fill_ready_o = running && ar_free;
   assign read_req_ready_o = running && ar_free && !fill_req_i.valid;
   assign ar_done = ar_valid && axi_rsp_i.ar_ready;
 
