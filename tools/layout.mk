@@ -153,7 +153,7 @@ $(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%: pnr-list
 
 # Timing of the assembled core from the routed units: the glue synthesized
 # with the units as boxes, buffered, then linked with every routed netlist
-# and its parasitics
+# and its parasitics, one corner per run to save memory
 pnr-assembly: SYNTH_THREADS = $(PNR_CORES)
 pnr-assembly: pnr-list
 	@rm -rf $(PNR_ASSEMBLY_DIR)
@@ -167,7 +167,9 @@ pnr-assembly: pnr-list
 	  > $(PNR_ASSEMBLY_DIR)/instances.txt
 	$(PNR_ASSEMBLY_ENV) $(LAYPNR) -exit -no_splash -threads $(PNR_CORES) syn/layout/assembly_glue.tcl \
 	  > $(PNR_ASSEMBLY_DIR)/glue.log 2>&1 || { tail -n 20 $(PNR_ASSEMBLY_DIR)/glue.log; exit 1; }
-	$(PNR_ASSEMBLY_ENV) $(LAYPNR) -exit -no_splash -threads $(PNR_CORES) syn/layout/assembly_timing.tcl \
-	  > $(PNR_ASSEMBLY_DIR)/timing.log 2>&1 || { tail -n 20 $(PNR_ASSEMBLY_DIR)/timing.log; exit 1; }
+	for corner in WC BC; do \
+	  $(PNR_ASSEMBLY_ENV) ASSEMBLY_CORNER=$$corner $(LAYPNR) -exit -no_splash -threads $(PNR_CORES) \
+	    syn/layout/assembly_timing.tcl > $(PNR_ASSEMBLY_DIR)/timing_$$corner.log 2>&1 \
+	    || { tail -n 20 $(PNR_ASSEMBLY_DIR)/timing_$$corner.log; exit 1; }; done
 	python3 syn/layout/check_layout.py --assembly $(PNR_ASSEMBLY_DIR) $(PNR_ASSEMBLY_UNITS) \
 	  > $(PNR_ASSEMBLY_DIR)/check.txt; status=$$?; cat $(PNR_ASSEMBLY_DIR)/check.txt; exit $$status
