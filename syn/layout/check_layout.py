@@ -90,6 +90,8 @@ def table(build, units):
 ASSEMBLY_SUMMARY = re.compile(r"^(setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) failing (\d+)$")
 ASSEMBLY_PATH = re.compile(r"^path (setup|hold) (WC|BC) (all|boundary) (-?\d+\.\d+) (\S+) (\S+)$")
 ASSEMBLY_COUNT = re.compile(r"^(units|boundary_pins|unit_drivers_without_parasitics) (\d+)$")
+ASSEMBLY_TARGET = re.compile(r"^target (WC|BC) (-?\d+\.\d+)$")
+ASSEMBLY_INSERTION = re.compile(r"^insertion (WC|BC) (\S+) (-?\d+\.\d+) (-?\d+\.\d+) (-?\d+\.\d+)$")
 INDEX = re.compile(r"\[\d+\]")
 
 
@@ -103,12 +105,11 @@ def register_group(pin, units):
     return unit, INDEX.sub("[*]", cell.split("$")[0])
 
 
-def assembly(folder, units, groups=8):
-    """Check the assembled timing report and print its summary and worst path groups."""
-    path = Path(folder) / "assembly.rpt"
+def read_assembly(path, corner, units):
+    """Summary, counts, clock balance and failing paths of one corner's report."""
     if not path.is_file():
         raise ValueError(f"missing report {path}")
-    summary, counts, paths = {}, {}, []
+    summary, counts, paths, balance = {}, {}, [], {}
     for line in path.read_text().splitlines():
         if match := ASSEMBLY_SUMMARY.match(line):
             summary[match.group(1, 2, 3)] = (float(match.group(4)), int(match.group(5)))
@@ -116,28 +117,50 @@ def assembly(folder, units, groups=8):
             paths.append((match.group(1, 2, 3), float(match.group(4)), match.group(5), match.group(6)))
         elif match := ASSEMBLY_COUNT.match(line):
             counts[match.group(1)] = int(match.group(2))
+        elif match := ASSEMBLY_TARGET.match(line):
+            balance["target"] = float(match.group(2))
+        elif match := ASSEMBLY_INSERTION.match(line):
+            balance[match.group(2)] = tuple(float(value) for value in match.group(3, 4, 5))
         else:
             raise ValueError(f"{path}: unparsed line: {line!r}")
     if counts.get("units") != len(units):
         raise ValueError(f"{path}: {counts.get('units')} units timed, {len(units)} listed")
     if not counts.get("boundary_pins"):
         raise ValueError(f"{path}: no boundary pins")
-    failures = []
+    if "unit_drivers_without_parasitics" not in counts:
+        raise ValueError(f"{path}: no count of drivers without parasitics")
+    missing = [unit for unit in ["target"] + list(units) if unit not in balance]
+    if missing:
+        raise ValueError(f"{path}: no clock balance for {' '.join(missing)}")
+    if any(key[1] != corner for key in summary) or any(key[1] != corner for key, *_ in paths):
+        raise ValueError(f"{path}: lines of another corner")
+    return summary, counts, paths, balance
+
+
+def assembly(folder, units, groups=8):
+    """Check the assembled timing reports and print their summary and worst path groups."""
+    summary, paths, failures = {}, [], []
+    for corner in CORNERS:
+        path = Path(folder) / f"assembly_{corner}.rpt"
+        corner_summary, counts, corner_paths, balance = read_assembly(path, corner, units)
+        summary.update(corner_summary)
+        paths += corner_paths
+        added = sorted((values[2], unit) for unit, values in balance.items() if unit != "target")
+        print(f"clock target {corner}: {balance['target']:,.1f} ps, added at the unit roots from "
+              f"{added[0][0]:,.1f} ps ({added[0][1]}) to {added[-1][0]:,.1f} ps ({added[-1][1]})")
+        bare = counts["unit_drivers_without_parasitics"]
+        print(f"drivers inside units with loads and no parasitics at {corner}: {bare:,}")
+        if bare:
+            failures.append(f"{bare} drivers inside units without parasitics at {corner}")
     for check in ("setup", "hold"):
         for corner in CORNERS:
             for scope in ("all", "boundary"):
                 if (check, corner, scope) not in summary:
-                    raise ValueError(f"{path}: no line for {check} {corner} {scope}")
+                    raise ValueError(f"{folder}: no line for {check} {corner} {scope}")
                 slack, failing = summary[check, corner, scope]
                 print(f"{check} {corner} {scope}: worst {slack:,.0f} ps, {failing:,} failing endpoints")
                 if slack < 0:
                     failures.append(f"{check} {corner} {scope} {slack:.2f}")
-    bare = counts.get("unit_drivers_without_parasitics")
-    if bare is None:
-        raise ValueError(f"{path}: no count of drivers without parasitics")
-    print(f"drivers inside units with loads and no parasitics: {bare:,}")
-    if bare:
-        failures.append(f"{bare} drivers inside units without parasitics")
     limits = Path(folder) / "glue_limits.rpt"
     if not limits.is_file():
         raise ValueError(f"missing report {limits}")
@@ -162,6 +185,13 @@ def assembly(folder, units, groups=8):
                 count, least = kinds.get(kind, (0, 0.0))
                 if count:
                     print(f"{check} {corner} failing endpoints, {label}: {count:,}, worst {least:,.0f} ps")
+            pairs = {}
+            for (start_unit, _, end_unit, _), (count, slack) in worst.items():
+                if slack < 0:
+                    total, least = pairs.get((start_unit, end_unit), (0, slack))
+                    pairs[start_unit, end_unit] = (total + count, min(least, slack))
+            for (start_unit, end_unit), (count, slack) in sorted(pairs.items(), key=lambda item: item[1][1]):
+                print(f"  {slack:9,.0f} ps {count:6,} failing endpoints  {start_unit} -> {end_unit}")
             ranked = sorted(worst.items(), key=lambda item: item[1][1])[:groups]
             print(f"worst {check} {corner} boundary groups (start unit, register, end unit, register):")
             for (start_unit, start, end_unit, end), (count, slack) in ranked:
