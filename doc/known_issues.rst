@@ -10,10 +10,11 @@ tests).
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this list
 free of missing features, data corruption and hangs. Every unit of the
-two-slice build, slice 1 included, now lays out clean and equal with the
-ports of each corner timed against that corner's clock tree, but six units
-were laid out before their latest RTL changes, the full build misses 400 MHz
-on the layout estimate, and CI misses its time targets.
+two-slice build, slice 1 included, lays out clean and equal on this
+revision with the ports of each corner timed against that corner's clock
+tree, but the paths between units miss 400 MHz in the assembled timing,
+the full build misses 400 MHz on the layout estimate, and CI misses its
+time targets.
 
 Failing tests
 -------------
@@ -23,6 +24,27 @@ No test is known to fail.
 Missed targets
 --------------
 
+* 400 MHz at the slow corner is missed on the paths between units of the
+  two-slice build. make pnr-assembly, which times the build assembled
+  from the unit layouts, gives a worst setup slack of -1,912 ps at WC with
+  15,616 failing endpoints, all on paths from unit to unit, and meets
+  setup at BC (+325 ps) and hold at both corners (+43 ps and +13 ps). The
+  worst paths cross between decode and the schedulers four times in one
+  cycle. They leave decode's buffer valid flags (ent_valid_q) as
+  sched_head_o into the slice 0 scheduler, come back as its starve_o,
+  leave decode again as sched_gang_o into the slice 1 scheduler, and come
+  back as its pick_slot_o into decode's PC registers, scoreboard and wait
+  flags (3,652 endpoints). Shorter paths of the same chain end in the
+  schedulers (616 endpoints in each, the watchdog record and the issue
+  stage among them). A second chain runs from the L1's decision register
+  through piece_ready_o into the coalescer and on as instr_ready_o into
+  the LSU input's buffer and shuffle registers (-661 ps, 9,688
+  endpoints), and from the same register into the load return's slot
+  tables (-239 ps, 1,044 endpoints). Every unit meets its own port
+  budgets, which do not compose across units, and flat synthesis of the
+  two-slice build meets its estimate, so only the assembled timing shows
+  these chains. Closing them needs the RTL to register each chain between
+  units.
 * 400 MHz at the slow corner is missed by the full build on the layout
   estimate, after three attempts in this round. make synth gives a worst
   setup slack of -509 ps on the path report and -87 ps on the tool's layout
@@ -30,9 +52,9 @@ Missed targets
   stage in slice 1 into decode's warp_busy_o. At the default effort the
   same revision gave -976 ps and -68 ps, with the latest path from decode's
   buffer heads into the hold flops of the turns (u_issue.four_full_q). make
-  synth-reduced meets the clock on the estimate (+67 ps, path report
-  -1,322 ps). At the start of the round the two builds gave -1,099 ps and
-  -276 ps, and -964 ps and -44 ps. The round registered the kill match,
+  synth-reduced meets the clock on the estimate (+48 ps on this revision,
+  path report -261 ps). At the start of the round the two builds gave
+  -1,099 ps and -276 ps, and -964 ps and -44 ps. The round registered the kill match,
   the collectors' dispatch, the per-warp issue updates of decode, the
   starvation terms and turns of gangs (which took the turns' hold flops off
   the latest path) and the I-cache tag write (whose fan-out had been the
@@ -156,14 +178,16 @@ Verification gaps
   build. The four-state run from X launches one CTA of EXIT instructions and
   otherwise keeps the ports idle, so unknown values under heavier traffic
   are checked only in two states, from a random start.
-* The unit layouts (make pnr) of the README's table ran on the RTL of the
-  previous revision. gsc_collector, gsc_regfile, gsc_decode, gsc_lsu_smem,
-  gsc_lsu_write, gsc_lsu_axi and gsc_lsu_return have changed since and have
-  not been laid out again. No layout of the whole two-slice build or of the
-  full build has been run, so the paths between units are timed only by
-  synthesis, against the 500 ps port delays of the unit constraints. A full
-  make pnr leaves about 50 GB of flow folders unless their intermediate
-  files are removed.
+* The port budgets of the unit layouts (make pnr) cover the paths inside
+  each unit only. Core synthesis times the paths between units flat, with
+  no port delays between them, and make pnr-assembly times them on the
+  routed units, but with an ideal top-level tree that balances the units'
+  trees, no parasitics on the top-level wires, and glue logic that is
+  buffered on a placement of its own rather than laid out with the units
+  (Synthesis setup, Timing between units). No layout of the whole
+  two-slice build or of the full build has been run. A full make pnr
+  leaves about 50 GB of flow folders unless their intermediate files are
+  removed.
 * The bound on a held collector's wait (484 cycles) is not proved. A proof
   by induction and one by PDR gave no answer after about 20 minutes each,
   so only the collectors' assertion checks it in simulation, where the
