@@ -10,11 +10,11 @@ tests).
 The block is not released. A release needs every unit laid out clean on its
 final RTL at both corners with its routed netlist proved equal, and this list
 free of missing features, data corruption and hangs. No data corruption or
-hang is known. Every unit of the two-slice build, slice 1 included, lays out clean and equal on this
-revision with the ports of each corner timed against that corner's clock
-tree, but the paths between units miss 400 MHz in the assembled timing,
-the full build misses 400 MHz on the layout estimate, and CI misses its
-time targets.
+hang is known. Every unit of the two-slice build, slice 1 included, lays out
+clean and equal on this revision with the ports of each corner timed against
+that corner's clock tree, but the paths between units miss 400 MHz in the
+assembled timing, the full build misses 400 MHz on the layout estimate, and CI
+misses its time targets.
 
 Failing tests
 -------------
