@@ -65,25 +65,15 @@ Missed targets
   fan-outs of registered signals that the estimate buffers: the AXI write
   response and W beat into the L1 write table's flags, and the LSU's
   delivery register into the load return's pending counts.
-* CI misses its time targets. One run of .ci/run from a clean clone with
-  an empty HOME, held to two cores by processor affinity while other jobs
-  used the other six, took 7,117 s (119 minutes) before this round's
-  sharing of builds. Since then make test runs the unit testbenches of the
-  coverage report on their coverage builds and make coverage takes their
-  counts (UNIT_TEST_COVERAGE=1), and make mutants makes the unmutated
-  builds that make test does not leave with the mutants' own simulator
-  options. The last run of .ci/run from a clean clone with an empty HOME,
-  on eight cores, stopped after 2,470 s (41 minutes) at the end of make
-  mutants, on a fault of the mutants' build folders that has been fixed
-  since, so make formal and make coverage did not run in it. Up to there it
-  took 9,293 s of processor time (user and system), while unit layouts ran
-  beside it for its first 20 minutes. make mutants, make formal and make
-  coverage then ran again on the same clone with the fix and passed, in
-  1,117 s of wall time and 3,361 s of processor time, with the compiler
-  cache filled by the first run. With formal and coverage the
-  eight-core run therefore takes about 50 minutes, against a target of 30,
-  and at about 165 minutes of processor time two cores need well over 80
-  minutes even if both stay busy throughout. The two-core run was not
+* CI misses its time targets. The last run of .ci/run from a clean clone
+  with an empty HOME, on eight cores shared with layout and simulation jobs,
+  passed in 45 min 44 s of wall time and 161 minutes of processor time
+  (user and system), against a target of 30 minutes. At that processor
+  time two cores need at least 80 minutes even if both stay busy
+  throughout, and an earlier run held to two cores by processor affinity
+  took 119 minutes before builds were shared (make test now runs the CI
+  list and the unit testbenches of the coverage report on their coverage
+  builds, and make coverage takes their counts). The two-core run was not
   repeated. Nothing was cut to fit the targets.
 
   The table below gives the processor time (user and system) of each step
