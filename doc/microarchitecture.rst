@@ -202,6 +202,36 @@ every claim to older warps that kept starving behind memory instructions and
 waited past the watchdog limit. With round robin a claimant waits at most 64
 cycles plus one issue for each claimant ahead of it.
 
+Decode and the schedulers are separate units in the layout, and a signal
+that leaves decode for a scheduler and comes back crosses two unit
+boundaries. We keep the gang pick and the lone pick to one such round trip
+between them. The lone claim of a slice (starve_o) comes from flops of the
+scheduler alone. It shows the warps that are starving now and were ready
+for a lone pick in the last cycle, less those whose head takes the LSU path
+while the share gate is set, and the scheduler keeps a copy of the last
+cycle's readiness and LSU-path flags for it. The starvation flags go to
+decode as they are (gang_starve_o), and decode masks them with its own gang
+readiness. The scheduler offers its lone pick (pick_valid_o, pick_slot_o)
+without looking at the gang load, and decode drops the pick of a slice that
+takes a gang in the same cycle, just as the scheduler's issue stage takes
+the gang. The gang pick therefore reaches decode's PC, scoreboard and wait
+flags without leaving decode. Before, the path from the buffer valid flags
+through the slice 0 scheduler's starve_o, the gang pick and the slice 1
+scheduler's lone pick back into decode crossed four boundaries and missed
+400 MHz by 1,912 ps in make pnr-assembly.
+
+The picks, issue timing, the scoreboard and the reference model are
+unchanged. A warp starts to claim in the cycle in which its flag rises, as
+before, because a starving warp was waiting, and so ready, in the cycle
+before. Only a warp that loses its readiness without issuing differs. When
+its CTA is killed, it is halted or a fault drops its head, it still claims
+its slice for one cycle, and the gang arbiter keeps the slice's gangs out
+for that cycle although no starving warp can issue there. The slice then
+issues another lone warp or nothing, so each such event costs at most one
+gang issue in that slice. gsc_sched asserts that the claim covers every
+starving ready warp, and that a claim with no starving ready warp comes
+from a warp that lost its readiness.
+
 A slice lets at most four of its eight collectors hold instructions that go
 through the LSU input (loads, stores, shuffles, barriers and exits, which we
 call the LSU path). A lone warp whose head takes the LSU path is held in the
