@@ -205,32 +205,50 @@ cycles plus one issue for each claimant ahead of it.
 Decode and the schedulers are separate units in the layout, and a signal
 that leaves decode for a scheduler and comes back crosses two unit
 boundaries. We keep the gang pick and the lone pick to one such round trip
-between them. The lone claim of a slice (starve_o) comes from flops of the
-scheduler alone. It shows the warps that are starving now and were ready
-for a lone pick in the last cycle, less those whose head takes the LSU path
-while the share gate is set, and the scheduler keeps a copy of the last
-cycle's readiness and LSU-path flags for it. The starvation flags go to
-decode as they are (gang_starve_o), and decode masks them with its own gang
-readiness. The scheduler offers its lone pick (pick_valid_o, pick_slot_o)
-without looking at the gang load, and decode drops the pick of a slice that
-takes a gang in the same cycle, just as the scheduler's issue stage takes
-the gang. The gang pick therefore reaches decode's PC, scoreboard and wait
-flags without leaving decode. Before, the path from the buffer valid flags
+between them, and start that round trip at flops with few loads. The lone
+claim of a slice (starve_o) comes from flops of the scheduler alone. It
+shows the warps that are starving now and were ready for a lone pick in the
+last cycle, less those whose head takes the LSU path while the share gate is
+set. The starvation flags go to decode as they are (gang_starve_o), and
+decode ANDs them with its own gang readiness wherever it reads them, in the
+claims of gangs as well. The scheduler offers its lone pick (pick_valid_o,
+pick_slot_o) without looking at the gang load, and decode drops the pick of
+a slice that takes a gang in the same cycle, just as the scheduler's issue
+stage takes the gang. The gang pick therefore reaches decode's PC,
+scoreboard and wait flags without leaving decode.
+
+Decode holds a warp back for a cycle after each pick and each new head, so
+a head that is ready is the one decode showed in the last cycle. The
+scheduler therefore reads the LSU-path flags of the heads for the share
+gate, the lone claim and the pick from its copy of the last cycle's flags
+(ordered_q), and decode's readiness masks read a copy of the head valid
+flags (head_valid_q). Both copies equal the present values wherever they
+are read, and the buffer valid flags, which fan out into every head, no
+longer start the lone pick. Before, the path from the buffer valid flags
 through the slice 0 scheduler's starve_o, the gang pick and the slice 1
 scheduler's lone pick back into decode crossed four boundaries and missed
-400 MHz by 1,912 ps in make pnr-assembly.
+400 MHz by 1,912 ps in make pnr-assembly. Two round trips remain. One is
+the lone pick itself, from decode's readiness through a scheduler's pick
+into decode's issue updates. The other is the gang load, which enters a
+scheduler's share count and lone claim and comes back to decode's limit
+flops through ord_full_next_o.
 
-The picks, issue timing, the scoreboard and the reference model are
-unchanged. A warp starts to claim in the cycle in which its flag rises, as
-before, because a starving warp was waiting, and so ready, in the cycle
-before. Only a warp that loses its readiness without issuing differs. When
-its CTA is killed, it is halted or a fault drops its head, it still claims
-its slice for one cycle, and the gang arbiter keeps the slice's gangs out
-for that cycle although no starving warp can issue there. The slice then
-issues another lone warp or nothing, so each such event costs at most one
-gang issue in that slice. gsc_sched asserts that the claim covers every
-starving ready warp, and that a claim with no starving ready warp comes
-from a warp that lost its readiness.
+Issue timing is unchanged except in one case, and the scoreboard and the
+reference model are unchanged. A warp starts to claim in the cycle in which
+its flag rises, as before, because a starving warp was waiting, and so
+ready, in the cycle before. A warp that loses its readiness without issuing,
+because its CTA is killed, it is halted or a fault drops its head, still
+claims its slice for one cycle. The gang arbiter then keeps the gangs with a
+member in that slice out for that cycle, although no starving warp can
+issue there, and the slice issues another lone warp or nothing. Each such
+event costs at most one gang instruction, and for a gang of four that can
+be the cycle of all four member slices unless a pair or a lone warp takes
+it. The warp's flag then needs 64 more cycles of waiting before it can
+claim again. gsc_sched asserts that the claim covers every starving ready
+warp, that a claim with no starving ready warp comes from a warp that lost
+its readiness, and that a ready head equals its copy. gsc_decode asserts
+that every issue update of a slice meets a load of that slice's issue stage
+for the same slot.
 
 A slice lets at most four of its eight collectors hold instructions that go
 through the LSU input (loads, stores, shuffles, barriers and exits, which we
@@ -449,15 +467,16 @@ rises. Its hold ends one cycle after it is handed in, because its
 registered term is masked by its pick in the cycle after the grant. The
 turn holds the gangs of four from the cycle after the grant, so no second
 gang of four can follow the first while decode sees a pair of the half
-starved. A gang's claim reads its hold flop, the registered limits of its
-member slices (ord_full_q) and stalled_q, all of them flops. The three
-limit flops of the hold (four_full_q, pair_full_q) see only the next
-cycle's limits. The registered starvation terms and four_hold_q add 97
-flops. When
-the turns were first added, decode synthesized alone (make synth-unit
-UNIT=gsc_decode) had 11 more flops and 313,294 cells against 312,191
-without them, none of its failing endpoints was a hold, turn or stall flop,
-and its worst paths started at kill_i in both runs.
+starved. A gang claims only while it is ready in the masked readiness of the
+gang pick and its scheduler shows its starvation flag. Its claim reads its
+hold flop, the registered limits of its member slices (ord_full_q) and
+stalled_q, all of them flops. The three limit flops of the hold
+(four_full_q, pair_full_q) see only the next cycle's limits. The registered
+starvation terms and four_hold_q add 97 flops. When the turns were first
+added, decode synthesized alone (make synth-unit UNIT=gsc_decode) had 11
+more flops and 313,294 cells against 312,191 without them, none of its
+failing endpoints was a hold, turn or stall flop, and its worst paths
+started at kill_i in both runs.
 
 gsc_decode_issue asserts the hold of every ready gang against the
 registered values of the same cycle. A gang of four is held exactly when its
@@ -469,7 +488,8 @@ of four that decode sees starved) while the pair's half has no turn and no
 slice is stalled. It also asserts every registered starvation term against
 the present one. A registered term that is not masked matches the present
 one unless the head was dropped, and a present term lacks its registered
-copy only in the first cycle of its flag.
+copy only in the first cycle of its flag. Every slice that decode claims has
+a member of a ready gang whose scheduler shows its starvation flag.
 
 Register r of the warp in slot w lives in bank (r + w) mod 4 at row
 base(w) + r/4. Each bank is a single-port RAM of 256 rows of eight 39-bit
