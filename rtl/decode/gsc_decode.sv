@@ -206,6 +206,21 @@ module gsc_decode #(
     end
   end
 
+  // The issue masks read a copy of the head valid flags. The buffer flags
+  // fan out into every head, and their buffers lay on the path through the
+  // schedulers' picks.
+  warp_vec_t head_valid_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+    end else begin
+      for (int w = 0; w < MaxWarps; w++) begin
+        head_valid_q[w] <= (ent_valid_d[w] != 2'b00) && warp_used[w];
+      end
+    end
+  end
+
   function automatic logic is_ordered(pipe_e pipe);
     return pipe == PipeMem || pipe == PipeCtrl;
   endfunction
@@ -289,7 +304,7 @@ module gsc_decode #(
   ) u_issue (
       .clk              (clk),
       .rst_ni           (rst_ni),
-      .head_valid_i     (head_valid),
+      .head_valid_i     (head_valid_q),
       .head_fault_i     (head_fault),
       .width_i          (width_q),
       .gang_free_i      (gang_free),
@@ -742,6 +757,34 @@ module gsc_decode #(
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pair_write[lane].valid && packet[lane].lsplit |-> packet[lane].width == GangOne)
     else $error("gsc_decode: load-split member fetched as a gang");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_ni) head_valid_q == head_valid)
+  else $error("gsc_decode: copy of the head valid flags out of step");
+
+  // Issue updates against the stage loads of the schedulers. A slice that
+  // could take an instruction and holds one a cycle later has loaded it.
+  warp_vec_t issue_q;
+  logic [MaxSlices-1:0] take_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      take_q  <= '0;
+    end else begin
+      issue_q <= issue_here;
+      take_q  <= sched_can_take_i;
+    end
+  end
+
+  for (genvar s = 0; s < MaxSlices; s++) begin : g_stage_check
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     (take_q[s] && sched_stage_i[s].valid) == (issue_q[s*MaxSlots+:MaxSlots] != '0))
+    else $error("gsc_decode: issue update of slice %0d without a stage load, or a load without one", s);
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     take_q[s] && sched_stage_i[s].valid |->
+                     issue_q[warp_id(slice_t'(s), sched_stage_i[s].slot)])
+    else $error("gsc_decode: issue update of slice %0d for another slot than its stage load", s);
   end
 
   for (genvar w = 0; w < MaxWarps; w++) begin : g_dead_check

@@ -321,19 +321,18 @@ module gsc_decode_issue #(
       .leader_o     (gang_leader_o)
   );
 
+  // A slice that takes a gang drops its lone pick
   always_comb begin
     picked = '0;
     for (int s = 0; s < MaxSlices; s++) begin
       if (gang_load_o[s]) picked[warp_id(slice_t'(s), gang_slot_o[s])] = 1'b1;
-      if (pick_valid_i[s]) picked[warp_id(slice_t'(s), pick_slot_i[s])] = 1'b1;
+      else if (pick_valid_i[s]) picked[warp_id(slice_t'(s), pick_slot_i[s])] = 1'b1;
     end
   end
 
   // Checks
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MaxSlices; s++) begin : g_slice_check
-    assert property (@(posedge clk) disable iff (!rst_ni) gang_load_o[s] |-> !pick_valid_i[s])
-    else $error("gsc_decode_issue: slice picked a lone warp while a gang claimed it");
     assert property (@(posedge clk) disable iff (!rst_ni)
                      pick_valid_i[s] |-> lone_ready[warp_id(slice_t'(s), pick_slot_i[s])])
     else $error("gsc_decode_issue: lone pick of a warp that is not ready");
@@ -360,15 +359,25 @@ module gsc_decode_issue #(
     assert property (@(posedge clk) disable iff (!rst_ni)
                      ord_claim_o[s] |-> ord_full_q != '0 && stalled_q[s] == 1'b0)
     else $error("gsc_decode_issue: slice %0d claimed without a limit or while stalled", s);
+    assert property (@(posedge clk) disable iff (!rst_ni)
+                     ord_claim_o[s] |-> (four_ready & gang_starve_i[0]) != '0 ||
+                                        (pair_ready[s/2] & gang_starve_i[s&2]) != '0)
+    else $error("gsc_decode_issue: slice %0d claimed without a ready starved gang", s);
   end
 
   // Registered starvation terms
+  slot_vec_t [1:0] gang_flag;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) gang_flag[h] = gang_starve_i[2*h] & gang_ready_o[2*h];
+  end
+
   for (genvar t = 0; t < MaxSlots; t++) begin : g_starved_check
     assert property (@(posedge clk) disable iff (!rst_ni)
                      four_seen[t] && head_valid_i[t] |-> four_starving[t])
     else $error("gsc_decode_issue: registered starvation of the gang of four at slot %0d stale", t);
     assert property (@(posedge clk) disable iff (!rst_ni)
-                     four_starving[t] && !four_starving_q[t] |-> !$past(gang_starve_i[0][t]))
+                     four_starving[t] && !four_starving_q[t] |-> !$past(gang_flag[0][t]))
     else $error("gsc_decode_issue: starvation of the gang of four at slot %0d registered late", t);
     for (genvar p = 0; p < 2; p++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_ni)
@@ -376,7 +385,7 @@ module gsc_decode_issue #(
       else $error("gsc_decode_issue: registered starvation of pair %0d at slot %0d stale", p, t);
       assert property (@(posedge clk) disable iff (!rst_ni)
                        pair_starving[p][t] && !pair_starving_q[p][t] |->
-                       !$past(gang_starve_i[2*p][t]))
+                       !$past(gang_flag[p][t]))
       else $error("gsc_decode_issue: starvation of pair %0d at slot %0d registered late", p, t);
     end
   end

@@ -84,6 +84,7 @@ module gsc_sched #(
   slot_vec_t oldest;
   slot_vec_t starve_turn;
   logic starve_any;
+  logic pick_offer;
   logic pick_valid;
   slot_t pick_slot;
 
@@ -133,6 +134,24 @@ module gsc_sched #(
     ord_throttle_d = ord_base >= 5'(OrdLimit) || (entering_ordered && ord_base == 5'(OrdLimit - 1));
   end
 
+  // Last cycle's heads
+
+  // Decode holds a warp back for a cycle after each pick and each new head,
+  // so a ready head is the one it showed in the last cycle. We read the
+  // LSU-path flags from that copy to keep decode's buffer flags off the pick.
+  slot_vec_t ready_q;
+  slot_vec_t ordered_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= '0;
+      ordered_q <= '0;
+    end else begin
+      ready_q   <= eligible;
+      ordered_q <= ordered_head;
+    end
+  end
+
   // Lone and gang turns
   slot_vec_t lone_claimants;
   logic lone_entering;
@@ -143,7 +162,7 @@ module gsc_sched #(
   logic gang_turn_q;
 
   always_comb begin
-    lone_claimants = ready_i & slot_used & ordered_head & starving;
+    lone_claimants = ready_i & slot_used & ordered_q & starving;
     lone_entering  = pick_valid && pick_ordered;
     gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
 
@@ -179,7 +198,7 @@ module gsc_sched #(
 
   // Eligible and held heads
   assign eligible = ready_i & slot_used;
-  assign held = eligible & ordered_head & {MaxSlots{gate_q}};
+  assign held = eligible & ordered_q & {MaxSlots{gate_q}};
   // The lone claim shows the share as full, because decode's gang hold reads
   // only this flag.
   assign ord_full_next_o = ord_throttle_d || lone_claim_d;
@@ -206,23 +225,26 @@ module gsc_sched #(
   );
 
   // Lone pick
+
+  // Decode gets the pick before the gang load is known and drops it itself
+  // in a cycle with a gang, so the gang pick does not pass through this unit
+  // on its way back into decode.
+  assign pick_offer = can_take_o && lone_ready != '0;
+  assign pick_valid = pick_offer && !gang_i.valid;
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    if (can_take_o && !gang_i.valid && lone_ready != '0) begin
-      pick_valid = 1'b1;
-      if (starve_any) begin
-        for (int i = MaxSlots - 1; i >= 0; i--) begin
-          if (starve_turn[i]) pick_slot = slot_t'(i);
-        end
-      end else if (prior_valid_q && lone_ready[prior_slot_q]) begin
-        // Greedy goes back to the warp picked two cycles ago, because decode
-        // holds a picked warp back for a cycle.
-        pick_slot = prior_slot_q;
-      end else begin
-        for (int i = MaxSlots - 1; i >= 0; i--) begin
-          if (oldest[i]) pick_slot = slot_t'(i);
-        end
+    pick_slot = '0;
+    if (starve_any) begin
+      for (int i = MaxSlots - 1; i >= 0; i--) begin
+        if (starve_turn[i]) pick_slot = slot_t'(i);
+      end
+    end else if (prior_valid_q && lone_ready[prior_slot_q]) begin
+      // Greedy goes back to the warp picked two cycles ago, because decode
+      // holds a picked warp back for a cycle.
+      pick_slot = prior_slot_q;
+    end else begin
+      for (int i = MaxSlots - 1; i >= 0; i--) begin
+        if (oldest[i]) pick_slot = slot_t'(i);
       end
     end
   end
@@ -230,12 +252,12 @@ module gsc_sched #(
   // We repeat the choice over one-hot vectors to keep the slot encoder off
   // the gate.
   always_comb begin
-    if (starve_any) pick_ordered = (starve_turn & ordered_head) != '0;
-    else if (prior_valid_q && lone_ready[prior_slot_q]) pick_ordered = ordered_head[prior_slot_q];
-    else pick_ordered = (oldest & ordered_head) != '0;
+    if (starve_any) pick_ordered = (starve_turn & ordered_q) != '0;
+    else if (prior_valid_q && lone_ready[prior_slot_q]) pick_ordered = ordered_q[prior_slot_q];
+    else pick_ordered = (oldest & ordered_q) != '0;
   end
 
-  assign pick_valid_o = pick_valid;
+  assign pick_valid_o = pick_offer;
   assign pick_slot_o  = pick_slot;
 
   // Stage load
@@ -304,7 +326,7 @@ module gsc_sched #(
 
     // A lone head held by the claim of a gang that a full share holds waits
     // on memory like the gang.
-    lone_full = ready_i & ordered_head & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
+    lone_full = ready_i & ordered_q & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
     memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
 
     wait_clear = loaded;
@@ -342,8 +364,14 @@ module gsc_sched #(
     end
   end
 
-  assign starve_o = (starving_ready != '0);
-  assign gang_starve_o = starving & gang_ready_i;
+  // Lone claim from flops
+
+  // The claim reads last cycle's readiness, to keep decode's heads off the
+  // gang pick. A starving warp was ready then, so only a warp whose
+  // readiness fell without an issue (kill, halt, dropped head) claims one
+  // cycle too many. Decode masks the gang flags with its own readiness.
+  assign starve_o = (starving & ready_q & ~(ordered_q & {MaxSlots{gate_q}})) != '0;
+  assign gang_starve_o = starving;
 
   // Collector stall count
   logic stage_stalled;
@@ -515,6 +543,15 @@ module gsc_sched #(
   else $error("gsc_sched: lone claim during a gang's turn");
   assert property (@(posedge clk) disable iff (!rst_ni) stalled_q |-> $past(stage_stalled))
   else $error("gsc_sched: slice stalled without a stage waiting for a collector");
+  assert property (@(posedge clk) disable iff (!rst_ni) starving_ready != '0 |-> starve_o)
+  else $error("gsc_sched: starving ready warp without a lone claim");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   starve_o && starving_ready == '0 |-> (starving & ready_q & ~eligible) != '0)
+  else $error("gsc_sched: lone claim without a starving warp that lost its readiness");
+  assert property (@(posedge clk) disable iff (!rst_ni) pick_offer |-> eligible[pick_slot])
+  else $error("gsc_sched: offered pick of a slot that is not ready");
+  assert property (@(posedge clk) disable iff (!rst_ni) (eligible & (ordered_q ^ ordered_head)) == '0)
+  else $error("gsc_sched: ready head changed since the last cycle");
 `endif
 
 endmodule
