@@ -224,8 +224,18 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Slice schedulers, greedy-then-oldest, ganged issue only with all
        member slices free
-     - unit fe issue test; harness monitor (one group, one cycle)
+     - unit fe issue test; harness monitor (one group, one cycle); decode's
+       check that every issue update meets a load of its slice's issue stage
      - unit-fe, test-top
+     - passes
+   * - Lone claim of a slice from the scheduler's flops, one cycle too many
+       when a starving warp loses its readiness without issuing
+     - unit fe scheduler claim test (a kill, a halt and a dropped head of a
+       starving ready warp, and a starving store held by a full share);
+       lone_at_leader of the issue test (a lone store at a leader slot
+       starving behind a full share beside lone stores of the other slices,
+       no claim); the scheduler's assertions on the claim
+     - unit-fe
      - passes
    * - LSU-path share of four collectors per slice, for lone warps and
        gangs, and the turns they take at it
@@ -1048,6 +1058,12 @@ lists every label, and a label that is not built fails the report as a miss.
    * - A local reset and a quiesce with reads outstanding
      - local_reset_reads, quiesce_reads
      - hit
+   * - A lone pick offered in a cycle with a gang load in the same slice
+     - lone_pick_beside_gang
+     - hit (unit fe issue test)
+   * - A lone claim with no starving ready warp
+     - stale_lone_claim
+     - hit (unit fe scheduler claim test)
    * - A WATCHDOG and a BARRIER record
      - watchdog_record, barrier_record
      - hit
@@ -1061,6 +1077,8 @@ FFMA reads all three. We checked the three points by running the new tests
 (case:barrier_all_ctas, scrub_same_bank, case:rf_queue_fill and
 rf_queue_scrub) alone on the simulator of make coverage-build, not with a
 whole make coverage, so the figures in the table above are from before them.
+In the same way we checked lone_pick_beside_gang and stale_lone_claim on the
+coverage build of make unit-fe alone.
 
 The full write queue is still missed. case:rf_queue_fill places 32 lone warps
 whose even lanes write only bank 0 of their slice (every write a

@@ -127,6 +127,15 @@ bind gsc_cta gsc_cov_cta cov_cta (
     .waiting(stage_valid && stage_checked && !launch_error && !(engine_idle && slot_any))
 );
 
+bind gsc_sched gsc_cov_sched cov_sched (
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .pick_offer    (pick_offer),
+    .gang_load     (gang_i.valid),
+    .claim         (starve_o),
+    .starving_ready(starving_ready != '0)
+);
+
 bind gsc_core gsc_cov_core cov_core (
     .clk        (clk),
     .rst_ni     (rst_ni),
@@ -144,6 +153,7 @@ bind tb_exec gsc_cov_dump cov_dump ();
 bind tb_decode_instr gsc_cov_dump cov_dump ();
 bind tb_ifetch gsc_cov_dump cov_dump ();
 bind tb_issue gsc_cov_dump cov_dump ();
+bind tb_sched_claim gsc_cov_dump cov_dump ();
 bind tb_gang gsc_cov_dump cov_dump ();
 bind tb_gsc_lsu gsc_cov_dump cov_dump ();
 bind tb_ras gsc_cov_dump cov_dump ();

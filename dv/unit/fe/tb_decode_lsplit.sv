@@ -46,6 +46,7 @@ module tb_decode_lsplit;
   logic [MaxSlices-1:0] ord_claim;
   logic [MaxSlices-1:0] pick_valid;
   slot_t [MaxSlices-1:0] pick_slot;
+  issue_t [MaxSlices-1:0] stage;
 
   gsc_decode #(
       .Cfg(Cfg)
@@ -81,13 +82,31 @@ module tb_decode_lsplit;
       .sched_pick_slot_i  (pick_slot),
       .sched_can_take_i   (can_take),
       .sched_coll_free_i  ('1),
-      .sched_stage_i      ('0),
+      .sched_stage_i      (stage),
       .sched_starve_i     ('0),
       .sched_gang_starve_i('0),
       .sched_ord_full_next_i('0),
       .sched_stalled_i('0),
       .sched_ord_claim_o  (ord_claim)
   );
+
+  // Issue stages of the slices, which take a gang ahead of a lone pick and
+  // pass it on in the next cycle, as with free collectors
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage <= '0;
+    end else begin
+      for (int s = 0; s < MaxSlices; s++) begin
+        stage[s] <= '0;
+        if (can_take[s] && gang[s].valid) begin
+          stage[s] <= gang[s];
+        end else if (can_take[s] && pick_valid[s]) begin
+          stage[s] <= head[s][pick_slot[s]];
+          stage[s].valid <= 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Checks and stimulus
@@ -399,9 +418,11 @@ module tb_decode_lsplit;
           waited++;
         end
         check($sformatf("load %0d ready to issue", k), ready[2][27]);
+        can_take[2] = 1'b1;
         pick_valid[2] = 1'b1;
         pick_slot[2] = slot_t'(27);
         @(negedge clk);
+        can_take = '0;
         pick_valid = '0;
         ord_gnt.valid = 1'b1;
         ord_gnt.slot = slot_t'(27);

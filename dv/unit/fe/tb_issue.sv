@@ -2061,7 +2061,8 @@ module tb_issue;
         if (share_blocked == 2) blocked_at = step;
         share_step(init_queue);
 
-        if (pick_valid[1] && pick_slot[1] == lone[4:0] && lone_pick < 0 && step >= CountFull) begin
+        if (pick_valid[1] && !gang[1].valid && pick_slot[1] == lone[4:0] && lone_pick < 0 &&
+            step >= CountFull) begin
           lone_pick = step;
         end
         if (issue[1].valid && issue[1].slot == lone[4:0] && issue[1].group == 4'b0010) begin
@@ -2091,6 +2092,73 @@ module tb_issue;
     end
     share_blocked = -1;
     lsu_model = 0;
+    end_case();
+  endtask
+
+  // A lone store at a leader slot of slice 0 starves behind a full share,
+  // while lone warps at the same slot of slices 1 to 3 stream stores. No
+  // gang is placed there, so decode claims no slice and the other slices
+  // keep issuing their stores through the whole wait.
+  localparam int LeaderFull = 160;
+  localparam int LeaderSteps = 320;
+  localparam int LeaderSlot = 27;
+  localparam int LeaderStreams = 16;
+  localparam int LeaderCta = 12;
+
+  task automatic directed_lone_at_leader();
+    warp_t init_queue[$];
+    warp_t lone[Slices];
+    int starved_at;
+    int claims;
+    int lone_issue;
+    int stores_after[Slices];
+
+    begin_case("lone_at_leader");
+    for (int s = 0; s < Slices; s++) begin
+      lone[s] = wid(s, LeaderSlot);
+      setup_share_warp(lone[s], GangOne, cta_t'(LeaderCta));
+      for (int i = 0; i < ((s == 0) ? 1 : LeaderStreams); i++) code[lone[s]][i] = store_word();
+      init_queue.push_back(lone[s]);
+      stores_after[s] = 0;
+    end
+
+    lsu_model = 0;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    starved_at = -1;
+    claims = 0;
+    lone_issue = -1;
+
+    for (int step = 0; step < LeaderSteps; step++) begin
+      foreach (share_forced[s]) share_forced[s] = 0;
+      share_forced[0] = (step < LeaderFull) ? OrdLimit : 0;
+      share_step(init_queue);
+
+      if (starved_at < 0 && g_sched[0].dut_sched.starving[LeaderSlot]) starved_at = step;
+      if (ord_claim != '0) claims++;
+      if (issue[0].valid && issue[0].slot == slot_t'(LeaderSlot) && lone_issue < 0) begin
+        lone_issue = step;
+      end
+      for (int s = 1; s < Slices; s++) begin
+        if (starved_at >= 0 && step < LeaderFull && issue[s].valid &&
+            issue[s].slot == slot_t'(LeaderSlot) && issue[s].dec.op == OpStg) begin
+          stores_after[s]++;
+        end
+      end
+    end
+
+    $display("lone at leader: store starved at %0d, issued at %0d, %0d claims, stores after it starved %0d %0d %0d",
+             starved_at, lone_issue, claims, stores_after[1], stores_after[2], stores_after[3]);
+    check("lone at leader: the store starved behind the full share",
+          starved_at >= 0 && starved_at < LeaderFull);
+    check("lone at leader: no slice claimed", claims == 0);
+    for (int s = 1; s < Slices; s++) begin
+      check($sformatf("lone at leader: slice %0d stored while the store starved", s),
+            stores_after[s] > 0);
+      check($sformatf("lone at leader: slice %0d finished", s), finished[lone[s]]);
+    end
+    check("lone at leader: the store issued once the share opened", lone_issue >= LeaderFull);
+    check("lone at leader: the starved warp finished", finished[lone[0]]);
     end_case();
   endtask
 
@@ -2572,6 +2640,7 @@ module tb_issue;
     directed_fours_and_pairs_turns();
     directed_claim_counts();
     directed_turns_after_the_flag();
+    directed_lone_at_leader();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end

@@ -267,9 +267,10 @@ module tb_sched_turns;
   // ---------------------------------------------------------------------------
 
   initial begin
+    // Decode shows a new head a cycle before the warp is ready
     for (int w = 0; w < LoneWarps; w++) begin
       alu_left[w] = w;
-      lone_gap[w] = 0;
+      lone_gap[w] = 1;
       store_wait[w] = 0;
       lone_stores[w] = 0;
     end

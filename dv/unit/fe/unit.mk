@@ -13,7 +13,8 @@ FE_DECODE := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/decode/gsc
 
 # Each testbench reads only the modules below it, so that a change to one
 # module rebuilds only the testbenches that contain it
-FE_TESTS := tb_decode_instr tb_ifetch tb_issue tb_decode_lsplit tb_decode_fault tb_sched_turns
+FE_TESTS := tb_decode_instr tb_ifetch tb_issue tb_decode_lsplit tb_decode_fault tb_sched_turns \
+            tb_sched_claim
 FE_SOURCES_tb_decode_instr := $(RTL)/pkg/gsc_pkg.sv $(RTL)/decode/gsc_decode_instr.sv
 FE_SOURCES_tb_ifetch := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/common/gsc_ram_1r1w.sv \
                         $(RTL)/ifetch/gsc_ifetch.sv
@@ -21,6 +22,7 @@ FE_SOURCES_tb_issue := $(FE_DECODE) $(RTL)/sched/gsc_sched.sv
 FE_SOURCES_tb_decode_lsplit := $(FE_DECODE)
 FE_SOURCES_tb_decode_fault := $(FE_DECODE)
 FE_SOURCES_tb_sched_turns := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/sched/gsc_sched.sv
+FE_SOURCES_tb_sched_claim := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/sched/gsc_sched.sv
 
 define fe_build_rule
 $(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES_$(1))
