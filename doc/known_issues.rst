@@ -26,25 +26,24 @@ Missed targets
 
 * 400 MHz at the slow corner is missed on the paths between units of the
   two-slice build. make pnr-assembly, which times the build assembled
-  from the unit layouts, gives a worst setup slack of -1,912 ps at WC with
-  15,616 failing endpoints, all on paths from unit to unit, and meets
-  setup at BC (+325 ps) and hold at both corners (+43 ps and +13 ps). The
-  worst paths cross between decode and the schedulers four times in one
-  cycle. They leave decode's buffer valid flags (ent_valid_q) as
-  sched_head_o into the slice 0 scheduler, come back as its starve_o,
-  leave decode again as sched_gang_o into the slice 1 scheduler, and come
-  back as its pick_slot_o into decode's PC registers, scoreboard and wait
-  flags (3,652 endpoints). Shorter paths of the same chain end in the
-  schedulers (616 endpoints in each, the watchdog record and the issue
-  stage among them). A second chain runs from the L1's decision register
-  through piece_ready_o into the coalescer and on as instr_ready_o into
-  the LSU input's buffer and shuffle registers (-661 ps, 9,688
-  endpoints), and from the same register into the load return's slot
-  tables (-239 ps, 1,044 endpoints). Every unit meets its own port
-  budgets, which do not compose across units, and flat synthesis of the
-  two-slice build meets its estimate, so only the assembled timing shows
-  these chains. Closing them needs the RTL to register each chain between
-  units.
+  from the unit layouts, gives a worst setup slack of -661 ps at WC with
+  11,824 failing endpoints, all on paths from unit to unit, and meets
+  setup at BC (+899 ps) and hold at both corners (+43 ps and +13 ps).
+  The worst chain runs from the L1's decision register through
+  piece_ready_o into the coalescer and on as instr_ready_o into the LSU
+  input's buffer and shuffle registers (-661 ps, 9,688 endpoints), and
+  from the same register into the load return's slot tables (-239 ps,
+  1,044 endpoints). Between decode and the schedulers the worst paths
+  start at decode's live flags (live_q). They reach the slice 1
+  scheduler as its kill slots, come back as can_take_o through the kill
+  match of its issue stage, enter the gang pick and go on into the
+  schedulers' watchdog counts and records (-528 ps and 561 endpoints in
+  slice 0, -498 ps and 511 endpoints in slice 1), and through
+  ord_full_next_o into decode's limit flops (-249 ps, 20 endpoints).
+  Every unit meets its own port budgets, which do not compose across
+  units, and flat synthesis of the two-slice build meets its estimate,
+  so only the assembled timing shows these chains. Closing them needs
+  the RTL to register each chain between units.
 * 400 MHz at the slow corner is missed by the full build on the layout
   estimate, after three attempts in this round. make synth gives a worst
   setup slack of -509 ps on the path report and -87 ps on the tool's layout
