@@ -1215,6 +1215,23 @@ without error, so a faulting load leaves its registers untouched. An
 ordinary load writes its whole group in one writeback. A split-check load
 (below) is written back member by member.
 
+The coalescer holds one global instruction and gives up one piece per cycle,
+made of the remaining lanes that share the line of the lowest remaining lane.
+Pieces wait for the L1 in a queue of two entries. A piece is issued only when
+the queue had a free entry at the start of the cycle, so the coalescer's issue
+and its ready toward the input depend on its own registers alone. The L1's
+piece_ready_o comes late from the stall decision of its lookup, and it only
+pops the queue. We queue the pieces because that ready, passed on through
+the coalescer, would reach the input's registers and the load return's slot
+tables in the same cycle, across three units. While the L1 takes a
+piece in every cycle, the queue holds one piece and a piece is issued in
+every cycle. When the L1 stalls, one more piece is issued into the spare
+entry and the coalescer then waits. After the stall the L1 takes the two
+queued pieces in consecutive cycles, and the coalescer issues again in the
+second of them, so the L1 sees no gap. Queued pieces count in the
+coalescer's busy CTAs and its empty flag, so barriers, kills and quiesce
+wait for them as for the held instruction.
+
 Every global load or store holds one of 32 instruction slots until its last
 piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
 (row = slot), each word with its own SECDED code. A piece writes only the
