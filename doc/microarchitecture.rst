@@ -1217,20 +1217,38 @@ ordinary load writes its whole group in one writeback. A split-check load
 
 The coalescer holds one global instruction and gives up one piece per cycle,
 made of the remaining lanes that share the line of the lowest remaining lane.
-Pieces wait for the L1 in a queue of two entries. A piece is issued only when
-the queue had a free entry at the start of the cycle, so the coalescer's issue
-and its ready toward the input depend on its own registers alone. The L1's
-piece_ready_o comes late from the stall decision of its lookup, and it only
-pops the queue. We queue the pieces because that ready, passed on through
-the coalescer, would reach the input's registers and the load return's slot
-tables in the same cycle, across three units. While the L1 takes a
-piece in every cycle, the queue holds one piece and a piece is issued in
-every cycle. When the L1 stalls, one more piece is issued into the spare
-entry and the coalescer then waits. After the stall the L1 takes the two
-queued pieces in consecutive cycles, and the coalescer issues again in the
-second of them, so the L1 sees no gap. Queued pieces count in the
-coalescer's busy CTAs and its empty flag, so barriers, kills and quiesce
-wait for them as for the held instruction.
+Both of its handshakes are registered, with a spare entry on each side, so
+that a ready never crosses more than one unit boundary in a cycle. We do this
+because the L1's piece_ready_o comes late from the stall decision of its
+lookup, and the coalescer's own "last piece" test (lowest lane, its line,
+and a compare of every lane) is late too. Passed on combinationally, either
+would reach the input's dispatch registers and the load return's slot tables
+in the same cycle.
+
+* Toward the input, instr_ready_o is a flop that is high while the waiting
+  entry is empty. An instruction that arrives while another is held waits
+  there, and moves up in the cycle in which the held one gives up its last
+  piece. An instruction arriving when nothing is held, or in the cycle of the
+  last piece, goes straight to the held register. With one-piece
+  instructions the waiting entry stays empty and the coalescer takes one
+  instruction per cycle. While an instruction of several pieces is held,
+  the next one fills the entry, and instr_ready_o is low from the following
+  cycle until the entry moves up.
+* Toward the L1, pieces wait in a queue of two entries. A piece is issued
+  only when the queue had a free entry at the start of the cycle, and
+  piece_ready_o only pops the queue. While the L1 takes a piece in every
+  cycle, the queue holds one piece and a piece is issued in every cycle.
+  When the L1 stalls, one more piece is issued into the spare entry and the
+  coalescer then waits. After the stall the L1 takes the two queued pieces
+  in consecutive cycles, and the coalescer issues again in the second of
+  them, so the L1 sees no gap.
+
+An instruction therefore leaves the input no later than with a
+combinational ready, because the waiting entry has already taken the
+instruction that a combinational ready would have taken a cycle later. The
+waiting instruction and the queued pieces count in the coalescer's busy CTAs
+and its empty flag, so barriers, kills and quiesce wait for them as for the
+held instruction.
 
 Every global load or store holds one of 32 instruction slots until its last
 piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
