@@ -510,6 +510,9 @@ module tb_gsc_lsu;
   bit     aw_at_kill_used = 0;
   int     late_killed_writes = 0;
   int     late_killed_smem = 0;
+  int     queue_full_cycles = 0;
+  int     queue_full_pops = 0;
+  int     queue_killed_spare = 0;
 
   function automatic int cta_of_addr(logic [31:0] addr);
     if (addr < GlobalBase || addr >= GlobalBase + Warps * RegionBytes) return -1;
@@ -1095,6 +1098,15 @@ module tb_gsc_lsu;
       same_cycle_marks++;
     end
     if (dut.u_l1.merge && allocated_last) back_to_back_merges++;
+    if (dut.u_coalesce.queue_full) begin
+      queue_full_cycles++;
+      if (dut.u_coalesce.pop) queue_full_pops++;
+    end
+    if (killed_cta >= 0 && dut.killed[killed_cta] &&
+        dut.u_coalesce.queue_valid[!dut.u_coalesce.read_index] &&
+        dut.u_coalesce.queue[!dut.u_coalesce.read_index].cta == cta_t'(killed_cta)) begin
+      queue_killed_spare++;
+    end
     if (dut.u_l1.enqueue_write && dut.u_l1.decide.line == watch_line && watch_store < 0) begin
       watch_store = cycle;
     end
@@ -2951,6 +2963,10 @@ module tb_gsc_lsu;
     check(decisions > 100, "decisions of the random split-check loads seen");
     $display("max reads in flight %0d (data %0d), max writes %0d", max_reads_outstanding,
              max_data_reads, max_writes_outstanding);
+    $display("piece queue full %0d cycles, %0d pops while full, %0d cycles with a killed spare",
+             queue_full_cycles, queue_full_pops, queue_killed_spare);
+    check(queue_full_cycles > 0 && queue_full_pops > 0, "piece queue filled and popped while full");
+    check(queue_killed_spare > 0, "piece of a killed CTA waited in the spare queue entry");
     foreach (known_cases[name]) begin
       check(cases_run.exists(name), $sformatf("known failure %s is a case of tb_gsc_lsu", name));
     end
