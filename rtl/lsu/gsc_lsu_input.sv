@@ -385,7 +385,11 @@ module gsc_lsu_input
     end
   end
 
-  assign shuffle_take = pass_now && dispatch.kind == KindShuffle;
+  // The shuffle's own condition is spelled out instead of taken from
+  // dispatch_done, so the global ready of the coalescer and the load return
+  // stays off the result flops.
+  assign shuffle_take = dispatch_valid && !dispatch_killed && !dispatch_fault &&
+      dispatch.kind == KindShuffle && (!shuffle_busy || shuffle_done);
   assign shuffle_done = shuffle_ready_i;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -480,6 +484,9 @@ module gsc_lsu_input
   assert property (@(posedge clk) disable iff (!rst_ni)
       fault_valid_o && !fault_ready_i |=> fault_valid_o)
   else $error("gsc_lsu_input: fault withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      shuffle_take == (pass_now && dispatch.kind == KindShuffle))
+  else $error("gsc_lsu_input: shuffle taken out of step with its dispatch");
 `endif
 
 endmodule
