@@ -1250,6 +1250,13 @@ waiting instruction and the queued pieces count in the coalescer's busy CTAs
 and its empty flag, so barriers, kills and quiesce wait for them as for the
 held instruction.
 
+The load return's allocation ready also reaches the input's dispatch in the
+same cycle, and it depends on whether the dispatched instruction has a lane
+(a split-check load with no lane is decided at allocation). The input
+therefore registers that test beside the dispatched instruction
+(instr_no_lane_o), and the load return reads the flop instead of comparing
+the 32 mask bits.
+
 Every global load or store holds one of 32 instruction slots until its last
 piece has returned. Returned load words wait in one 32-row 1R1W RAM per lane
 (row = slot), each word with its own SECDED code. A piece writes only the
