@@ -70,6 +70,7 @@ module gsc_lsu
   logic                     shared_valid;
   logic                     shared_ready;
   lsu_instr_t               instr;
+  logic                     instr_no_lane;
   logic                     shuffle_valid;
   logic                     shuffle_ready;
   group_wb_t                shuffle_result;
@@ -94,6 +95,7 @@ module gsc_lsu
       .shared_valid_o (shared_valid),
       .shared_ready_i (shared_ready),
       .instr_o        (instr),
+      .instr_no_lane_o(instr_no_lane),
       .shuffle_valid_o(shuffle_valid),
       .shuffle_ready_i(shuffle_ready),
       .shuffle_o      (shuffle_result),
@@ -339,6 +341,7 @@ module gsc_lsu
       .alloc_ready_o     (alloc_ready),
       .alloc_islot_o     (alloc_islot),
       .instr_i           (instr),
+      .instr_no_lane_i   (instr_no_lane),
       .issue_i           (issue),
       .issue_islot_i     (issue_islot),
       .issue_last_i      (issue_last),

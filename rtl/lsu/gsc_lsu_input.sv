@@ -22,6 +22,7 @@ module gsc_lsu_input
     output logic                      shared_valid_o,
     input  logic                      shared_ready_i,
     output lsu_instr_t                instr_o,
+    output logic                      instr_no_lane_o,
     output logic                      shuffle_valid_o,
     input  logic                      shuffle_ready_i,
     output group_wb_t                 shuffle_o,
@@ -242,6 +243,7 @@ module gsc_lsu_input
   lsu_instr_t       dispatch;
   gmask_t           dispatch_fault_lanes;
   gmask_t           dispatch_misaligned;
+  logic             dispatch_no_lane;
   logic             dispatch_fault;
   err_class_e       dispatch_class;
   lane_t            dispatch_lane;
@@ -268,6 +270,7 @@ module gsc_lsu_input
       dispatch <= checked;
       dispatch_fault_lanes <= fault_lanes;
       dispatch_misaligned <= misaligned;
+      dispatch_no_lane <= checked.mask == '0;
     end
   end
 
@@ -277,6 +280,7 @@ module gsc_lsu_input
   assign dispatch_class = dispatch_misaligned[dispatch_lane] ? ErrMisaligned : ErrSmemRange;
   assign dispatch_killed = killed_i[dispatch.cta];
   assign instr_o = dispatch;
+  assign instr_no_lane_o = dispatch_no_lane;
   assign global_valid_o = dispatch_valid && !dispatch_killed && !dispatch_fault &&
       dispatch.kind inside {KindGlobalLoad, KindGlobalStore};
   assign shared_valid_o = dispatch_valid && !dispatch_killed && !dispatch_fault &&
@@ -484,6 +488,9 @@ module gsc_lsu_input
   assert property (@(posedge clk) disable iff (!rst_ni)
       fault_valid_o && !fault_ready_i |=> fault_valid_o)
   else $error("gsc_lsu_input: fault withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      dispatch_valid |-> dispatch_no_lane == (dispatch.mask == '0))
+  else $error("gsc_lsu_input: no-lane flag differs from the dispatched mask");
   assert property (@(posedge clk) disable iff (!rst_ni)
       shuffle_take == (pass_now && dispatch.kind == KindShuffle))
   else $error("gsc_lsu_input: shuffle taken out of step with its dispatch");

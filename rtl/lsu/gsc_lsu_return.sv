@@ -17,6 +17,7 @@ module gsc_lsu_return
     /* verilator lint_off UNUSEDSIGNAL */
     // Lane addresses and data stay with the coalescer
     input  lsu_instr_t                instr_i,
+    input  logic                      instr_no_lane_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      issue_i,
     input  islot_t                    issue_islot_i,
@@ -111,11 +112,12 @@ module gsc_lsu_return
 
   // A split-check load with no lane is decided at allocation. Allocation waits
   // when a last piece decides in the same cycle, because only one decision can
-  // leave per cycle.
+  // leave per cycle. The input registers the no-lane test, so that this ready
+  // toward the input does not wait for a compare of the input's own mask.
   logic empty_decide;
   logic lookup_decide;
 
-  assign empty_decide  = instr_i.lsplit && instr_i.mask == '0;
+  assign empty_decide  = instr_i.lsplit && instr_no_lane_i;
   assign lookup_decide = lookup_i.valid && lookup_i.last;
   assign alloc_ready_o = slot_valid != '1 && !(empty_decide && lookup_decide);
 
@@ -370,10 +372,10 @@ module gsc_lsu_return
       // New slot
       if (alloc_i) begin
         slot_valid[alloc_islot_o]    <= 1'b1;
-        slot_issued[alloc_islot_o]   <= instr_i.mask == '0;
+        slot_issued[alloc_islot_o]   <= instr_no_lane_i;
         slot_error[alloc_islot_o]    <= 1'b0;
         slot_lsplit[alloc_islot_o]   <= instr_i.lsplit;
-        slot_owed[alloc_islot_o]     <= instr_i.lsplit && instr_i.mask != '0;
+        slot_owed[alloc_islot_o]     <= instr_i.lsplit && !instr_no_lane_i;
         slot_lost[alloc_islot_o]     <= 1'b0;
         slot_finished[alloc_islot_o] <= '0;
         slot_failed[alloc_islot_o]   <= '0;
@@ -442,6 +444,9 @@ module gsc_lsu_return
       !(load_failed && load_failure.islot == finish_slot) &&
       !(store_failed && store_failure.islot == finish_slot))
   else $error("gsc_lsu_return: fault raised before its record was written");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      alloc_i |-> instr_no_lane_i == (instr_i.mask == '0))
+  else $error("gsc_lsu_return: no-lane flag differs from the allocated mask");
   assert property (@(posedge clk) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("gsc_lsu_return: allocation with no free slot");
   assert property (@(posedge clk) disable iff (!rst_ni)
