@@ -27,24 +27,22 @@ Missed targets
 * 400 MHz at the slow corner is missed on the paths between units of the
   two-slice build. make pnr-assembly, which times the build assembled
   from the unit layouts, gives a worst setup slack of -1,912 ps at WC with
-  15,616 failing endpoints, all on paths from unit to unit, and meets
+  4,884 failing endpoints, all on paths from unit to unit, and meets
   setup at BC (+325 ps) and hold at both corners (+43 ps and +13 ps). The
-  worst paths cross between decode and the schedulers four times in one
+  failing paths cross between decode and the schedulers four times in one
   cycle. They leave decode's buffer valid flags (ent_valid_q) as
   sched_head_o into the slice 0 scheduler, come back as its starve_o,
   leave decode again as sched_gang_o into the slice 1 scheduler, and come
   back as its pick_slot_o into decode's PC registers, scoreboard and wait
   flags (3,652 endpoints). Shorter paths of the same chain end in the
   schedulers (616 endpoints in each, the watchdog record and the issue
-  stage among them). A second chain runs from the L1's decision register
-  through piece_ready_o into the coalescer and on as instr_ready_o into
-  the LSU input's buffer and shuffle registers (-661 ps, 9,688
-  endpoints), and from the same register into the load return's slot
-  tables (-239 ps, 1,044 endpoints). Every unit meets its own port
-  budgets, which do not compose across units, and flat synthesis of the
-  two-slice build meets its estimate, so only the assembled timing shows
-  these chains. Closing them needs the RTL to register each chain between
-  units.
+  stage among them). No path of the load-store unit fails, since the
+  coalescer's handshakes and the no-lane test of the input are registered
+  (see the microarchitecture document, Load-store unit). Every unit meets
+  its own port budgets, which do not compose across units, and flat
+  synthesis of the two-slice build meets its estimate, so only the
+  assembled timing shows this chain. Closing it needs the RTL to register
+  the chain between decode and the schedulers.
 * 400 MHz at the slow corner is missed by the full build on the layout
   estimate, after three attempts in this round. make synth gives a worst
   setup slack of -509 ps on the path report and -87 ps on the tool's layout
