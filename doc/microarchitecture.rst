@@ -1279,8 +1279,10 @@ in the same cycle.
   entry is empty. An instruction that arrives while another is held waits
   there, and moves up in the cycle in which the held one gives up its last
   piece. An instruction arriving when nothing is held, or in the cycle of the
-  last piece, goes straight to the held register. With one-piece
-  instructions the waiting entry stays empty and the coalescer takes one
+  last piece, goes straight to the held register. An instruction with no
+  active lane has no piece, so it is taken and dropped in its arrival cycle
+  and never waits. With one-piece instructions, while the L1 takes a piece
+  in every cycle, the waiting entry stays empty and the coalescer takes one
   instruction per cycle. While an instruction of several pieces is held,
   the next one fills the entry, and instr_ready_o is low from the following
   cycle until the entry moves up.
