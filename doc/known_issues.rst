@@ -26,23 +26,25 @@ Missed targets
 
 * 400 MHz at the slow corner is missed on the paths between units of the
   two-slice build. make pnr-assembly, which times the build assembled
-  from the unit layouts, gives a worst setup slack of -1,912 ps at WC with
-  4,884 failing endpoints, all on paths from unit to unit, and meets
-  setup at BC (+325 ps) and hold at both corners (+43 ps and +13 ps). The
-  failing paths cross between decode and the schedulers four times in one
-  cycle. They leave decode's buffer valid flags (ent_valid_q) as
-  sched_head_o into the slice 0 scheduler, come back as its starve_o,
-  leave decode again as sched_gang_o into the slice 1 scheduler, and come
-  back as its pick_slot_o into decode's PC registers, scoreboard and wait
-  flags (3,652 endpoints). Shorter paths of the same chain end in the
-  schedulers (616 endpoints in each, the watchdog record and the issue
-  stage among them). No path of the load-store unit fails, since the
-  coalescer's handshakes and the no-lane test of the input are registered
-  (see the microarchitecture document, Load-store unit). Every unit meets
-  its own port budgets, which do not compose across units, and flat
-  synthesis of the two-slice build meets its estimate, so only the
-  assembled timing shows this chain. Closing it needs the RTL to register
-  the chain between decode and the schedulers.
+  from the unit layouts, gives a worst setup slack of -528 ps at WC with
+  1,092 failing endpoints, all on paths from unit to unit, and meets
+  setup at BC (+1,057 ps) and hold at both corners (+43 ps and +13 ps).
+  The failing paths start at decode's live flags (live_q), reach the
+  slice schedulers as their kill slots, come back into decode as
+  can_take_o through the kill match of the issue stage, and go on through
+  the gang pick into the schedulers' watchdog counts and records (-528 ps
+  in slice 0, -498 ps in slice 1) and into decode's ordered-path limit
+  flops (-249 ps). Cutting them needs quiesce as an input of decode, so
+  that the issue stage's ready no longer waits for the kill match. One
+  round of registering has been made: the starvation claims come from the
+  schedulers' flops, the lone pick is offered without the gang load, and
+  the coalescer's handshakes and the input's no-lane test are registered.
+  It took the worst slack from -1,912 ps (15,616 endpoints, through decode
+  and both schedulers four times in one cycle, and from the L1's decision
+  register through the coalescer into the LSU input and load return) to
+  the figure above. Every unit meets its own port budgets, which do not
+  compose across units, and flat synthesis of the two-slice build meets
+  its estimate, so only the assembled timing shows these chains.
 * 400 MHz at the slow corner is missed by the full build on the layout
   estimate, after three attempts in this round. make synth gives a worst
   setup slack of -509 ps on the path report and -87 ps on the tool's layout
