@@ -31,7 +31,11 @@ after that review and has not been reviewed. Two mends were reviewed after
 their first RTL and added cases 92 to 96: decode drops the queued advance of
 a warp that is placed or killed, also in the cycle it is picked, and the AXI
 master takes an instruction fill whose slot fetch allocated before quiesce
-rose. Each fix below is part of
+rose. The registers that cut the chains between units were reviewed before
+their RTL and added cases 97 to 100 (decode and the schedulers) and, for
+the coalescer's registered ready and the input's no-lane flag, which were
+reviewed after their RTL, cases 101 and 102. The coalescer's piece queue
+was reviewed before its RTL with no finding. Each fix below is part of
 the specification. The last column names the test or run that covers the
 case, or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
@@ -872,3 +876,51 @@ fail today.
      - low
      - the interface states the outcome, and the known issues list it
      - make test-top (quiesce_fill_error)
+   * - 97
+     - with the gang claim taken from the scheduler's raw starvation flag, a
+       lone warp starving at a leader slot could claim all four slices for
+       a gang that does not exist, and hold the lone stores of the other
+       slices
+     - high
+     - decode masks every claim with its own gang readiness, the document
+       says so, and an assertion checks that a claim comes from a joined,
+       ready, starved gang
+     - unit-fe (lone_at_leader in the issue testbench)
+   * - 98
+     - the assertion that the gated pick never meets a gang load held by
+       construction, and nothing compared decode's issue updates with the
+       stage loads of the schedulers
+     - medium
+     - decode checks that every issue update of a slice matches that
+       slice's stage load and slot a cycle later; cover point of a lone pick
+       offered beside a gang load
+     - unit-fe (load-split testbench with a stage model,
+       lone_pick_beside_gang)
+   * - 99
+     - the rule said issue timing was unchanged, yet a starving warp that
+       loses its readiness without issuing still claims its slice for a
+       cycle, which costs a gang of four the cycle in all four slices
+     - low
+     - the text gives that case and its cost
+     - unit-fe (tb_sched_claim: one stale cycle for a kill, a halt and a
+       dropped head)
+   * - 100
+     - the lone pick's round trip through decode left no margin at the slow
+       corner by the rule's own stage delays
+     - medium
+     - copies of the head valid flags and of the heads' ordered flags for
+       the pick; the remaining chain is listed
+     - make pnr-assembly
+   * - 101
+     - the text said one-piece instructions leave the coalescer's waiting
+       entry empty, which fails while the L1 stalls
+     - low
+     - the text holds it only while the L1 takes a piece every cycle
+     - unit-lsu (stall cases)
+   * - 102
+     - the text said every instruction that arrives while another is held
+       waits, but an instruction with no active lane is taken and dropped in
+       its arrival cycle
+     - low
+     - the text says such an instruction never waits
+     - unit-lsu (empty-mask cases)
