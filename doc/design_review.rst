@@ -923,4 +923,5 @@ fail today.
        its arrival cycle
      - low
      - the text says such an instruction never waits
-     - unit-lsu (empty-mask cases)
+     - none yet (no directed case of an instruction with no lane behind a
+       held one)

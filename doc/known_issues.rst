@@ -178,6 +178,11 @@ Verification gaps
   two-slice build or of the full build has been run. A full make pnr
   leaves about 50 GB of flow folders unless their intermediate files are
   removed.
+* The coalescer's waiting entry is counted by the LSU testbench only
+  through the piece queue's stall counts. No directed case sends an
+  instruction with no active lane while another is held, and no count
+  shows the entry filled, its move-up in the cycle of the last piece or a
+  kill of the waiting instruction's CTA.
 * The bound on a held collector's wait (484 cycles) is not proved. A proof
   by induction and one by PDR gave no answer after about 20 minutes each,
   so only the collectors' assertion checks it in simulation, where the
