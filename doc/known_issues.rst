@@ -52,8 +52,8 @@ Missed targets
   stage in slice 1 into decode's warp_busy_o. At the default effort the
   same revision gave -976 ps and -68 ps, with the latest path from decode's
   buffer heads into the hold flops of the turns (u_issue.four_full_q). make
-  synth-reduced meets the clock on the estimate (+48 ps on this revision,
-  path report -261 ps). At the start of the round the two builds gave
+  synth-reduced meets the clock on the estimate (+23 ps on this revision,
+  path report -376 ps). At the start of the round the two builds gave
   -1,099 ps and -276 ps, and -964 ps and -44 ps. The round registered the kill match,
   the collectors' dispatch, the per-warp issue updates of decode, the
   starvation terms and turns of gangs (which took the turns' hold flops off
