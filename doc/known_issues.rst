@@ -66,10 +66,10 @@ Missed targets
   response and W beat into the L1 write table's flags, and the LSU's
   delivery register into the load return's pending counts.
 * CI misses its time targets. The last run of .ci/run from a clean clone
-  with an empty HOME, on eight cores shared with layout and simulation jobs,
-  passed in 45 min 44 s of wall time and 161 minutes of processor time
-  (user and system), against a target of 30 minutes. At that processor
-  time two cores need at least 80 minutes even if both stay busy
+  with an empty HOME, on eight cores with synthesis beside it for its first
+  minutes, passed in 35 min 22 s of wall time and 132 minutes of processor
+  time (user and system), against a target of 30 minutes. At that processor
+  time two cores need at least 66 minutes even if both stay busy
   throughout, and an earlier run held to two cores by processor affinity
   took 119 minutes before builds were shared (make test now runs the CI
   list and the unit testbenches of the coverage report on their coverage

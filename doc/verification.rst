@@ -960,14 +960,14 @@ reached no line, branch or cover point that the CI list misses.
 =================================== ===================== ============
 Figure                              Result                Make target
 =================================== ===================== ============
-lines of ``rtl/``                   5,629 of 5,650, 99.6% coverage
-branches of ``rtl/``                2,121 of 2,137, 99.3% coverage
-cover points                        42 of 42 hit          coverage
+lines of ``rtl/``                   5,758 of 5,784, 99.6% coverage
+branches of ``rtl/``                2,172 of 2,191, 99.1% coverage
+cover points                        44 of 44 hit          coverage
 =================================== ===================== ============
 
-The least covered files are ``gsc_core.sv`` (88% of lines and 86% of
+The least covered files are ``gsc_core.sv`` (93% of lines and 91% of
 branches, because no test invalidates the caches), ``gsc_lsu_return_count.sv``
-(94% and 92%) and ``gsc_ras_log.sv`` (97% and 95%). The annotated sources
+(93% and 88%) and ``gsc_lsu_smem.sv`` (97% and 97%). The annotated sources
 show every missed line.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``,
@@ -1075,10 +1075,9 @@ operands in one bank while a scrub of that bank is queued. scrub_same_bank
 gets there with single-bit flips in the rows of r0, r4 and r8 while every
 FFMA reads all three. We checked the three points by running the new tests
 (case:barrier_all_ctas, scrub_same_bank, case:rf_queue_fill and
-rf_queue_scrub) alone on the simulator of make coverage-build, not with a
-whole make coverage, so the figures in the table above are from before them.
-In the same way we checked lone_pick_beside_gang and stale_lone_claim on the
-coverage build of make unit-fe alone.
+rf_queue_scrub) alone on the simulator of make coverage-build, and every
+point of the table above, lone_pick_beside_gang and stale_lone_claim among
+them, is hit in a whole make coverage.
 
 The full write queue is still missed. case:rf_queue_fill places 32 lone warps
 whose even lanes write only bank 0 of their slice (every write a
