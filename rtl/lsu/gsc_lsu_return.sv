@@ -17,8 +17,8 @@ module gsc_lsu_return
     /* verilator lint_off UNUSEDSIGNAL */
     // Lane addresses and data stay with the coalescer
     input  lsu_instr_t                instr_i,
-    input  logic                      instr_no_lane_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      instr_no_lane_i,
     input  logic                      issue_i,
     input  islot_t                    issue_islot_i,
     input  logic                      issue_last_i,
