@@ -233,8 +233,39 @@ into decode's issue updates. The other is the gang load, which enters a
 scheduler's share count and lone claim and comes back to decode's limit
 flops through ord_full_next_o.
 
-Issue timing is unchanged except in one case, and the scoreboard and the
-reference model are unchanged. A warp starts to claim in the cycle in which
+Decode also decides for each slice whether its issue stage takes an
+instruction in this cycle, and sends the decision to the scheduler
+(take_i). A slice takes while quiesce is clear and its stage is empty or
+leaving, that is, while every member slice of the staged instruction has a
+free collector (go_i). Decode reads every scheduler's stage (stage_o) and
+the collectors' free flags for go_i anyway, so the gang pick needs no
+answer from the schedulers. An instruction whose CTA is killed in the stage
+leaves it without issuing, as before, but the slice takes again only in the
+next cycle unless go_i is set. We accept that cycle because the kill match
+reads decode's live flags through the scheduler, and with the match inside
+the take the path from decode's live flags through both schedulers' match,
+the gang pick and back into the schedulers' watchdog counts missed 400 MHz
+by 528 ps in make pnr-assembly.
+
+The gang arbiter forms its requests from the ready gangs and the lone
+claims alone, and reads the take only at the end. The take decides whether
+a gang of four or the pairs load, and which pair's slices load, and a
+round-robin pointer moves only when its grant loads, so every cycle's
+grants and loads are those of an arbiter that masks its requests with the
+take. The gang's instruction for each slice is selected from the candidate
+gang of four and the candidate pair before the take is known, and the take
+chooses between them.
+
+Each scheduler clears a slot's starvation and watchdog counts in the cycle
+its instruction enters the stage. To keep the load off the counters' carry
+chains, the count flops step from the counts as read without looking at
+the load, and a flag registered from the load (loaded_q) clears the slot's
+counts as they are read in the next cycle. The counts as read are those of
+the table under Watchdog in every cycle. The threshold flags (starving,
+at_limit_q) still take the load at their last gate.
+
+Issue timing is unchanged except in two cases, the kill above and the one
+below, and the scoreboard and the reference model are unchanged. A warp starts to claim in the cycle in which
 its flag rises, as before, because a starving warp was waiting, and so
 ready, in the cycle before. A warp that loses its readiness without issuing,
 because its CTA is killed, it is halted or a fault drops its head, still
