@@ -3,7 +3,7 @@
 UNIT_TESTS += unit-fe
 
 FE_BUILD := $(BUILD)/unit/fe
-FE_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+FE_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Idv/unit/fe \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 FE_DECODE := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/decode/gsc_decode_instr.sv \
              $(RTL)/decode/gsc_decode_pair.sv $(RTL)/decode/gsc_decode_gang.sv \
@@ -24,8 +24,13 @@ FE_SOURCES_tb_decode_fault := $(FE_DECODE)
 FE_SOURCES_tb_sched_turns := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/sched/gsc_sched.sv
 FE_SOURCES_tb_sched_claim := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/sched/gsc_sched.sv
 
+# The shared set-up of each design under test, read through `include
+FE_INCLUDES_tb_issue := dv/unit/fe/decode_dut.svh
+FE_INCLUDES_tb_decode_lsplit := dv/unit/fe/decode_dut.svh
+FE_INCLUDES_tb_decode_fault := dv/unit/fe/decode_dut.svh
+
 define fe_build_rule
-$(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES_$(1))
+$(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES_$(1)) $(FE_INCLUDES_$(1))
 	@mkdir -p $(FE_BUILD)/$(1)
 	$(VERILATOR) $(FE_FLAGS) --top-module $(1) -Mdir $(FE_BUILD)/$(1) -o $(1) \
 	  $(FE_SOURCES_$(1)) dv/unit/fe/$(1).sv
