@@ -18,63 +18,7 @@ module tb_sched_claim;
   // Design
   // ---------------------------------------------------------------------------
 
-  typedef logic [MaxSlots-1:0] slot_vec_t;
-
-  issue_t issue;
-  logic [3:0] ord_held;
-  logic ord_full_next;
-  perf_evt_t perf;
-  err_evt_t err;
-  slot_vec_t ready;
-  slot_vec_t kill_slots;
-  issue_t [MaxSlots-1:0] head;
-  logic go;
-  logic pick_valid;
-  slot_t pick_slot;
-  logic can_take;
-  logic coll_free_out;
-  issue_t stage;
-  logic starve;
-  slot_vec_t gang_starve;
-  logic stalled;
-
-  gsc_sched #(
-      .Cfg  (Cfg),
-      .Slice(Slice)
-  ) dut (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .issue_o          (issue),
-      .coll_free_i      (1'b1),
-      .ord_held_i       (ord_held),
-      .ord_full_next_o  (ord_full_next),
-      .stalled_o        (stalled),
-      .ord_claim_i      (1'b0),
-      .backlog_i        (1'b0),
-      .quiesce_i        (1'b0),
-      .perf_o           (perf),
-      .watchdog_limit_i (16'd0),
-      .err_o            (err),
-      .ready_i          (ready),
-      .gang_ready_i     ('0),
-      .gang_held_i      ('0),
-      .gang_held_here_i (1'b0),
-      .gang_held_other_i(1'b0),
-      .head_i           (head),
-      .head_cta_i       ('0),
-      .gang_i           ('0),
-      .go_i             (go),
-      .init_valid_i     (1'b0),
-      .init_slot_i      ('0),
-      .kill_slots_i     (kill_slots),
-      .pick_valid_o     (pick_valid),
-      .pick_slot_o      (pick_slot),
-      .can_take_o       (can_take),
-      .coll_free_o      (coll_free_out),
-      .stage_o          (stage),
-      .starve_o         (starve),
-      .gang_starve_o    (gang_starve)
-  );
+  `include "sched_dut.svh"
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -160,10 +104,7 @@ module tb_sched_claim;
   // ---------------------------------------------------------------------------
 
   initial begin
-    ready = '0;
-    kill_slots = '0;
-    head = '0;
-    ord_held = '0;
+    sched_inputs_at_rest();
     go = 1'b0;
 
     repeat (4) @(negedge clk);

@@ -34,71 +34,11 @@ module tb_sched_turns;
   // Design
   // ---------------------------------------------------------------------------
 
-  typedef logic [MaxSlots-1:0] slot_vec_t;
-
-  issue_t issue;
-  logic [3:0] ord_held;
-  logic ord_full_next;
-  logic ord_full;
-  logic ord_claim;
-  logic backlog;
-  perf_evt_t perf;
-  err_evt_t err;
-  slot_vec_t ready;
-  slot_vec_t gang_ready;
-  slot_vec_t gang_held;
-  logic gang_held_here;
-  issue_t [MaxSlots-1:0] head;
-  cta_t [MaxSlots-1:0] head_cta;
-  issue_t gang;
-  logic pick_valid;
-  slot_t pick_slot;
-  logic can_take;
-  logic coll_free_out;
-  issue_t stage;
-  logic starve;
-  slot_vec_t gang_starve;
-  logic stalled;
-
-  gsc_sched #(
-      .Cfg  (Cfg),
-      .Slice(Slice)
-  ) dut (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .issue_o          (issue),
-      .coll_free_i      (1'b1),
-      .ord_held_i       (ord_held),
-      .ord_full_next_o  (ord_full_next),
-      .stalled_o        (stalled),
-      .ord_claim_i      (ord_claim),
-      .backlog_i        (backlog),
-      .quiesce_i        (1'b0),
-      .perf_o           (perf),
-      .watchdog_limit_i (16'd0),
-      .err_o            (err),
-      .ready_i          (ready),
-      .gang_ready_i     (gang_ready),
-      .gang_held_i      (gang_held),
-      .gang_held_here_i (gang_held_here),
-      .gang_held_other_i(1'b0),
-      .head_i           (head),
-      .head_cta_i       (head_cta),
-      .gang_i           (gang),
-      .go_i             (1'b1),
-      .init_valid_i     (1'b0),
-      .init_slot_i      ('0),
-      .kill_slots_i     ('0),
-      .pick_valid_o     (pick_valid),
-      .pick_slot_o      (pick_slot),
-      .can_take_o       (can_take),
-      .coll_free_o      (coll_free_out),
-      .stage_o          (stage),
-      .starve_o         (starve),
-      .gang_starve_o    (gang_starve)
-  );
+  `include "sched_dut.svh"
 
   // Decode holds gangs from the share limit of the cycle before
+  logic ord_full;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) ord_full <= 1'b0;
     else ord_full <= ord_full_next;
@@ -284,16 +224,7 @@ module tb_sched_turns;
     gangs_since_lone = 0;
     lones_since_gang = 0;
     longest_store_wait = 0;
-    ready = '0;
-    gang_ready = '0;
-    gang_held = '0;
-    gang_held_here = 1'b0;
-    head = '0;
-    head_cta = '0;
-    gang = '0;
-    ord_held = '0;
-    ord_claim = 1'b0;
-    backlog = 1'b0;
+    sched_inputs_at_rest();
 
     repeat (4) @(negedge clk);
     rst_ni = 1'b1;

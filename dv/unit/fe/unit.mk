@@ -28,6 +28,8 @@ FE_SOURCES_tb_sched_claim := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $
 FE_INCLUDES_tb_issue := dv/unit/fe/decode_dut.svh
 FE_INCLUDES_tb_decode_lsplit := dv/unit/fe/decode_dut.svh
 FE_INCLUDES_tb_decode_fault := dv/unit/fe/decode_dut.svh
+FE_INCLUDES_tb_sched_turns := dv/unit/fe/sched_dut.svh
+FE_INCLUDES_tb_sched_claim := dv/unit/fe/sched_dut.svh
 
 define fe_build_rule
 $(FE_BUILD)/$(1)/$(1): dv/unit/fe/$(1).sv $(FE_SOURCES_$(1)) $(FE_INCLUDES_$(1))
