@@ -1,43 +1,45 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had
-no part in it and read only the requirements and the plan. They worked
-concrete cases through it and reported only faults they could show. A second
-reading of the plan added cases 14 to 16, and the review of the move of the
-split and merge tables into RAM added cases 17 to 21. The review of the
-containment changes (tagged writebacks, freeing by presence, poison, the
-storage moves of the LSU and the resets) added cases 22 to 31, and the review
-of the ordered-path limit at issue added cases 32 to 37. The review of the
-load split added cases 38 to 48. The plan's change that takes branches off
-the LSU input, counts memory stalls apart and freezes the watchdog under
-memory backpressure added cases 49 to 51, and the review of its design added
-cases 52 to 56. The plan's change that gives check bits to the L1's line
-buffers, the MSHR target rows and the stores' write data, stages error
-records in per-source holding registers and stops the watchdog under
-quiesce added cases 57 to 60. The review of the turns that lone warps and
-gangs take at the LSU-path share added cases 61 to 65. That review read the
-rule after its first RTL had been written, and the fixes of cases 61, 63 and
-64 came after it. The turns of gangs of four and pairs, written to fix case
-65, were reviewed before their RTL and added cases 66 to 71, and the
-registered starvation terms of those turns added cases 72 to 74 in the
-same way. The review of one record source per register-file bank added
-cases 75 to 77, and that of the I-cache tag write built a cycle ahead
-added cases 78 and 79, both before their RTL. The plan's change that never
-drops a scrub added cases 80 to 84, and the review of its specification,
-before its RTL, added cases 85 to 91. The later change that holds a
-collector only when its scrub is refused, not on every corrected read, came
-after that review and has not been reviewed. Two mends were reviewed after
-their first RTL and added cases 92 to 96: decode drops the queued advance of
-a warp that is placed or killed, also in the cycle it is picked, and the AXI
-master takes an instruction fill whose slot fetch allocated before quiesce
-rose. The registers that cut the chains between units were reviewed before
-their RTL and added cases 97 to 100 (decode and the schedulers) and, for
-the coalescer's registered ready and the input's no-lane flag, which were
-reviewed after their RTL, cases 101 and 102. The coalescer's piece queue
-was reviewed before its RTL with no finding. Each fix below is part of
-the specification. The last column names the test or run that covers the
-case, or says that none does yet. doc/known_issues.rst says which of these tests
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and read only the requirements and the plan. They worked concrete
+cases through it and reported only faults they could show. A second reading of
+the plan added cases 14 to 16, and the review of the move of the split and
+merge tables into RAM added cases 17 to 21. The review of the containment
+changes (tagged writebacks, freeing by presence, poison, the storage moves of
+the LSU and the resets) added cases 22 to 31, and the review of the ordered-
+path limit at issue added cases 32 to 37. The review of the load split added
+cases 38 to 48. The plan's change that takes branches off the LSU input,
+counts memory stalls apart and freezes the watchdog under memory backpressure
+added cases 49 to 51, and the review of its design added cases 52 to 56. The
+plan's change that gives check bits to the L1's line buffers, the MSHR target
+rows and the stores' write data, stages error records in per-source holding
+registers and stops the watchdog under quiesce added cases 57 to 60. The
+review of the turns that lone warps and gangs take at the LSU-path share added
+cases 61 to 65. That review read the rule after its first RTL had been
+written, and the fixes of cases 61, 63 and 64 came after it. The turns of
+gangs of four and pairs, written to fix case 65, were reviewed before their
+RTL and added cases 66 to 71, and the registered starvation terms of those
+turns added cases 72 to 74 in the same way. The review of one record source
+per register-file bank added cases 75 to 77, and that of the I-cache tag write
+built a cycle ahead added cases 78 and 79, both before their RTL. The plan's
+change that never drops a scrub added cases 80 to 84, and the review of its
+specification, before its RTL, added cases 85 to 91. The later change that
+holds a collector only when its scrub is refused, not on every corrected read,
+came after that review and has not been reviewed. Two mends were reviewed
+after their first RTL and added cases 92 to 96: decode drops the queued
+advance of a warp that is placed or killed, also in the cycle it is picked,
+and the AXI master takes an instruction fill whose slot fetch allocated before
+quiesce rose. The registers that cut the chains between units were reviewed
+before their RTL and added cases 97 to 100 (decode and the schedulers) and,
+for the coalescer's registered ready and the input's no-lane flag, which were
+reviewed after their RTL, cases 101 and 102. The coalescer's piece queue was
+reviewed before its RTL with no finding. The second round on those chains,
+which lets decode decide each slice's take, reads the take last in the gang
+arbiter and clears the schedulers' wait counts from a registered load, was
+reviewed before its RTL and added cases 103 and 104. Each fix below is part of
+the specification. The last column names the test or run that covers the case,
+or says that none does yet. doc/known_issues.rst says which of these tests
 fail today.
 
 .. list-table::
@@ -925,3 +927,26 @@ fail today.
      - the text says such an instruction never waits
      - none yet (no directed case of an instruction with no lane behind a
        held one)
+   * - 103
+     - with the take applied only at the gang arbiter's end, the
+       alternation flag and the choice of the kind would read gangs whose
+       slices cannot take: a gang of four and pair 0 ready, slice 2 busy,
+       the pair loads but the flag moves, and in the next cycle the gang
+       of four goes ahead of the pair
+     - medium
+     - the take enters the choice of the kind: a gang of four counts only
+       while all four slices take and a pair only while both its slices
+       take, and the flag moves only when both kinds have a candidate after
+       the take
+     - make formal (decode_gang:equiv, the arbiter against a reference that
+       masks its requests with the take)
+   * - 104
+     - the take read "empty or leaving", and leaving excludes a killed
+       stage, so a slice whose staged instruction is killed with a free
+       collector would lose the kill cycle and the kill match would return
+       to the take
+     - low
+     - the take is "empty, or go_i set", so such a slice takes in the kill
+       cycle, and only a killed stage without go_i waits a cycle
+     - gsc_sched asserts the take against its stage and go_i; no directed
+       case yet of a kill with and without a free collector

@@ -236,25 +236,27 @@ flops through ord_full_next_o.
 Decode also decides for each slice whether its issue stage takes an
 instruction in this cycle, and sends the decision to the scheduler
 (take_i). A slice takes while quiesce is clear and its stage is empty or
-leaving, that is, while every member slice of the staged instruction has a
-free collector (go_i). Decode reads every scheduler's stage (stage_o) and
-the collectors' free flags for go_i anyway, so the gang pick needs no
-answer from the schedulers. An instruction whose CTA is killed in the stage
-leaves it without issuing, as before, but the slice takes again only in the
-next cycle unless go_i is set. We accept that cycle because the kill match
-reads decode's live flags through the scheduler, and with the match inside
-the take the path from decode's live flags through both schedulers' match,
-the gang pick and back into the schedulers' watchdog counts missed 400 MHz
-by 528 ps in make pnr-assembly.
+every member slice of the staged instruction has a free collector (go_i).
+Decode reads every scheduler's stage (stage_o) and the collectors' free
+flags for go_i anyway, so the gang pick needs no answer from the
+schedulers. An instruction whose CTA is killed in the stage leaves it
+without issuing, as before. With go_i set the slice takes in the kill
+cycle, as before, and otherwise only in the next cycle. We accept that
+cycle because the kill match reads decode's live flags through the
+scheduler, and with the match inside the take the path from decode's live
+flags through both schedulers' match, the gang pick and back into the
+schedulers' watchdog counts missed 400 MHz by 528 ps in make pnr-assembly.
 
 The gang arbiter forms its requests from the ready gangs and the lone
-claims alone, and reads the take only at the end. The take decides whether
-a gang of four or the pairs load, and which pair's slices load, and a
-round-robin pointer moves only when its grant loads, so every cycle's
-grants and loads are those of an arbiter that masks its requests with the
-take. The gang's instruction for each slice is selected from the candidate
-gang of four and the candidate pair before the take is known, and the take
-chooses between them.
+claims alone, and reads the take only in the choice of the kind. A gang of
+four counts as a candidate, urgent or not, only while all four slices take,
+and a pair only while both its slices take. The alternation flag
+(prefer_four_q) moves only in a cycle in which both kinds have a candidate
+after the take, and each pair's pointer moves only when its own grant
+loads, so every cycle's grants and loads are those of an arbiter that masks
+its requests with the take. The gang's instruction for each slice is
+selected from the candidate gang of four and the candidate pair before the
+take is known, and the take chooses between them.
 
 Each scheduler clears a slot's starvation and watchdog counts in the cycle
 its instruction enters the stage. To keep the load off the counters' carry
@@ -265,21 +267,21 @@ the table under Watchdog in every cycle. The threshold flags (starving,
 at_limit_q) still take the load at their last gate.
 
 Issue timing is unchanged except in two cases, the kill above and the one
-below, and the scoreboard and the reference model are unchanged. A warp starts to claim in the cycle in which
-its flag rises, as before, because a starving warp was waiting, and so
-ready, in the cycle before. A warp that loses its readiness without issuing,
-because its CTA is killed, it is halted or a fault drops its head, still
-claims its slice for one cycle. The gang arbiter then keeps the gangs with a
-member in that slice out for that cycle, although no starving warp can
-issue there, and the slice issues another lone warp or nothing. Each such
-event costs at most one gang instruction, and for a gang of four that can
-be the cycle of all four member slices unless a pair or a lone warp takes
-it. The warp's flag then needs 64 more cycles of waiting before it can
-claim again. gsc_sched asserts that the claim covers every starving ready
-warp, that a claim with no starving ready warp comes from a warp that lost
-its readiness, and that a ready head equals its copy. gsc_decode asserts
-that every issue update of a slice meets a load of that slice's issue stage
-for the same slot.
+below, and the scoreboard and the reference model are unchanged. A warp
+starts to claim in the cycle in which its flag rises, as before, because a
+starving warp was waiting, and so ready, in the cycle before. A warp that
+loses its readiness without issuing, because its CTA is killed, it is
+halted or a fault drops its head, still claims its slice for one cycle. The
+gang arbiter then keeps the gangs with a member in that slice out for that
+cycle, although no starving warp can issue there, and the slice issues
+another lone warp or nothing. Each such event costs at most one gang
+instruction, and for a gang of four that can be the cycle of all four
+member slices unless a pair or a lone warp takes it. The warp's flag then
+needs 64 more cycles of waiting before it can claim again. gsc_sched
+asserts that the claim covers every starving ready warp, that a claim with
+no starving ready warp comes from a warp that lost its readiness, and that
+a ready head equals its copy. gsc_decode asserts that every issue update of
+a slice meets a load of that slice's issue stage for the same slot.
 
 A slice lets at most four of its eight collectors hold instructions that go
 through the LSU input (loads, stores, shuffles, barriers and exits, which we
