@@ -105,7 +105,7 @@ module gsc_core
   logic [MaxSlices-1:0][MaxSlots-1:0] sched_kill_slots;
   logic [MaxSlices-1:0] sched_pick_valid;
   slot_t [MaxSlices-1:0] sched_pick_slot;
-  logic [MaxSlices-1:0] sched_can_take;
+  logic [MaxSlices-1:0] sched_take;
   logic [MaxSlices-1:0] sched_coll_free;
   issue_t [MaxSlices-1:0] sched_stage;
   logic [MaxSlices-1:0] sched_starve;
@@ -341,6 +341,7 @@ module gsc_core
       .sb_clear_i         (sb_clear),
       .coll_src_i         (coll_src),
       .mem_pass_i         (mem_pass),
+      .quiesce_i          (quiesce),
       .lsu_fault_i        (fault[1]),
       .ord_gnt_i          (ord_gnt),
       .fault_o            (fault[0]),
@@ -351,12 +352,12 @@ module gsc_core
       .sched_head_cta_o   (sched_head_cta),
       .sched_gang_o       (sched_gang),
       .sched_go_o         (sched_go),
+      .sched_take_o       (sched_take),
       .sched_init_valid_o (sched_init_valid),
       .sched_init_slot_o  (sched_init_slot),
       .sched_kill_slots_o (sched_kill_slots),
       .sched_pick_valid_i (sched_pick_valid),
       .sched_pick_slot_i  (sched_pick_slot),
-      .sched_can_take_i   (sched_can_take),
       .sched_coll_free_i  (sched_coll_free),
       .sched_stage_i      (sched_stage),
       .sched_starve_i     (sched_starve),
@@ -464,12 +465,12 @@ module gsc_core
           .head_cta_i      (sched_head_cta[slice]),
           .gang_i          (sched_gang[slice]),
           .go_i            (sched_go[slice]),
+          .take_i          (sched_take[slice]),
           .init_valid_i    (sched_init_valid[slice]),
           .init_slot_i     (sched_init_slot),
           .kill_slots_i    (sched_kill_slots[slice]),
           .pick_valid_o    (sched_pick_valid[slice]),
           .pick_slot_o     (sched_pick_slot[slice]),
-          .can_take_o      (sched_can_take[slice]),
           .coll_free_o     (sched_coll_free[slice]),
           .stage_o         (sched_stage[slice]),
           .starve_o        (sched_starve[slice]),
@@ -571,7 +572,6 @@ module gsc_core
       assign coll_err[slice] = '0;
       assign sched_pick_valid[slice] = 1'b0;
       assign sched_pick_slot[slice] = '0;
-      assign sched_can_take[slice] = 1'b0;
       assign sched_coll_free[slice] = 1'b0;
       assign sched_stage[slice] = '0;
       assign sched_starve[slice] = 1'b0;
@@ -591,6 +591,7 @@ module gsc_core
         sched_gang[slice],
         sched_gang_ready[slice],
         sched_go[slice],
+        sched_take[slice],
         sched_head[slice],
         sched_head_cta[slice],
         sched_init_valid[slice],

@@ -29,6 +29,7 @@ module gsc_decode #(
     input gsc_pkg::sb_clear_t [gsc_pkg::MaxSlices-1:0][gsc_pkg::NumBanks-1:0] sb_clear_i,
     input gsc_pkg::coll_src_t [gsc_pkg::MaxSlices-1:0][7:0] coll_src_i,
     input gsc_pkg::warp_vec_t mem_pass_i,
+    input logic quiesce_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The record stays with gsc_cta and RAS
     input gsc_pkg::fault_t lsu_fault_i,
@@ -46,12 +47,12 @@ module gsc_decode #(
     output gsc_pkg::cta_t   [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_head_cta_o,
     output gsc_pkg::issue_t [gsc_pkg::MaxSlices-1:0]                        sched_gang_o,
     output logic            [gsc_pkg::MaxSlices-1:0]                        sched_go_o,
+    output logic            [gsc_pkg::MaxSlices-1:0]                        sched_take_o,
     output logic            [gsc_pkg::MaxSlices-1:0]                        sched_init_valid_o,
     output gsc_pkg::slot_t                                                  sched_init_slot_o,
     output logic            [gsc_pkg::MaxSlices-1:0][gsc_pkg::MaxSlots-1:0] sched_kill_slots_o,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_pick_valid_i,
     input  gsc_pkg::slot_t  [gsc_pkg::MaxSlices-1:0]                        sched_pick_slot_i,
-    input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_can_take_i,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_coll_free_i,
     input  gsc_pkg::issue_t [gsc_pkg::MaxSlices-1:0]                        sched_stage_i,
     input  logic            [gsc_pkg::MaxSlices-1:0]                        sched_starve_i,
@@ -298,6 +299,9 @@ module gsc_decode #(
   logic  [MaxSlices-1:0] gang_load;
   slot_t [MaxSlices-1:0] gang_slot;
   warp_t [MaxSlices-1:0] gang_leader;
+  logic                  take_four;
+  slot_t                 four_slot;
+  slot_t [1:0]           pair_slot;
 
   gsc_decode_issue #(
       .Cfg(Cfg)
@@ -316,7 +320,7 @@ module gsc_decode #(
       .gang_ready_o     (sched_gang_ready_o),
       .pick_valid_i     (sched_pick_valid_i),
       .pick_slot_i      (sched_pick_slot_i),
-      .can_take_i       (sched_can_take_i),
+      .can_take_i       (sched_take_o),
       .starve_i         (sched_starve_i),
       .gang_starve_i    (sched_gang_starve_i),
       .ord_full_next_i  (sched_ord_full_next_i),
@@ -327,7 +331,10 @@ module gsc_decode #(
       .gang_held_other_o(sched_gang_held_other_o),
       .gang_load_o      (gang_load),
       .gang_slot_o      (gang_slot),
-      .gang_leader_o    (gang_leader)
+      .gang_leader_o    (gang_leader),
+      .take_four_o      (take_four),
+      .four_slot_o      (four_slot),
+      .pair_slot_o      (pair_slot)
   );
 
   always_comb begin
@@ -346,29 +353,52 @@ module gsc_decode #(
     end
   end
 
+  // Gang instructions
+
+  // Each slice's instruction is built from the candidate gang of four and
+  // the candidate pair before the take is known, so the take only selects.
+  issue_t [MaxSlices-1:0] four_issue;
+  issue_t [MaxSlices-1:0] pair_issue;
+
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
-      logic [1:0] member;
-      member = 2'(s) - gang_leader[s][6:5];
-      sched_gang_o[s] = '0;
-      if (gang_load[s]) begin
-        sched_gang_o[s].valid = 1'b1;
-        sched_gang_o[s].slot = gang_slot[s];
-        sched_gang_o[s].split = split_q[gang_leader[s]];
-        sched_gang_o[s].pc = pc_q[gang_leader[s]];
-        sched_gang_o[s].dec = head_dec[gang_leader[s]];
-        sched_gang_o[s].mask = halted_q[warp_id(slice_t'(s), gang_slot[s])] ? '0 :
-            mask_q[gang_leader[s]][member*Lanes+:Lanes];
-        sched_gang_o[s].group = (width_q[gang_leader[s]] == GangFour) ? smask_t'(4'hf) :
-            (smask_t'(2'b11) << gang_leader[s][6:5]);
-      end
+      warp_t four_leader;
+      warp_t pair_leader;
+      four_leader = warp_id(2'd0, four_slot);
+      pair_leader = warp_id(slice_t'(s & 2), pair_slot[s/2]);
+      four_issue[s] = '{
+          valid: 1'b1,
+          slot: four_slot,
+          split: split_q[four_leader],
+          pc: pc_q[four_leader],
+          mask: halted_q[warp_id(slice_t'(s), four_slot)] ? '0 :
+              mask_q[four_leader][s*Lanes+:Lanes],
+          dec: head_dec[four_leader],
+          group: smask_t'(4'hf)
+      };
+      pair_issue[s] = '{
+          valid: 1'b1,
+          slot: pair_slot[s/2],
+          split: split_q[pair_leader],
+          pc: pc_q[pair_leader],
+          mask: halted_q[warp_id(slice_t'(s), pair_slot[s/2])] ? '0 :
+              mask_q[pair_leader][(s%2)*Lanes+:Lanes],
+          dec: head_dec[pair_leader],
+          group: smask_t'(2'b11) << (s & 2)
+      };
+      sched_gang_o[s] = take_four ? four_issue[s] : pair_issue[s];
+      sched_gang_o[s].valid = gang_load[s];
     end
   end
 
-  // Stage release
+  // Stage release and take
+
+  // A killed instruction leaves the stage without issue, but the slice takes
+  // again only once it is empty, to keep the kill match off the gang pick.
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
       sched_go_o[s] = ((sched_coll_free_i | ~sched_stage_i[s].group) == '1);
+      sched_take_o[s] = (s < Slices) && !quiesce_i && (!sched_stage_i[s].valid || sched_go_o[s]);
     end
   end
 
@@ -773,7 +803,7 @@ module gsc_decode #(
       take_q  <= '0;
     end else begin
       issue_q <= issue_here;
-      take_q  <= sched_can_take_i;
+      take_q  <= sched_take_o;
     end
   end
 

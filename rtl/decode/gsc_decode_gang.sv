@@ -1,7 +1,9 @@
 // Gang issue arbitration over disjoint slice sets. A gang of four takes every
 // slice and a pair takes slices 0 and 1 or 2 and 3, so one gang of four or up
 // to two pairs issue in a cycle. When both kinds wait they take turns, and a
-// starved gang goes first unless a lone warp of a member slice starves.
+// starved gang goes first unless a lone warp of a member slice starves. The
+// slices' take comes late, so the round robins pick among all ready gangs and
+// the take only decides which grants load.
 module gsc_decode_gang (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -21,7 +23,10 @@ module gsc_decode_gang (
     output logic           [ gsc_pkg::MaxSlots-1:0]                        four_load_o,
     output logic           [                   1:0][gsc_pkg::MaxSlots-1:0] pair_load_o,
     output gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0]                        slot_o,
-    output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0]                        leader_o
+    output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0]                        leader_o,
+    output logic                                                           take_four_o,
+    output gsc_pkg::slot_t                                                 four_slot_o,
+    output gsc_pkg::slot_t [                   1:0]                        pair_slot_o
 );
 
   import gsc_pkg::*;
@@ -36,42 +41,50 @@ module gsc_decode_gang (
   slot_vec_t pair_urgent[2];
   slot_vec_t pair_request[2];
   slot_vec_t pair_grant[2];
+  logic four_open;
+  logic [1:0] pair_open;
+  logic [1:0] pair_loads;
   logic take_four;
   logic take_pairs;
   logic prefer_four_q;
 
-  // Candidates with open slices
+  // Candidates, before the take
   always_comb begin
     four_urgent = four_ready_i & gang_starve_i[0];
-    four_ok = four_ready_i & {MaxSlots{can_take_i == 4'hf}};
-    four_ok = four_ok & ((starve_i == '0) ? '1 : four_urgent);
+    four_ok = four_ready_i & ((starve_i == '0) ? '1 : four_urgent);
     four_urgent = four_urgent & four_ok;
     four_request = (four_urgent != '0) ? four_urgent : four_ok;
     for (int p = 0; p < 2; p++) begin
       pair_urgent[p] = pair_ready_i[p] & gang_starve_i[2*p];
-      pair_ok[p] = pair_ready_i[p] & {MaxSlots{can_take_i[2*p+:2] == 2'b11}};
-      pair_ok[p] = pair_ok[p] & ((starve_i[2*p+:2] == 2'b00) ? '1 : pair_urgent[p]);
+      pair_ok[p] = pair_ready_i[p] & ((starve_i[2*p+:2] == 2'b00) ? '1 : pair_urgent[p]);
       pair_urgent[p] = pair_urgent[p] & pair_ok[p];
       pair_request[p] = (pair_urgent[p] != '0) ? pair_urgent[p] : pair_ok[p];
     end
   end
 
   // Four and pair alternation
+
+  // A kind with no open slices has no candidate. Each pair's arbiter moves
+  // only when its own slices take the grant.
   always_comb begin
     logic any_four;
     logic any_pair;
     logic urgent_pair;
-    any_four = (four_ok != '0);
-    any_pair = (pair_ok[0] != '0) || (pair_ok[1] != '0);
-    urgent_pair = (pair_urgent[0] != '0) || (pair_urgent[1] != '0);
+    four_open = can_take_i == 4'hf;
+    for (int p = 0; p < 2; p++) pair_open[p] = can_take_i[2*p+:2] == 2'b11;
+    any_four = four_open && four_ok != '0;
+    any_pair = (pair_open[0] && pair_ok[0] != '0) || (pair_open[1] && pair_ok[1] != '0);
+    urgent_pair = (pair_open[0] && pair_urgent[0] != '0) || (pair_open[1] && pair_urgent[1] != '0);
     take_four = any_four && ((four_urgent != '0) || !any_pair || (prefer_four_q && !urgent_pair));
     take_pairs = any_pair && !take_four;
+    for (int p = 0; p < 2; p++) pair_loads[p] = take_pairs && pair_open[p] && pair_ok[p] != '0;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_four_q <= 1'b0;
-    end else if (four_ok != '0 && ((pair_ok[0] != '0) || (pair_ok[1] != '0))) begin
+    end else if (four_open && four_ok != '0 &&
+                 ((pair_open[0] && pair_ok[0] != '0) || (pair_open[1] && pair_ok[1] != '0))) begin
       prefer_four_q <= !take_four;
     end
   end
@@ -96,7 +109,7 @@ module gsc_decode_gang (
         .clk      (clk),
         .rst_ni   (rst_ni),
         .req_i    (pair_request[p]),
-        .advance_i(take_pairs),
+        .advance_i(pair_loads[p]),
         .gnt_o    (pair_grant[p]),
         /* verilator lint_off PINCONNECTEMPTY */
         .valid_o  ()
@@ -104,35 +117,28 @@ module gsc_decode_gang (
     );
   end
 
+  // Granted slots
+  always_comb begin
+    four_slot_o = '0;
+    pair_slot_o = '0;
+    for (int t = MaxSlots - 1; t >= 0; t--) begin
+      if (four_grant[t]) four_slot_o = slot_t'(t);
+      for (int p = 0; p < 2; p++) begin
+        if (pair_grant[p][t]) pair_slot_o[p] = slot_t'(t);
+      end
+    end
+  end
+
   // Member slices of the winners
   always_comb begin
+    take_four_o = take_four;
     four_load_o = four_grant & {MaxSlots{take_four}};
-    for (int p = 0; p < 2; p++) pair_load_o[p] = pair_grant[p] & {MaxSlots{take_pairs}};
-    load_o   = '0;
-    slot_o   = '0;
-    leader_o = '0;
-    if (take_four) begin
-      for (int t = 0; t < MaxSlots; t++) begin
-        if (four_grant[t]) begin
-          for (int s = 0; s < 4; s++) begin
-            load_o[s]   = 1'b1;
-            slot_o[s]   = slot_t'(t);
-            leader_o[s] = warp_id(2'd0, slot_t'(t));
-          end
-        end
-      end
-    end else if (take_pairs) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int t = 0; t < MaxSlots; t++) begin
-          if (pair_grant[p][t]) begin
-            for (int m = 0; m < 2; m++) begin
-              load_o[2*p+m]   = 1'b1;
-              slot_o[2*p+m]   = slot_t'(t);
-              leader_o[2*p+m] = warp_id(slice_t'(2 * p), slot_t'(t));
-            end
-          end
-        end
-      end
+    for (int p = 0; p < 2; p++) pair_load_o[p] = pair_grant[p] & {MaxSlots{pair_loads[p]}};
+    for (int s = 0; s < MaxSlices; s++) begin
+      load_o[s]   = take_four || pair_loads[s/2];
+      slot_o[s]   = take_four ? four_slot_o : pair_slot_o[s/2];
+      leader_o[s] = take_four ? warp_id(2'd0, four_slot_o) :
+          warp_id(slice_t'(s & 2), pair_slot_o[s/2]);
     end
   end
 

@@ -41,7 +41,10 @@ module gsc_decode_issue #(
     // Gang loads per slice
     output logic           [gsc_pkg::MaxSlices-1:0] gang_load_o,
     output gsc_pkg::slot_t [gsc_pkg::MaxSlices-1:0] gang_slot_o,
-    output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0] gang_leader_o
+    output gsc_pkg::warp_t [gsc_pkg::MaxSlices-1:0] gang_leader_o,
+    output logic                                    take_four_o,
+    output gsc_pkg::slot_t                          four_slot_o,
+    output gsc_pkg::slot_t [                   1:0] pair_slot_o
 );
 
   import gsc_pkg::*;
@@ -318,7 +321,10 @@ module gsc_decode_issue #(
       .four_load_o  (four_load),
       .pair_load_o  (pair_load),
       .slot_o       (gang_slot_o),
-      .leader_o     (gang_leader_o)
+      .leader_o     (gang_leader_o),
+      .take_four_o  (take_four_o),
+      .four_slot_o  (four_slot_o),
+      .pair_slot_o  (pair_slot_o)
   );
 
   // A slice that takes a gang drops its lone pick

@@ -34,12 +34,12 @@ module gsc_sched #(
     input  gsc_pkg::cta_t   [gsc_pkg::MaxSlots-1:0] head_cta_i,
     input  gsc_pkg::issue_t                         gang_i,
     input  logic                                    go_i,
+    input  logic                                    take_i,
     input  logic                                    init_valid_i,
     input  gsc_pkg::slot_t                          init_slot_i,
     input  logic            [gsc_pkg::MaxSlots-1:0] kill_slots_i,
     output logic                                    pick_valid_o,
     output gsc_pkg::slot_t                          pick_slot_o,
-    output logic                                    can_take_o,
     output logic                                    coll_free_o,
     output gsc_pkg::issue_t                         stage_o,
     output logic                                    starve_o,
@@ -96,9 +96,11 @@ module gsc_sched #(
   assign coll_free_o = coll_free_i;
 
   // Issue stage
+
+  // Decode decides the take from the same stage and go_i, so that the gang
+  // pick does not wait for this unit.
   assign stage_killed = stage_q.valid && kill_slots_i[stage_q.slot];
   assign stage_leaving = stage_q.valid && go_i && !stage_killed;
-  assign can_take_o = !quiesce_i && (!stage_q.valid || stage_leaving || stage_killed);
 
   always_comb begin
     issue_o = stage_q;
@@ -127,7 +129,7 @@ module gsc_sched #(
       ordered_head[i] = lsu_path(head_i[i].dec.pipe, head_i[i].dec.op);
     end
     stage_ordered = stage_q.valid && lsu_path(stage_q.dec.pipe, stage_q.dec.op);
-    if (can_take_o && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+    if (take_i && gang_i.valid) entering_ordered = lsu_path(gang_i.dec.pipe, gang_i.dec.op);
     else entering_ordered = pick_valid && pick_ordered;
     // Early limit compare
     ord_base = 5'(ord_held_i) + 5'(stage_ordered && !stage_killed);
@@ -164,7 +166,7 @@ module gsc_sched #(
   always_comb begin
     lone_claimants = ready_i & slot_used & ordered_q & starving;
     lone_entering  = pick_valid && pick_ordered;
-    gang_entering  = can_take_o && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
+    gang_entering  = take_i && gang_i.valid && lsu_path(gang_i.dec.pipe, gang_i.dec.op);
 
     // We close the share to gangs for a cycle when a lone claim comes up as
     // the gang's turn ends, so a second gang cannot follow the first.
@@ -229,7 +231,7 @@ module gsc_sched #(
   // Decode gets the pick before the gang load is known and drops it itself
   // in a cycle with a gang, so the gang pick does not pass through this unit
   // on its way back into decode.
-  assign pick_offer = can_take_o && lone_ready != '0;
+  assign pick_offer = take_i && lone_ready != '0;
   assign pick_valid = pick_offer && !gang_i.valid;
 
   always_comb begin
@@ -264,7 +266,7 @@ module gsc_sched #(
   always_comb begin
     stage_d = stage_q;
     if (stage_leaving || stage_killed) stage_d.valid = 1'b0;
-    if (can_take_o && gang_i.valid) begin
+    if (take_i && gang_i.valid) begin
       stage_d = gang_i;
     end else if (pick_valid) begin
       stage_d       = head_i[pick_slot];
@@ -314,13 +316,18 @@ module gsc_sched #(
   // Starvation and watchdog counts
   slot_vec_t waiting_base;
   slot_vec_t lone_full;
+  slot_vec_t init_clear;
   slot_vec_t wait_clear;
   slot_vec_t wait_still;
+  slot_vec_t loaded_q;
+  logic [WaitBits-1:0] wait_now[MaxSlots];
+  logic [StarveBits-1:0] starve_now[MaxSlots];
   logic [WaitBits-1:0] limit_less_one;
 
   always_comb begin
     loaded = '0;
-    if (stage_d.valid && (pick_valid || (can_take_o && gang_i.valid))) loaded[stage_d.slot] = 1'b1;
+    if (take_i && gang_i.valid) loaded[gang_i.slot] = 1'b1;
+    else if (pick_valid) loaded[pick_slot] = 1'b1;
     waiting_base = (ready_i | gang_ready_i) & slot_used & ~kill_slots_i;
     waiting = waiting_base & ~loaded;
 
@@ -329,36 +336,49 @@ module gsc_sched #(
     lone_full = ready_i & ordered_q & {MaxSlots{ord_throttle || (claim_q && gang_held_here_i)}};
     memory_held = (lone_full | gang_held_i) & {MaxSlots{backlog_i}};
 
-    wait_clear = loaded;
-    if (init_valid_i) wait_clear[init_slot_i] = 1'b1;
+    init_clear = '0;
+    if (init_valid_i) init_clear[init_slot_i] = 1'b1;
+    wait_clear = loaded | init_clear;
     wait_still = memory_held | {MaxSlots{quiesce_i}};
   end
 
   assign limit_less_one = watchdog_limit_i - WaitBits'(1);
 
+  // The counts as read. A slot loaded in the last cycle reads zero, because
+  // the count flops step without the load to keep it off their carry chains.
+  always_comb begin
+    for (int i = 0; i < MaxSlots; i++) begin
+      wait_now[i] = loaded_q[i] ? '0 : wait_q[i];
+      starve_now[i] = loaded_q[i] ? '0 : starve_q[i];
+    end
+  end
+
   // We compare the thresholds a cycle ahead, against the count before its
   // increment, so starving and at_limit_q can be flops.
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < MaxSlots; i++) begin
         wait_q[i] <= '0;
         starve_q[i] <= '0;
       end
+      loaded_q <= '0;
       starving <= '0;
       at_limit_q <= '0;
     end else begin
+      loaded_q <= loaded;
       for (int i = 0; i < MaxSlots; i++) begin
-        if (!waiting[i]) starve_q[i] <= '0;
-        else if (starve_q[i] != StarveLimit) starve_q[i] <= starve_q[i] + 1'b1;
-        starving[i] <= waiting[i] && starve_q[i] >= StarveLimit - StarveBits'(1);
+        if (!waiting_base[i]) starve_q[i] <= '0;
+        else if (starve_now[i] != StarveLimit) starve_q[i] <= starve_now[i] + 1'b1;
+        else starve_q[i] <= starve_now[i];
+        starving[i] <= waiting[i] && starve_now[i] >= StarveLimit - StarveBits'(1);
 
-        if (wait_clear[i]) wait_q[i] <= '0;
-        else if (waiting[i] && !wait_still[i] && wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+        if (init_clear[i]) wait_q[i] <= '0;
+        else if (waiting_base[i] && !wait_still[i] && wait_now[i] != '1) wait_q[i] <= wait_now[i] + 1'b1;
+        else wait_q[i] <= wait_now[i];
         at_limit_q[i] <= 1'b0;
         if (watchdog_limit_i != '0) begin
           at_limit_q[i] <= waiting[i] && !wait_clear[i] && (wait_still[i] ?
-              wait_q[i] >= watchdog_limit_i : wait_q[i] >= limit_less_one);
+              wait_now[i] >= watchdog_limit_i : wait_now[i] >= limit_less_one);
         end
       end
     end
@@ -512,8 +532,11 @@ module gsc_sched #(
       stage_q.slot
   ))
   else $error("gsc_sched: held issue changed");
-  assert property (@(posedge clk) disable iff (!rst_ni) gang_i.valid |-> can_take_o)
+  assert property (@(posedge clk) disable iff (!rst_ni) gang_i.valid |-> take_i)
   else $error("gsc_sched: gang handed to a busy slice");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   take_i == (!quiesce_i && (!stage_q.valid || go_i)))
+  else $error("gsc_sched: take out of step with the stage");
   assert property (@(posedge clk) disable iff (!rst_ni) pick_valid |-> ready_i[pick_slot])
   else $error("gsc_sched: pick of a slot that is not ready");
   assert property (@(posedge clk) disable iff (!rst_ni) quiesce_i |-> !pick_valid && !gang_i.valid)
