@@ -512,7 +512,7 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 SymbiYosys proves the bank arbiter, the gang manager and the split and merge
-tables at small sizes. Each harness in ``formal`` instantiates its unit and
+tables at small sizes, and decode's gang arbiter against a reference. Each harness in ``formal`` instantiates its unit and
 drives it from a small model of the neighbouring units, which turns free
 input bits into legal stimulus, so the solver sees only what the interface
 allows. Every property is written twice in the harness: once as a clocked
@@ -622,6 +622,14 @@ context does, and leaves out gangs and re-joins.
        write stage never holds an event of a warp that has none in flight,
        whatever the row contains. The proof leaves the row contents out, so
        any placed warp may raise any event.
+     - unbounded (PDR)
+     - passes
+   * - decode_gang:equiv
+     - Decode's gang arbiter, which reads the slices' take only in the
+       choice of the kind, loads the same slices with the same slot and
+       leader in every cycle as a reference arbiter that masks its requests
+       with the take before its round robins. The inputs are free, at the
+       full 32 slots.
      - unbounded (PDR)
      - passes
 

@@ -8,9 +8,9 @@ FORMAL_JOBS ?= 2
 # unit:task, one proof each. formal/known_failing.txt names the expected
 # failures, each with its reason.
 FORMAL_PROOFS := coll_arb:prove coll_arb:calm coll_arb:order coll_arb:read_bound coll_arb:busy_rewrite coll_arb:scrub_bound gang:arb \
-  gang:table_apart gang:table diverge:bmc diverge:sched
+  gang:table_apart gang:table diverge:bmc diverge:sched decode_gang:equiv
 
-FV_SIM_UNITS := coll_arb gang diverge diverge_sched
+FV_SIM_UNITS := coll_arb gang diverge diverge_sched decode_gang
 FV_SIM_coll_arb := $(RTL)/pkg/gsc_pkg.sv $(RTL)/regfile/gsc_rf_pkg.sv $(RTL)/common/gsc_fifo.sv \
   $(RTL)/collector/gsc_coll_arb.sv formal/coll_arb/gsc_coll_arb_fv.sv
 FV_SIM_gang := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/gang/gsc_gang_arb.sv \
@@ -20,6 +20,8 @@ FV_SIM_diverge := $(RTL)/pkg/gsc_pkg.sv $(RTL)/pkg/gsc_secded_pkg.sv $(RTL)/dive
   $(RTL)/common/gsc_secded_dec.sv $(RTL)/diverge/gsc_diverge_select.sv $(RTL)/diverge/gsc_diverge_table.sv \
   formal/diverge/gsc_diverge_table_fv.sv
 FV_SIM_diverge_sched := $(FV_SIM_diverge)
+FV_SIM_decode_gang := $(RTL)/pkg/gsc_pkg.sv $(RTL)/common/gsc_rr_arb.sv $(RTL)/decode/gsc_decode_gang.sv \
+  formal/decode_gang/gsc_decode_gang_ref.sv formal/decode_gang/gsc_decode_gang_fv.sv
 # Every property group of the arbiter's proof tasks, in one form and the other
 FV_DEFS_coll_arb := -DFV_BASE_PROPS -DFV_ORDER_PROPS -DFV_CALM_PROPS -DFV_READ_PROPS \
   -DFV_BUSY_REWRITE -DFV_LOCK_LEMMAS
@@ -28,6 +30,7 @@ FV_TOP_coll_arb := gsc_coll_arb_fv
 FV_TOP_gang := gsc_gang_fv
 FV_TOP_diverge := gsc_diverge_table_fv
 FV_TOP_diverge_sched := gsc_diverge_table_fv
+FV_TOP_decode_gang := gsc_decode_gang_fv
 
 
 .PHONY: formal-proofs formal-sim $(addprefix formal-sim-,$(FV_SIM_UNITS))
