@@ -1126,6 +1126,93 @@ module tb_gsc_lsu;
     end
   endtask
 
+  // Coalescer waiting entry. Each sample is one cycle, and the rules compare
+  // it with the cycle before.
+  int coalesce_waiting_cycles = 0;
+  int coalesce_move_ups = 0;
+  int coalesce_ready_low_offers = 0;
+  int coalesce_no_lane_arrivals = 0;
+  int coalesce_no_lane_behind_held = 0;
+  int coalesce_pieces = 0;
+  int coalesce_last_pieces = 0;
+  int coalesce_kills_while_waiting = 0;
+  int coalesce_ready_errors = 0;
+  int coalesce_no_lane_waits = 0;
+  int coalesce_move_errors = 0;
+  bit coalesce_sampled = 0;
+  bit coalesce_was_waiting = 0;
+  bit coalesce_was_free = 0;
+  bit coalesce_was_no_lane = 0;
+  bit coalesce_was_kill = 0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      coalesce_sampled = 0;
+    end else begin
+      bit waiting;
+      bit free;
+      bit arrival;
+      waiting = dut.u_coalesce.waiting_valid;
+      free = dut.u_coalesce.held_free;
+      arrival = dut.u_coalesce.instr_valid_i && dut.u_coalesce.instr_ready_o;
+
+      // Counts
+      if (waiting) coalesce_waiting_cycles++;
+      if (waiting && free) coalesce_move_ups++;
+      if (dut.u_coalesce.instr_valid_i && !dut.u_coalesce.instr_ready_o) begin
+        coalesce_ready_low_offers++;
+      end
+      if (arrival && dut.u_coalesce.instr_i.mask == '0) begin
+        coalesce_no_lane_arrivals++;
+        if (dut.u_coalesce.held_valid && !free) coalesce_no_lane_behind_held++;
+      end
+      if (dut.u_coalesce.issue_o) coalesce_pieces++;
+      if (dut.u_coalesce.issue_o && dut.u_coalesce.issue_last_o) coalesce_last_pieces++;
+      if (coalesce_sampled && coalesce_was_kill && waiting) coalesce_kills_while_waiting++;
+
+      // Ready is high exactly while the entry is empty
+      if (dut.u_coalesce.instr_ready_o == waiting) begin
+        if (coalesce_ready_errors == 0)
+          $display(
+              "@%0d: coalescer ready %0d with waiting entry %0d",
+              cycle,
+              dut.u_coalesce.instr_ready_o,
+              waiting
+          );
+        coalesce_ready_errors++;
+      end
+
+      // The entry moves up with the held instruction's last piece, and only then
+      if (waiting && free && !(dut.u_coalesce.issue_o && dut.u_coalesce.issue_last_o)) begin
+        if (coalesce_move_errors == 0)
+          $display("@%0d: waiting entry moves up with no last piece", cycle);
+        coalesce_move_errors++;
+      end
+      if (coalesce_sampled && coalesce_was_waiting &&
+          (coalesce_was_free ? waiting || !dut.u_coalesce.held_valid : !waiting)) begin
+        if (coalesce_move_errors == 0)
+          $display(
+              "@%0d: waiting entry %s",
+              cycle,
+              coalesce_was_free ? "stayed after the last piece" : "left before the last piece"
+          );
+        coalesce_move_errors++;
+      end
+
+      // A no-lane instruction is dropped in its arrival cycle
+      if (coalesce_sampled && coalesce_was_no_lane && waiting) begin
+        if (coalesce_no_lane_waits == 0) $display("@%0d: no-lane instruction waits", cycle);
+        coalesce_no_lane_waits++;
+      end
+
+      coalesce_sampled = 1;
+      coalesce_was_waiting = waiting;
+      coalesce_was_free = free;
+      coalesce_was_no_lane = arrival && !waiting && dut.u_coalesce.instr_i.mask == '0;
+      coalesce_was_kill = kill.valid;
+    end
+  end
+
   // Instruction fills
   int          fills_sent = 0;
   int          fill_refusals = 0;
@@ -1602,6 +1689,230 @@ module tb_gsc_lsu;
     drain(5000);
     $display("shared range, warp %0d in %0d bytes: %0d cases inside, %0d outside", warp,
              cta_info[warps[warp].cta].smem_bytes, landed_inside, landed_outside);
+  endtask
+
+  // Coalescer waiting entry cases. A gang of four sends a load or store with
+  // every lane in a line of its own (32 pieces), and the instructions behind
+  // it arrive in the next cycles, so they meet it while it is held.
+  function automatic instr_tb_t line_per_lane(int warp, op_e op, logic [31:0] base,
+                                              logic [31:0] value);
+    instr_tb_t instr;
+    instr = global_instr(warp, op, 0, value, '1);
+    for (int lane = 0; lane < 32; lane++) instr.a[lane] = base + 128 * lane + 4 * lane;
+    return instr;
+  endfunction
+
+  // Lanes 0 to 7 of the group in line first, lanes 8 to 15 in the next one
+  function automatic instr_tb_t two_lines(int warp, op_e op, logic [31:0] first, logic [31:0] value,
+                                          logic [31:0] mask);
+    instr_tb_t instr;
+    instr = global_instr(warp, op, 0, value, mask);
+    for (int lane = 0; lane < 16; lane++) instr.a[lane] = first + 128 * (lane / 8) + 4 * lane;
+    return instr;
+  endfunction
+
+  // Behind the held instruction come one with no active lane (a split-check
+  // load of a pair, or a lone warp's store), one of two pieces that fills the
+  // waiting entry and one of a single piece that finds the input's ready low.
+  // The no-lane instruction must be dropped in its arrival cycle with no
+  // piece, and every other instruction must give one piece per line.
+  task automatic coalesce_no_lane_case(bit store);
+    op_e          op;
+    logic  [31:0] base;
+    int           first_load;
+    int           arrivals;
+    int           behind;
+    int           waits;
+    int           pieces;
+    int           lasts;
+    int           moves;
+    int           waiting;
+    int           offers;
+    int           lines_before;
+    int           lines_sent;
+    int           ready_errors;
+    int           move_errors;
+    int           pair;
+    int           last;
+    real          rate;
+    string        kind;
+    op = store ? OpStg : OpLdg;
+    if (store) kind = "store";
+    else kind = "load";
+    base = FreshBase + 32'h6_0000 + (store ? 32'h2000 : 32'h0);
+    arrivals = coalesce_no_lane_arrivals;
+    behind = coalesce_no_lane_behind_held;
+    waits = coalesce_no_lane_waits;
+    pieces = coalesce_pieces;
+    lasts = coalesce_last_pieces;
+    moves = coalesce_move_ups;
+    waiting = coalesce_waiting_cycles;
+    offers = coalesce_ready_low_offers;
+    ready_errors = coalesce_ready_errors;
+    move_errors = coalesce_move_errors;
+    lines_before = store ? aw_count : data_read_count;
+    first_load = load_count;
+
+    stream_warps.push_back(store ? 1 : 0);
+    stream_instrs.push_back(line_per_lane(store ? 1 : 0, op, base, 32'h4e00_0000));
+    if (store) begin
+      stream_warps.push_back(13);
+      stream_instrs.push_back(global_instr(13, OpStg, base + 32 * 128, 32'h4e10_0000, '0));
+    end else begin
+      instr_tb_t instr;
+      instr = global_instr(4, OpLdg, base + 32 * 128, 0, '0);
+      instr.lsplit = 1;
+      stream_warps.push_back(4);
+      stream_instrs.push_back(instr);
+    end
+    pair = store ? 6 : 5;
+    stream_warps.push_back(pair);
+    stream_instrs.push_back(two_lines(pair, op, base + 33 * 128, 32'h4e20_0000, 32'hffff));
+    last = store ? 14 : 12;
+    stream_warps.push_back(last);
+    stream_instrs.push_back(global_instr(last, op, base + 35 * 128, 32'h4e30_0000, 32'hff));
+    lines_sent = 32 + 2 + 1;
+
+    // A pair's no-lane load is decided at allocation and does not split
+    next_split = 0;
+    stream(rate);
+    next_split = -1;
+    drain(5000);
+
+    check(coalesce_no_lane_arrivals - arrivals == 1 && coalesce_no_lane_behind_held - behind == 1,
+          $sformatf(
+          "no-lane %s reached the coalescer while the held one had pieces left (%0d, %0d)",
+          kind,
+          coalesce_no_lane_arrivals - arrivals,
+          coalesce_no_lane_behind_held - behind
+          ));
+    check(coalesce_no_lane_waits == waits, "no-lane instruction taken in its arrival cycle");
+    check(coalesce_ready_errors == ready_errors && coalesce_move_errors == move_errors,
+          "ready and move-ups of the waiting entry");
+    check(coalesce_pieces - pieces == lines_sent && coalesce_last_pieces - lasts == 3, $sformatf(
+          "%0d pieces and %0d last pieces for %0d lines of three instructions with lanes",
+          coalesce_pieces - pieces,
+          coalesce_last_pieces - lasts,
+          lines_sent
+          ));
+    if (store) begin
+      check(aw_count - lines_before == lines_sent, $sformatf(
+            "%0d line writes for %0d lines stored", aw_count - lines_before, lines_sent));
+    end else begin
+      check(data_read_count - lines_before == lines_sent, $sformatf(
+            "%0d line reads for %0d fresh lines loaded", data_read_count - lines_before, lines_sent
+            ));
+      check(
+          loads[first_load+1].decided >= 0 && !loads[first_load+1].split &&
+            loads[first_load+1].written == warps[4].group,
+          "no-lane split-check load decided without a split and written back");
+      check(
+          loads[first_load].written == warps[0].group &&
+            loads[first_load+2].written == warps[pair].group &&
+            loads[first_load+3].written == warps[last].group,
+          "loads with lanes written back");
+    end
+    $display(
+        "coalescer, no-lane %s behind a held one: waiting entry filled %0d cycles, %0d move-ups, %0d cycles offered against a low ready",
+        kind, coalesce_waiting_cycles - waiting, coalesce_move_ups - moves,
+        coalesce_ready_low_offers - offers);
+    check(
+        coalesce_waiting_cycles > waiting && coalesce_move_ups > moves &&
+          coalesce_ready_low_offers > offers,
+        "waiting entry filled, moved up and held the input");
+  endtask
+
+  // A lone warp of CTA 3 sends a load or store of two fresh lines behind the
+  // held instruction of CTA 0, and CTA 3 is killed while it waits. The CTA
+  // stays busy while its instruction waits, and nothing of it reaches a
+  // register or the L2.
+  task automatic coalesce_kill_case(bit store);
+    op_e              op;
+    logic      [31:0] base;
+    logic      [31:0] killed_line;
+    instr_tb_t        killed;
+    int               kills;
+    int               lines_before;
+    int               waited;
+    int               busy_after_kill;
+    int               move_errors;
+    bit               sent;
+    string            kind;
+    op = store ? OpStg : OpLdg;
+    if (store) kind = "store";
+    else kind = "load";
+    base = FreshBase + 32'h6_4000 + (store ? 32'h2000 : 32'h0);
+    killed_line = base + 32 * 128;
+    kills = coalesce_kills_while_waiting;
+    move_errors = coalesce_move_errors;
+    lines_before = store ? aw_count : data_read_count;
+
+    // The kill drops the memory model's words of CTA 3, so they are compared
+    // with the L2 before it
+    foreach (model_global[addr]) begin
+      if (cta_of_addr(addr) == 3) begin
+        check(l2_read(addr) == model_global[addr], $sformatf("memory at %h before the kill", addr));
+      end
+    end
+
+    stream_warps.push_back(store ? 3 : 2);
+    stream_instrs.push_back(line_per_lane(store ? 3 : 2, op, base, 32'h4f00_0000));
+    killed = global_instr(28, op, 0, 32'h4f10_0000, 32'hff);
+    for (int lane = 0; lane < 8; lane++) killed.a[lane] = killed_line + 128 * (lane / 4) + 4 * lane;
+    stream_warps.push_back(28);
+    stream_instrs.push_back(killed);
+    begin
+      real rate;
+      stream(rate);
+    end
+    waited = 0;
+    while (!dut.u_coalesce.waiting_valid && waited < 40) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    check(waited < 40, "CTA 3's instruction waits behind the held one");
+    kill_cta(3);
+
+    // Busy while the killed instruction still waits
+    busy_after_kill = 0;
+    #1;
+    while (dut.u_coalesce.waiting_valid) begin
+      check(cta_busy[3] && !idle, "killed CTA busy while its instruction waits");
+      busy_after_kill++;
+      @(posedge clk);
+      #1;
+    end
+    drain(5000);
+    if (store) begin
+      for (int lane = 0; lane < 8; lane++) model_global.delete(killed.a[lane]);
+    end
+
+    $display("coalescer, %s of a killed CTA: waited %0d cycles after the kill", kind,
+             busy_after_kill);
+    check(coalesce_kills_while_waiting - kills == 1,
+          "kill took effect while the instruction waited");
+    check(busy_after_kill > 0, "killed instruction still waited after the kill");
+    check(coalesce_move_errors == move_errors, "killed instruction moved up with the last piece");
+    check(cta_busy[3] == 1'b0, "killed CTA drained after its waiting instruction");
+    if (store) begin
+      sent = aw_per_line.exists(killed_line) || aw_per_line.exists(killed_line + 128);
+      check(!sent && aw_count - lines_before == 32, $sformatf(
+            "no write of the killed store, %0d line writes for the held store's 32",
+            aw_count - lines_before
+            ));
+      for (int lane = 0; lane < 8; lane++) begin
+        check(l2_read(killed.a[lane]) == initial_word(killed.a[lane]), $sformatf(
+              "L2 word of lane %0d of the killed store unchanged", lane));
+      end
+    end else begin
+      sent = ar_per_line.exists(killed_line) || ar_per_line.exists(killed_line + 128);
+      check(!sent && data_read_count - lines_before == 32, $sformatf(
+            "no read of the killed load, %0d line reads for the held load's 32",
+            data_read_count - lines_before
+            ));
+    end
+    revive_cta(3);
   endtask
 
   // Test sequence
@@ -2949,6 +3260,24 @@ module tb_gsc_lsu;
     latency_max = 120;
     end_case();
 
+    // Coalescer waiting entry: an instruction with no lane behind a held one,
+    // and a kill of the waiting instruction's CTA
+    latency_min  = 10;
+    latency_max  = 120;
+    wb_ready_pct = 80;
+    begin_case("coalesce_no_lane_load");
+    coalesce_no_lane_case(0);
+    end_case();
+    begin_case("coalesce_no_lane_store");
+    coalesce_no_lane_case(1);
+    end_case();
+    begin_case("coalesce_kill_waiting_load");
+    coalesce_kill_case(0);
+    end_case();
+    begin_case("coalesce_kill_waiting_store");
+    coalesce_kill_case(1);
+    end_case();
+
     // Everything answered once
     wait_cycles(20);
     check(ar_count == r_last_count, $sformatf("reads answered %0d of %0d", r_last_count, ar_count));
@@ -2967,6 +3296,21 @@ module tb_gsc_lsu;
              queue_full_cycles, queue_full_pops, queue_killed_spare);
     check(queue_full_cycles > 0 && queue_full_pops > 0, "piece queue filled and popped while full");
     check(queue_killed_spare > 0, "piece of a killed CTA waited in the spare queue entry");
+    $display(
+        "coalescer waiting entry filled %0d cycles, %0d move-ups at a last piece, %0d cycles offered against a low ready",
+        coalesce_waiting_cycles, coalesce_move_ups, coalesce_ready_low_offers);
+    check(coalesce_waiting_cycles > 0 && coalesce_move_ups > 0 && coalesce_ready_low_offers > 0,
+          "waiting entry filled, moved up and held the input");
+    check(coalesce_ready_errors == 0, $sformatf(
+          "coalescer ready high exactly while the waiting entry is empty (%0d cycles not)",
+          coalesce_ready_errors
+          ));
+    check(
+        coalesce_move_errors == 0, $sformatf(
+        "waiting entry moves up exactly with the last piece (%0d cycles not)", coalesce_move_errors
+        ));
+    check(coalesce_no_lane_waits == 0, $sformatf(
+          "%0d no-lane instructions waited", coalesce_no_lane_waits));
     foreach (known_cases[name]) begin
       check(cases_run.exists(name), $sformatf("known failure %s is a case of tb_gsc_lsu", name));
     end
