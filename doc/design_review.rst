@@ -923,5 +923,6 @@ fail today.
        its arrival cycle
      - low
      - the text says such an instruction never waits
-     - none yet (no directed case of an instruction with no lane behind a
-       held one)
+     - unit-lsu (coalesce_no_lane_load and coalesce_no_lane_store: a
+       split-check load of a pair and a lone warp's store, each with no
+       lane, behind a held instruction of 32 pieces)

@@ -178,11 +178,18 @@ Verification gaps
   two-slice build or of the full build has been run. A full make pnr
   leaves about 50 GB of flow folders unless their intermediate files are
   removed.
-* The coalescer's waiting entry is counted by the LSU testbench only
-  through the piece queue's stall counts. No directed case sends an
-  instruction with no active lane while another is held, and no count
-  shows the entry filled, its move-up in the cycle of the last piece or a
-  kill of the waiting instruction's CTA.
+* The LSU testbench cannot see whether the coalescer counts its waiting
+  instruction in its busy CTAs and its empty flag. The instruction's slot
+  in the load return keeps its CTA busy and the LSU not idle from dispatch
+  until its last piece has returned, which covers every cycle of the wait.
+  The kill cases (coalesce_kill_waiting_load and
+  coalesce_kill_waiting_store), which kill the CTA of a waiting load or
+  store, would therefore pass with a coalescer that left the waiting entry
+  out of its busy CTAs. The no-lane cases (coalesce_no_lane_load and
+  coalesce_no_lane_store) send their instruction while the held one has
+  pieces left, and no case sends one in the cycle of the last piece. The
+  random traffic makes each lane active with a probability of 85%, so it
+  practically never sends an instruction without a lane.
 * The bound on a held collector's wait (484 cycles) is not proved. A proof
   by induction and one by PDR gave no answer after about 20 minutes each,
   so only the collectors' assertion checks it in simulation, where the

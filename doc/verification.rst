@@ -289,7 +289,12 @@ means the test runs and is listed in the known-issues document.
      - unit-fe, unit-exec
      - passes
    * - Coalescing into 128-byte requests
-     - unit lsu; the L2 model's burst checks
+     - unit lsu, whose monitor checks the coalescer's waiting entry in every
+       cycle (ready high exactly while it is empty, the move-up with the
+       held instruction's last piece, no wait for an instruction with no
+       lane), with the cases coalesce_no_lane_load, coalesce_no_lane_store,
+       coalesce_kill_waiting_load and coalesce_kill_waiting_store; the L2
+       model's burst checks
      - unit-lsu, test-top
      - passes
    * - Shared memory, 32 SECDED banks with conflict replay
@@ -791,6 +796,10 @@ The cases are those of the design review document.
      - ganged ordered instructions exempt from the ordered-path limit
      - unit fe issue test, ordered-limit case; store_stream_gang4
      - unit-fe, test-top
+   * - 102
+     - an instruction with no active lane waits behind a held one
+     - unit lsu coalesce_no_lane_load and coalesce_no_lane_store
+     - unit-lsu
 
 Resets
 ------
