@@ -925,8 +925,9 @@ fail today.
        its arrival cycle
      - low
      - the text says such an instruction never waits
-     - none yet (no directed case of an instruction with no lane behind a
-       held one)
+     - unit-lsu (coalesce_no_lane_load and coalesce_no_lane_store: a
+       split-check load of a pair and a lone warp's store, each with no
+       lane, behind a held instruction of 32 pieces)
    * - 103
      - with the take applied only at the gang arbiter's end, the
        alternation flag and the choice of the kind would read gangs whose
