@@ -12,9 +12,9 @@ final RTL at both corners with its routed netlist proved equal, and this list
 free of missing features, data corruption and hangs. No data corruption or
 hang is known. Every unit of the two-slice build, slice 1 included, lays out
 clean and equal on this revision with the ports of each corner timed against
-that corner's clock tree, but the paths between units miss 400 MHz in the
-assembled timing, the full build misses 400 MHz on the layout estimate, and CI
-misses its time targets.
+that corner's clock tree, and the two-slice build assembled from the unit
+layouts meets 400 MHz at both corners, but the full build misses 400 MHz on
+the layout estimate, and CI misses its time targets.
 
 Failing tests
 -------------
@@ -24,47 +24,24 @@ No test is known to fail.
 Missed targets
 --------------
 
-* 400 MHz at the slow corner is missed on the paths between units of the
-  two-slice build. make pnr-assembly, which times the build assembled
-  from the unit layouts, gives a worst setup slack of -528 ps at WC with
-  1,092 failing endpoints, all on paths from unit to unit, and meets
-  setup at BC (+1,057 ps) and hold at both corners (+43 ps and +13 ps).
-  The failing paths start at decode's live flags (live_q), reach the
-  slice schedulers as their kill slots, come back into decode as
-  can_take_o through the kill match of the issue stage, and go on through
-  the gang pick into the schedulers' watchdog counts and records (-528 ps
-  in slice 0, -498 ps in slice 1) and into decode's ordered-path limit
-  flops (-249 ps). Cutting them needs quiesce as an input of decode, so
-  that the issue stage's ready no longer waits for the kill match. One
-  round of registering has been made: the starvation claims come from the
-  schedulers' flops, the lone pick is offered without the gang load, and
-  the coalescer's handshakes and the input's no-lane test are registered.
-  It took the worst slack from -1,912 ps (15,616 endpoints, through decode
-  and both schedulers four times in one cycle, and from the L1's decision
-  register through the coalescer into the LSU input and load return) to
-  the figure above. Every unit meets its own port budgets, which do not
-  compose across units, and flat synthesis of the two-slice build meets
-  its estimate, so only the assembled timing shows these chains.
 * 400 MHz at the slow corner is missed by the full build on the layout
-  estimate, after three attempts in this round. make synth gives a worst
-  setup slack of -509 ps on the path report and -87 ps on the tool's layout
-  estimate (2,230,922 cells), with the latest path from a scheduler's issue
-  stage in slice 1 into decode's warp_busy_o. At the default effort the
-  same revision gave -976 ps and -68 ps, with the latest path from decode's
-  buffer heads into the hold flops of the turns (u_issue.four_full_q). make
-  synth-reduced meets the clock on the estimate (+23 ps on this revision,
-  path report -376 ps). At the start of the round the two builds gave
-  -1,099 ps and -276 ps, and -964 ps and -44 ps. The round registered the kill match,
-  the collectors' dispatch, the per-warp issue updates of decode, the
-  starvation terms and turns of gangs (which took the turns' hold flops off
-  the latest path) and the I-cache tag write (whose fan-out had been the
-  worst group of both path reports), and it moved both core builds to the
-  higher synthesis effort. Synthesis moves an unchanged path by about 80 ps
-  between runs of a changed text, so the last steps of the estimate cannot
-  be told from that spread. The worst groups of the path report are now
-  fan-outs of registered signals that the estimate buffers: the AXI write
-  response and W beat into the L1 write table's flags, and the LSU's
-  delivery register into the load return's pending counts.
+  estimate. make synth gives a worst setup slack of -371 ps on the path
+  report and -35 ps on the tool's layout estimate (2,271,854 cells), with
+  the latest path of the estimate from a slice scheduler's share gate
+  (gate_q) through its lone pick and the next share count into decode's
+  hold flop of gangs of four (u_issue.four_full_q). The worst group of the
+  path report runs from the gang manager's table entries into the fetch
+  select's round-robin pointers (-371 ps, 251 endpoints) and the fetch
+  in-flight flags (-329 ps). make synth-reduced meets the clock on the
+  estimate (+77 ps, path report -279 ps). One round of three attempts
+  registered the kill match, the collectors' dispatch, the per-warp issue
+  updates of decode, the starvation terms and turns of gangs and the
+  I-cache tag write, and moved both core builds to the higher synthesis
+  effort (-1,099 ps and -276 ps before it, -509 ps and -87 ps after it).
+  The two later rounds that cut the chains between decode and the
+  schedulers for the assembled timing gave the figures above. Synthesis moves an
+  unchanged path by about 80 ps between runs of a changed text, so the
+  last steps of the estimate cannot be told from that spread.
 * CI misses its time targets. The last run of .ci/run from a clean clone
   with an empty HOME, on eight cores with synthesis beside it for its first
   minutes, passed in 35 min 22 s of wall time and 132 minutes of processor

@@ -246,6 +246,8 @@ cycle because the kill match reads decode's live flags through the
 scheduler, and with the match inside the take the path from decode's live
 flags through both schedulers' match, the gang pick and back into the
 schedulers' watchdog counts missed 400 MHz by 528 ps in make pnr-assembly.
+With the changes of this and the next two paragraphs that chain is gone,
+and make pnr-assembly meets 400 MHz at both corners.
 
 The gang arbiter forms its requests from the ready gangs and the lone
 claims alone, and reads the take only in the choice of the kind. A gang of
