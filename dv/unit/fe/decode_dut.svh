@@ -12,6 +12,7 @@
   sb_clear_t [MaxSlices-1:0][NumBanks-1:0] sb_clear;
   coll_src_t [MaxSlices-1:0][7:0] coll_src;
   warp_vec_t mem_pass;
+  logic quiesce;
   fault_t lsu_fault;
   ord_gnt_t ord_gnt;
   fault_t fault;
@@ -24,12 +25,12 @@
   cta_t [MaxSlices-1:0][MaxSlots-1:0] head_cta;
   issue_t [MaxSlices-1:0] gang;
   logic [MaxSlices-1:0] go;
+  logic [MaxSlices-1:0] take;
   logic [MaxSlices-1:0] init_valid;
   slot_t init_slot;
   logic [MaxSlices-1:0][MaxSlots-1:0] kill_slots;
   logic [MaxSlices-1:0] pick_valid;
   slot_t [MaxSlices-1:0] pick_slot;
-  logic [MaxSlices-1:0] can_take;
   logic [MaxSlices-1:0] coll_free_out;
   issue_t [MaxSlices-1:0] stage;
   logic [MaxSlices-1:0] starve;
@@ -58,6 +59,7 @@
       .sb_clear_i             (sb_clear),
       .coll_src_i             (coll_src),
       .mem_pass_i             (mem_pass),
+      .quiesce_i              (quiesce),
       .lsu_fault_i            (lsu_fault),
       .ord_gnt_i              (ord_gnt),
       .fault_o                (fault),
@@ -68,12 +70,12 @@
       .sched_head_cta_o       (head_cta),
       .sched_gang_o           (gang),
       .sched_go_o             (go),
+      .sched_take_o           (take),
       .sched_init_valid_o     (init_valid),
       .sched_init_slot_o      (init_slot),
       .sched_kill_slots_o     (kill_slots),
       .sched_pick_valid_i     (pick_valid),
       .sched_pick_slot_i      (pick_slot),
-      .sched_can_take_i       (can_take),
       .sched_coll_free_i      (coll_free_out),
       .sched_stage_i          (stage),
       .sched_starve_i         (starve),
@@ -100,8 +102,9 @@
   //
   // A testbench that connects slice schedulers defines DECODE_WITH_SCHEDULERS
   // before the include, because their outputs then drive the scheduler side
-  // and a procedural write here would be a second driver. Without them nothing
-  // is picked or taken, every collector is free and no slice starves or stalls.
+  // and a procedural write here would be a second driver. Without them quiesce
+  // is set, so no slice takes, nothing is picked, every collector is free and
+  // no slice starves or stalls.
   task automatic decode_inputs_at_rest();
     idle();
     cta_dead  = '0;
@@ -110,10 +113,12 @@
     coll_src  = '0;
     mem_pass  = '0;
     ord_gnt   = '0;
-`ifndef DECODE_WITH_SCHEDULERS
+`ifdef DECODE_WITH_SCHEDULERS
+    quiesce = 1'b0;
+`else
+    quiesce = 1'b1;
     pick_valid = '0;
     pick_slot = '0;
-    can_take = '0;
     coll_free_out = '1;
     starve = '0;
     gang_starve = '0;

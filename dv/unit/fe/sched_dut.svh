@@ -24,12 +24,12 @@
   cta_t [MaxSlots-1:0] head_cta;
   issue_t gang;
   logic go;
+  logic take;
   logic init_valid;
   slot_t init_slot;
   slot_vec_t kill_slots;
   logic pick_valid;
   slot_t pick_slot;
-  logic can_take;
   logic coll_free_out;
   issue_t stage;
   logic starve;
@@ -61,12 +61,12 @@
       .head_cta_i       (head_cta),
       .gang_i           (gang),
       .go_i             (go),
+      .take_i           (take),
       .init_valid_i     (init_valid),
       .init_slot_i      (init_slot),
       .kill_slots_i     (kill_slots),
       .pick_valid_o     (pick_valid),
       .pick_slot_o      (pick_slot),
-      .can_take_o       (can_take),
       .coll_free_o      (coll_free_out),
       .stage_o          (stage),
       .starve_o         (starve),
@@ -95,3 +95,7 @@
     init_slot = '0;
     kill_slots = '0;
   endtask
+
+  // Decode's take, from its rule: quiesce clear, and the stage empty or its
+  // instruction leaving on go. A killed stage does not count as empty.
+  assign take = !quiesce && (!stage.valid || go);

@@ -18,20 +18,47 @@ module tb_decode_lsplit;
 
   `include "decode_dut.svh"
 
-  // Issue stages of the slices, which take a gang ahead of a lone pick and
-  // pass it on in the next cycle, as with free collectors
+  // Issue stages of the slices. A stage loads only on decode's take, a gang
+  // ahead of a lone pick, and its instruction waits while go is low. A slice
+  // in held_slices is given a lone instruction of slot HeldSlot, which holds
+  // the slice while its collectors are shown full.
+  localparam int HeldSlot = 31;
+
+  logic [MaxSlices-1:0] held_slices = '0;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stage <= '0;
     end else begin
       for (int s = 0; s < MaxSlices; s++) begin
-        stage[s] <= '0;
-        if (can_take[s] && gang[s].valid) begin
+        if (take[s] && gang[s].valid) begin
           stage[s] <= gang[s];
-        end else if (can_take[s] && pick_valid[s]) begin
+        end else if (take[s] && pick_valid[s]) begin
           stage[s] <= head[s][pick_slot[s]];
           stage[s].valid <= 1'b1;
+        end else if (!take[s] && stage[s].valid && !go[s]) begin
+          stage[s] <= stage[s];
+        end else if (held_slices[s]) begin
+          stage[s] <= '0;
+          stage[s].valid <= 1'b1;
+          stage[s].slot <= slot_t'(HeldSlot);
+          stage[s].group <= smask_t'(1 << s);
+        end else begin
+          stage[s] <= '0;
         end
+      end
+    end
+  end
+
+  // Decode's take against its rule, sampled at the edge that loads the stages
+  int take_cycles = 0;
+  int take_mismatches = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      take_cycles++;
+      for (int s = 0; s < MaxSlices; s++) begin
+        if (take[s] != (!quiesce && (!stage[s].valid || go[s]))) take_mismatches++;
       end
     end
   end
@@ -266,7 +293,7 @@ module tb_decode_lsplit;
     check("halted leader keeps its gang's pair", dut.ent_valid_q[wid(0, 24)] == 2'b11);
     begin
       int issued = 0;
-      can_take = '1;
+      quiesce = 1'b0;
       for (int k = 0; k < 10 && issued < 2; k++) begin
         @(posedge clk);
         #1;
@@ -279,7 +306,7 @@ module tb_decode_lsplit;
       end
       @(posedge clk);
       #1;
-      can_take = '0;
+      quiesce = 1'b1;
       check("gang with a halted leader issues its pair", issued == 2);
     end
     step(3);
@@ -328,11 +355,24 @@ module tb_decode_lsplit;
           waited++;
         end
         check($sformatf("load %0d ready to issue", k), ready[2][27]);
-        can_take[2] = 1'b1;
+
+        // Only slice 2 takes, the others are held by their stages
+        held_slices = 4'b1011;
+        coll_free_out = 4'b0100;
+        @(negedge clk);
+        check($sformatf("load %0d: slices 0, 1 and 3 held", k),
+              stage[0].valid && stage[1].valid && !stage[2].valid && stage[3].valid);
+        quiesce = 1'b0;
         pick_valid[2] = 1'b1;
         pick_slot[2] = slot_t'(27);
         @(negedge clk);
-        can_take = '0;
+        check($sformatf("load %0d: only slice 2 took", k),
+              stage[2].valid && stage[2].slot == slot_t'(27) &&
+              stage[0].slot == slot_t'(HeldSlot) && stage[1].slot == slot_t'(HeldSlot) &&
+              stage[3].slot == slot_t'(HeldSlot));
+        quiesce = 1'b1;
+        held_slices = '0;
+        coll_free_out = '1;
         pick_valid = '0;
         ord_gnt.valid = 1'b1;
         ord_gnt.slot = slot_t'(27);
@@ -414,6 +454,9 @@ module tb_decode_lsplit;
         end
       end
     end
+
+    check($sformatf("take as its rule in every cycle (%0d mismatches in %0d cycles)",
+                    take_mismatches, take_cycles), take_cycles > 0 && take_mismatches == 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "load-split decode test failed");

@@ -35,7 +35,6 @@ module tb_issue;
 
   issue_t [MaxSlices-1:0] issue;
   logic [MaxSlices-1:0] coll_free;
-  logic quiesce;
   perf_evt_t [MaxSlices-1:0] perf;
   logic [15:0] watchdog_limit;
   err_evt_t [MaxSlices-1:0] err;
@@ -69,12 +68,12 @@ module tb_issue;
         .head_cta_i      (head_cta[s]),
         .gang_i          (gang[s]),
         .go_i            (go[s]),
+        .take_i          (take[s]),
         .init_valid_i    (init_valid[s]),
         .init_slot_i     (init_slot),
         .kill_slots_i    (kill_slots[s]),
         .pick_valid_o    (pick_valid[s]),
         .pick_slot_o     (pick_slot[s]),
-        .can_take_o      (can_take[s]),
         .coll_free_o     (coll_free_out[s]),
         .stage_o         (stage[s]),
         .starve_o        (starve[s]),

@@ -122,7 +122,7 @@ module tb_sched_claim;
     cycle++;
     ready[Blocker] = 1'b0;
     #4;
-    check("stage held", stage.valid && !can_take);
+    check("stage held", stage.valid && int'(stage.slot) == Blocker);
 
     // A kill, a halt and a head dropped by a fault each take a starving warp's
     // readiness away without an issue

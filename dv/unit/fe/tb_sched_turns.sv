@@ -122,7 +122,7 @@ module tb_sched_turns;
     gang_held = gang_ready & {MaxSlots{ord_full}};
     gang_held_here = gang_held != '0;
     ord_claim = (gang_held & gang_starve) != '0;
-    open = gang_ready & ~gang_held & {MaxSlots{can_take}};
+    open = gang_ready & ~gang_held & {MaxSlots{take}};
     urgent = open & gang_starve;
     request = (urgent != '0) ? urgent : (starve ? '0 : open);
     gang = '0;
