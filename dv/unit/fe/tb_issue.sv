@@ -1193,9 +1193,11 @@ module tb_issue;
   warp_t share_records[$];
   int share_pending_kill = -1;
 
-  task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1);
+  task automatic share_step(ref warp_t init_queue[$], input int kill_cta = -1,
+                            input int quiesce_now = -1);
     @(negedge clk);
     cycle++;
+    if (quiesce_now >= 0) quiesce = quiesce_now[0];
     take_advance();
     check("share turns: no fault", !fault.valid);
     for (int s = 0; s < Slices; s++) begin
@@ -2248,6 +2250,316 @@ module tb_issue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // The take around a kill and the kinds of gang
+  // ---------------------------------------------------------------------------
+
+  // A warp whose program is one move, fetched alone at its second word, so
+  // its group loads exactly once
+  task automatic setup_one_move(warp_t lead, gang_e gw, cta_t cta);
+    setup_share_warp(lead, gw, cta);
+    ctx_pc[lead] = base[lead] + 8;
+    next_index[lead] = 1;
+    code[lead][1] = make(OpMovi, 0, 8, 0, 0, 0, 1);
+  endtask
+
+  task automatic stop_after_fetch(warp_t leads[$]);
+    foreach (leads[k]) if (fetch_sent[leads[k]]) fetch_stopped[leads[k]] = 1;
+  endtask
+
+  function automatic bit staged(int s, int slot, smask_t group);
+    return stage[s].valid && int'(stage[s].slot) == slot && stage[s].group == group;
+  endfunction
+
+  // Case 104 of the design review. A pair of slices 0 and 1 waits in the
+  // issue stages because slice 1 has no free collector, and a lone warp of
+  // each slice is ready behind it. The pair's CTA is killed in cycle K. By
+  // the rule neither slice takes in K, because both stages hold the pair and
+  // go is low, and both take in K + 1, when the kill has emptied the stages.
+  localparam int KillStagePair = 14;
+  localparam int KillStageLone = 15;
+  localparam cta_t KillStageCta = 4'd0;
+  localparam cta_t KillStageOtherCta = 4'd7;
+  localparam int KillStageWait = 40;
+
+  task automatic directed_kill_in_stage();
+    warp_t init_queue[$];
+    warp_t mine[$];
+    warp_t pair_lead;
+    warp_t lone[2];
+    int waited;
+    bit pair_issued;
+
+    begin_case("kill_in_stage");
+    check("kill in stage: no warp of an earlier case ready", ready == '0 && gang_ready == '0);
+    pair_lead = wid(0, KillStagePair);
+    setup_one_move(pair_lead, GangTwo, KillStageCta);
+    init_queue.push_back(wid(0, KillStagePair));
+    init_queue.push_back(wid(1, KillStagePair));
+    mine.push_back(pair_lead);
+
+    lsu_model = 0;
+    foreach (share_forced[s]) share_forced[s] = 0;
+    share_blocked = 1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+    quiesce = 1'b0;
+    pair_issued = 0;
+
+    // The pair enters both stages and waits for slice 1's collectors
+    waited = 0;
+    while (!(staged(0, KillStagePair, 4'b0011) && staged(1, KillStagePair, 4'b0011)) &&
+           waited < KillStageWait) begin
+      share_step(init_queue);
+      stop_after_fetch(mine);
+      waited++;
+    end
+    check("kill in stage: the pair waits in the stages of slices 0 and 1",
+          staged(0, KillStagePair, 4'b0011) && staged(1, KillStagePair, 4'b0011));
+
+    // The lone warps become ready behind it. They are set up only now, so
+    // the fetch model does not fetch for their slots before the placement.
+    foreach (lone[k]) begin
+      lone[k] = wid(k, KillStageLone);
+      setup_one_move(lone[k], GangOne, KillStageOtherCta);
+      mine.push_back(lone[k]);
+      init_queue.push_back(lone[k]);
+    end
+    waited = 0;
+    while (!(ready[0][KillStageLone] && ready[1][KillStageLone]) && waited < KillStageWait) begin
+      share_step(init_queue);
+      stop_after_fetch(mine);
+      waited++;
+    end
+    check("kill in stage: both lone warps ready behind the pair",
+          ready[0][KillStageLone] && ready[1][KillStageLone]);
+    check("kill in stage: the pair still waits",
+          staged(0, KillStagePair, 4'b0011) && staged(1, KillStagePair, 4'b0011));
+
+    // Announced in this cycle, the kill takes effect in the next (K)
+    killed[wid(0, KillStagePair)] = 1;
+    killed[wid(1, KillStagePair)] = 1;
+    share_step(init_queue, KillStageCta);
+    share_step(init_queue);
+    check("kill in stage: the kill cycle finds the pair in both stages",
+          staged(0, KillStagePair, 4'b0011) && staged(1, KillStagePair, 4'b0011) &&
+          kill_slots[0][KillStagePair] && kill_slots[1][KillStagePair]);
+    check($sformatf("kill in stage: neither slice takes in the kill cycle (take %b)", take),
+          !take[0] && !take[1]);
+
+    share_step(init_queue);
+    check("kill in stage: both stages empty after the kill cycle",
+          !stage[0].valid && !stage[1].valid);
+    check($sformatf("kill in stage: both slices take in the cycle after the kill (take %b)", take),
+          take[0] && take[1]);
+
+    share_step(init_queue);
+    check("kill in stage: both lone warps taken in the cycle after the kill",
+          staged(0, KillStageLone, 4'b0001) && staged(1, KillStageLone, 4'b0010));
+
+    // Slice 1 gets its collectors back
+    share_blocked = -1;
+    for (int n = 0; n < KillStageWait; n++) begin
+      share_step(init_queue);
+      for (int s = 0; s < 2; s++) pair_issued |= issue[s].valid && issue[s].slot == KillStagePair;
+    end
+    check("kill in stage: the killed pair never issued",
+          !pair_issued && next_index[pair_lead] == 1);
+    foreach (lone[k]) begin
+      check($sformatf("kill in stage: lone warp %0d issued its move", lone[k]),
+            next_index[lone[k]] == 2);
+    end
+    end_case();
+  endtask
+
+  // Case 103 of the design review. When both kinds of gang have a candidate
+  // after the take, the kind that the alternation flag prefers loads and the
+  // flag then prefers the other kind. The flag does not move in any other
+  // cycle. Its value after the earlier cases is unknown, so we set it first
+  // with a gang of four and two pairs of slices 0 and 1 that wait under
+  // quiesce together. Whichever kind the flag prefers when quiesce ends, the
+  // three load in three cycles, the four first or second, and the flag
+  // prefers pairs after the last pair.
+  //
+  // Then slice 2 holds a lone move in its stage with no free collector while
+  // a gang of four (slot 3) and pairs of slices 0 and 1 (slots 5 and 6) wait
+  // under quiesce. Quiesce ends in cycle R, and slice 2 frees a collector in
+  // R + 1. In R the four is no candidate, so pair 5 loads alone and the flag
+  // stays. In R + 1 both kinds have a candidate and the flag prefers pairs,
+  // so pair 6 loads, and the four loads in R + 2. The pair round robin
+  // starts after the last primer pair (slot 10 or 11), so slot 5 comes
+  // before slot 6.
+  localparam int KindsFour = 3;
+  localparam int KindsPairs[2] = '{5, 6};
+  localparam int KindsPrimeFour = 12;
+  localparam int KindsPrimePairs[2] = '{10, 11};
+  localparam int KindsHeld = 7;
+  localparam cta_t KindsCta = 4'd7;
+  localparam int KindsWait = 40;
+  localparam int KindsWatch = 8;
+
+  typedef struct {
+    int step;
+    int slot;
+    bit four;
+  } kind_load_t;
+
+  function automatic string kind_name(bit four);
+    string name;
+    name = four ? "gang of four" : "pair";
+    return name;
+  endfunction
+
+  // Gang loads of this step, seen at slice 0, which every gang here contains
+  task automatic record_gang_loads(ref kind_load_t loads[$], input int step);
+    if (!take[0] || !gang[0].valid) return;
+    loads.push_back('{step: step, slot: int'(gang[0].slot), four: gang[0].group == 4'hf});
+  endtask
+
+  task automatic wait_gangs_ready(ref warp_t init_queue[$], input warp_t mine[$],
+                                  input int slots[$], input string what);
+    bit all_ready;
+    int waited;
+    waited = 0;
+    all_ready = 0;
+    while (!all_ready && waited < KindsWait) begin
+      share_step(init_queue);
+      stop_after_fetch(mine);
+      all_ready = init_queue.size() == 0;
+      foreach (slots[k]) all_ready &= gang_ready[0][slots[k]];
+      waited++;
+    end
+    check($sformatf("%s: every gang ready under quiesce after %0d cycles", what, waited),
+          all_ready);
+    share_step(init_queue);
+    stop_after_fetch(mine);
+  endtask
+
+  task automatic directed_kind_alternation();
+    warp_t init_queue[$];
+    warp_t mine[$];
+    int slots[$];
+    kind_load_t loads[$];
+    warp_t held;
+    int waited;
+    int release_at;
+
+    begin_case("kind_alternation");
+    check("kind alternation: no warp of an earlier case ready", ready == '0 && gang_ready == '0);
+    lsu_model = 0;
+    foreach (share_forced[s]) share_forced[s] = 0;
+    share_blocked = -1;
+    watchdog_limit = 16'd0;
+    backlog = 1'b0;
+
+    // Primers
+    quiesce = 1'b1;
+    setup_one_move(wid(0, KindsPrimeFour), GangFour, KindsCta);
+    mine.push_back(wid(0, KindsPrimeFour));
+    slots.push_back(KindsPrimeFour);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, KindsPrimeFour));
+    foreach (KindsPrimePairs[k]) begin
+      setup_one_move(wid(0, KindsPrimePairs[k]), GangTwo, KindsCta);
+      mine.push_back(wid(0, KindsPrimePairs[k]));
+      slots.push_back(KindsPrimePairs[k]);
+      init_queue.push_back(wid(0, KindsPrimePairs[k]));
+      init_queue.push_back(wid(1, KindsPrimePairs[k]));
+    end
+    wait_gangs_ready(init_queue, mine, slots, "kind alternation primers");
+    release_at = cycle + 1;
+    for (int n = 0; n < KindsWatch; n++) begin
+      share_step(init_queue, -1, 0);
+      record_gang_loads(loads, cycle - release_at);
+    end
+    foreach (loads[k]) begin
+      $display("kind alternation: primer load %0d at %0d, %s at slot %0d", k, loads[k].step,
+               kind_name(loads[k].four), loads[k].slot);
+    end
+    check("kind alternation: the primers load in three cycles from the end of quiesce",
+          loads.size() == 3 && loads[0].step == 0 && loads[1].step == 1 && loads[2].step == 2);
+    if (loads.size() == 3) begin
+      check("kind alternation: the primer four loads first or second, and a pair last",
+            (loads[0].four ^ loads[1].four) && !loads[2].four);
+      check("kind alternation: the primer loads are the three primers",
+            (loads[0].four ? loads[0].slot : loads[1].slot) == KindsPrimeFour &&
+            !loads[2].four && loads[2].slot inside {KindsPrimePairs[0], KindsPrimePairs[1]});
+    end
+
+    // Slice 2 held by a lone move in its stage
+    share_blocked = 2;
+    held = wid(2, KindsHeld);
+    setup_one_move(held, GangOne, KindsCta);
+    mine.push_back(held);
+    init_queue.push_back(held);
+    waited = 0;
+    while (!staged(2, KindsHeld, 4'b0100) && waited < KindsWait) begin
+      share_step(init_queue);
+      stop_after_fetch(mine);
+      waited++;
+    end
+    check("kind alternation: slice 2 holds its lone move in the stage",
+          staged(2, KindsHeld, 4'b0100));
+
+    // The gang of four and the pairs wait under quiesce
+    quiesce = 1'b1;
+    slots.delete();
+    setup_one_move(wid(0, KindsFour), GangFour, KindsCta);
+    mine.push_back(wid(0, KindsFour));
+    slots.push_back(KindsFour);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, KindsFour));
+    foreach (KindsPairs[k]) begin
+      setup_one_move(wid(0, KindsPairs[k]), GangTwo, KindsCta);
+      mine.push_back(wid(0, KindsPairs[k]));
+      slots.push_back(KindsPairs[k]);
+      init_queue.push_back(wid(0, KindsPairs[k]));
+      init_queue.push_back(wid(1, KindsPairs[k]));
+    end
+    wait_gangs_ready(init_queue, mine, slots, "kind alternation");
+    check("kind alternation: slice 2 still holds its move and no slice is stalled",
+          staged(2, KindsHeld, 4'b0100) && stalled == '0);
+
+    // R: quiesce ends with slice 2 held
+    loads.delete();
+    release_at = cycle + 1;
+    share_step(init_queue, -1, 0);
+    check($sformatf("kind alternation: every slice but slice 2 takes in R (take %b)", take),
+          take == 4'b1011);
+    record_gang_loads(loads, cycle - release_at);
+
+    // R + 1: slice 2 has a free collector again
+    share_blocked = -1;
+    share_step(init_queue);
+    check($sformatf("kind alternation: every slice takes in R + 1 (take %b)", take),
+          take == 4'b1111);
+    record_gang_loads(loads, cycle - release_at);
+    for (int n = 2; n < KindsWatch; n++) begin
+      share_step(init_queue);
+      record_gang_loads(loads, cycle - release_at);
+    end
+
+    foreach (loads[k]) begin
+      $display("kind alternation: load %0d at R + %0d, %s at slot %0d", k, loads[k].step,
+               kind_name(loads[k].four), loads[k].slot);
+    end
+    check("kind alternation: three gang loads after quiesce", loads.size() == 3);
+    if (loads.size() == 3) begin
+      check("kind alternation: pair 5 loads alone in R",
+            loads[0].step == 0 && !loads[0].four && loads[0].slot == KindsPairs[0]);
+      check("kind alternation: pair 6 goes ahead of the four in R + 1",
+            loads[1].step == 1 && !loads[1].four && loads[1].slot == KindsPairs[1]);
+      check("kind alternation: the gang of four loads in R + 2",
+            loads[2].step == 2 && loads[2].four && loads[2].slot == KindsFour);
+    end
+    for (int n = 0; n < KindsWait; n++) share_step(init_queue);
+    foreach (KindsPairs[k]) begin
+      check($sformatf("kind alternation: pair %0d issued its move", KindsPairs[k]),
+            next_index[wid(0, KindsPairs[k])] == 2);
+    end
+    check("kind alternation: the gang of four issued its move", next_index[wid(0, KindsFour)] == 2);
+    check("kind alternation: slice 2's move issued", next_index[held] == 2);
+    end_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -2550,6 +2862,8 @@ module tb_issue;
     directed_claim_counts();
     directed_turns_after_the_flag();
     directed_lone_at_leader();
+    directed_kill_in_stage();
+    directed_kind_alternation();
     foreach (known_cases[name]) begin
       check($sformatf("known failure %s is a case of tb_issue", name), cases_run.exists(name));
     end

@@ -1,4 +1,5 @@
-// Scheduler test of the lone claim when a starving warp loses its readiness
+// Scheduler test of the lone claim when a starving warp loses its readiness,
+// and of the take when a staged instruction is killed
 module tb_sched_claim;
 
   import gsc_pkg::*;
@@ -100,6 +101,86 @@ module tb_sched_claim;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Kill of a staged instruction
+  // ---------------------------------------------------------------------------
+
+  // Warp Staged waits in the issue stage with go low, and warp Next is ready
+  // behind it. Staged's CTA is killed in cycle K. With go set in K the slice
+  // takes Next in K, so Next is staged and issues in K + 1. With go low in K
+  // nothing issues, the stage is empty in K + 1 and takes Next then, so Next
+  // is staged in K + 2.
+  localparam int Staged = 4;
+  localparam int Next = 5;
+
+  task automatic kill_staged(string what, bit go_in_kill);
+    go = 1'b0;
+    head[Staged] = instruction(1'b0, Staged);
+    head[Next] = instruction(1'b0, Next);
+    step();
+
+    // Staged enters the empty stage and waits there
+    @(negedge clk);
+    cycle++;
+    ready[Staged] = 1'b1;
+    #4;
+    check({what, ": staged warp picked"}, pick_valid && int'(pick_slot) == Staged);
+    @(negedge clk);
+    cycle++;
+    ready[Staged] = 1'b0;
+    ready[Next] = 1'b1;
+    #4;
+    check({what, ": staged warp waits with go low"},
+          stage.valid && int'(stage.slot) == Staged && !issue.valid);
+    step();
+    check({what, ": nothing loads over a waiting stage"},
+          stage.valid && int'(stage.slot) == Staged && !issue.valid);
+
+    // Kill cycle
+    @(negedge clk);
+    cycle++;
+    kill_slots[Staged] = 1'b1;
+    go = go_in_kill;
+    #4;
+    check({what, ": no issue in the kill cycle"}, !issue.valid);
+    if (go_in_kill) begin
+      check({what, ": next warp picked in the kill cycle"}, pick_valid && int'(pick_slot) == Next);
+    end
+
+    @(negedge clk);
+    cycle++;
+    kill_slots = '0;
+    if (go_in_kill) ready[Next] = 1'b0;
+    #4;
+    if (go_in_kill) begin
+      check({what, ": next warp taken in the kill cycle"},
+            stage.valid && int'(stage.slot) == Next);
+      check({what, ": next warp issues in the cycle after the kill"},
+            issue.valid && int'(issue.slot) == Next);
+    end else begin
+      check({what, ": stage empty in the cycle after the kill"}, !stage.valid && !issue.valid);
+      check({what, ": next warp picked in the cycle after the kill"},
+            pick_valid && int'(pick_slot) == Next);
+      @(negedge clk);
+      cycle++;
+      ready[Next] = 1'b0;
+      #4;
+      check({what, ": next warp taken a cycle after the kill"},
+            stage.valid && int'(stage.slot) == Next && !issue.valid);
+      @(negedge clk);
+      cycle++;
+      go = 1'b1;
+      #4;
+      check({what, ": next warp issues once go is set"}, issue.valid && int'(issue.slot) == Next);
+    end
+
+    // Let the stage drain
+    go = 1'b1;
+    head = '0;
+    repeat (2) step();
+    check({what, ": stage empty at the end"}, !stage.valid);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -142,6 +223,16 @@ module tb_sched_claim;
     ord_held = '0;
     repeat (3) step_same("share open again");
     check("share open again: held store claims again", starve);
+    check("blocker still staged: nothing loads while go is low", stage.valid &&
+          int'(stage.slot) == Blocker);
+
+    // The kill cases start from reset
+    rst_ni = 1'b0;
+    sched_inputs_at_rest();
+    repeat (2) @(negedge clk);
+    rst_ni = 1'b1;
+    kill_staged("kill with go low", 1'b0);
+    kill_staged("kill with go set", 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scheduler claim test failed");
