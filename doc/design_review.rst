@@ -939,7 +939,8 @@ fail today.
        take, and the flag moves only when both kinds have a candidate after
        the take
      - make formal (decode_gang:equiv, the arbiter against a reference that
-       masks its requests with the take)
+       masks its requests with the take); unit-fe (kind_alternation of the
+       issue testbench)
    * - 104
      - the take read "empty or leaving", and leaving excludes a killed
        stage, so a slice whose staged instruction is killed with a free
@@ -948,5 +949,6 @@ fail today.
      - low
      - the take is "empty, or go_i set", so such a slice takes in the kill
        cycle, and only a killed stage without go_i waits a cycle
-     - gsc_sched asserts the take against its stage and go_i; no directed
-       case yet of a kill with and without a free collector
+     - unit-fe (tb_sched_claim: a staged instruction killed with go_i low
+       and with go_i set; kill_in_stage of the issue testbench); gsc_sched
+       asserts the take against its stage and go_i

@@ -224,8 +224,13 @@ means the test runs and is listed in the known-issues document.
      - passes
    * - Slice schedulers, greedy-then-oldest, ganged issue only with all
        member slices free
-     - unit fe issue test; harness monitor (one group, one cycle); decode's
-       check that every issue update meets a load of its slice's issue stage
+     - unit fe issue test, with kill_in_stage (design review case 104, a
+       staged pair killed while one member slice has no free collector) and
+       kind_alternation (case 103, a gang of four and two pairs around a
+       held slice); unit fe scheduler claim test (a staged instruction
+       killed with go_i low and with go_i set); harness monitor (one group,
+       one cycle); decode's check that every issue update meets a load of
+       its slice's issue stage
      - unit-fe, test-top
      - passes
    * - Lone claim of a slice from the scheduler's flops, one cycle too many
