@@ -184,14 +184,10 @@ Verification gaps
   that the L2 model held, for which the memory model had no entry. The
   case runs last instead, and make unit-lsu passes. Which stores wrote
   those words was not traced.
-* The microarchitecture (Pipeline) says when the alternation flag between
-  gangs of four and pairs (prefer_four_q) moves, but not which kind it
-  prefers after reset, nor that after a cycle in which both kinds had a
-  candidate it prefers the kind that did not load. The issue testbench's
-  kind_alternation reads the flag that way. It sets the flag with a gang of
-  four and two pairs before its checks, so it does not depend on the value
-  that the earlier cases leave. No front-end testbench runs the two-slice
-  configuration, so none checks that the take of an absent slice reads 0.
+* No front-end testbench runs the two-slice configuration, so none checks
+  that decode's take of an absent slice reads 0. The two-slice runs of
+  make test-top (the reduced list) pass, but no gang is ever placed on an
+  absent slice, so a wrong take there could not show in them.
 * No test kills a CTA while one of its collectors holds a scrub, and no
   unit test clears a register row in each cycle of a scrub's sequence. The
   register file's assertion and the system test scrub_clear check the

@@ -192,15 +192,20 @@ gsc_decode_adv   advance events to the divergence unit, one per cycle
 
 Joined gangs are arbitrated first over disjoint slice sets, and each slice
 scheduler fills a slice that no gang claimed, greedy-then-oldest over its
-slots. A ganged instruction issues only when every member slice has a free
-collector. A lone warp or a gang that has been ready but unissued for 64
-cycles claims its slice or slices for the next issue, so neither can starve
-the other and the watchdog stays quiet in fault-free runs. When several lone
-warps of a slice claim at once, they take turns in round-robin order. We
-started with oldest first, but then a warp placed into a freed slot lost
-every claim to older warps that kept starving behind memory instructions and
-waited past the watchdog limit. With round robin a claimant waits at most 64
-cycles plus one issue for each claimant ahead of it.
+slots. A gang of four or up to two pairs load in a cycle. When both kinds
+have a candidate, an urgent (starved) gang goes first (a gang of four if
+both kinds have one), and otherwise the kinds alternate: the kind that did
+not load goes first the next time both have one, and pairs go first after
+reset. Within each kind the ready gangs take turns in round-robin order. A
+ganged instruction issues only when every member slice has a free collector.
+A lone warp or a gang that has been ready but unissued for 64 cycles claims
+its slice or slices for the next issue, so neither can starve the other and
+the watchdog stays quiet in fault-free runs. When several lone warps of a
+slice claim at once, they take turns in round-robin order. We started with
+oldest first, but then a warp placed into a freed slot lost every claim to
+older warps that kept starving behind memory instructions and waited past
+the watchdog limit. With round robin a claimant waits at most 64 cycles plus
+one issue for each claimant ahead of it.
 
 Decode and the schedulers are separate units in the layout, and a signal
 that leaves decode for a scheduler and comes back crosses two unit
