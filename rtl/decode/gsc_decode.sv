@@ -393,8 +393,9 @@ module gsc_decode #(
 
   // Stage release and take
 
-  // A killed instruction leaves the stage without issue, but the slice takes
-  // again only once it is empty, to keep the kill match off the gang pick.
+  // A killed instruction leaves the stage without issue, and without go the
+  // slice takes again only once the stage is empty, to keep the kill match
+  // off the gang pick.
   always_comb begin
     for (int s = 0; s < MaxSlices; s++) begin
       sched_go_o[s] = ((sched_coll_free_i | ~sched_stage_i[s].group) == '1);
@@ -493,7 +494,7 @@ module gsc_decode #(
   warp_vec_t                 issue_pop;
 
   always_comb begin
-    for (int s = 0; s < MaxSlices; s++) gang_dec[s] = head_dec[gang_leader[s]];
+    for (int s = 0; s < MaxSlices; s++) gang_dec[s] = sched_gang_o[s].dec;
     for (int w = 0; w < MaxWarps; w++) begin
       automatic int slice = w / MaxSlots;
       automatic slot_t slot = slot_t'(w % MaxSlots);
