@@ -2434,6 +2434,22 @@ module tb_issue;
     stop_after_fetch(mine);
   endtask
 
+  // A gang of four and two pairs of moves, queued for placement
+  task automatic setup_kinds(ref warp_t init_queue[$], ref warp_t mine[$], ref int slots[$],
+                             input int four, input int pairs[2]);
+    setup_one_move(wid(0, four), GangFour, KindsCta);
+    mine.push_back(wid(0, four));
+    slots.push_back(four);
+    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, four));
+    foreach (pairs[k]) begin
+      setup_one_move(wid(0, pairs[k]), GangTwo, KindsCta);
+      mine.push_back(wid(0, pairs[k]));
+      slots.push_back(pairs[k]);
+      init_queue.push_back(wid(0, pairs[k]));
+      init_queue.push_back(wid(1, pairs[k]));
+    end
+  endtask
+
   task automatic directed_kind_alternation();
     warp_t init_queue[$];
     warp_t mine[$];
@@ -2453,17 +2469,7 @@ module tb_issue;
 
     // Primers
     quiesce = 1'b1;
-    setup_one_move(wid(0, KindsPrimeFour), GangFour, KindsCta);
-    mine.push_back(wid(0, KindsPrimeFour));
-    slots.push_back(KindsPrimeFour);
-    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, KindsPrimeFour));
-    foreach (KindsPrimePairs[k]) begin
-      setup_one_move(wid(0, KindsPrimePairs[k]), GangTwo, KindsCta);
-      mine.push_back(wid(0, KindsPrimePairs[k]));
-      slots.push_back(KindsPrimePairs[k]);
-      init_queue.push_back(wid(0, KindsPrimePairs[k]));
-      init_queue.push_back(wid(1, KindsPrimePairs[k]));
-    end
+    setup_kinds(init_queue, mine, slots, KindsPrimeFour, KindsPrimePairs);
     wait_gangs_ready(init_queue, mine, slots, "kind alternation primers");
     release_at = cycle + 1;
     for (int n = 0; n < KindsWatch; n++) begin
@@ -2502,17 +2508,7 @@ module tb_issue;
     // The gang of four and the pairs wait under quiesce
     quiesce = 1'b1;
     slots.delete();
-    setup_one_move(wid(0, KindsFour), GangFour, KindsCta);
-    mine.push_back(wid(0, KindsFour));
-    slots.push_back(KindsFour);
-    for (int s = 0; s < Slices; s++) init_queue.push_back(wid(s, KindsFour));
-    foreach (KindsPairs[k]) begin
-      setup_one_move(wid(0, KindsPairs[k]), GangTwo, KindsCta);
-      mine.push_back(wid(0, KindsPairs[k]));
-      slots.push_back(KindsPairs[k]);
-      init_queue.push_back(wid(0, KindsPairs[k]));
-      init_queue.push_back(wid(1, KindsPairs[k]));
-    end
+    setup_kinds(init_queue, mine, slots, KindsFour, KindsPairs);
     wait_gangs_ready(init_queue, mine, slots, "kind alternation");
     check("kind alternation: slice 2 still holds its move and no slice is stalled",
           staged(2, KindsHeld, 4'b0100) && stalled == '0);
