@@ -33,7 +33,7 @@ Missed targets
   path report runs from the gang manager's table entries into the fetch
   select's round-robin pointers (-371 ps, 251 endpoints) and the fetch
   in-flight flags (-329 ps). make synth-reduced meets the clock on the
-  estimate (+77 ps, path report -279 ps). One round of three attempts
+  estimate (+103 ps, path report -356 ps). One round of three attempts
   registered the kill match, the collectors' dispatch, the per-warp issue
   updates of decode, the starvation terms and turns of gangs and the
   I-cache tag write, and moved both core builds to the higher synthesis
