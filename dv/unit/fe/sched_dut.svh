@@ -73,6 +73,18 @@
       .gang_starve_o    (gang_starve)
   );
 
+  // A lone add or global store for one slot
+  function automatic issue_t instruction(bit store, int slot);
+    issue_t entry;
+    entry = '0;
+    entry.slot = slot_t'(slot);
+    entry.mask = '1;
+    entry.group = smask_t'(1 << Slice);
+    entry.dec.op = store ? OpStg : OpAdd;
+    entry.dec.pipe = store ? PipeMem : PipeInt;
+    return entry;
+  endfunction
+
   // Every input at rest before reset is released, with the collectors free, no
   // warp ready and the issue stage passing on
   task automatic sched_inputs_at_rest();

@@ -38,17 +38,6 @@ module tb_sched_claim;
     end
   endfunction
 
-  function automatic issue_t instruction(bit store, int slot);
-    issue_t entry;
-    entry = '0;
-    entry.slot = slot_t'(slot);
-    entry.mask = '1;
-    entry.group = smask_t'(1 << Slice);
-    entry.dec.op = store ? OpStg : OpAdd;
-    entry.dec.pipe = store ? PipeMem : PipeInt;
-    return entry;
-  endfunction
-
   // Inputs change after the falling edge, and the claim is read just before
   // the rising edge
   task automatic step();

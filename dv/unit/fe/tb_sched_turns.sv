@@ -84,17 +84,6 @@ module tb_sched_turns;
   int lones_since_gang;
   int longest_store_wait;
 
-  function automatic issue_t instruction(bit store, int slot);
-    issue_t entry;
-    entry = '0;
-    entry.slot = slot_t'(slot);
-    entry.mask = '1;
-    entry.group = smask_t'(1 << Slice);
-    entry.dec.op = store ? OpStg : OpAdd;
-    entry.dec.pipe = store ? PipeMem : PipeInt;
-    return entry;
-  endfunction
-
   task automatic drive_heads();
     ready = '0;
     gang_ready = '0;
