@@ -43,11 +43,13 @@ Missed targets
   unchanged path by about 80 ps between runs of a changed text, so the
   last steps of the estimate cannot be told from that spread.
 * CI misses its time targets. The last run of .ci/run from a clean clone
-  with an empty HOME, on eight cores with synthesis beside it for its first
-  minutes, passed in 35 min 22 s of wall time and 132 minutes of processor
-  time (user and system), against a target of 30 minutes. At that processor
-  time two cores need at least 66 minutes even if both stay busy
-  throughout, and an earlier run held to two cores by processor affinity
+  with an empty HOME, on eight cores with a gate-level run beside it for
+  its first ten minutes, passed in 50 min 19 s of wall time and 196 minutes
+  of processor time (user and system), against a target of 30 minutes. The
+  run before it, on the previous revision, took 35 min 22 s and 132
+  minutes, and the steps that grew between the two have not been measured
+  apart. At 196 minutes of processor time two cores need at least 98
+  minutes even if both stay busy throughout, and an earlier run held to two cores by processor affinity
   took 119 minutes before builds were shared (make test now runs the CI
   list and the unit testbenches of the coverage report on their coverage
   builds, and make coverage takes their counts). The two-core run was not
