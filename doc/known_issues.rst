@@ -47,8 +47,10 @@ Missed targets
   its first ten minutes, passed in 50 min 19 s of wall time and 196 minutes
   of processor time (user and system), against a target of 30 minutes. The
   run before it, on the previous revision, took 35 min 22 s and 132
-  minutes, and the steps that grew between the two have not been measured
-  apart. At 196 minutes of processor time two cores need at least 98
+  minutes. Of the runs that changed between the two, the LSU testbench
+  took 38 s in both and the issue testbench 29 s and 32 s (one run each,
+  by hand), so most of the difference has not been traced, and both runs
+  shared the machine with other jobs. At 196 minutes of processor time two cores need at least 98
   minutes even if both stay busy throughout, and an earlier run held to two cores by processor affinity
   took 119 minutes before builds were shared (make test now runs the CI
   list and the unit testbenches of the coverage report on their coverage
